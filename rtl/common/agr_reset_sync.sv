@@ -1,0 +1,27 @@
+module agr_reset_sync #(
+    parameter int unsigned Stages = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [Stages-1:0] sync_q;
+
+  // asserted at once, released on the clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[Stages-1];
+
+  initial begin
+    assert (Stages >= 2)
+    else $fatal(1, "agr_reset_sync needs two stages or more");
+  end
+
+endmodule
