@@ -1,0 +1,54 @@
+TOP := agr_router
+BUILD := build
+SYNTH_DIR := $(BUILD)/synth
+RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
+FLOW_HOME ?= /opt/orfs/flow
+
+include tools/tools.mk
+
+RTL_LIST := rtl/agr_router.f
+MODEL_DIR := dv/model
+CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
+export SIM SIM_FLAGS
+
+.PHONY: all lint test elab model synth model-test tools-check clean
+
+all: lint test elab
+
+# verilator and slang on the shipped build
+lint:
+	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_LIST) --top-module $(TOP)
+	slang --top $(TOP) -F $(RTL_LIST) -Weverything -Wno-unused --error-limit=0
+
+# reference model self-test, then every bench test of the regression list
+test: model-test
+	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
+
+model-test:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS_MODEL) -o $(BUILD)/model/agr_model_test $(MODEL_DIR)/agr_model_test.c $(MODEL_DIR)/agr_model.c -lm
+	$(BUILD)/model/agr_model_test
+
+elab:
+	$(elab_recipe)
+
+# rumur models of the link replay and the flood, outside ci
+model:
+	mkdir -p $(BUILD)/murphi
+	for m in dv/murphi/*.m; do \
+	  name=$$(basename $$m .m); \
+	  rumur $$m -o $(BUILD)/murphi/$$name.c || exit 1; \
+	  $(CC) -O2 -mcx16 -o $(BUILD)/murphi/$$name $(BUILD)/murphi/$$name.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/murphi/$$name || exit 1; \
+	done
+
+synth:
+	$(synth_recipe)
+
+tools-check:
+	for tool in verilator slang $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed" >&2; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)
