@@ -18,7 +18,8 @@ all: lint test elab
 # verilator and slang on the shipped build
 lint:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_LIST) --top-module $(TOP)
-	slang --top $(TOP) -F $(RTL_LIST) -Weverything -Wno-unused --error-limit=0
+	# defaults are kept on fully decoded case statements so that an unknown select has a known result
+	slang --top $(TOP) -F $(RTL_LIST) -Wextra -Wno-case-redundant-default -Werror --error-limit=0
 
 # reference model self-test, then every bench test of the regression list
 test: model-test

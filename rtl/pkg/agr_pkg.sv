@@ -478,7 +478,8 @@ package agr_pkg;
   localparam logic [ApbDataWidth-1:0] AgrIdValue = 32'h4147_5231;
   localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0000;
 
-  // helpers
+  // helpers, each reads only some bits of its argument
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic entry_parity(agr_table_entry_t entry);
     return ^entry[TableEntryWidth-2:0];
   endfunction
@@ -494,5 +495,6 @@ package agr_pkg;
   function automatic logic [PortWidth-1:0] port_opposite(logic [PortWidth-1:0] port);
     return {port[PortWidth-1:1], ~port[0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
