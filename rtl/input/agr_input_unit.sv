@@ -1,0 +1,798 @@
+module agr_input_unit
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t    Cfg  = AgrDefaultCfg,
+    parameter int unsigned Port = 0
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  agr_csr_cfg_t                           cfg_i,
+    input  logic             [  NumTorusPorts-1:0] live_ports_i,
+    input  logic                                   rx_valid_i,
+    input  agr_flit_t                              rx_flit_i,
+    input  agr_table_read_t                        lookahead_i,
+    output logic             [         NumVcs-1:0] rx_freed_o,
+    output logic                                   empty_o,
+    input  logic                                   link_down_i,
+    output agr_table_read_t                        table_read_o,
+    input  agr_table_entry_t [                1:0] table_entry_i,
+    input  agr_table_state_t                       table_state_i,
+    output agr_alloc_req_t   [         NumVcs-1:0] alloc_req_o,
+    input  agr_grant_t                             grant_i,
+    output agr_xbar_in_t                           xbar_o,
+    output logic                                   control_valid_o,
+    output agr_flit_t                              control_flit_o,
+    input  logic                                   control_keep_i,
+    input  logic             [  NumTorusPorts-1:0] control_ports_i,
+    output agr_event_t                             event_o,
+    output logic             [NumNodeCounters-1:0] count_o
+);
+
+  localparam int unsigned Depth = Cfg.BufDepth;
+  localparam int unsigned AddrWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    ChanIdle    = 2'd0,
+    ChanRouted  = 2'd1,
+    ChanReroute = 2'd2,
+    ChanActive  = 2'd3
+  } chan_state_e;
+
+  // route record kept beside every head, with what a reroute needs
+  typedef struct packed {
+    agr_route_t           route;
+    logic                 stale;
+    logic                 phase_down;
+    logic [NodeWidth-1:0] dst;
+  } head_route_t;
+
+  typedef struct packed {
+    logic                 poison;
+    agr_flit_type_e       ftype;
+    logic [FlitWidth-1:0] data;
+  } slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic head;
+    logic tail;
+    logic held;
+  } request_flags_t;
+
+  // next state of one channel
+  typedef struct packed {
+    count_t               count;
+    addr_t                front;
+    addr_t                second;
+    head_route_t          next_head;
+    logic                 next_reroute;
+    logic                 front_tail;
+    chan_state_e          state;
+    head_route_t          head;
+    logic [PortWidth-1:0] out_port;
+    logic [VcWidth-1:0]   out_vc;
+    logic                 poison;
+    logic                 nonempty;
+    logic                 holds_one;
+    logic                 holds_two;
+    logic                 holds_three;
+    request_flags_t       request;
+  } channel_t;
+
+  // flit leaving in cycle 3
+  typedef struct packed {
+    logic                  valid;
+    logic                  synthetic;
+    logic [VcWidth-1:0]    vc;
+    logic [PortWidth-1:0]  out_port;
+    logic [VcWidth-1:0]    out_vc;
+    logic                  rewrite;
+    logic                  nonminimal;
+    logic                  phase_down;
+    logic [EpochWidth-1:0] epoch;
+    logic                  drained;
+    logic                  discarded;
+    logic                  stale;
+  } departure_t;
+
+  // reads two fields of the route
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic escape_hop(agr_route_t route);
+    return route.escape && route.esc_valid;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // shared buffer storage
+  addr_t                                        next_q               [Depth];
+  logic            [           1:0]             ftype_q              [Depth];
+  head_route_t                                  store_q              [Depth];
+  logic            [     Depth-1:0]             store_reroute_q;
+
+  // free list
+  addr_t                                        free_list_q          [Depth];
+  addr_t                                        free_pop_ptr_q;
+  addr_t                                        free_push_ptr_q;
+  count_t                                       free_count_q;
+
+  // channel state
+  addr_t           [    NumVcs-1:0]             tail_q;
+  addr_t           [    NumVcs-1:0]             tail_d;
+  logic            [    NumVcs-1:0]             open_q;
+  logic            [    NumVcs-1:0]             open_d;
+  logic            [    NumVcs-1:0]             cut_q;
+  logic            [    NumVcs-1:0]             cut_d;
+  agr_route_word_t [    NumVcs-1:0]             header_q;
+
+  channel_t        [    NumVcs-1:0]             channel_q;
+  logic                                         poisoned;
+  channel_t        [           1:0][NumVcs-1:0] next_case;
+  channel_t        [    NumVcs-1:0]             channel_d;
+  logic            [    NumVcs-1:0]             fetch_case;
+
+  // second-entry route fetch, one channel per cycle
+  logic                                         fetch_q;
+  logic            [   VcWidth-1:0]             fetch_vc_q;
+  logic                                         fetch_d;
+  logic            [   VcWidth-1:0]             fetch_vc_d;
+  head_route_t                                  fetched;
+  logic                                         fetched_reroute;
+
+  // reroute after a table swap
+  logic                                         reread_q;
+  logic            [   VcWidth-1:0]             reread_vc_q;
+  logic                                         reread_issue;
+  logic            [   VcWidth-1:0]             reread_vc;
+  logic                                         swap;
+  logic            [  NumPorts-1:0]             live_wide;
+
+  // write side, cycle 1
+  logic                                         rx_control;
+  logic                                         write_valid;
+  logic            [   VcWidth-1:0]             write_vc;
+  logic                                         write_head;
+  logic                                         write_tail;
+  addr_t                                        write_addr;
+  logic                                         consumed;
+
+  // route compute
+  logic                                         compute_arrival;
+  logic                                         compute_reroute;
+  agr_route_word_t                              arrival_word;
+  agr_route_word_t                              compute_word;
+  agr_route_t                                   computed_route;
+  logic                                         computed_unreachable;
+  logic                                         computed_stale;
+  head_route_t                                  computed_info;
+  head_route_t                                  arrival_info;
+
+  // grant side, cycle 2
+  logic            [    NumVcs-1:0]             grant_onehot;
+  logic            [    NumVcs-1:0]             pop;
+  logic            [    NumVcs-1:0]             synthetic;
+  logic                                         read_valid;
+  addr_t                                        read_addr;
+  departure_t                                   departure_q;
+  departure_t                                   departure_d;
+
+  // departure side, cycle 3
+  slot_t                                        read_slot;
+  slot_t                                        write_slot;
+  agr_route_word_t                              departure_word;
+  agr_route_word_t                              out_word;
+
+  logic            [CountWidth-1:0]             control_free_q;
+  logic            [CountWidth-1:0]             control_free_d;
+  logic            [    NumVcs-1:0]             freed_q;
+  logic            [    NumVcs-1:0]             freed_d;
+  logic            [    NumVcs-1:0]             cut_log;
+
+  assign swap = table_state_i.swap;
+  assign live_wide = {2'b00, live_ports_i};
+
+  // control hand-off
+  assign rx_control = rx_valid_i && rx_flit_i.vc == VcControl;
+  assign control_valid_o = rx_control;
+  assign control_flit_o = rx_flit_i;
+  assign consumed = rx_control && !control_keep_i;
+
+  assign write_valid = rx_valid_i && (!rx_control || control_keep_i);
+  assign write_vc = rx_flit_i.vc;
+  assign write_head = is_head(rx_flit_i.ftype);
+  assign write_tail = is_tail(rx_flit_i.ftype);
+  assign write_addr = free_list_q[free_pop_ptr_q];
+  assign arrival_word = rx_flit_i.data[RouteWordWidth-1:0];
+
+  // route compute, shared by arriving heads and reroutes
+  assign compute_arrival = rx_valid_i && write_head && !rx_control;
+  assign compute_reroute = reread_q && !compute_arrival;
+
+  always_comb begin
+    compute_word = arrival_word;
+    if (!compute_arrival) begin
+      compute_word = '0;
+      compute_word.dst = channel_q[reread_vc_q].head.dst;
+      compute_word.epoch = channel_q[reread_vc_q].head.route.epoch;
+      compute_word.escape = 1'b1;
+      compute_word.phase_down = channel_q[reread_vc_q].head.phase_down;
+    end
+  end
+
+  agr_route_compute u_route_compute (
+      .cfg_i        (cfg_i),
+      .in_port_i    (PortWidth'(Port)),
+      .live_ports_i (live_ports_i),
+      .word_i       (compute_word),
+      .entry_i      (table_entry_i),
+      .table_state_i(table_state_i),
+      .route_o      (computed_route),
+      .unreachable_o(computed_unreachable),
+      .stale_o      (computed_stale)
+  );
+
+  always_comb begin
+    computed_info.route = computed_route;
+    computed_info.stale = computed_stale;
+    computed_info.phase_down = compute_word.phase_down;
+    computed_info.dst = compute_word.dst;
+
+    arrival_info = computed_info;
+    if (rx_control) begin
+      arrival_info = '0;
+      arrival_info.route.min_ports = control_ports_i;
+    end
+  end
+
+  // table port, the lookahead always wins
+  always_comb begin
+    reread_issue = 1'b0;
+    reread_vc = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (channel_q[v].state == ChanReroute) begin
+        reread_issue = !reread_q;
+        reread_vc = VcWidth'(v);
+      end
+    end
+
+    table_read_o = lookahead_i;
+    if (!lookahead_i.valid) begin
+      table_read_o.valid = reread_issue;
+      table_read_o.index = channel_q[reread_vc].head.dst;
+    end
+  end
+
+  // grant decode
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      grant_onehot[v] = grant_i.valid && grant_i.vc == VcWidth'(v);
+      pop[v] = grant_onehot[v] && channel_q[v].nonempty;
+      synthetic[v] = grant_onehot[v] && !channel_q[v].nonempty;
+    end
+
+    read_valid = |pop;
+    read_addr  = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (pop[v]) begin
+        read_addr = read_addr | channel_q[v].front;
+      end
+    end
+  end
+
+  // route of the entry that moved up to second place in the last cycle
+  assign fetched = store_q[channel_q[fetch_vc_q].second];
+  assign fetched_reroute = store_reroute_q[channel_q[fetch_vc_q].second];
+
+  // channel queues and wormhole state
+  // the next state is built for both grant outcomes, so the late grant only selects between them
+  always_comb begin
+    fetch_case = '0;
+    next_case  = '0;
+
+    for (int g = 0; g < 2; g++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        channel_t    outcome;
+        logic        granted;
+        logic        pop_case;
+        logic        synthetic_case;
+        logic        push;
+        logic        front_from_write;
+        logic        front_from_second;
+        logic        second_from_write;
+        logic        second_from_list;
+        logic        packet_done;
+        head_route_t second_route;
+        logic        second_reroute;
+        head_route_t front_route;
+        logic        front_reroute;
+        logic        front_head;
+
+        granted = g != 0;
+        pop_case = granted && channel_q[v].nonempty;
+        synthetic_case = granted && !channel_q[v].nonempty;
+        push = write_valid && write_vc == VcWidth'(v);
+        front_from_write = 1'b0;
+        front_from_second = 1'b0;
+        second_from_write = 1'b0;
+        second_from_list = 1'b0;
+
+        if (fetch_q && fetch_vc_q == VcWidth'(v)) begin
+          second_route   = fetched;
+          second_reroute = fetched_reroute;
+        end else begin
+          second_route   = channel_q[v].next_head;
+          second_reroute = channel_q[v].next_reroute;
+        end
+
+        // queue pointers
+        if (pop_case) begin
+          if (channel_q[v].holds_one) begin
+            front_from_write = push;
+          end else begin
+            front_from_second = 1'b1;
+            if (channel_q[v].holds_two) begin
+              second_from_write = push;
+            end else begin
+              second_from_list = 1'b1;
+            end
+          end
+        end else if (push) begin
+          if (!channel_q[v].nonempty) begin
+            front_from_write = 1'b1;
+          end else if (channel_q[v].holds_one) begin
+            second_from_write = 1'b1;
+          end
+        end
+
+        outcome.count = channel_q[v].count + count_t'(push) - count_t'(pop_case);
+        tail_d[v] = push ? write_addr : tail_q[v];
+        outcome.front = front_from_write ? write_addr :
+            front_from_second ? channel_q[v].second : channel_q[v].front;
+        outcome.second = second_from_write ? write_addr :
+          second_from_list ? next_q[channel_q[v].second] : channel_q[v].second;
+
+        fetch_case[v] = second_from_list;
+
+        // route of the entry behind the front
+        if (second_from_write) begin
+          outcome.next_head = arrival_info;
+          outcome.next_reroute = swap;
+        end else begin
+          outcome.next_head = second_route;
+          outcome.next_reroute = second_reroute || swap;
+        end
+
+        // new front
+        if (front_from_write) begin
+          front_head = write_head;
+          outcome.front_tail = write_tail;
+          front_route = arrival_info;
+          front_reroute = swap;
+        end else if (front_from_second) begin
+          front_head = ftype_q[channel_q[v].second][0];
+          outcome.front_tail = ftype_q[channel_q[v].second][1];
+          front_route = second_route;
+          front_reroute = second_reroute || swap;
+        end else begin
+          front_head = 1'b0;
+          outcome.front_tail = channel_q[v].front_tail;
+          front_route = channel_q[v].head;
+          front_reroute = 1'b0;
+        end
+
+        // wormhole state
+        outcome.state = channel_q[v].state;
+        outcome.head = channel_q[v].head;
+        outcome.out_port = channel_q[v].out_port;
+        outcome.out_vc = channel_q[v].out_vc;
+        packet_done = 1'b0;
+
+        unique case (channel_q[v].state)
+          ChanIdle: begin
+            packet_done = 1'b1;
+          end
+          ChanRouted: begin
+            if (granted) begin
+              if (channel_q[v].front_tail) begin
+                packet_done = 1'b1;
+              end else begin
+                outcome.state = ChanActive;
+                outcome.out_port = grant_i.out_port;
+                outcome.out_vc = grant_i.out_vc;
+              end
+            end else if (swap && escape_hop(channel_q[v].head.route)) begin
+              outcome.state = ChanReroute;
+            end else if (escape_hop(
+                    channel_q[v].head.route
+                ) && !live_wide[channel_q[v].head.route.esc_port]) begin
+              // a waiting escape head whose port went down is drained
+              outcome.head.route.drain = 1'b1;
+              outcome.head.route.esc_valid = 1'b0;
+              outcome.head.stale = 1'b0;
+            end
+          end
+          ChanReroute: begin
+            if (compute_reroute && reread_vc_q == VcWidth'(v)) begin
+              outcome.head  = computed_info;
+              outcome.state = (swap && escape_hop(computed_info.route)) ? ChanReroute : ChanRouted;
+            end
+          end
+          ChanActive: begin
+            if (granted && (synthetic_case || channel_q[v].front_tail)) begin
+              packet_done = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+
+        // the next packet's head reaches the front
+        if (packet_done) begin
+          if (front_head) begin
+            outcome.head = front_route;
+            outcome.state = (front_reroute && escape_hop(front_route.route)) ? ChanReroute :
+                ChanRouted;
+          end else begin
+            outcome.state = ChanIdle;
+          end
+        end
+
+        // worms still open when the link goes down get a poisoned tail
+        open_d[v] = push ? !write_tail : open_q[v];
+        outcome.poison = channel_q[v].poison && !synthetic_case;
+        cut_d[v] = cut_q[v] && !cut_log[v];
+        if (link_down_i && open_d[v]) begin
+          open_d[v] = 1'b0;
+          outcome.poison = 1'b1;
+          cut_d[v] = 1'b1;
+        end
+
+        // occupancy flags follow the count
+        outcome.nonempty = channel_q[v].nonempty;
+        outcome.holds_one = channel_q[v].holds_one;
+        outcome.holds_two = channel_q[v].holds_two;
+        outcome.holds_three = channel_q[v].holds_three;
+        if (push && !pop_case) begin
+          outcome.nonempty = 1'b1;
+          outcome.holds_one = !channel_q[v].nonempty;
+          outcome.holds_two = channel_q[v].holds_one;
+          outcome.holds_three = channel_q[v].holds_two;
+        end else if (pop_case && !push) begin
+          outcome.nonempty = !channel_q[v].holds_one;
+          outcome.holds_one = channel_q[v].holds_two;
+          outcome.holds_two = channel_q[v].holds_three;
+          outcome.holds_three = channel_q[v].count == count_t'(4);
+        end
+
+        // request flags are kept in flops to leave the allocator the whole cycle
+        outcome.request.valid = outcome.state == ChanRouted ||
+          (outcome.state == ChanActive && (outcome.nonempty || outcome.poison));
+        outcome.request.head = outcome.state == ChanRouted;
+        outcome.request.tail = !outcome.nonempty || outcome.front_tail;
+        outcome.request.held = outcome.state == ChanActive;
+        next_case[g][v] = outcome;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      channel_d[v] = grant_onehot[v] ? next_case[1][v] : next_case[0][v];
+    end
+    fetch_d = |(grant_onehot & fetch_case);
+    fetch_vc_d = grant_i.vc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_q <= '0;
+      tail_q <= '0;
+      open_q <= '0;
+      cut_q <= '0;
+      header_q <= '0;
+      fetch_q <= 1'b0;
+      fetch_vc_q <= '0;
+      reread_q <= 1'b0;
+      reread_vc_q <= '0;
+    end else begin
+      channel_q <= channel_d;
+      tail_q <= tail_d;
+      open_q <= open_d;
+      cut_q <= cut_d;
+      if (write_valid && write_head) begin
+        header_q[write_vc] <= arrival_word;
+      end
+      fetch_q <= fetch_d;
+      fetch_vc_q <= fetch_vc_d;
+      reread_q <= reread_issue && !lookahead_i.valid;
+      reread_vc_q <= reread_vc;
+    end
+  end
+
+  // links, flit types and head routes, written before they are read
+  always_ff @(posedge clk_i) begin
+    if (write_valid) begin
+      ftype_q[write_addr] <= rx_flit_i.ftype;
+      if (channel_q[write_vc].nonempty) begin
+        next_q[tail_q[write_vc]] <= write_addr;
+      end
+      if (write_head) begin
+        store_q[write_addr] <= arrival_info;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_reroute_q <= '0;
+    end else if (swap) begin
+      store_reroute_q <= '1;
+    end else if (write_valid) begin
+      store_reroute_q[write_addr] <= 1'b0;
+    end
+  end
+
+  // free list
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) begin
+        free_list_q[i] <= addr_t'(i);
+      end
+      free_pop_ptr_q <= '0;
+      free_push_ptr_q <= '0;
+      free_count_q <= count_t'(Depth);
+    end else begin
+      if (read_valid) begin
+        free_list_q[free_push_ptr_q] <= read_addr;
+        free_push_ptr_q <= (free_push_ptr_q == addr_t'(Depth - 1)) ? '0 : free_push_ptr_q + 1'b1;
+      end
+      if (write_valid) begin
+        free_pop_ptr_q <= (free_pop_ptr_q == addr_t'(Depth - 1)) ? '0 : free_pop_ptr_q + 1'b1;
+      end
+      free_count_q <= free_count_q + count_t'(read_valid) - count_t'(write_valid);
+    end
+  end
+
+  // flit buffer
+  assign write_slot = '{poison: rx_flit_i.poison, ftype: rx_flit_i.ftype, data: rx_flit_i.data};
+
+  agr_ram_1r1w #(
+      .Depth(Depth),
+      .Width($bits(slot_t))
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (write_valid),
+      .waddr_i(write_addr),
+      .wdata_i(write_slot),
+      .re_i   (read_valid),
+      .raddr_i(read_addr),
+      .rdata_o(read_slot)
+  );
+
+  // departure record for cycle 3
+  always_comb begin
+    departure_d = '0;
+    departure_d.valid = grant_i.valid;
+    departure_d.synthetic = |synthetic;
+    departure_d.vc = grant_i.vc;
+    departure_d.out_port = grant_i.out_port;
+    departure_d.out_vc = grant_i.out_vc;
+    departure_d.nonminimal = grant_i.nonminimal;
+    departure_d.phase_down = grant_i.phase_down;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (grant_onehot[v] && channel_q[v].state == ChanRouted) begin
+        departure_d.rewrite = v != int'(VcControl) && grant_i.out_port < PortWidth'(NumTorusPorts);
+        departure_d.epoch = channel_q[v].head.route.epoch;
+        // the allocator also drains an escape head whose port went down in this cycle
+        departure_d.drained = grant_i.out_port == PortService && !channel_q[v].head.route.discard;
+        departure_d.discarded = channel_q[v].head.route.discard;
+        departure_d.stale = channel_q[v].head.stale;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departure_q <= '0;
+    end else begin
+      departure_q <= departure_d;
+    end
+  end
+
+  // header rewrite
+  assign departure_word = read_slot.data[RouteWordWidth-1:0];
+
+  always_comb begin
+    out_word = departure_word;
+    if (departure_q.nonminimal && out_word.misroute != '1) begin
+      out_word.misroute = out_word.misroute + 1'b1;
+    end
+    if (departure_q.out_vc == VcEscape) begin
+      out_word.escape = 1'b1;
+    end
+    out_word.phase_down = out_word.phase_down || departure_q.phase_down;
+    out_word.epoch = departure_q.epoch;
+  end
+
+  always_comb begin
+    xbar_o = '0;
+    xbar_o.valid = departure_q.valid;
+    xbar_o.out_port = departure_q.out_port;
+    xbar_o.flit.vc = departure_q.out_vc;
+    if (departure_q.synthetic) begin
+      xbar_o.flit.ftype  = FlitTail;
+      xbar_o.flit.poison = 1'b1;
+    end else begin
+      xbar_o.flit.data = read_slot.data;
+      if (departure_q.rewrite) begin
+        xbar_o.flit.data[RouteWordWidth-1:0] = out_word;
+      end
+      if (departure_q.valid) begin
+        xbar_o.flit.ftype  = read_slot.ftype;
+        xbar_o.flit.poison = read_slot.poison;
+      end
+    end
+  end
+
+  // credit return, two frees of channel 0 in one cycle are spread out
+  always_comb begin
+    logic [CountWidth-1:0] control_total;
+    freed_d = pop;
+    control_total = control_free_q + CountWidth'(pop[VcControl]) + CountWidth'(consumed);
+    freed_d[VcControl] = control_total != '0;
+    control_free_d = control_total - CountWidth'(freed_d[VcControl]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+      control_free_q <= '0;
+    end else begin
+      freed_q <= freed_d;
+      control_free_q <= control_free_d;
+    end
+  end
+
+  assign rx_freed_o = freed_q;
+  always_comb begin
+    poisoned = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      poisoned |= channel_q[v].poison;
+    end
+  end
+
+  assign empty_o = free_count_q == count_t'(Depth) && !poisoned;
+
+  // requests from registered state
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      alloc_req_o[v] = '0;
+      alloc_req_o[v].valid = channel_q[v].request.valid;
+      alloc_req_o[v].head = channel_q[v].request.head;
+      alloc_req_o[v].tail = channel_q[v].request.tail;
+      alloc_req_o[v].held = channel_q[v].request.held;
+      alloc_req_o[v].route = channel_q[v].head.route;
+      alloc_req_o[v].out_port = channel_q[v].out_port;
+      alloc_req_o[v].out_vc = channel_q[v].out_vc;
+    end
+  end
+
+  // event log and counters, departures first
+  always_comb begin
+    cut_log = '0;
+    if (!(departure_q.valid && (departure_q.drained || departure_q.discarded))) begin
+      for (int v = NumVcs - 1; v >= 0; v--) begin
+        if (cut_q[v]) begin
+          cut_log = NumVcs'(1) << v;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+      count_o <= '0;
+    end else begin
+      event_o <= '0;
+      count_o <= '0;
+      if (departure_q.valid && (departure_q.drained || departure_q.discarded)) begin
+        event_o.valid <= 1'b1;
+        event_o.kind <= departure_q.discarded ? EventUnreachable : EventDrain;
+        event_o.port <= PortWidth'(Port);
+        event_o.epoch <= departure_word.epoch;
+        event_o.info <= {3'b000, departure_q.stale, departure_q.vc};
+        event_o.header <= departure_word;
+        count_o[NodeCountUnreachable] <= departure_q.discarded;
+        count_o[NodeCountDrained] <= departure_q.drained;
+      end else begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (cut_log[v]) begin
+            event_o.valid  <= 1'b1;
+            event_o.kind   <= EventCut;
+            event_o.port   <= PortWidth'(Port);
+            event_o.epoch  <= header_q[v].epoch;
+            event_o.info   <= 7'(v);
+            event_o.header <= header_q[v];
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the reset only disables the checks, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  assert property (write_valid |-> free_count_q != '0)
+  else $error("agr_input_unit: flit arrived with the buffer full");
+
+  assert property (grant_i.valid |-> grant_i.vc < VcWidth'(NumVcs) && alloc_req_o[grant_i.vc].valid)
+  else $error("agr_input_unit: grant to a channel that did not request");
+
+  assert property (grant_i.valid |->
+                   grant_i.new_channel == (channel_q[grant_i.vc].state == ChanRouted))
+  else $error("agr_input_unit: new_channel does not match the channel state");
+
+  assert property (compute_arrival |-> $past(lookahead_i.valid))
+  else $error("agr_input_unit: head arrived without a lookahead read");
+
+  assert property (write_valid && write_vc != VcControl |-> write_head == !open_q[write_vc])
+  else $error("agr_input_unit: head inside a worm or body outside one");
+
+  assert property (computed_unreachable == computed_route.discard)
+  else $error("agr_input_unit: discard without an unreachable destination");
+
+  assert property (rx_control |-> rx_flit_i.ftype == FlitHeadTail)
+  else $error("agr_input_unit: control flit is not a single-flit packet");
+
+  count_t buffered;
+  always_comb begin
+    buffered = free_count_q;
+    for (int v = 0; v < NumVcs; v++) begin
+      buffered += channel_q[v].count;
+    end
+  end
+
+  assert property (buffered == count_t'(Depth))
+  else $error("agr_input_unit: slots lost or duplicated");
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_channel_assertions
+    // the checks read only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    channel_t channel;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign channel = channel_q[v];
+
+    assert property (channel.state inside {ChanRouted, ChanReroute} |-> channel.count != '0)
+    else $error("agr_input_unit: routed channel without a head");
+
+    assert property (channel.poison && channel.count == '0 |-> channel.state == ChanActive)
+    else $error("agr_input_unit: pending poisoned tail without an open worm");
+
+    assert property (channel.state == ChanIdle |-> channel.count == '0)
+    else $error("agr_input_unit: idle channel holds flits");
+
+    assert property (channel.request.valid == (channel.state == ChanRouted ||
+                     (channel.state == ChanActive && (channel.count != '0 || channel.poison))))
+    else $error("agr_input_unit: registered request disagrees with the channel state");
+
+    assert property (channel.nonempty == (channel.count != '0) &&
+                     channel.holds_one == (channel.count == 1) &&
+                     channel.holds_two == (channel.count == 2) &&
+                     channel.holds_three == (channel.count == 3))
+    else $error("agr_input_unit: occupancy flags disagree with the count");
+
+    assert property (channel.request.valid |->
+                     channel.request.tail == (channel.count == '0 || channel.front_tail))
+    else $error("agr_input_unit: registered tail flag disagrees with the queue");
+  end
+`endif
+
+endmodule
