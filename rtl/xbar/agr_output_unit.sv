@@ -1,0 +1,211 @@
+module agr_output_unit
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    // eject and drain outputs have one channel and a plain credit counter
+    parameter bit Sink = 1'b0,
+    parameter type flit_t = agr_flit_t,
+    localparam int unsigned CreditWidth = $clog2(Cfg.BufDepth + 1)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // link
+    input  logic                                    tx_ready_i,
+    input  logic  [     NumVcs-1:0]                 tx_store_ok_i,
+    input  logic  [     NumVcs-1:0][FreedWidth-1:0] credit_return_i,
+    input  logic                                    credit_reset_i,
+    input  logic                                    sink_credit_i,
+    // allocation, cycle 2
+    output logic  [     NumVcs-1:0]                 avail_o,
+    output logic  [     NumVcs-1:0]                 send_ok_o,
+    output logic  [CreditWidth-1:0]                 free_credits_o,
+    output logic                                    free_credits_dec_o,
+    input  logic                                    send_valid_i,
+    input  logic  [    VcWidth-1:0]                 send_vc_i,
+    input  logic                                    send_new_i,
+    input  logic                                    send_tail_i,
+    // crossbar, cycle 3
+    input  logic                                    xbar_valid_i,
+    input  flit_t                                   xbar_flit_i,
+    output logic                                    tx_valid_o,
+    output flit_t                                   tx_flit_o
+);
+
+  // channel of the flit this output would send, known before the grant stands
+  logic [NumVcs-1:0] sent_vc;
+  logic [NumVcs-1:0] increment;
+
+  always_comb begin
+    sent_vc   = NumVcs'((2 ** VcWidth)'(1) << send_vc_i);
+    increment = send_valid_i ? sent_vc : '0;
+  end
+
+  if (!Sink) begin : g_torus
+    localparam int unsigned Reserved = Cfg.BufReserved;
+    localparam int unsigned Shared = Cfg.BufDepth - NumVcs * Cfg.BufReserved;
+    localparam logic [NumVcs-1:0] AdaptiveMask = NumVcs'({NumVcs - int'(VcAdaptive0) {1'b1}}) << VcAdaptive0;
+
+    logic [NumVcs-1:0][CreditWidth-1:0] occupancy_q, occupancy_d, occupancy_pre;
+    logic [NumVcs-1:0] free_q, free_d;
+    logic [NumVcs-1:0] can_send_q, can_send_d;
+    logic [NumVcs-1:0] low_now, low_after;
+    logic [CreditWidth-1:0] shared_pre;
+    logic [CreditWidth-1:0] reserved_free;
+    logic shared_now, shared_after, shared_increment;
+
+    // occupancy after this cycle's credits, before this cycle's flit
+    always_comb begin
+      shared_pre = '0;
+      reserved_free = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (credit_reset_i || CreditWidth'(credit_return_i[v]) > occupancy_q[v]) begin
+          occupancy_pre[v] = '0;
+        end else begin
+          occupancy_pre[v] = occupancy_q[v] - CreditWidth'(credit_return_i[v]);
+        end
+        low_now[v]   = occupancy_pre[v] < CreditWidth'(Reserved);
+        low_after[v] = occupancy_pre[v] + CreditWidth'(1) < CreditWidth'(Reserved);
+        if (!low_now[v]) begin
+          shared_pre += occupancy_pre[v] - CreditWidth'(Reserved);
+        end else if (AdaptiveMask[v]) begin
+          reserved_free += CreditWidth'(Reserved) - occupancy_pre[v];
+        end
+      end
+      shared_now   = shared_pre < CreditWidth'(Shared);
+      shared_after = shared_pre + CreditWidth'(1) < CreditWidth'(Shared);
+    end
+
+    // send_valid_i arrives last, so it only selects between precomputed results
+    logic [NumVcs-1:0] can_send_idle, can_send_sent;
+
+    assign shared_increment = |(sent_vc & ~low_now);
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        occupancy_d[v] = occupancy_pre[v] + CreditWidth'(increment[v]);
+        can_send_idle[v] = low_now[v] || shared_now;
+        can_send_sent[v] = (sent_vc[v] ? low_after[v] : low_now[v])
+            || (shared_increment ? shared_after : shared_now);
+      end
+      can_send_d = send_valid_i ? can_send_sent : can_send_idle;
+    end
+
+    assign free_credits_o = CreditWidth'(Shared) - shared_pre + reserved_free;
+    assign free_credits_dec_o = send_valid_i && |(sent_vc & (AdaptiveMask | ~low_now));
+
+    // channel 0 carries single-flit packets and is never held
+    always_comb begin
+      free_d = free_q;
+      if (send_valid_i && send_tail_i) begin
+        free_d = free_q | sent_vc;
+      end else if (send_valid_i && send_new_i) begin
+        free_d = free_q & ~sent_vc;
+      end
+      free_d[VcControl] = 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        occupancy_q <= '0;
+        free_q <= '1;
+        can_send_q <= '1;
+      end else begin
+        occupancy_q <= occupancy_d;
+        free_q <= free_d;
+        can_send_q <= can_send_d;
+      end
+    end
+
+    assign avail_o   = free_q & tx_store_ok_i & can_send_q & {NumVcs{tx_ready_i}};
+    assign send_ok_o = can_send_q & {NumVcs{tx_ready_i}};
+
+    // verilator lint_off UNUSED
+    // sink credits have no meaning on a torus output
+    logic unused_sink;
+    assign unused_sink = sink_credit_i;
+    // verilator lint_on UNUSED
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i |-> can_send_q[send_vc_i] && tx_ready_i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && send_new_i |-> free_q[send_vc_i] && tx_store_ok_i[send_vc_i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && !send_new_i && send_vc_i != VcControl |-> !free_q[send_vc_i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> send_vc_i < VcWidth'(NumVcs));
+    for (genvar v = 0; v < NumVcs; v++) begin : g_checks
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !credit_reset_i |-> CreditWidth'(credit_return_i[v]) <= occupancy_q[v]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          occupancy_q[v] <= CreditWidth'(Cfg.BufDepth));
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) shared_pre <= CreditWidth'(Shared));
+  end else begin : g_sink
+    localparam int unsigned SinkWidth = $clog2(Cfg.EjectDepth + 1);
+
+    logic [SinkWidth-1:0] credit_q, credit_d, credit_pre;
+    logic free_q, free_d;
+    logic can_send_q, can_send_d;
+
+    assign credit_pre = credit_q + SinkWidth'(sink_credit_i);
+    assign credit_d   = credit_pre - SinkWidth'(send_valid_i);
+    assign can_send_d = send_valid_i ? credit_pre > SinkWidth'(1) : credit_pre != '0;
+
+    always_comb begin
+      free_d = free_q;
+      if (send_valid_i) begin
+        if (send_tail_i) begin
+          free_d = 1'b1;
+        end else if (send_new_i) begin
+          free_d = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q <= SinkWidth'(Cfg.EjectDepth);
+        free_q <= 1'b1;
+        can_send_q <= Cfg.EjectDepth != 0;
+      end else begin
+        credit_q <= credit_d;
+        free_q <= free_d;
+        can_send_q <= can_send_d;
+      end
+    end
+
+    assign avail_o = NumVcs'({free_q && can_send_q});
+    assign send_ok_o = NumVcs'(can_send_q);
+    assign free_credits_o = '0;
+    assign free_credits_dec_o = 1'b0;
+
+    // verilator lint_off UNUSED
+    // a sink has no link behind it
+    logic unused_link;
+    assign unused_link = tx_ready_i ^ (^tx_store_ok_i) ^ (^credit_return_i) ^ credit_reset_i
+        ^ (^increment) ^ (^sent_vc);
+    // verilator lint_on UNUSED
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> can_send_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> send_vc_i == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i && send_new_i |-> free_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && !send_new_i |-> !free_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= SinkWidth'(Cfg.EjectDepth));
+  end
+
+  // output register, cycle 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_valid_o <= 1'b0;
+    end else begin
+      tx_valid_o <= xbar_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xbar_valid_i) begin
+      tx_flit_o <= xbar_flit_i;
+    end
+  end
+
+endmodule
