@@ -1,0 +1,117 @@
+#ifndef AGR_MODEL_H
+#define AGR_MODEL_H
+
+#include <stdint.h>
+
+#if defined(AGR_MODEL_STANDALONE)
+typedef uint32_t svBitVecVal;
+#elif defined(__has_include)
+#if __has_include("svdpi.h")
+#include "svdpi.h"
+#else
+typedef uint32_t svBitVecVal;
+#endif
+#else
+#include "svdpi.h"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ports and channels as in agr_pkg */
+#define AGR_PORT_XPLUS 0
+#define AGR_PORT_XMINUS 1
+#define AGR_PORT_YPLUS 2
+#define AGR_PORT_YMINUS 3
+#define AGR_PORT_ZPLUS 4
+#define AGR_PORT_ZMINUS 5
+#define AGR_PORT_NODE 6
+#define AGR_PORT_SERVICE 7
+#define AGR_NUM_TORUS_PORTS 6
+#define AGR_MAX_NODES 4096
+#define AGR_NUM_EPOCHS 4
+
+/* agr_table_entry_t */
+#define AGR_ENTRY_UP_PORT(e) ((e) & 7)
+#define AGR_ENTRY_DOWN_PORT(e) (((e) >> 3) & 7)
+#define AGR_ENTRY_DOWN_VALID(e) (((e) >> 6) & 1)
+#define AGR_ENTRY_REACHABLE(e) (((e) >> 7) & 1)
+#define AGR_ENTRY_DRAIN(e) (((e) >> 8) & 1)
+#define AGR_ENTRY_PARITY(e) (((e) >> 9) & 1)
+
+/* escape route decision */
+#define AGR_ESC_FORWARD 0
+#define AGR_ESC_DRAIN 1
+#define AGR_ESC_DISCARD 2
+#define AGR_ESC_PORT(r) ((r) & 7)
+#define AGR_ESC_PHASE_DOWN(r) (((r) >> 3) & 1)
+#define AGR_ESC_EPOCH(r) (((r) >> 4) & 3)
+#define AGR_ESC_ACTION(r) (((r) >> 6) & 3)
+#define AGR_ESC_REASON(r) (((r) >> 8) & 15)
+
+#define AGR_REASON_NONE 0
+#define AGR_REASON_DRAIN_FLAG 1
+#define AGR_REASON_NO_DOWN_PORT 2
+#define AGR_REASON_FOREIGN_EPOCH 3
+#define AGR_REASON_PORT_DOWN 4
+#define AGR_REASON_UNREACHABLE 5
+#define AGR_REASON_NO_TABLE 6
+
+/* scoreboard results */
+#define AGR_SB_OK 0
+#define AGR_SB_UNKNOWN_ID 1
+#define AGR_SB_DUPLICATE 2
+#define AGR_SB_WRONG_NODE 3
+#define AGR_SB_CORRUPT 4
+#define AGR_SB_POISON_UNMATCHED 5
+#define AGR_SB_ESCAPE_ORDER 6
+#define AGR_SB_INTERLEAVE 7
+#define AGR_SB_BAD_ARGUMENT 8
+
+/* torus and links */
+int agr_model_reset(int size_x, int size_y, int size_z);
+int agr_model_node(int x, int y, int z);
+int agr_model_neighbor(int node, int port);
+int agr_model_link_set(int node, int port, int up);
+int agr_model_live_ports(int node);
+
+/* table versions */
+int agr_model_build(int epoch);
+int agr_model_level(int epoch, int node);
+int agr_model_parent(int epoch, int node);
+int agr_model_up_dirs(int epoch, int node);
+int agr_model_entry(int epoch, int node, int dst, int base_epoch);
+int agr_model_entry_pair(int epoch, int node, int pair, int base_epoch);
+
+/* table banks of one node */
+int agr_model_node_begin(int node, int epoch);
+int agr_model_node_finish(int node);
+int agr_model_node_commit(int node, int epoch);
+int agr_model_node_active(int node);
+
+/* route compute */
+int agr_model_min_ports(int node, int dst, int live);
+int agr_model_nonmin_ports(int node, int dst, int in_port, int misroute, int limit, int live);
+int agr_model_escape_route(int node, int dst, int epoch, int phase_down, int live);
+
+/* scoreboard */
+long long agr_model_hash(long long hash, const svBitVecVal *flit, int head);
+int agr_model_sb_expect(long long id, int src, int dst, int length, long long hash);
+int agr_model_sb_deliver(long long id, int node, int length, long long hash);
+int agr_model_sb_cut(int node, int port, int src, int dst);
+int agr_model_sb_poison(long long id, int node);
+int agr_model_sb_drain(long long id, int node);
+int agr_model_sb_lost(int node, int src, int dst);
+int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down);
+int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id);
+int agr_model_sb_errors(void);
+int agr_model_sb_drained(void);
+int agr_model_sb_final(void);
+void agr_model_verbose(int level);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

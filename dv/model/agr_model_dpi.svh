@@ -1,0 +1,144 @@
+`ifndef AGR_MODEL_DPI_SVH
+`define AGR_MODEL_DPI_SVH
+
+// torus and links
+import "DPI-C" function int agr_model_reset(
+  input int size_x,
+  input int size_y,
+  input int size_z
+);
+import "DPI-C" function int agr_model_node(
+  input int x,
+  input int y,
+  input int z
+);
+import "DPI-C" function int agr_model_neighbor(
+  input int node,
+  input int port
+);
+import "DPI-C" function int agr_model_link_set(
+  input int node,
+  input int port,
+  input int up
+);
+import "DPI-C" function int agr_model_live_ports(input int node);
+
+// table versions
+import "DPI-C" function int agr_model_build(input int epoch);
+import "DPI-C" function int agr_model_level(
+  input int epoch,
+  input int node
+);
+import "DPI-C" function int agr_model_parent(
+  input int epoch,
+  input int node
+);
+import "DPI-C" function int agr_model_up_dirs(
+  input int epoch,
+  input int node
+);
+import "DPI-C" function int agr_model_entry(
+  input int epoch,
+  input int node,
+  input int dst,
+  input int base_epoch
+);
+import "DPI-C" function int agr_model_entry_pair(
+  input int epoch,
+  input int node,
+  input int pair,
+  input int base_epoch
+);
+
+// table banks of one node
+import "DPI-C" function int agr_model_node_begin(
+  input int node,
+  input int epoch
+);
+import "DPI-C" function int agr_model_node_finish(input int node);
+import "DPI-C" function int agr_model_node_commit(
+  input int node,
+  input int epoch
+);
+import "DPI-C" function int agr_model_node_active(input int node);
+
+// route compute
+import "DPI-C" function int agr_model_min_ports(
+  input int node,
+  input int dst,
+  input int live
+);
+import "DPI-C" function int agr_model_nonmin_ports(
+  input int node,
+  input int dst,
+  input int in_port,
+  input int misroute,
+  input int limit,
+  input int live
+);
+import "DPI-C" function int agr_model_escape_route(
+  input int node,
+  input int dst,
+  input int epoch,
+  input int phase_down,
+  input int live
+);
+
+// scoreboard
+import "DPI-C" function longint agr_model_hash(
+  input longint         hash,
+  input bit     [255:0] flit,
+  input int             head
+);
+import "DPI-C" function int agr_model_sb_expect(
+  input longint id,
+  input int     src,
+  input int     dst,
+  input int     length,
+  input longint hash
+);
+import "DPI-C" function int agr_model_sb_deliver(
+  input longint id,
+  input int     node,
+  input int     length,
+  input longint hash
+);
+import "DPI-C" function int agr_model_sb_cut(
+  input int node,
+  input int port,
+  input int src,
+  input int dst
+);
+import "DPI-C" function int agr_model_sb_poison(
+  input longint id,
+  input int     node
+);
+import "DPI-C" function int agr_model_sb_drain(
+  input longint id,
+  input int     node
+);
+import "DPI-C" function int agr_model_sb_lost(
+  input int node,
+  input int src,
+  input int dst
+);
+import "DPI-C" function int agr_model_sb_hop(
+  input longint id,
+  input int     node,
+  input int     port,
+  input int     epoch,
+  input int     phase_down
+);
+import "DPI-C" function int agr_model_sb_flit(
+  input int     node,
+  input int     port,
+  input int     vc,
+  input int     ftype,
+  input longint id
+);
+import "DPI-C" function int agr_model_sb_errors();
+import "DPI-C" function int agr_model_sb_drained();
+import "DPI-C" function int agr_model_sb_final();
+import "DPI-C" function void agr_model_verbose(input int level);
+
+`endif

@@ -1,0 +1,460 @@
+#include "agr_model.h"
+
+#include <stdio.h>
+#include <string.h>
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s\n", name);
+  }
+}
+
+static void check_equal(long long seen, long long expected, const char *name) {
+  if (seen == expected) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: %lld, expected %lld (0x%llx, expected 0x%llx)\n", name, seen, expected, seen, expected);
+  }
+}
+
+/*
+ * the ternary 2-cube of "Performance Evaluation of Dynamic Network Reconfiguration using
+ * Detour-UD Routing", sections 2.1 and 2.2, names a node by two digits "ab". they are read here as
+ * x = a and y = b, so "ab" is node {z=0, y=b, x=a}. only this reading sends its up path from 22
+ * to 00 through 02 when ties go to the lower port.
+ */
+static int paper(int digits) { return ((digits % 10) << 4) | (digits / 10); }
+
+/* follows the entries of one version from src to dst, returns the hops taken or -1 */
+static int walk(int epoch, int src, int dst, int *nodes, int max_nodes) {
+  int node = src;
+  int phase_down = 0;
+  int hops = 0;
+  nodes[0] = src;
+  while (node != dst) {
+    int entry = agr_model_entry(epoch, node, dst, -1);
+    int port;
+    if (entry < 0 || !AGR_ENTRY_REACHABLE(entry)) return -1;
+    if (phase_down) {
+      if (!AGR_ENTRY_DOWN_VALID(entry)) return -1;
+      port = AGR_ENTRY_DOWN_PORT(entry);
+    } else {
+      port = AGR_ENTRY_UP_PORT(entry);
+    }
+    if (!((agr_model_up_dirs(epoch, node) >> port) & 1)) {
+      phase_down = 1;
+    } else if (phase_down) {
+      return -1;
+    }
+    node = agr_model_neighbor(node, port);
+    if (++hops >= max_nodes) return -1;
+    nodes[hops] = node;
+  }
+  return hops;
+}
+
+static int walk_is(int epoch, int src, int dst, const int *expected, int count) {
+  int nodes[64];
+  int hops = walk(epoch, src, dst, nodes, 64);
+  int i;
+  if (hops != count - 1) return 0;
+  for (i = 0; i < count; i++)
+    if (nodes[i] != expected[i]) return 0;
+  return 1;
+}
+
+static void test_ternary_cube(void) {
+  int node;
+  int n11_20_first[] = {paper(11), paper(10), paper(20)};
+  int n11_20_second[] = {paper(11), paper(1), paper(0), paper(20)};
+  int n22_00[] = {paper(22), paper(2), paper(0)};
+  int entry;
+  int result;
+
+  agr_model_reset(3, 3, 1);
+  agr_model_build(0);
+  check_equal(agr_model_level(0, paper(0)), 0, "ternary fault-free root level");
+  check_equal(agr_model_level(0, paper(10)), 1, "ternary fault-free level of 10");
+  check_equal(agr_model_level(0, paper(11)), 2, "ternary fault-free level of 11");
+  check_equal(agr_model_entry(0, paper(10), paper(20), -1) & (1 << 8), 0, "first table has no drain flags");
+
+  /* channel 00-10 fails */
+  agr_model_link_set(paper(0), AGR_PORT_XPLUS, 0);
+  check_equal(agr_model_neighbor(paper(0), AGR_PORT_XPLUS), paper(10), "00 reaches 10 through X+");
+  agr_model_build(1);
+  check_equal(agr_model_level(1, paper(10)), 2, "first fault, level of 10");
+  check_equal(agr_model_parent(1, paper(10)), paper(20), "first fault, parent of 10");
+  check_equal(agr_model_up_dirs(1, paper(10)), 1 << AGR_PORT_XPLUS, "first fault, 10 has one up channel, to 20");
+  check((agr_model_up_dirs(1, paper(11)) >> AGR_PORT_YMINUS) & 1, "first fault, 11 to 10 is up at equal level");
+  check(walk_is(1, paper(11), paper(20), n11_20_first, 3), "first fault, path 11-10-20");
+  check(walk_is(1, paper(22), paper(0), n22_00, 3), "first fault, path 22-02-00");
+
+  /* channel 10-20 fails as well */
+  agr_model_link_set(paper(10), AGR_PORT_XPLUS, 0);
+  agr_model_build(2);
+  check_equal(agr_model_level(2, paper(10)), 3, "second fault, level of 10");
+  check_equal(agr_model_up_dirs(2, paper(10)), (1 << AGR_PORT_YPLUS) | (1 << AGR_PORT_YMINUS),
+              "second fault, 10 has two up channels");
+  check(walk_is(2, paper(11), paper(20), n11_20_second, 4), "second fault, path 11-01-00-20");
+  check(walk_is(2, paper(22), paper(0), n22_00, 3), "second fault, path 22-02-00");
+
+  entry = agr_model_entry(2, paper(10), paper(20), 1);
+  check_equal(AGR_ENTRY_UP_PORT(entry), AGR_PORT_YPLUS, "second fault, 10 to 20 leaves towards 11");
+  check_equal(AGR_ENTRY_DRAIN(entry), 1, "drain flag at 10 for destination 20");
+  check_equal(AGR_ENTRY_DOWN_VALID(entry), 0, "second fault, 10 has no down path to 20");
+  check_equal(AGR_ENTRY_PARITY(entry), 1, "parity of the drained entry");
+  check_equal(entry, 0x382, "entry of 10 for 20, second fault");
+  check_equal(AGR_ENTRY_DRAIN(agr_model_entry(2, paper(10), paper(20), -1)), 0, "no drain without a base");
+
+  for (node = 0; node < 2; node++) {
+    int at = node == 0 ? paper(22) : paper(2);
+    int first = agr_model_entry(1, at, paper(0), 0);
+    int second = agr_model_entry(2, at, paper(0), 1);
+    check_equal(AGR_ENTRY_DRAIN(second), 0, "no drain on the common path 22-02-00");
+    check_equal(second & 0xff, first & 0xff, "common path entries equal in both versions");
+  }
+
+  /* escape heads under the banks of nodes 10 and 02 */
+  agr_model_node_begin(paper(10), 1);
+  agr_model_node_finish(paper(10));
+  check_equal(agr_model_node_commit(paper(10), 2), -1, "commit of a wrong epoch is refused");
+  check_equal(agr_model_node_commit(paper(10), 1), 0, "commit of epoch 1");
+  result = agr_model_escape_route(paper(10), paper(20), 1, 0, 0x3f & ~(1 << AGR_PORT_XMINUS));
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_FORWARD, "epoch 1 escape head at 10 goes on");
+  check_equal(AGR_ESC_PORT(result), AGR_PORT_XPLUS, "epoch 1 escape head at 10 takes X+");
+  check_equal(AGR_ESC_PHASE_DOWN(result), 0, "epoch 1 escape head at 10 stays up");
+
+  agr_model_node_begin(paper(10), 2);
+  result = agr_model_escape_route(paper(10), paper(20), 2, 0, -1);
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_FOREIGN_EPOCH, "a writing bank is never used");
+  agr_model_node_finish(paper(10));
+  result = agr_model_escape_route(paper(10), paper(20), 2, 0, -1);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_FORWARD, "epoch 2 head uses the ready bank");
+  check_equal(AGR_ESC_PORT(result), AGR_PORT_YPLUS, "epoch 2 head at 10 takes Y+");
+  agr_model_node_commit(paper(10), 2);
+  check_equal(agr_model_node_begin(paper(10), 0), -1, "a skipped epoch is refused at begin");
+  check_equal(agr_model_node_active(paper(10)), 2, "active epoch of 10");
+  result = agr_model_escape_route(paper(10), paper(20), 1, 0, -1);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_DRAIN, "packet 11 to 20 is drained at 10 after commit");
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_DRAIN_FLAG, "drained by the drain flag");
+  result = agr_model_escape_route(paper(10), paper(20), 0, 0, -1);
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_FOREIGN_EPOCH, "two epochs old is drained");
+
+  agr_model_node_begin(paper(2), 1);
+  agr_model_node_finish(paper(2));
+  agr_model_node_commit(paper(2), 1);
+  agr_model_node_begin(paper(2), 2);
+  agr_model_node_finish(paper(2));
+  agr_model_node_commit(paper(2), 2);
+  check_equal(agr_model_node_active(paper(2)), 2, "active epoch of 02");
+  result = agr_model_escape_route(paper(2), paper(0), 1, 0, -1);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_FORWARD, "packet 22 to 00 goes on at 02");
+  check_equal(AGR_ESC_EPOCH(result), 2, "and is restamped with epoch 2");
+  check_equal(AGR_ESC_PORT(result), AGR_PORT_YPLUS, "02 to 00 through Y+");
+  result = agr_model_escape_route(paper(2), paper(0), 1, 0, 1 << AGR_PORT_XPLUS);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_DRAIN, "escape head whose port is down");
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_PORT_DOWN, "drained because its port is down");
+  result = agr_model_escape_route(paper(2), paper(0), 1, 1, -1);
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_NO_DOWN_PORT, "old down-phase head with no down path");
+  result = agr_model_escape_route(paper(1), paper(0), 0, 0, -1);
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_NO_TABLE, "no active table drains an escape head");
+}
+
+static int ring_distance(int a, int k) { return a < k - a ? a : k - a; }
+
+/* independent check: forward search over (node, phase) from every first hop */
+static int legal_distance(int epoch, int from, int phase_down, int dst) {
+  int distance[4096][2];
+  int queue[8192];
+  int head = 0;
+  int tail = 0;
+  int i;
+  for (i = 0; i < 4096; i++) distance[i][0] = distance[i][1] = -1;
+  distance[from][phase_down] = 0;
+  queue[tail++] = from * 2 + phase_down;
+  while (head < tail) {
+    int state = queue[head++];
+    int node = state >> 1;
+    int phase = state & 1;
+    int port;
+    if (node == dst) return distance[node][phase];
+    for (port = 0; port < 6; port++) {
+      int next;
+      int up;
+      if (!((agr_model_live_ports(node) >> port) & 1)) continue;
+      next = agr_model_neighbor(node, port);
+      up = (agr_model_up_dirs(epoch, node) >> port) & 1;
+      if (up && phase) continue;
+      if (distance[next][!up] < 0) {
+        distance[next][!up] = distance[node][phase] + 1;
+        queue[tail++] = next * 2 + !up;
+      }
+    }
+  }
+  return -1;
+}
+
+static int tables_agree(int epoch, int *nodes, int count) {
+  int s;
+  int d;
+  int bad = 0;
+  for (s = 0; s < count; s++)
+    for (d = 0; d < count; d++) {
+      int src = nodes[s];
+      int dst = nodes[d];
+      int entry = agr_model_entry(epoch, src, dst, -1);
+      int best = -1;
+      int best_down = -1;
+      int best_port = 0;
+      int best_down_port = 0;
+      int port;
+      if (src == dst) {
+        if (entry != 0xf6) bad++;
+        continue;
+      }
+      for (port = 0; port < 6; port++) {
+        int next;
+        int up;
+        int length;
+        if (!((agr_model_live_ports(src) >> port) & 1)) continue;
+        next = agr_model_neighbor(src, port);
+        up = (agr_model_up_dirs(epoch, src) >> port) & 1;
+        length = legal_distance(epoch, next, !up, dst);
+        if (length >= 0 && (best < 0 || length < best)) {
+          best = length;
+          best_port = port;
+        }
+        if (!up && length >= 0 && (best_down < 0 || length < best_down)) {
+          best_down = length;
+          best_down_port = port;
+        }
+      }
+      if (best < 0) {
+        if (entry != 0) bad++;
+        continue;
+      }
+      if (!AGR_ENTRY_REACHABLE(entry) || AGR_ENTRY_UP_PORT(entry) != best_port) bad++;
+      if (AGR_ENTRY_DOWN_VALID(entry) != (best_down >= 0)) bad++;
+      if (best_down >= 0 && AGR_ENTRY_DOWN_PORT(entry) != best_down_port) bad++;
+    }
+  return bad;
+}
+
+static void test_torus_4x4x2(void) {
+  int nodes[32];
+  int count = 0;
+  int x;
+  int y;
+  int z;
+  int level_errors = 0;
+  int up_errors = 0;
+
+  agr_model_reset(4, 4, 2);
+  agr_model_build(0);
+  for (z = 0; z < 2; z++)
+    for (y = 0; y < 4; y++)
+      for (x = 0; x < 4; x++) {
+        int node = agr_model_node(x, y, z);
+        int port;
+        nodes[count++] = node;
+        if (agr_model_level(0, node) != ring_distance(x, 4) + ring_distance(y, 4) + z) level_errors++;
+        for (port = 0; port < 6; port++) {
+          int other = agr_model_neighbor(node, port);
+          int up = (agr_model_up_dirs(0, node) >> port) & 1;
+          int other_up = (agr_model_up_dirs(0, other) >> (port ^ 1)) & 1;
+          if (up != (agr_model_level(0, other) < agr_model_level(0, node)) || up == other_up) up_errors++;
+        }
+      }
+  check_equal(level_errors, 0, "4x4x2 levels are the ring distances from node 0");
+  check_equal(up_errors, 0, "4x4x2 every link is up one way and down the other");
+  check_equal(agr_model_up_dirs(0, agr_model_node(1, 0, 0)), 1 << AGR_PORT_XMINUS, "4x4x2 up channels of 001");
+  check_equal(agr_model_up_dirs(0, agr_model_node(2, 2, 1)), 0x3f, "4x4x2 node 122 at the diameter is all up");
+  check_equal(agr_model_level(0, agr_model_node(2, 2, 1)), 5, "4x4x2 diameter is 5");
+  check_equal(agr_model_parent(0, agr_model_node(1, 1, 0)), agr_model_node(1, 0, 0), "parent of 011 is 001");
+  check_equal(agr_model_parent(0, agr_model_node(2, 2, 1)), agr_model_node(2, 2, 0), "parent of 122 is 022");
+  check_equal(agr_model_up_dirs(0, agr_model_node(0, 0, 0)), 0, "the root has no up channel");
+  check_equal(tables_agree(0, nodes, count), 0, "4x4x2 fault-free tables agree with a forward search");
+
+  /* a link of node 0 down moves its far end one level away */
+  agr_model_link_set(0, AGR_PORT_ZPLUS, 0);
+  agr_model_build(1);
+  check_equal(agr_model_level(1, agr_model_node(0, 0, 1)), 1, "Z- of node 0 still reaches 100");
+  agr_model_link_set(0, AGR_PORT_ZMINUS, 0);
+  agr_model_build(2);
+  check_equal(agr_model_level(2, agr_model_node(0, 0, 1)), 3, "both Z links of node 0 down");
+  check_equal(agr_model_parent(2, agr_model_node(0, 0, 1)), agr_model_node(1, 0, 1), "parent of 100 is 101");
+  check_equal(tables_agree(2, nodes, count), 0, "4x4x2 tables with two links down agree with a forward search");
+
+  /* node 0 cut off: the root moves to the lowest node that still has a link */
+  agr_model_link_set(0, AGR_PORT_XPLUS, 0);
+  agr_model_link_set(0, AGR_PORT_XMINUS, 0);
+  agr_model_link_set(0, AGR_PORT_YPLUS, 0);
+  agr_model_link_set(0, AGR_PORT_YMINUS, 0);
+  agr_model_build(3);
+  check_equal(agr_model_level(3, agr_model_node(1, 0, 0)), 0, "root moves to 001 when node 0 is cut off");
+  check_equal(agr_model_level(3, 0), -1, "a cut-off node has no level");
+  check_equal(agr_model_entry(3, agr_model_node(1, 0, 0), 0, -1), 0, "a cut-off node is unreachable");
+  check_equal(tables_agree(3, nodes, count), 0, "4x4x2 tables with node 0 cut off agree with a forward search");
+}
+
+static void test_random_faults(void) {
+  unsigned int seed = 12345;
+  int nodes[32];
+  int count;
+  int trial;
+  int bad = 0;
+
+  for (trial = 0; trial < 8; trial++) {
+    int cut;
+    agr_model_reset(4, 4, 2);
+    for (cut = 0; cut < 2 + trial; cut++) {
+      seed = seed * 1103515245u + 12345u;
+      agr_model_link_set(agr_model_node((seed >> 8) & 3, (seed >> 10) & 3, (seed >> 12) & 1), (seed >> 16) % 6, 0);
+    }
+    agr_model_build(trial & 3);
+    for (count = 0; count < 32; count++) nodes[count] = agr_model_node(count & 3, (count >> 2) & 3, count >> 4);
+    bad += tables_agree(trial & 3, nodes, count);
+  }
+  check_equal(bad, 0, "4x4x2 tables under random link faults agree with a forward search");
+}
+
+static void test_candidates(void) {
+  int corner = agr_model_node(3, 0, 0);
+  agr_model_reset(4, 4, 2);
+
+  /* dateline: x = 3 to x = 0 is one hop through the wraparound link */
+  check_equal(agr_model_min_ports(corner, 0, -1), 1 << AGR_PORT_XPLUS, "dateline minimal is X+");
+  check_equal(agr_model_min_ports(0, corner, -1), 1 << AGR_PORT_XMINUS, "dateline back is X-");
+  check_equal(agr_model_min_ports(0, agr_model_node(2, 0, 0), -1), 0x03, "half ring gives both X ports");
+  check_equal(agr_model_min_ports(0, agr_model_node(2, 2, 1), -1), 0x3f, "half rings in every dimension");
+  check_equal(agr_model_min_ports(0, agr_model_node(1, 3, 1), -1), 0x39, "X+, Y- and both Z");
+  check_equal(agr_model_nonmin_ports(0, agr_model_node(2, 2, 1), AGR_PORT_NODE, 0, 7, -1), 0,
+              "no non-minimal port when every port is minimal");
+  check_equal(agr_model_min_ports(corner, corner, -1), 0, "no candidate at the destination");
+
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_XMINUS, 1, 2, -1), 0x3c,
+              "non-minimal below the limit, without the arrival port");
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_XMINUS, 2, 2, -1), 0, "none at the misroute limit");
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_NODE, 0, 0, -1), 0, "none with limit 0");
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_NODE, 6, 7, -1), 0x3e, "injection excludes no port");
+
+  /* misroute limit reached at the dateline with the wraparound link down */
+  agr_model_link_set(corner, AGR_PORT_XPLUS, 0);
+  check_equal(agr_model_live_ports(corner), 0x3e, "X+ of 003 is down");
+  check_equal(agr_model_min_ports(corner, 0, -1), 0, "dateline minimal port removed when down");
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_YPLUS, 1, 2, -1), 0x3a, "below the limit it may misroute");
+  check_equal(agr_model_nonmin_ports(corner, 0, AGR_PORT_YPLUS, 2, 2, -1), 0, "at the limit it has no candidate");
+  check_equal(agr_model_min_ports(corner, 0, 0x3f), 1, "an explicit live mask overrides the model's");
+
+  /* a ring of two has both ports minimal, a ring of one none */
+  agr_model_reset(2, 1, 1);
+  check_equal(agr_model_min_ports(0, 1, -1), 0x03, "ring of two, both directions minimal");
+  check_equal(agr_model_live_ports(0), 0x03, "ring of one has its ports disabled");
+  check_equal(agr_model_neighbor(0, AGR_PORT_YPLUS), -1, "no neighbour in a dimension of size one");
+}
+
+static void test_entry_pair(void) {
+  int pair;
+  int even;
+  int odd;
+  agr_model_reset(3, 3, 1);
+  agr_model_build(0);
+  pair = paper(21) / 2;
+  even = agr_model_entry(0, paper(0), 2 * pair, -1);
+  odd = agr_model_entry(0, paper(0), 2 * pair + 1, -1);
+  check_equal(agr_model_entry_pair(0, paper(0), pair, -1), even | (odd << 16), "entry pair layout");
+  check_equal(agr_model_entry(0, paper(0), paper(0), -1), 0xf6, "own entry names the node port");
+  check_equal(AGR_ENTRY_REACHABLE(even), 1, "entry for 21 is reachable");
+  check_equal(odd, 0, "node 013 lies outside a 3x3x1 torus");
+  check_equal(agr_model_entry(0, paper(0), agr_model_node(0, 0, 0) + 0x300, -1), 0, "outside the torus");
+}
+
+static void test_scoreboard(void) {
+  svBitVecVal flit[8];
+  long long hash;
+  long long other;
+  int errors;
+
+  agr_model_verbose(0);
+  agr_model_reset(3, 3, 1);
+  agr_model_build(1);
+  memset(flit, 0, sizeof flit);
+  flit[3] = 0x1234;
+  hash = agr_model_hash(0, flit, 1);
+  flit[0] = 0xffff;
+  check_equal(agr_model_hash(0, flit, 1), hash, "routing word is left out of the hash");
+  check(agr_model_hash(0, flit, 0) != hash, "a body flit hashes every word");
+  other = agr_model_hash(hash, flit, 0);
+
+  check_equal(agr_model_sb_expect(1, paper(0), paper(22), 2, other), AGR_SB_OK, "expect");
+  check_equal(agr_model_sb_expect(1, paper(0), paper(22), 2, other), AGR_SB_DUPLICATE, "expect twice");
+  check_equal(agr_model_sb_deliver(1, paper(22), 2, other), AGR_SB_OK, "delivery");
+  check_equal(agr_model_sb_deliver(1, paper(22), 2, other), AGR_SB_DUPLICATE, "second delivery");
+  check_equal(agr_model_sb_deliver(7, paper(22), 2, other), AGR_SB_UNKNOWN_ID, "unknown packet");
+
+  agr_model_sb_expect(2, paper(0), paper(11), 1, hash);
+  check_equal(agr_model_sb_deliver(2, paper(10), 1, hash), AGR_SB_WRONG_NODE, "wrong node");
+  agr_model_sb_expect(3, paper(0), paper(11), 1, hash);
+  check_equal(agr_model_sb_deliver(3, paper(11), 1, hash + 1), AGR_SB_CORRUPT, "payload changed");
+
+  agr_model_sb_expect(4, paper(1), paper(21), 3, hash);
+  check_equal(agr_model_sb_poison(4, paper(21)), AGR_SB_POISON_UNMATCHED, "poison with no cut");
+  agr_model_sb_cut(paper(11), AGR_PORT_YPLUS, paper(1), paper(21));
+  check_equal(agr_model_sb_poison(4, paper(21)), AGR_SB_OK, "poison matched to a cut");
+  check_equal(agr_model_sb_poison(4, paper(21)), AGR_SB_POISON_UNMATCHED, "a cut matches one fragment");
+  check_equal(agr_model_sb_deliver(4, paper(21), 3, hash), AGR_SB_OK, "looped-back packet delivered whole");
+
+  /* escape hops under epoch 1 of the ternary cube, all links up */
+  agr_model_sb_expect(5, paper(21), paper(12), 1, hash);
+  check_equal(agr_model_sb_hop(5, paper(21), AGR_PORT_XMINUS, 1, 0), AGR_SB_OK, "up hop 21 to 11");
+  check_equal(agr_model_sb_hop(5, paper(11), AGR_PORT_XMINUS, 1, 0), AGR_SB_OK, "up hop 11 to 01");
+  check_equal(agr_model_sb_hop(5, paper(1), AGR_PORT_YPLUS, 1, 1), AGR_SB_OK, "down hop 01 to 02");
+  check_equal(agr_model_sb_hop(5, paper(2), AGR_PORT_XPLUS, 1, 0), AGR_SB_ESCAPE_ORDER, "phase bit wrong");
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 1, 0), AGR_SB_ESCAPE_ORDER, "up after down");
+  agr_model_sb_drain(5, paper(12));
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 1, 0), AGR_SB_OK, "drain restarts the path");
+  check_equal(agr_model_sb_drained(), 1, "drain count");
+  check_equal(agr_model_sb_hop(5, paper(2), AGR_PORT_XPLUS, 1, 1), AGR_SB_OK, "down hop 02 to 12");
+  agr_model_build(2);
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 2, 0), AGR_SB_ESCAPE_ORDER,
+              "a restamped packet keeps its phase");
+  agr_model_sb_deliver(5, paper(12), 1, hash);
+
+  /* interleaving on one channel of one link */
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 1, 10), AGR_SB_OK, "head opens channel");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 3, 3, 11), AGR_SB_OK, "other channel is free");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 0, -1), AGR_SB_OK, "body with no id");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 0, 12), AGR_SB_INTERLEAVE, "body of another packet");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 2, 10), AGR_SB_OK, "tail closes channel");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 1, 13), AGR_SB_OK, "next head");
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 1, 14), AGR_SB_INTERLEAVE, "head while open");
+  agr_model_link_set(paper(0), AGR_PORT_XPLUS, 0);
+  check_equal(agr_model_sb_flit(paper(10), AGR_PORT_XMINUS, 2, 0, -1), AGR_SB_INTERLEAVE, "body after a cut");
+  agr_model_link_set(paper(0), AGR_PORT_XPLUS, 1);
+  check_equal(agr_model_sb_flit(paper(0), AGR_PORT_XPLUS, 2, 3, 15), AGR_SB_OK, "link down clears the channel");
+
+  agr_model_sb_expect(6, paper(0), paper(20), 1, hash);
+  agr_model_sb_expect(8, paper(0), paper(20), 1, hash);
+  agr_model_sb_lost(paper(10), paper(0), paper(20));
+  errors = agr_model_sb_errors();
+  check_equal(agr_model_sb_final() - errors, 1, "one undelivered packet is not excused by a logged loss");
+  agr_model_verbose(1);
+}
+
+int main(void) {
+  test_ternary_cube();
+  test_torus_4x4x2();
+  test_random_faults();
+  test_candidates();
+  test_entry_pair();
+  test_scoreboard();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}

@@ -1,0 +1,41 @@
+#!/bin/sh
+set -e
+model=$(dirname "$0")/agr_flood.m
+build=${1:-build/murphi}
+mkdir -p "$build"
+
+check() {
+  name=$1
+  shift
+  sed -e "" "$@" "$model" > "$build/$name.m"
+  rumur --quiet --pack-state off "$build/$name.m" -o "$build/$name.c"
+  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  if "$build/$name" > "$build/$name.log" 2>&1; then
+    echo "$name: $(grep -a 'states,' "$build/$name.log")"
+  else
+    echo "$name: FAILED, see $build/$name.log"
+    exit 1
+  fi
+}
+
+# each scope narrows the faults of the specified design to fit the time limit
+check one_fault \
+  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
+  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
+  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
+  -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
+  -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
+check two_faults_no_acks \
+  -e 's/ACKS: true;/ACKS: false;/' \
+  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
+  -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
+  -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
+check two_faults_far
+check two_faults_near \
+  -e 's/LATER_LINK: 2;/LATER_LINK: 1;/'
+check two_nodes \
+  -e 's/NUM_NODES: 4;/NUM_NODES: 2;/' \
+  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
+  -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
+  -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/' \
+  -e 's/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/'
