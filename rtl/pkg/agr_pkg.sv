@@ -90,10 +90,10 @@ package agr_pkg;
 
   // router-internal flit
   typedef struct packed {
-    logic                  poison;
-    agr_flit_type_e        ftype;
-    logic [VcWidth-1:0]    vc;
-    logic [FlitWidth-1:0]  data;
+    logic                 poison;
+    agr_flit_type_e       ftype;
+    logic [VcWidth-1:0]   vc;
+    logic [FlitWidth-1:0] data;
   } agr_flit_t;
 
   localparam int unsigned InternalFlitWidth = $bits(agr_flit_t);
@@ -113,14 +113,14 @@ package agr_pkg;
   } agr_fault_kind_e;
 
   typedef struct packed {
-    logic [FlitWidth-31:0]  reserved;
-    logic [SeqWidth-1:0]    last_seq;
-    agr_fault_kind_e        fault;
-    logic [PortWidth-1:0]   origin_port;
-    agr_node_t              origin;
-    logic [EpochWidth-1:0]  epoch;
-    logic                   spare;
-    agr_control_kind_e      kind;
+    logic [FlitWidth-31:0] reserved;
+    logic [SeqWidth-1:0]   last_seq;
+    agr_fault_kind_e       fault;
+    logic [PortWidth-1:0]  origin_port;
+    agr_node_t             origin;
+    logic [EpochWidth-1:0] epoch;
+    logic                  spare;
+    agr_control_kind_e     kind;
   } agr_control_flit_t;
 
   // link training field of the link word
@@ -133,16 +133,16 @@ package agr_pkg;
 
   // word beside every flit on the PHY, crc covers all other fields and the data
   typedef struct packed {
-    logic [CrcWidth-1:0]                 crc;
-    logic [NumVcs-1:0][FreedWidth-1:0]   freed;
-    logic                                replay_req;
-    logic [SeqWidth-1:0]                 ack;
-    agr_train_e                          train;
-    logic                                poison;
-    agr_flit_type_e                      ftype;
-    logic [VcWidth-1:0]                  vc;
-    logic [SeqWidth-1:0]                 seq;
-    logic                                is_data;
+    logic [CrcWidth-1:0]               crc;
+    logic [NumVcs-1:0][FreedWidth-1:0] freed;
+    logic                              replay_req;
+    logic [SeqWidth-1:0]               ack;
+    agr_train_e                        train;
+    logic                              poison;
+    agr_flit_type_e                    ftype;
+    logic [VcWidth-1:0]                vc;
+    logic [SeqWidth-1:0]               seq;
+    logic                              is_data;
   } agr_link_ctrl_t;
 
   localparam int unsigned CrcMessageWidth = $bits(agr_link_ctrl_t) - CrcWidth + FlitWidth;
@@ -154,9 +154,7 @@ package agr_pkg;
   } agr_phy_word_t;
 
   // phy port, request out of the router and response into it
-  typedef struct packed {
-    agr_phy_word_t word;
-  } agr_phy_req_t;
+  typedef struct packed {agr_phy_word_t word;} agr_phy_req_t;
 
   typedef struct packed {
     logic          los;
@@ -183,9 +181,9 @@ package agr_pkg;
   } agr_bank_state_e;
 
   typedef struct packed {
-    agr_bank_state_e              state;
-    logic [EpochWidth-1:0]        epoch;
-    logic [NumTorusPorts-1:0]     up_dirs;
+    agr_bank_state_e          state;
+    logic [EpochWidth-1:0]    epoch;
+    logic [NumTorusPorts-1:0] up_dirs;
   } agr_bank_info_t;
 
   // table state seen by every route compute, registered
@@ -196,108 +194,109 @@ package agr_pkg;
   } agr_table_state_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [NodeWidth-1:0]  index;
+    logic                 valid;
+    logic [NodeWidth-1:0] index;
   } agr_table_read_t;
 
   // shadow-bank write of one entry pair, broadcast to every copy
   typedef struct packed {
-    logic                       valid;
-    logic [NodeWidth-2:0]       pair;
-    agr_table_entry_t [1:0]     entries;
+    logic                   valid;
+    logic [NodeWidth-2:0]   pair;
+    agr_table_entry_t [1:0] entries;
   } agr_table_write_t;
 
   // route of one head, stored beside it in the buffer
   typedef struct packed {
-    logic                      eject;
-    logic                      drain;
-    logic                      discard;
-    logic                      escape;
-    logic [NumTorusPorts-1:0]  min_ports;
-    logic [NumTorusPorts-1:0]  nonmin_ports;
-    logic                      esc_valid;
-    logic [PortWidth-1:0]      esc_port;
-    logic                      esc_down;
-    logic [EpochWidth-1:0]     epoch;
-    logic                      bank;
+    logic                     eject;
+    logic                     drain;
+    logic                     discard;
+    logic                     escape;
+    logic [NumTorusPorts-1:0] min_ports;
+    logic [NumTorusPorts-1:0] nonmin_ports;
+    logic                     esc_valid;
+    logic [PortWidth-1:0]     esc_port;
+    logic                     esc_down;
+    logic [EpochWidth-1:0]    epoch;
+    logic                     bank;
   } agr_route_t;
 
   localparam int unsigned RouteWidth = $bits(agr_route_t);
 
   // one input channel's request to the allocators
   typedef struct packed {
-    logic                  valid;
-    logic                  head;
-    logic                  tail;
-    logic                  held;
-    logic                  esc_entry;
-    agr_route_t            route;
-    logic [PortWidth-1:0]  out_port;
-    logic [VcWidth-1:0]    out_vc;
+    logic                 valid;
+    logic                 head;
+    logic                 tail;
+    logic                 held;
+    logic                 esc_entry;
+    agr_route_t           route;
+    logic [PortWidth-1:0] out_port;
+    logic [VcWidth-1:0]   out_vc;
   } agr_alloc_req_t;
 
   // switch grant to one input, for the flit read in the next cycle
   typedef struct packed {
-    logic                  valid;
-    logic [VcWidth-1:0]    vc;
-    logic [PortWidth-1:0]  out_port;
-    logic [VcWidth-1:0]    out_vc;
-    logic                  new_channel;
-    logic                  nonminimal;
-    logic                  phase_down;
+    logic                 valid;
+    logic [VcWidth-1:0]   vc;
+    logic [PortWidth-1:0] out_port;
+    logic [VcWidth-1:0]   out_vc;
+    logic                 new_channel;
+    logic                 nonminimal;
+    logic                 phase_down;
   } agr_grant_t;
 
   // flit leaving an input towards the crossbar
   typedef struct packed {
-    logic                  valid;
-    logic [PortWidth-1:0]  out_port;
-    agr_flit_t             flit;
+    logic                 valid;
+    logic [PortWidth-1:0] out_port;
+    agr_flit_t            flit;
   } agr_xbar_in_t;
 
   // configuration from the register block
   typedef struct packed {
-    agr_node_t                 node;
-    agr_node_t                 dim_last;
-    agr_protocol_e             protocol;
-    logic [MisrouteWidth-1:0]  misroute_limit;
-    logic [TimeoutWidth-1:0]   blocked_timeout;
-    logic [TimeoutWidth-1:0]   heartbeat;
-    logic [TimeoutWidth-1:0]   link_down_timeout;
-    logic [TimeoutWidth-1:0]   ack_timeout;
-    logic [3:0]                replay_limit;
-    logic [TimeoutWidth-1:0]   resend_timeout;
-    logic [TimeoutWidth-1:0]   recovery_timeout;
-    logic [TimeoutWidth-1:0]   throttle_rate;
-    logic [TimeoutWidth-1:0]   throttle_burst;
-    logic [NumTorusPorts-1:0]  link_enable;
+    agr_node_t                node;
+    agr_node_t                dim_last;
+    agr_protocol_e            protocol;
+    logic [MisrouteWidth-1:0] misroute_limit;
+    logic [TimeoutWidth-1:0]  blocked_timeout;
+    logic [TimeoutWidth-1:0]  heartbeat;
+    logic [TimeoutWidth-1:0]  link_down_timeout;
+    logic [TimeoutWidth-1:0]  ack_timeout;
+    logic [3:0]               replay_limit;
+    logic [TimeoutWidth-1:0]  resend_timeout;
+    logic [TimeoutWidth-1:0]  recovery_timeout;
+    logic [TimeoutWidth-1:0]  throttle_rate;
+    logic [TimeoutWidth-1:0]  throttle_burst;
+    logic [NumTorusPorts-1:0] link_enable;
   } agr_csr_cfg_t;
 
   // event log
   typedef enum logic [3:0] {
-    EventNone        = 4'd0,
-    EventLinkDown    = 4'd1,
-    EventNotice      = 4'd2,
-    EventWindowOpen  = 4'd3,
-    EventWindowClose = 4'd4,
-    EventCommit      = 4'd5,
-    EventDrain       = 4'd6,
-    EventCut         = 4'd7,
-    EventUnreachable = 4'd8,
-    EventMerge       = 4'd9,
-    EventAxiError    = 4'd10,
-    EventPoisonDrop  = 4'd11,
-    EventRangeDrop   = 4'd12,
+    EventNone          = 4'd0,
+    EventLinkDown      = 4'd1,
+    EventNotice        = 4'd2,
+    EventWindowOpen    = 4'd3,
+    EventWindowClose   = 4'd4,
+    EventCommit        = 4'd5,
+    EventDrain         = 4'd6,
+    EventCut           = 4'd7,
+    EventUnreachable   = 4'd8,
+    EventMerge         = 4'd9,
+    EventAxiError      = 4'd10,
+    EventPoisonDrop    = 4'd11,
+    EventRangeDrop     = 4'd12,
     EventCommitRefused = 4'd13,
-    EventLinkUp      = 4'd14
+    EventLinkUp        = 4'd14,
+    EventBeginRefused  = 4'd15
   } agr_event_kind_e;
 
   typedef struct packed {
-    logic                    valid;
-    agr_event_kind_e         kind;
-    logic [PortWidth-1:0]    port;
-    logic [EpochWidth-1:0]   epoch;
-    logic [6:0]              info;
-    agr_route_word_t         header;
+    logic                  valid;
+    agr_event_kind_e       kind;
+    logic [PortWidth-1:0]  port;
+    logic [EpochWidth-1:0] epoch;
+    logic [6:0]            info;
+    agr_route_word_t       header;
   } agr_event_t;
 
   // sources of the event log, one entry each
@@ -334,15 +333,13 @@ package agr_pkg;
 
   // axi4-stream, 256-bit, one frame per packet
   typedef struct packed {
-    logic                  tvalid;
-    logic [FlitWidth-1:0]  tdata;
-    logic                  tlast;
-    logic [NodeWidth-1:0]  tdest;
+    logic                 tvalid;
+    logic [FlitWidth-1:0] tdata;
+    logic                 tlast;
+    logic [NodeWidth-1:0] tdest;
   } agr_axis_req_t;
 
-  typedef struct packed {
-    logic tready;
-  } agr_axis_rsp_t;
+  typedef struct packed {logic tready;} agr_axis_rsp_t;
 
   // axi4 manager for the drain ring
   typedef struct packed {
@@ -427,53 +424,53 @@ package agr_pkg;
   } agr_cfg_t;
 
   localparam agr_cfg_t AgrDefaultCfg = '{
-    BufDepth: 48,
-    BufReserved: 2,
-    RetryDepth: 128,
-    RetryReserved: 9,
-    SkidDepth: 4,
-    TableDepth: 4096,
-    InjectDepth: 32,
-    EjectDepth: 32,
-    DrainDepth: 512,
-    EventDepth: 64,
-    CounterWidth: 32
+      BufDepth: 48,
+      BufReserved: 2,
+      RetryDepth: 128,
+      RetryReserved: 9,
+      SkidDepth: 4,
+      TableDepth: 4096,
+      InjectDepth: 32,
+      EjectDepth: 32,
+      DrainDepth: 512,
+      EventDepth: 64,
+      CounterWidth: 32
   };
 
   // register map, byte addresses
-  localparam logic [ApbAddrWidth-1:0] RegId              = 16'h0000;
-  localparam logic [ApbAddrWidth-1:0] RegVersion         = 16'h0004;
-  localparam logic [ApbAddrWidth-1:0] RegNode            = 16'h0008;
-  localparam logic [ApbAddrWidth-1:0] RegTorusSize       = 16'h000C;
-  localparam logic [ApbAddrWidth-1:0] RegProtocol        = 16'h0010;
-  localparam logic [ApbAddrWidth-1:0] RegMisrouteLimit   = 16'h0014;
-  localparam logic [ApbAddrWidth-1:0] RegBlockedTimeout  = 16'h0018;
-  localparam logic [ApbAddrWidth-1:0] RegHeartbeat       = 16'h001C;
+  localparam logic [ApbAddrWidth-1:0] RegId = 16'h0000;
+  localparam logic [ApbAddrWidth-1:0] RegVersion = 16'h0004;
+  localparam logic [ApbAddrWidth-1:0] RegNode = 16'h0008;
+  localparam logic [ApbAddrWidth-1:0] RegTorusSize = 16'h000C;
+  localparam logic [ApbAddrWidth-1:0] RegProtocol = 16'h0010;
+  localparam logic [ApbAddrWidth-1:0] RegMisrouteLimit = 16'h0014;
+  localparam logic [ApbAddrWidth-1:0] RegBlockedTimeout = 16'h0018;
+  localparam logic [ApbAddrWidth-1:0] RegHeartbeat = 16'h001C;
   localparam logic [ApbAddrWidth-1:0] RegLinkDownTimeout = 16'h0020;
-  localparam logic [ApbAddrWidth-1:0] RegAckTimeout      = 16'h0024;
-  localparam logic [ApbAddrWidth-1:0] RegReplayLimit     = 16'h0028;
-  localparam logic [ApbAddrWidth-1:0] RegResendTimeout   = 16'h002C;
+  localparam logic [ApbAddrWidth-1:0] RegAckTimeout = 16'h0024;
+  localparam logic [ApbAddrWidth-1:0] RegReplayLimit = 16'h0028;
+  localparam logic [ApbAddrWidth-1:0] RegResendTimeout = 16'h002C;
   localparam logic [ApbAddrWidth-1:0] RegRecoveryTimeout = 16'h0030;
-  localparam logic [ApbAddrWidth-1:0] RegThrottle        = 16'h0034;
-  localparam logic [ApbAddrWidth-1:0] RegLinkEnable      = 16'h0040;
-  localparam logic [ApbAddrWidth-1:0] RegLinkRetrain     = 16'h0044;
-  localparam logic [ApbAddrWidth-1:0] RegFaultDeclare    = 16'h004C;
-  localparam logic [ApbAddrWidth-1:0] RegLinkStatus      = 16'h0080;
-  localparam logic [ApbAddrWidth-1:0] RegTableCtrl       = 16'h0100;
-  localparam logic [ApbAddrWidth-1:0] RegTableDirs       = 16'h0104;
-  localparam logic [ApbAddrWidth-1:0] RegTableAddr       = 16'h0108;
-  localparam logic [ApbAddrWidth-1:0] RegTableData       = 16'h010C;
-  localparam logic [ApbAddrWidth-1:0] RegCommit          = 16'h0110;
-  localparam logic [ApbAddrWidth-1:0] RegTableStatus     = 16'h0114;
-  localparam logic [ApbAddrWidth-1:0] RegEventCount      = 16'h0200;
-  localparam logic [ApbAddrWidth-1:0] RegEventPop        = 16'h0204;
-  localparam logic [ApbAddrWidth-1:0] RegEventLost       = 16'h0208;
-  localparam logic [ApbAddrWidth-1:0] RegEventData       = 16'h0210;
-  localparam logic [ApbAddrWidth-1:0] RegIrqStatus       = 16'h0300;
-  localparam logic [ApbAddrWidth-1:0] RegIrqEnable       = 16'h0304;
-  localparam logic [ApbAddrWidth-1:0] RegPortCounters    = 16'h0400;
-  localparam logic [ApbAddrWidth-1:0] RegNodeCounters    = 16'h0500;
-  localparam logic [ApbAddrWidth-1:0] RegRing            = 16'h0600;
+  localparam logic [ApbAddrWidth-1:0] RegThrottle = 16'h0034;
+  localparam logic [ApbAddrWidth-1:0] RegLinkEnable = 16'h0040;
+  localparam logic [ApbAddrWidth-1:0] RegLinkRetrain = 16'h0044;
+  localparam logic [ApbAddrWidth-1:0] RegFaultDeclare = 16'h004C;
+  localparam logic [ApbAddrWidth-1:0] RegLinkStatus = 16'h0080;
+  localparam logic [ApbAddrWidth-1:0] RegTableCtrl = 16'h0100;
+  localparam logic [ApbAddrWidth-1:0] RegTableDirs = 16'h0104;
+  localparam logic [ApbAddrWidth-1:0] RegTableAddr = 16'h0108;
+  localparam logic [ApbAddrWidth-1:0] RegTableData = 16'h010C;
+  localparam logic [ApbAddrWidth-1:0] RegCommit = 16'h0110;
+  localparam logic [ApbAddrWidth-1:0] RegTableStatus = 16'h0114;
+  localparam logic [ApbAddrWidth-1:0] RegEventCount = 16'h0200;
+  localparam logic [ApbAddrWidth-1:0] RegEventPop = 16'h0204;
+  localparam logic [ApbAddrWidth-1:0] RegEventLost = 16'h0208;
+  localparam logic [ApbAddrWidth-1:0] RegEventData = 16'h0210;
+  localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 16'h0300;
+  localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 16'h0304;
+  localparam logic [ApbAddrWidth-1:0] RegPortCounters = 16'h0400;
+  localparam logic [ApbAddrWidth-1:0] RegNodeCounters = 16'h0500;
+  localparam logic [ApbAddrWidth-1:0] RegRing = 16'h0600;
 
   localparam logic [ApbDataWidth-1:0] AgrIdValue = 32'h4147_5231;
   localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0000;

@@ -1,0 +1,896 @@
+module agr_csr
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter type apb_req_t = agr_apb_req_t,
+    parameter type apb_rsp_t = agr_apb_rsp_t,
+    localparam int unsigned NumNodeCountSrcs = NumTorusPorts + 3,
+    localparam int unsigned RingPtrWidth = 16
+) (
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // pprot is not checked, every access is allowed
+    input  apb_req_t                                                     apb_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output apb_rsp_t                                                     apb_rsp_o,
+    output agr_csr_cfg_t                                                 cfg_o,
+    output logic             [   NumTorusPorts-1:0]                      retrain_o,
+    output logic             [   NumTorusPorts-1:0]                      fault_declare_o,
+    input  agr_link_status_t [   NumTorusPorts-1:0]                      link_status_i,
+    output agr_table_write_t                                             table_write_o,
+    output logic                                                         table_begin_o,
+    output logic             [      EpochWidth-1:0]                      table_begin_epoch_o,
+    output logic                                                         table_dirs_valid_o,
+    output logic             [   NumTorusPorts-1:0]                      table_dirs_o,
+    output logic                                                         table_finish_o,
+    output logic                                                         table_commit_o,
+    output logic             [      EpochWidth-1:0]                      table_commit_epoch_o,
+    input  logic                                                         table_commit_done_i,
+    input  logic                                                         table_commit_refused_i,
+    input  logic                                                         table_begin_refused_i,
+    output logic                                                         table_readback_o,
+    output logic             [       NodeWidth-2:0]                      table_readback_pair_o,
+    input  logic                                                         table_readback_valid_i,
+    input  agr_table_entry_t [                 1:0]                      table_readback_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the swap pulse is for the input units only
+    input  agr_table_state_t                                             table_state_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
+    input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
+    input  logic             [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
+    output logic             [    AxiAddrWidth-1:0]                      ring_base_o,
+    output logic             [    RingPtrWidth-1:0]                      ring_slots_o,
+    input  logic             [    RingPtrWidth-1:0]                      ring_write_ptr_i,
+    input  logic             [    RingPtrWidth-1:0]                      ring_read_ptr_i,
+    output logic                                                         irq_o
+);
+
+  localparam int unsigned DataWidth = ApbDataWidth;
+  localparam int unsigned CounterWidth = Cfg.CounterWidth;
+  localparam int unsigned LogDepth = Cfg.EventDepth;
+  localparam int unsigned LogPtrWidth = $clog2(LogDepth);
+  localparam int unsigned LogCountWidth = LogPtrWidth + 1;
+  localparam int unsigned SourceWidth = $clog2(NumEventSrcs);
+  localparam int unsigned TimeWidth = 32;
+  localparam int unsigned LostWidth = 16;
+  localparam int unsigned NumIrqs = 16;
+  localparam int unsigned PairWidth = NodeWidth - 1;
+  localparam int unsigned RingBaseLow = 9;
+  localparam int unsigned NodeSumWidth = $clog2(NumNodeCountSrcs + 1);
+  localparam int unsigned LostSumWidth = $clog2(NumEventSrcs + 1);
+
+  typedef logic [DataWidth-1:0] data_t;
+  typedef logic [CounterWidth-1:0] counter_t;
+  typedef logic [LogPtrWidth-1:0] log_ptr_t;
+  typedef logic [LogCountWidth-1:0] log_count_t;
+
+  typedef enum logic [5:0] {
+    SelNone,
+    SelId,
+    SelVersion,
+    SelNode,
+    SelTorusSize,
+    SelProtocol,
+    SelMisroute,
+    SelBlocked,
+    SelHeartbeat,
+    SelLinkDown,
+    SelAck,
+    SelReplay,
+    SelResend,
+    SelRecovery,
+    SelThrottle,
+    SelLinkEnable,
+    SelRetrain,
+    SelFault,
+    SelLinkStatus,
+    SelTableCtrl,
+    SelTableDirs,
+    SelTableAddr,
+    SelTableData,
+    SelCommit,
+    SelTableStatus,
+    SelEventCount,
+    SelEventPop,
+    SelEventLost,
+    SelEventData,
+    SelIrqStatus,
+    SelIrqEnable,
+    SelPortCounter,
+    SelNodeCounter,
+    SelRingBaseLo,
+    SelRingBaseHi,
+    SelRingSize,
+    SelRingWrite,
+    SelRingRead
+  } sel_e;
+
+  typedef struct packed {
+    sel_e       sel;
+    logic [2:0] port;
+    logic [2:0] index;
+  } decode_t;
+
+  typedef struct packed {
+    logic [TimeWidth-1:0]  time_stamp;
+    agr_route_word_t       header;
+    logic [6:0]            info;
+    logic [EpochWidth-1:0] epoch;
+    logic [PortWidth-1:0]  port;
+    agr_event_kind_e       kind;
+  } hold_entry_t;
+
+  // one log entry as stored
+  typedef struct packed {
+    logic [SourceWidth-1:0] source;
+    hold_entry_t            event_data;
+  } log_entry_t;
+
+  localparam int unsigned LogWidth = $bits(log_entry_t);
+
+  typedef enum logic [1:0] {
+    ReadbackIdle,
+    ReadbackWait,
+    ReadbackDone
+  } readback_state_e;
+
+  // address decode
+  function automatic decode_t decode(logic [ApbAddrWidth-1:0] address);
+    decode_t result;
+    result = '{sel: SelNone, port: '0, index: '0};
+    unique case (address)
+      RegId:              result.sel = SelId;
+      RegVersion:         result.sel = SelVersion;
+      RegNode:            result.sel = SelNode;
+      RegTorusSize:       result.sel = SelTorusSize;
+      RegProtocol:        result.sel = SelProtocol;
+      RegMisrouteLimit:   result.sel = SelMisroute;
+      RegBlockedTimeout:  result.sel = SelBlocked;
+      RegHeartbeat:       result.sel = SelHeartbeat;
+      RegLinkDownTimeout: result.sel = SelLinkDown;
+      RegAckTimeout:      result.sel = SelAck;
+      RegReplayLimit:     result.sel = SelReplay;
+      RegResendTimeout:   result.sel = SelResend;
+      RegRecoveryTimeout: result.sel = SelRecovery;
+      RegThrottle:        result.sel = SelThrottle;
+      RegLinkEnable:      result.sel = SelLinkEnable;
+      RegLinkRetrain:     result.sel = SelRetrain;
+      RegFaultDeclare:    result.sel = SelFault;
+      RegTableCtrl:       result.sel = SelTableCtrl;
+      RegTableDirs:       result.sel = SelTableDirs;
+      RegTableAddr:       result.sel = SelTableAddr;
+      RegTableData:       result.sel = SelTableData;
+      RegCommit:          result.sel = SelCommit;
+      RegTableStatus:     result.sel = SelTableStatus;
+      RegEventCount:      result.sel = SelEventCount;
+      RegEventPop:        result.sel = SelEventPop;
+      RegEventLost:       result.sel = SelEventLost;
+      RegIrqStatus:       result.sel = SelIrqStatus;
+      RegIrqEnable:       result.sel = SelIrqEnable;
+      RegRing:            result.sel = SelRingBaseLo;
+      RegRing + 16'h4:    result.sel = SelRingBaseHi;
+      RegRing + 16'h8:    result.sel = SelRingSize;
+      RegRing + 16'hC:    result.sel = SelRingWrite;
+      RegRing + 16'h10:   result.sel = SelRingRead;
+      default:            result.sel = SelNone;
+    endcase
+
+    // indexed groups, word aligned only
+    if (address[1:0] == 2'b00) begin
+      if (address[15:5] == RegLinkStatus[15:5] && address[4:2] < 3'(NumTorusPorts)) begin
+        result.sel  = SelLinkStatus;
+        result.port = address[4:2];
+      end
+      if (address[15:4] == RegEventData[15:4]) begin
+        result.sel   = SelEventData;
+        result.index = {1'b0, address[3:2]};
+      end
+      if (address[15:8] == RegPortCounters[15:8] && address[4:2] < 3'(NumPortCounters)) begin
+        result.sel   = SelPortCounter;
+        result.port  = address[7:5];
+        result.index = address[4:2];
+      end
+      if (address[15:5] == RegNodeCounters[15:5] && address[4:2] < 3'(NumNodeCounters)) begin
+        result.sel   = SelNodeCounter;
+        result.index = address[4:2];
+      end
+    end
+    return result;
+  endfunction
+
+  logic ready_q;
+  decode_t decode_q;
+  logic strobe_error_q;
+  logic log_nonempty_q;
+
+  logic access;
+  logic transfer_done;
+  logic write_done;
+  logic read_first;
+  logic slave_error;
+  logic table_error;
+  logic pready;
+  data_t wdata;
+  data_t rdata;
+
+  logic shadow_bank;
+  logic shadow_writing;
+  agr_bank_info_t active_info;
+  agr_bank_info_t shadow_info;
+  logic commit_refused_q;
+  logic commit_refused;
+  logic begin_refused_q;
+  logic begin_refused;
+
+  readback_state_e readback_state_q;
+  agr_table_entry_t [1:0] readback_data_q;
+
+  // configuration
+  agr_node_t node_q;
+  agr_node_t dim_last_q;
+  agr_protocol_e protocol_q;
+  logic [MisrouteWidth-1:0] misroute_q;
+  logic [TimeoutWidth-1:0] blocked_q;
+  logic [TimeoutWidth-1:0] heartbeat_q;
+  logic [TimeoutWidth-1:0] link_down_q;
+  logic [TimeoutWidth-1:0] ack_q;
+  logic [3:0] replay_q;
+  logic [TimeoutWidth-1:0] resend_q;
+  logic [TimeoutWidth-1:0] recovery_q;
+  logic [TimeoutWidth-1:0] throttle_rate_q;
+  logic [TimeoutWidth-1:0] throttle_burst_q;
+  logic [NumTorusPorts-1:0] link_enable_q;
+  logic [AxiAddrWidth-1:RingBaseLow] ring_base_q;
+  logic [RingPtrWidth-1:0] ring_slots_q;
+
+  // table strobes
+  logic [PairWidth-1:0] table_addr_q;
+  logic table_write_valid_q;
+  logic [PairWidth-1:0] table_write_pair_q;
+  agr_table_entry_t [1:0] table_write_entries_q;
+  logic table_begin_q;
+  logic table_finish_q;
+  logic table_dirs_valid_q;
+  logic table_commit_q;
+  logic [EpochWidth-1:0] table_epoch_q;
+  logic [NumTorusPorts-1:0] table_dirs_q;
+  logic table_readback_q;
+  logic [NumTorusPorts-1:0] retrain_q;
+  logic [NumTorusPorts-1:0] fault_q;
+
+  // counters
+  logic [NumPorts-1:0][NumPortCounters-1:0] port_pulse_q;
+  counter_t [NumPorts-1:0][NumPortCounters-1:0] port_counter_q;
+  logic [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_pulse_q;
+  counter_t [NumNodeCounters-1:0] node_counter_q;
+
+  // event log
+  logic [NumEventSrcs-1:0] hold_valid_q;
+  hold_entry_t [NumEventSrcs-1:0] hold_q;
+  logic [NumEventSrcs-1:0] arrival;
+  logic [NumEventSrcs-1:0] lost;
+  logic [NumEventSrcs-1:0] lost_q;
+  logic [NumEventSrcs-1:0] log_request;
+  logic [NumEventSrcs-1:0] masked_request;
+  logic [NumEventSrcs-1:0] grant;
+  logic [NumEventSrcs-1:0] rr_mask_q;
+  logic log_push;
+  logic log_pop;
+  logic log_read;
+  log_entry_t log_in;
+  log_entry_t log_out;
+  log_ptr_t log_write_ptr_q;
+  log_ptr_t log_read_ptr_q;
+  log_count_t log_count_q;
+  logic [LostWidth-1:0] lost_count_q;
+  logic [LostSumWidth-1:0] lost_sum;
+  logic [LostWidth:0] lost_next;
+  logic [TimeWidth-1:0] time_q;
+
+  // interrupts
+  logic [NumIrqs-1:0] irq_status_q;
+  logic [NumIrqs-1:0] irq_enable_q;
+  logic [NumIrqs-1:0] irq_set;
+  logic irq_q;
+
+  // bus phases
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign wdata = apb_req_i.pwdata;
+  assign transfer_done = access && pready;
+  assign write_done = transfer_done && apb_req_i.pwrite && !slave_error;
+  assign read_first = access && !apb_req_i.pwrite && readback_state_q == ReadbackIdle;
+
+  // the decode is taken in every selected cycle, so a setup phase during reset is covered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      decode_q <= '{sel: SelNone, port: '0, index: '0};
+      strobe_error_q <= 1'b0;
+      log_nonempty_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (apb_req_i.psel) begin
+        decode_q <= decode(apb_req_i.paddr);
+        strobe_error_q <= apb_req_i.pwrite && apb_req_i.pstrb != '1;
+        log_nonempty_q <= log_count_q != '0;
+      end
+    end
+  end
+
+  // table bank view
+  assign shadow_bank = ~table_state_i.active_bank;
+  assign active_info = table_state_i.bank[table_state_i.active_bank];
+  assign shadow_info = table_state_i.bank[shadow_bank];
+  assign shadow_writing = shadow_info.state == BankWriting;
+
+  always_comb begin
+    table_error = 1'b0;
+    unique case (decode_q.sel)
+      SelTableCtrl: begin
+        table_error = apb_req_i.pwrite && (wdata[1] && (wdata[0] || !shadow_writing));
+      end
+      SelTableDirs: table_error = apb_req_i.pwrite && !shadow_writing;
+      SelTableData: table_error = !shadow_writing;
+      default:      table_error = 1'b0;
+    endcase
+  end
+
+  assign slave_error = decode_q.sel == SelNone || strobe_error_q || table_error;
+
+  always_comb begin
+    pready = ready_q;
+    if (decode_q.sel == SelTableData && !apb_req_i.pwrite && !slave_error) begin
+      pready = ready_q && readback_state_q == ReadbackDone;
+    end
+  end
+
+  // table read-back wait states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readback_state_q <= ReadbackIdle;
+      table_readback_q <= 1'b0;
+      readback_data_q  <= '0;
+    end else begin
+      table_readback_q <= 1'b0;
+      unique case (readback_state_q)
+        ReadbackIdle: begin
+          if (read_first && ready_q && decode_q.sel == SelTableData && !slave_error) begin
+            table_readback_q <= 1'b1;
+            readback_state_q <= ReadbackWait;
+          end
+        end
+        ReadbackWait: begin
+          if (table_readback_valid_i) begin
+            readback_data_q  <= table_readback_i;
+            readback_state_q <= ReadbackDone;
+          end
+        end
+        ReadbackDone: begin
+          readback_state_q <= ReadbackIdle;
+        end
+        default: readback_state_q <= ReadbackIdle;
+      endcase
+    end
+  end
+
+  // register writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_q <= '0;
+      dim_last_q <= '0;
+      protocol_q <= ProtocolUdSel;
+      misroute_q <= MisrouteWidth'(2);
+      blocked_q <= TimeoutWidth'(32);
+      heartbeat_q <= TimeoutWidth'(32);
+      link_down_q <= TimeoutWidth'(1024);
+      ack_q <= TimeoutWidth'(128);
+      replay_q <= 4'd8;
+      resend_q <= TimeoutWidth'(256);
+      recovery_q <= TimeoutWidth'(4096);
+      throttle_rate_q <= TimeoutWidth'(16);
+      throttle_burst_q <= TimeoutWidth'(4);
+      link_enable_q <= '1;
+      ring_base_q <= '0;
+      ring_slots_q <= '0;
+      irq_enable_q <= '0;
+    end else if (write_done) begin
+      unique case (decode_q.sel)
+        SelNode:       node_q <= wdata[NodeWidth-1:0];
+        SelTorusSize:  dim_last_q <= wdata[NodeWidth-1:0];
+        SelProtocol:   protocol_q <= agr_protocol_e'(wdata[1:0]);
+        SelMisroute:   misroute_q <= wdata[MisrouteWidth-1:0];
+        SelBlocked:    blocked_q <= wdata[TimeoutWidth-1:0];
+        SelHeartbeat:  heartbeat_q <= wdata[TimeoutWidth-1:0];
+        SelLinkDown:   link_down_q <= wdata[TimeoutWidth-1:0];
+        SelAck:        ack_q <= wdata[TimeoutWidth-1:0];
+        SelReplay:     replay_q <= wdata[3:0];
+        SelResend:     resend_q <= wdata[TimeoutWidth-1:0];
+        SelRecovery:   recovery_q <= wdata[TimeoutWidth-1:0];
+        SelLinkEnable: link_enable_q <= wdata[NumTorusPorts-1:0];
+        SelIrqEnable:  irq_enable_q <= wdata[NumIrqs-1:0];
+        SelRingBaseLo: ring_base_q[31:RingBaseLow] <= wdata[31:RingBaseLow];
+        SelRingBaseHi: ring_base_q[AxiAddrWidth-1:32] <= wdata[AxiAddrWidth-33:0];
+        SelRingSize:   ring_slots_q <= wdata[RingPtrWidth-1:0];
+        SelThrottle: begin
+          throttle_rate_q  <= wdata[TimeoutWidth-1:0];
+          throttle_burst_q <= wdata[16+:TimeoutWidth];
+        end
+        default:       ;
+      endcase
+    end
+  end
+
+  // strobes, one cycle after the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retrain_q <= '0;
+      fault_q <= '0;
+      table_begin_q <= 1'b0;
+      table_finish_q <= 1'b0;
+      table_dirs_valid_q <= 1'b0;
+      table_commit_q <= 1'b0;
+      table_write_valid_q <= 1'b0;
+      table_addr_q <= '0;
+    end else begin
+      retrain_q <= '0;
+      fault_q <= '0;
+      table_begin_q <= 1'b0;
+      table_finish_q <= 1'b0;
+      table_dirs_valid_q <= 1'b0;
+      table_commit_q <= 1'b0;
+      table_write_valid_q <= 1'b0;
+      if (write_done) begin
+        unique case (decode_q.sel)
+          SelRetrain: retrain_q <= wdata[NumTorusPorts-1:0];
+          SelFault: fault_q <= wdata[NumTorusPorts-1:0];
+          SelTableCtrl: begin
+            table_begin_q  <= wdata[0];
+            table_finish_q <= wdata[1];
+            if (wdata[0]) begin
+              table_addr_q <= '0;
+            end
+          end
+          SelTableDirs: table_dirs_valid_q <= 1'b1;
+          SelTableAddr: table_addr_q <= wdata[PairWidth-1:0];
+          SelTableData: begin
+            table_write_valid_q <= 1'b1;
+            table_addr_q <= table_addr_q + PairWidth'(1);
+          end
+          SelCommit: table_commit_q <= 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // payload of the strobes, held between them
+  always_ff @(posedge clk_i) begin
+    if (write_done) begin
+      unique case (decode_q.sel)
+        SelTableCtrl: table_epoch_q <= wdata[5:4];
+        SelCommit:    table_epoch_q <= wdata[EpochWidth-1:0];
+        SelTableDirs: table_dirs_q <= wdata[NumTorusPorts-1:0];
+        SelTableData: begin
+          table_write_pair_q <= table_addr_q;
+          table_write_entries_q <= {
+            wdata[16+:TableEntryWidth], wdata[0+:TableEntryWidth]
+          };
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign table_write_o = '{
+          valid: table_write_valid_q,
+          pair: table_write_pair_q,
+          entries: table_write_entries_q
+      };
+  assign table_begin_o = table_begin_q;
+  assign table_begin_epoch_o = table_epoch_q;
+  assign table_dirs_valid_o = table_dirs_valid_q;
+  assign table_dirs_o = table_dirs_q;
+  assign table_finish_o = table_finish_q;
+  assign table_commit_o = table_commit_q;
+  assign table_commit_epoch_o = table_epoch_q;
+  assign table_readback_o = table_readback_q;
+  assign table_readback_pair_o = table_addr_q;
+  assign retrain_o = retrain_q;
+  assign fault_declare_o = fault_q;
+
+  // commit outcome, shown at once so the next transfer sees it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_refused_q <= 1'b0;
+    end else if (table_commit_refused_i) begin
+      commit_refused_q <= 1'b1;
+    end else if (table_commit_done_i) begin
+      commit_refused_q <= 1'b0;
+    end
+  end
+
+  // a begin clears the flag as it is sent, and a refusal comes one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      begin_refused_q <= 1'b0;
+    end else if (table_begin_refused_i) begin
+      begin_refused_q <= 1'b1;
+    end else if (table_begin_q) begin
+      begin_refused_q <= 1'b0;
+    end
+  end
+
+  assign begin_refused  = table_begin_refused_i || begin_refused_q;
+
+  assign commit_refused = table_commit_refused_i || (commit_refused_q && !table_commit_done_i);
+
+  // configuration out
+  always_comb begin
+    cfg_o = '0;
+    cfg_o.node = node_q;
+    cfg_o.dim_last = dim_last_q;
+    cfg_o.protocol = protocol_q;
+    cfg_o.misroute_limit = misroute_q;
+    cfg_o.blocked_timeout = blocked_q;
+    cfg_o.heartbeat = heartbeat_q;
+    cfg_o.link_down_timeout = link_down_q;
+    cfg_o.ack_timeout = ack_q;
+    cfg_o.replay_limit = replay_q;
+    cfg_o.resend_timeout = resend_q;
+    cfg_o.recovery_timeout = recovery_q;
+    cfg_o.throttle_rate = throttle_rate_q;
+    cfg_o.throttle_burst = throttle_burst_q;
+    cfg_o.link_enable = link_enable_q;
+  end
+
+  assign ring_base_o  = {ring_base_q, RingBaseLow'(0)};
+  assign ring_slots_o = ring_slots_q;
+
+  // counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_pulse_q <= '0;
+      node_pulse_q <= '0;
+    end else begin
+      port_pulse_q <= port_count_i;
+      node_pulse_q <= node_count_i;
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_counter
+    for (genvar index = 0; index < NumPortCounters; index++) begin : g_index
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          port_counter_q[port][index] <= '0;
+        end else if (port_pulse_q[port][index]) begin
+          port_counter_q[port][index] <= port_counter_q[port][index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NumNodeCounters; index++) begin : g_node_counter
+    logic [NodeSumWidth-1:0] pulses;
+
+    always_comb begin
+      pulses = '0;
+      for (int source = 0; source < NumNodeCountSrcs; source++) begin
+        pulses = pulses + NodeSumWidth'(node_pulse_q[source][index]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        node_counter_q[index] <= '0;
+      end else begin
+        node_counter_q[index] <= node_counter_q[index] + CounterWidth'(pulses);
+      end
+    end
+  end
+
+  // event holding registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold
+    assign arrival[source] = event_i[source].valid;
+    assign lost[source] = arrival[source] && hold_valid_q[source] && !grant[source];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[source] <= 1'b0;
+      end else if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
+        hold_valid_q[source] <= 1'b1;
+      end else if (grant[source]) begin
+        hold_valid_q[source] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
+        hold_q[source] <= '{
+            time_stamp: time_q,
+            header: event_i[source].header,
+            info: event_i[source].info,
+            epoch: event_i[source].epoch,
+            port: event_i[source].port,
+            kind: event_i[source].kind
+        };
+      end
+    end
+  end
+
+  // one entry into the log per cycle, round robin over the sources
+  assign log_request = (log_count_q < log_count_t'(LogDepth)) ? hold_valid_q : '0;
+  assign masked_request = log_request & rr_mask_q;
+  assign grant = (|masked_request) ? masked_request & (~masked_request + NumEventSrcs'(1)) :
+      log_request & (~log_request + NumEventSrcs'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '1;
+    end else if (|grant) begin
+      // sources after the granted one go first next time
+      rr_mask_q <= ~((grant << 1) - NumEventSrcs'(1));
+    end
+  end
+
+  always_comb begin
+    log_in = '0;
+    for (int source = 0; source < NumEventSrcs; source++) begin
+      if (grant[source]) begin
+        log_in.source = log_in.source | SourceWidth'(source);
+        log_in.event_data = log_in.event_data | hold_q[source];
+      end
+    end
+  end
+
+  assign log_push = |grant;
+
+  // an empty log is not read, because its read entry may be written in the same cycle
+  assign log_read = apb_req_i.psel && log_count_q != '0;
+  assign log_pop  = write_done && decode_q.sel == SelEventPop && log_count_q != '0;
+
+  agr_ram_1r1w #(
+      .Depth(LogDepth),
+      .Width(LogWidth)
+  ) u_log (
+      .clk_i  (clk_i),
+      .we_i   (log_push),
+      .waddr_i(log_write_ptr_q),
+      .wdata_i(log_in),
+      .re_i   (log_read),
+      .raddr_i(log_read_ptr_q),
+      .rdata_o(log_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_write_ptr_q <= '0;
+      log_read_ptr_q <= '0;
+      log_count_q <= '0;
+    end else begin
+      if (log_push) begin
+        log_write_ptr_q <= log_write_ptr_q + LogPtrWidth'(1);
+      end
+      if (log_pop) begin
+        log_read_ptr_q <= log_read_ptr_q + LogPtrWidth'(1);
+      end
+      if (log_push && !log_pop) begin
+        log_count_q <= log_count_q + LogCountWidth'(1);
+      end else if (log_pop && !log_push) begin
+        log_count_q <= log_count_q - LogCountWidth'(1);
+      end
+    end
+  end
+
+  // lost events, registered to keep the arbiter out of the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost;
+    end
+  end
+
+  always_comb begin
+    lost_sum = '0;
+    for (int source = 0; source < NumEventSrcs; source++) begin
+      lost_sum = lost_sum + LostSumWidth'(lost_q[source]);
+    end
+  end
+
+  assign lost_next = {1'b0, lost_count_q} + (LostWidth + 1)'(lost_sum);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_count_q <= '0;
+    end else if (write_done && decode_q.sel == SelEventLost) begin
+      lost_count_q <= LostWidth'(lost_sum);
+    end else if (lost_next[LostWidth]) begin
+      lost_count_q <= '1;
+    end else begin
+      lost_count_q <= lost_next[LostWidth-1:0];
+    end
+  end
+
+  // interrupts
+  always_comb begin
+    irq_set = '0;
+    irq_set[0] = |lost_q;
+    for (int source = 0; source < NumEventSrcs; source++) begin
+      for (int kind = 1; kind < NumIrqs; kind++) begin
+        if (event_i[source].valid && event_i[source].kind == agr_event_kind_e'(kind)) begin
+          irq_set[kind] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      if (write_done && decode_q.sel == SelIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wdata[NumIrqs-1:0]) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // read data, selected in the access phase from registers
+  always_comb begin
+    rdata = '0;
+    unique case (decode_q.sel)
+      SelId:         rdata = AgrIdValue;
+      SelVersion:    rdata = AgrVersionValue;
+      SelNode:       rdata = data_t'(node_q);
+      SelTorusSize:  rdata = data_t'(dim_last_q);
+      SelProtocol:   rdata = data_t'(protocol_q);
+      SelMisroute:   rdata = data_t'(misroute_q);
+      SelBlocked:    rdata = data_t'(blocked_q);
+      SelHeartbeat:  rdata = data_t'(heartbeat_q);
+      SelLinkDown:   rdata = data_t'(link_down_q);
+      SelAck:        rdata = data_t'(ack_q);
+      SelReplay:     rdata = data_t'(replay_q);
+      SelResend:     rdata = data_t'(resend_q);
+      SelRecovery:   rdata = data_t'(recovery_q);
+      SelThrottle:   rdata = {throttle_burst_q, throttle_rate_q};
+      SelLinkEnable: rdata = data_t'(link_enable_q);
+      SelLinkStatus: begin
+        for (int port = 0; port < NumTorusPorts; port++) begin
+          if (decode_q.port == 3'(port)) begin
+            rdata = data_t'({
+              link_status_i[port].cause, link_status_i[port].training, link_status_i[port].up
+            });
+          end
+        end
+      end
+      SelTableDirs:  rdata = data_t'(shadow_info.up_dirs);
+      SelTableAddr:  rdata = data_t'(table_addr_q);
+      SelTableData: begin
+        rdata = {6'b0, readback_data_q[1], 6'b0, readback_data_q[0]};
+      end
+      SelTableStatus: begin
+        rdata[0] = active_info.state == BankActive;
+        rdata[1] = table_state_i.active_bank;
+        rdata[5:4] = active_info.epoch;
+        rdata[9:8] = shadow_info.state;
+        rdata[13:12] = shadow_info.epoch;
+        rdata[16] = commit_refused;
+        rdata[17] = begin_refused;
+        rdata[29:24] = active_info.up_dirs;
+      end
+      SelEventCount: rdata = data_t'(log_count_q);
+      SelEventLost:  rdata = data_t'(lost_count_q);
+      SelEventData: begin
+        if (log_nonempty_q) begin
+          unique case (decode_q.index[1:0])
+            2'd0: begin
+              rdata[3:0] = log_out.event_data.kind;
+              rdata[6:4] = log_out.event_data.port;
+              rdata[9:8] = log_out.event_data.epoch;
+              rdata[22:16] = log_out.event_data.info;
+              rdata[24+:SourceWidth] = log_out.source;
+            end
+            2'd1: rdata = log_out.event_data.header[31:0];
+            2'd2: rdata = log_out.event_data.header[63:32];
+            default: rdata = log_out.event_data.time_stamp;
+          endcase
+        end
+      end
+      SelIrqStatus:  rdata = data_t'(irq_status_q);
+      SelIrqEnable:  rdata = data_t'(irq_enable_q);
+      SelPortCounter: begin
+        for (int port = 0; port < NumPorts; port++) begin
+          for (int index = 0; index < NumPortCounters; index++) begin
+            if (decode_q.port == 3'(port) && decode_q.index == 3'(index)) begin
+              rdata = data_t'(port_counter_q[port][index]);
+            end
+          end
+        end
+      end
+      SelNodeCounter: begin
+        for (int index = 0; index < NumNodeCounters; index++) begin
+          if (decode_q.index == 3'(index)) begin
+            rdata = data_t'(node_counter_q[index]);
+          end
+        end
+      end
+      SelRingBaseLo: rdata = {ring_base_q[31:RingBaseLow], RingBaseLow'(0)};
+      SelRingBaseHi: rdata = data_t'(ring_base_q[AxiAddrWidth-1:32]);
+      SelRingSize:   rdata = data_t'(ring_slots_q);
+      SelRingWrite:  rdata = data_t'(ring_write_ptr_i);
+      SelRingRead:   rdata = data_t'(ring_read_ptr_i);
+      default:       rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = access && pready;
+    apb_rsp_o.pslverr = access && pready && slave_error;
+    apb_rsp_o.prdata = (access && pready && !apb_req_i.pwrite && !slave_error) ? rdata : '0;
+  end
+
+  // assertions
+  initial begin
+    assert (LogDepth >= 2 && (1 << LogPtrWidth) == LogDepth)
+    else $fatal(1, "agr_csr needs a power-of-two event log depth");
+    assert (CounterWidth >= 1 && CounterWidth <= DataWidth)
+    else $fatal(1, "agr_csr counters must fit a data word");
+  end
+
+  logic transfer_open;
+  logic [5:0] table_strobes;
+  logic log_overrun;
+  logic [1:0] response_flags;
+
+  assign transfer_open = apb_req_i.psel && !transfer_done;
+  assign table_strobes = {
+    table_begin_q,
+    table_finish_q,
+    table_dirs_valid_q,
+    table_commit_q,
+    table_write_valid_q,
+    table_readback_q
+  };
+  assign log_overrun = log_count_q > log_count_t'(LogDepth) ||
+      (log_push && log_count_q == log_count_t'(LogDepth));
+
+  assign response_flags = {apb_rsp_o.pready, apb_rsp_o.pslverr};
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the reset only disables the checks, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_enable_needs_select :
+  assert property (apb_req_i.penable |-> apb_req_i.psel);
+  a_request_stable :
+  assert property (transfer_open |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
+  a_readback_only_when_waiting :
+  assert property (table_readback_valid_i |-> readback_state_q == ReadbackWait);
+  a_log_bounds :
+  assert property (!log_overrun);
+  a_one_table_strobe :
+  assert property ($onehot0(table_strobes));
+  a_response_known :
+  assert property (access |-> !$isunknown(response_flags));
+
+endmodule

@@ -1,0 +1,315 @@
+module agr_table_mgr
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  agr_table_read_t  [NumTableCopies-1:0]      read_i,
+    output agr_table_entry_t [NumTableCopies-1:0][1:0] entry_o,
+    output agr_table_state_t                           state_o,
+    input  agr_table_write_t                           write_i,
+    input  logic                                       begin_i,
+    input  logic             [    EpochWidth-1:0]      begin_epoch_i,
+    input  logic                                       dirs_valid_i,
+    input  logic             [ NumTorusPorts-1:0]      dirs_i,
+    input  logic                                       finish_i,
+    input  logic                                       commit_i,
+    input  logic             [    EpochWidth-1:0]      commit_epoch_i,
+    output logic                                       commit_done_o,
+    output logic                                       commit_refused_o,
+    output logic                                       begin_refused_o,
+    input  logic                                       readback_i,
+    input  logic             [     NodeWidth-2:0]      readback_pair_i,
+    output logic                                       readback_valid_o,
+    output agr_table_entry_t [               1:0]      readback_o,
+    output agr_event_t                                 event_o
+);
+
+  localparam int unsigned Pairs = Cfg.TableDepth / 2;
+  localparam int unsigned PairWidth = (Pairs > 1) ? $clog2(Pairs) : 1;
+  localparam int unsigned WordWidth = 2 * TableEntryWidth;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned DepthLog = $clog2(Cfg.TableDepth);
+  localparam bit DepthLegal = Cfg.TableDepth >= 4 && DepthLog <= NodeWidth &&
+      (1 << DepthLog) == Cfg.TableDepth;
+
+  typedef logic [PairWidth-1:0] pair_t;
+  typedef logic [WordWidth-1:0] word_t;
+
+  agr_table_state_t state_q;
+  agr_table_state_t state_d;
+
+  logic active_bank;
+  logic shadow_bank;
+  logic active_valid;
+  logic shadow_writing;
+  logic [NumTorusPorts-1:0] active_dirs;
+  logic [NumTorusPorts-1:0] shadow_dirs;
+  logic commit_accept;
+  logic begin_accept;
+  logic [EpochWidth-1:0] next_epoch;
+
+  logic write_valid_q;
+  logic write_bank_q;
+  pair_t write_pair_q;
+  word_t write_word_q;
+  agr_table_entry_t [1:0] write_entries;
+
+  logic readback_q;
+  logic readback_bank_q;
+  pair_t readback_pair_q;
+  logic readback_pending_q;
+  logic readback_source_q;
+
+  logic commit_done_q;
+  logic commit_refused_q;
+  logic begin_refused_q;
+  agr_event_t event_q;
+
+  word_t [NumTableCopies-1:0][NumBanks-1:0] rdata;
+  logic [NumTableCopies-1:0][NumBanks-1:0] read_valid_q;
+  logic [NumTableCopies-1:0] read_half_q;
+
+  // bank roles
+  assign active_bank = state_q.active_bank;
+  assign shadow_bank = ~state_q.active_bank;
+  assign active_valid = state_q.bank[active_bank].state == BankActive;
+  assign shadow_writing = state_q.bank[shadow_bank].state == BankWriting;
+  assign active_dirs = state_q.bank[active_bank].up_dirs;
+  assign shadow_dirs = state_q.bank[shadow_bank].up_dirs;
+
+  // epochs are never skipped, so a new table always carries the active epoch plus one
+  assign next_epoch = state_q.bank[active_bank].epoch + EpochWidth'(1);
+  assign begin_accept = begin_i && (!active_valid || begin_epoch_i == next_epoch);
+
+  assign commit_accept = commit_i && state_q.bank[shadow_bank].state == BankReady &&
+      state_q.bank[shadow_bank].epoch == commit_epoch_i;
+
+  // bank state
+  always_comb begin
+    state_d = state_q;
+    state_d.swap = 1'b0;
+
+    if (begin_accept) begin
+      state_d.bank[shadow_bank].state   = BankWriting;
+      state_d.bank[shadow_bank].epoch   = begin_epoch_i;
+      state_d.bank[shadow_bank].up_dirs = '0;
+    end else if (dirs_valid_i && shadow_writing) begin
+      state_d.bank[shadow_bank].up_dirs = dirs_i;
+    end else if (finish_i && shadow_writing) begin
+      state_d.bank[shadow_bank].state = BankReady;
+    end else if (commit_accept) begin
+      state_d.active_bank = shadow_bank;
+      state_d.bank[shadow_bank].state = BankActive;
+      state_d.bank[active_bank].state = BankIdle;
+      state_d.swap = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  assign state_o = state_q;
+
+  // drain flag and parity of a new pair
+  function automatic logic turns_up(logic [PortWidth-1:0] port, logic [NumTorusPorts-1:0] old_dirs,
+                                    logic [NumTorusPorts-1:0] new_dirs);
+    logic result;
+    result = 1'b0;
+    for (int torus = 0; torus < NumTorusPorts; torus++) begin
+      if (port == PortWidth'(torus)) begin
+        result = !old_dirs[torus] && new_dirs[torus];
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      write_entries[half] = write_i.entries[half];
+      write_entries[half].drain = active_valid &&
+          turns_up(write_i.entries[half].up_port, active_dirs, shadow_dirs);
+      write_entries[half].parity = entry_parity(write_entries[half]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_bank_q  <= 1'b0;
+    end else begin
+      write_valid_q <= write_i.valid && shadow_writing;
+      write_bank_q  <= shadow_bank;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_i.valid) begin
+      write_pair_q <= pair_t'(write_i.pair);
+      write_word_q <= write_entries;
+    end
+  end
+
+  // read-back of the writing bank, copy 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readback_q <= 1'b0;
+      readback_bank_q <= 1'b0;
+      readback_pending_q <= 1'b0;
+      readback_source_q <= 1'b0;
+    end else begin
+      readback_q <= readback_i && shadow_writing;
+      readback_bank_q <= shadow_bank;
+      readback_pending_q <= readback_q;
+      readback_source_q <= readback_bank_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (readback_i) begin
+      readback_pair_q <= pair_t'(readback_pair_i);
+    end
+  end
+
+  assign readback_valid_o = readback_pending_q;
+  assign readback_o = readback_pending_q ? rdata[0][readback_source_q] : '0;
+
+  // table copies
+  for (genvar copy = 0; copy < NumTableCopies; copy++) begin : g_copy
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+      logic  writing;
+      logic  readable;
+      logic  request;
+      logic  write_enable;
+      pair_t address;
+
+      // the writing bank serves only the manager, the others only the lookahead reads
+      assign writing = state_q.bank[bank].state == BankWriting;
+      assign readable = state_q.bank[bank].state inside {BankReady, BankActive};
+      assign write_enable = writing && write_valid_q && write_bank_q == 1'(bank);
+      assign request = writing ?
+          write_enable || (copy == 0 && readback_q && readback_bank_q == 1'(bank)) :
+          read_i[copy].valid && readable;
+      assign address = !writing ? pair_t'(read_i[copy].index >> 1) :
+          write_valid_q ? write_pair_q : readback_pair_q;
+
+      agr_ram_1p #(
+          .Depth(Pairs),
+          .Width(WordWidth)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (request),
+          .we_i   (write_enable),
+          .addr_i (address),
+          .wdata_i(write_word_q),
+          .rdata_o(rdata[copy][bank])
+      );
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_valid_q[copy][bank] <= 1'b0;
+        end else begin
+          read_valid_q[copy][bank] <= read_i[copy].valid && readable;
+        end
+      end
+
+      assign entry_o[copy][bank] = !read_valid_q[copy][bank] ? '0 :
+          read_half_q[copy] ? rdata[copy][bank][TableEntryWidth+:TableEntryWidth] :
+          rdata[copy][bank][0+:TableEntryWidth];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_half_q[copy] <= 1'b0;
+      end else if (read_i[copy].valid) begin
+        read_half_q[copy] <= read_i[copy].index[0];
+      end
+    end
+  end
+
+  // commit outcome and events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_done_q <= 1'b0;
+      commit_refused_q <= 1'b0;
+      begin_refused_q <= 1'b0;
+      event_q <= '0;
+    end else begin
+      commit_done_q <= commit_accept;
+      commit_refused_q <= commit_i && !commit_accept;
+      begin_refused_q <= begin_i && !begin_accept;
+      event_q <= '0;
+      if (begin_i && !begin_accept) begin
+        event_q.valid <= 1'b1;
+        event_q.kind  <= EventBeginRefused;
+        event_q.epoch <= begin_epoch_i;
+        event_q.info  <= 7'(state_q.bank[active_bank].epoch);
+      end
+      if (commit_i) begin
+        event_q.valid <= 1'b1;
+        event_q.epoch <= commit_epoch_i;
+        if (commit_accept) begin
+          event_q.kind <= EventCommit;
+          event_q.info <= 7'(shadow_bank);
+        end else begin
+          event_q.kind <= EventCommitRefused;
+          event_q.info <= 7'({state_q.bank[shadow_bank].epoch, state_q.bank[shadow_bank].state});
+        end
+      end
+    end
+  end
+
+  assign commit_done_o = commit_done_q;
+  assign commit_refused_o = commit_refused_q;
+  assign begin_refused_o = begin_refused_q;
+  assign event_o = event_q;
+
+  // assertions
+  initial begin
+    assert (DepthLegal)
+    else $fatal(1, "agr_table_mgr needs a power-of-two table depth of 4 to 4096");
+  end
+
+  logic [5:0] requests;
+  logic ram_write_legal;
+  logic swap_legal;
+
+  assign requests = {begin_i, dirs_valid_i, finish_i, commit_i, write_i.valid, readback_i};
+  assign ram_write_legal = state_q.bank[write_bank_q].state == BankWriting && !readback_q;
+  assign swap_legal = state_q.bank[active_bank].state == BankActive &&
+      state_q.bank[shadow_bank].state == BankIdle;
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the reset only disables the checks, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_requests_one_hot :
+  assert property ($onehot0(requests));
+  a_write_needs_writing_bank :
+  assert property (write_i.valid |-> shadow_writing);
+  a_readback_needs_writing_bank :
+  assert property (readback_i |-> shadow_writing);
+  a_ram_write_in_writing_bank :
+  assert property (write_valid_q |-> ram_write_legal);
+  a_one_active_bank :
+  assert property (state_q.bank[shadow_bank].state != BankActive);
+  a_active_stays :
+  assert property (active_valid |=> state_q.bank[state_q.active_bank].state == BankActive);
+  a_swap_on_commit :
+  assert property (commit_accept |=> state_q.swap && swap_legal);
+  a_swap_one_cycle :
+  assert property (state_q.swap |=> !state_q.swap);
+  a_state_known :
+  assert property (!$isunknown(state_q));
+
+endmodule

@@ -1,0 +1,277 @@
+#ifndef AGR_REGS_H
+#define AGR_REGS_H
+
+/* register offsets */
+#define AGR_REG_ID                 0x0000u
+#define AGR_REG_VERSION            0x0004u
+#define AGR_REG_NODE               0x0008u
+#define AGR_REG_TORUS_SIZE         0x000Cu
+#define AGR_REG_PROTOCOL           0x0010u
+#define AGR_REG_MISROUTE_LIMIT     0x0014u
+#define AGR_REG_BLOCKED_TIMEOUT    0x0018u
+#define AGR_REG_HEARTBEAT          0x001Cu
+#define AGR_REG_LINK_DOWN_TIMEOUT  0x0020u
+#define AGR_REG_ACK_TIMEOUT        0x0024u
+#define AGR_REG_REPLAY_LIMIT       0x0028u
+#define AGR_REG_RESEND_TIMEOUT     0x002Cu
+#define AGR_REG_RECOVERY_TIMEOUT   0x0030u
+#define AGR_REG_THROTTLE           0x0034u
+#define AGR_REG_LINK_ENABLE        0x0040u
+#define AGR_REG_LINK_RETRAIN       0x0044u
+#define AGR_REG_FAULT_DECLARE      0x004Cu
+#define AGR_REG_LINK_STATUS_BASE   0x0080u
+#define AGR_REG_TABLE_CTRL         0x0100u
+#define AGR_REG_TABLE_DIRS         0x0104u
+#define AGR_REG_TABLE_ADDR         0x0108u
+#define AGR_REG_TABLE_DATA         0x010Cu
+#define AGR_REG_COMMIT             0x0110u
+#define AGR_REG_TABLE_STATUS       0x0114u
+#define AGR_REG_EVENT_COUNT        0x0200u
+#define AGR_REG_EVENT_POP          0x0204u
+#define AGR_REG_EVENT_LOST         0x0208u
+#define AGR_REG_EVENT_DATA0        0x0210u
+#define AGR_REG_EVENT_DATA1        0x0214u
+#define AGR_REG_EVENT_DATA2        0x0218u
+#define AGR_REG_EVENT_DATA3        0x021Cu
+#define AGR_REG_IRQ_STATUS         0x0300u
+#define AGR_REG_IRQ_ENABLE         0x0304u
+#define AGR_REG_PORT_COUNTER_BASE  0x0400u
+#define AGR_REG_NODE_COUNTER_BASE  0x0500u
+#define AGR_REG_RING_BASE_LO       0x0600u
+#define AGR_REG_RING_BASE_HI       0x0604u
+#define AGR_REG_RING_SIZE          0x0608u
+#define AGR_REG_RING_WRITE_PTR     0x060Cu
+#define AGR_REG_RING_READ_PTR      0x0610u
+
+/* indexed registers */
+#define AGR_REG_LINK_STATUS(port)  (AGR_REG_LINK_STATUS_BASE + 4u * (port))
+#define AGR_REG_PORT_COUNTER(port, index) \
+  (AGR_REG_PORT_COUNTER_BASE + 0x20u * (port) + 4u * (index))
+#define AGR_REG_NODE_COUNTER(index) (AGR_REG_NODE_COUNTER_BASE + 4u * (index))
+
+/* reset and fixed values */
+#define AGR_ID_VALUE               0x41475231u
+#define AGR_VERSION_VALUE          0x00010000u
+
+#define AGR_NUM_TORUS_PORTS        6u
+#define AGR_NUM_PORTS              8u
+#define AGR_TABLE_ENTRIES          4096u
+#define AGR_TABLE_PAIRS            2048u
+#define AGR_EVENT_DEPTH            64u
+
+/* ports */
+#define AGR_PORT_X_PLUS            0u
+#define AGR_PORT_X_MINUS           1u
+#define AGR_PORT_Y_PLUS            2u
+#define AGR_PORT_Y_MINUS           3u
+#define AGR_PORT_Z_PLUS            4u
+#define AGR_PORT_Z_MINUS           5u
+#define AGR_PORT_NODE              6u
+#define AGR_PORT_SERVICE           7u
+
+/* NODE and TORUS_SIZE */
+#define AGR_COORD_X_SHIFT          0u
+#define AGR_COORD_X_MASK           0x0000000Fu
+#define AGR_COORD_Y_SHIFT          4u
+#define AGR_COORD_Y_MASK           0x000000F0u
+#define AGR_COORD_Z_SHIFT          8u
+#define AGR_COORD_Z_MASK           0x00000F00u
+#define AGR_COORD(x, y, z) \
+  ((((z) & 0xFu) << AGR_COORD_Z_SHIFT) | (((y) & 0xFu) << AGR_COORD_Y_SHIFT) | \
+   (((x) & 0xFu) << AGR_COORD_X_SHIFT))
+
+/* PROTOCOL */
+#define AGR_PROTOCOL_MODE_SHIFT    0u
+#define AGR_PROTOCOL_MODE_MASK     0x00000003u
+#define AGR_PROTOCOL_STATIC        0u
+#define AGR_PROTOCOL_UD_SEL        1u
+#define AGR_PROTOCOL_THROTTLE      2u
+#define AGR_PROTOCOL_FA_SEL        3u
+
+/* MISROUTE_LIMIT */
+#define AGR_MISROUTE_LIMIT_SHIFT   0u
+#define AGR_MISROUTE_LIMIT_MASK    0x00000007u
+
+/* time-outs, in cycles */
+#define AGR_TIMEOUT_SHIFT          0u
+#define AGR_TIMEOUT_MASK           0x0000FFFFu
+#define AGR_REPLAY_LIMIT_SHIFT     0u
+#define AGR_REPLAY_LIMIT_MASK      0x0000000Fu
+
+/* THROTTLE */
+#define AGR_THROTTLE_RATE_SHIFT    0u
+#define AGR_THROTTLE_RATE_MASK     0x0000FFFFu
+#define AGR_THROTTLE_BURST_SHIFT   16u
+#define AGR_THROTTLE_BURST_MASK    0xFFFF0000u
+
+/* LINK_ENABLE, LINK_RETRAIN, FAULT_DECLARE, TABLE_DIRS: one bit per torus port */
+#define AGR_PORT_BIT(port)         (1u << (port))
+#define AGR_TORUS_PORTS_MASK       0x0000003Fu
+
+/* LINK_STATUS */
+#define AGR_LINK_STATUS_UP_SHIFT        0u
+#define AGR_LINK_STATUS_UP_MASK         0x00000001u
+#define AGR_LINK_STATUS_TRAINING_SHIFT  1u
+#define AGR_LINK_STATUS_TRAINING_MASK   0x00000002u
+#define AGR_LINK_STATUS_CAUSE_SHIFT     2u
+#define AGR_LINK_STATUS_CAUSE_MASK      0x0000000Cu
+#define AGR_LINK_CAUSE_LOSS_OF_SIGNAL   0u
+#define AGR_LINK_CAUSE_TIMEOUT          1u
+#define AGR_LINK_CAUSE_REPLAY_LIMIT     2u
+#define AGR_LINK_CAUSE_SOFTWARE         3u
+
+/* TABLE_CTRL */
+#define AGR_TABLE_CTRL_BEGIN_SHIFT      0u
+#define AGR_TABLE_CTRL_BEGIN_MASK       0x00000001u
+#define AGR_TABLE_CTRL_FINISH_SHIFT     1u
+#define AGR_TABLE_CTRL_FINISH_MASK      0x00000002u
+#define AGR_TABLE_CTRL_EPOCH_SHIFT      4u
+#define AGR_TABLE_CTRL_EPOCH_MASK       0x00000030u
+#define AGR_TABLE_CTRL_BEGIN_EPOCH(epoch) \
+  (AGR_TABLE_CTRL_BEGIN_MASK | (((epoch) & 0x3u) << AGR_TABLE_CTRL_EPOCH_SHIFT))
+
+/* TABLE_ADDR */
+#define AGR_TABLE_ADDR_PAIR_SHIFT       0u
+#define AGR_TABLE_ADDR_PAIR_MASK        0x000007FFu
+
+/* TABLE_DATA */
+#define AGR_TABLE_DATA_ENTRY0_SHIFT     0u
+#define AGR_TABLE_DATA_ENTRY0_MASK      0x000003FFu
+#define AGR_TABLE_DATA_ENTRY1_SHIFT     16u
+#define AGR_TABLE_DATA_ENTRY1_MASK      0x03FF0000u
+
+/* one table entry inside TABLE_DATA */
+#define AGR_ENTRY_UP_PORT_SHIFT         0u
+#define AGR_ENTRY_UP_PORT_MASK          0x007u
+#define AGR_ENTRY_DOWN_PORT_SHIFT       3u
+#define AGR_ENTRY_DOWN_PORT_MASK        0x038u
+#define AGR_ENTRY_DOWN_VALID_SHIFT      6u
+#define AGR_ENTRY_DOWN_VALID_MASK       0x040u
+#define AGR_ENTRY_REACHABLE_SHIFT       7u
+#define AGR_ENTRY_REACHABLE_MASK        0x080u
+#define AGR_ENTRY_DRAIN_SHIFT           8u
+#define AGR_ENTRY_DRAIN_MASK            0x100u
+#define AGR_ENTRY_PARITY_SHIFT          9u
+#define AGR_ENTRY_PARITY_MASK           0x200u
+#define AGR_ENTRY_MASK                  0x3FFu
+#define AGR_ENTRY(up, down, down_valid, reachable) \
+  ((((up) & 0x7u) << AGR_ENTRY_UP_PORT_SHIFT) | (((down) & 0x7u) << AGR_ENTRY_DOWN_PORT_SHIFT) | \
+   (((down_valid) & 0x1u) << AGR_ENTRY_DOWN_VALID_SHIFT) | \
+   (((reachable) & 0x1u) << AGR_ENTRY_REACHABLE_SHIFT))
+#define AGR_TABLE_DATA(entry0, entry1) \
+  ((((entry0) & AGR_ENTRY_MASK) << AGR_TABLE_DATA_ENTRY0_SHIFT) | \
+   (((entry1) & AGR_ENTRY_MASK) << AGR_TABLE_DATA_ENTRY1_SHIFT))
+
+/* COMMIT */
+#define AGR_COMMIT_EPOCH_SHIFT          0u
+#define AGR_COMMIT_EPOCH_MASK           0x00000003u
+
+/* TABLE_STATUS */
+#define AGR_TABLE_STATUS_ACTIVE_VALID_SHIFT    0u
+#define AGR_TABLE_STATUS_ACTIVE_VALID_MASK     0x00000001u
+#define AGR_TABLE_STATUS_ACTIVE_BANK_SHIFT     1u
+#define AGR_TABLE_STATUS_ACTIVE_BANK_MASK      0x00000002u
+#define AGR_TABLE_STATUS_ACTIVE_EPOCH_SHIFT    4u
+#define AGR_TABLE_STATUS_ACTIVE_EPOCH_MASK     0x00000030u
+#define AGR_TABLE_STATUS_OTHER_STATE_SHIFT     8u
+#define AGR_TABLE_STATUS_OTHER_STATE_MASK      0x00000300u
+#define AGR_TABLE_STATUS_OTHER_EPOCH_SHIFT     12u
+#define AGR_TABLE_STATUS_OTHER_EPOCH_MASK      0x00003000u
+#define AGR_TABLE_STATUS_COMMIT_REFUSED_SHIFT  16u
+#define AGR_TABLE_STATUS_COMMIT_REFUSED_MASK   0x00010000u
+#define AGR_TABLE_STATUS_BEGIN_REFUSED_SHIFT   17u
+#define AGR_TABLE_STATUS_BEGIN_REFUSED_MASK    0x00020000u
+#define AGR_TABLE_STATUS_ACTIVE_DIRS_SHIFT     24u
+#define AGR_TABLE_STATUS_ACTIVE_DIRS_MASK      0x3F000000u
+
+/* bank states in TABLE_STATUS.OTHER_STATE */
+#define AGR_BANK_IDLE                   0u
+#define AGR_BANK_WRITING                1u
+#define AGR_BANK_READY                  2u
+#define AGR_BANK_ACTIVE                 3u
+
+/* EVENT_COUNT, EVENT_LOST */
+#define AGR_EVENT_COUNT_SHIFT           0u
+#define AGR_EVENT_COUNT_MASK            0x0000007Fu
+#define AGR_EVENT_LOST_SHIFT            0u
+#define AGR_EVENT_LOST_MASK             0x0000FFFFu
+
+/* EVENT_DATA0 */
+#define AGR_EVENT_KIND_SHIFT            0u
+#define AGR_EVENT_KIND_MASK             0x0000000Fu
+#define AGR_EVENT_PORT_SHIFT            4u
+#define AGR_EVENT_PORT_MASK             0x00000070u
+#define AGR_EVENT_EPOCH_SHIFT           8u
+#define AGR_EVENT_EPOCH_MASK            0x00000300u
+#define AGR_EVENT_INFO_SHIFT            16u
+#define AGR_EVENT_INFO_MASK             0x007F0000u
+#define AGR_EVENT_SOURCE_SHIFT          24u
+#define AGR_EVENT_SOURCE_MASK           0x1F000000u
+
+/* event kinds */
+#define AGR_EVENT_NONE                  0u
+#define AGR_EVENT_LINK_DOWN             1u
+#define AGR_EVENT_NOTICE                2u
+#define AGR_EVENT_WINDOW_OPEN           3u
+#define AGR_EVENT_WINDOW_CLOSE          4u
+#define AGR_EVENT_COMMIT                5u
+#define AGR_EVENT_DRAIN                 6u
+#define AGR_EVENT_CUT                   7u
+#define AGR_EVENT_UNREACHABLE           8u
+#define AGR_EVENT_MERGE                 9u
+#define AGR_EVENT_AXI_ERROR             10u
+#define AGR_EVENT_POISON_DROP           11u
+#define AGR_EVENT_RANGE_DROP            12u
+#define AGR_EVENT_COMMIT_REFUSED        13u
+#define AGR_EVENT_LINK_UP               14u
+#define AGR_EVENT_BEGIN_REFUSED         15u
+
+/* event sources */
+#define AGR_EVENT_SRC_LINK(port)        (0u + (port))
+#define AGR_EVENT_SRC_INPUT(port)       (6u + (port))
+#define AGR_EVENT_SRC_INJECT            12u
+#define AGR_EVENT_SRC_EJECT             13u
+#define AGR_EVENT_SRC_DRAIN             14u
+#define AGR_EVENT_SRC_TABLE             15u
+#define AGR_EVENT_SRC_CONTROL           16u
+#define AGR_NUM_EVENT_SRCS              17u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define AGR_IRQ_LOST_SHIFT              0u
+#define AGR_IRQ_LOST_MASK               0x00000001u
+#define AGR_IRQ_KIND(kind)              (1u << (kind))
+#define AGR_IRQ_ALL_MASK                0x0000FFFFu
+
+/* port counter indices */
+#define AGR_PORT_COUNT_FLIT_IN          0u
+#define AGR_PORT_COUNT_FLIT_OUT         1u
+#define AGR_PORT_COUNT_CRC_ERROR        2u
+#define AGR_PORT_COUNT_REPLAY           3u
+#define AGR_PORT_COUNT_LINK_DOWN        4u
+#define AGR_NUM_PORT_COUNTERS           5u
+
+/* node counter indices */
+#define AGR_NODE_COUNT_INJECTED         0u
+#define AGR_NODE_COUNT_EJECTED          1u
+#define AGR_NODE_COUNT_POISON_DROP      2u
+#define AGR_NODE_COUNT_RANGE_DROP       3u
+#define AGR_NODE_COUNT_UNREACHABLE      4u
+#define AGR_NODE_COUNT_DRAINED          5u
+#define AGR_NUM_NODE_COUNTERS           6u
+
+/* drain ring */
+#define AGR_RING_BASE_LO_SHIFT          9u
+#define AGR_RING_BASE_LO_MASK           0xFFFFFE00u
+#define AGR_RING_BASE_HI_SHIFT          0u
+#define AGR_RING_BASE_HI_MASK           0x0000FFFFu
+#define AGR_RING_SIZE_SHIFT             0u
+#define AGR_RING_SIZE_MASK              0x0000FFFFu
+#define AGR_RING_PTR_SHIFT              0u
+#define AGR_RING_PTR_MASK               0x0000FFFFu
+#define AGR_RING_SLOT_BYTES             512u
+
+/* field helpers */
+#define AGR_FIELD_GET(value, name)      (((value) & name##_MASK) >> name##_SHIFT)
+#define AGR_FIELD_PREP(field, name)     (((field) << name##_SHIFT) & name##_MASK)
+
+#endif
