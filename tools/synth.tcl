@@ -7,7 +7,20 @@ foreach lib $::env(SYNTH_LIBS) {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count 8
 
-read_rtl -top $top -f $::env(SYNTH_LIST)
+# file list entries are relative to the list
+set list_file $::env(SYNTH_LIST)
+set list_dir [file dirname $list_file]
+set sources {}
+set handle [open $list_file]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  lappend sources [file join $list_dir $line]
+}
+close $handle
+read_rtl -top $top {*}$sources
 read_sdc $::env(SYNTH_SDC)
 synthesize
 
