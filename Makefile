@@ -36,12 +36,10 @@ elab:
 # rumur models of the link replay and the flood, outside ci
 model:
 	mkdir -p $(BUILD)/murphi
-	for m in dv/murphi/*.m; do \
-	  name=$$(basename $$m .m); \
-	  rumur $$m -o $(BUILD)/murphi/$$name.c || exit 1; \
-	  $(CC) -O2 -mcx16 -o $(BUILD)/murphi/$$name $(BUILD)/murphi/$$name.c -lpthread || exit 1; \
-	  timeout 300 $(BUILD)/murphi/$$name || exit 1; \
-	done
+	rumur dv/murphi/agr_link_replay.m -o $(BUILD)/murphi/agr_link_replay.c
+	$(CC) -O2 -mcx16 -o $(BUILD)/murphi/agr_link_replay $(BUILD)/murphi/agr_link_replay.c -lpthread
+	timeout 300 $(BUILD)/murphi/agr_link_replay
+	timeout 300 sh dv/murphi/run_flood.sh $(BUILD)/murphi/flood
 
 synth:
 	$(synth_recipe)
