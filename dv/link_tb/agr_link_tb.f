@@ -1,0 +1,4 @@
+--timescale 1ns/1ps
+-F ../../rtl/agr_router.f
+agr_link_bfm_pkg.sv
+agr_link_tb.sv
