@@ -2,6 +2,7 @@
 
 SIM := poppy sim
 SIM_FLAGS :=
+SIM_ELAB := poppy elab
 
 SYNTH := gatesyn
 ELAB_FLAGS := --rules chip --no-latches --ours syn/agr_macros.v --empty-blackboxes
