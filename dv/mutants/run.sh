@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# applies each mutant of the table to a copy of the tree and runs its test
+set -uo pipefail
+
+table=${1:-dv/mutants/mutants.tsv}
+out=${MUTANT_DIR:-build/mutants}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+
+run_mutant() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy="$out/m$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  # the old text is looked for at its line, then once anywhere in the file
+  local target=$line
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
+  if [ "$current" != "$old" ]; then
+    mapfile -t matches < <(grep -n -F -x -- "$old" <(sed -E 's/^[[:space:]]+//' "$copy/$file") | cut -d: -f1)
+    if [ "${#matches[@]}" -ne 1 ]; then
+      echo "m$id GONE $unit $file:$line no longer holds the old text" > "$copy.result"
+      return
+    fi
+    target=${matches[0]}
+  fi
+  MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$target" perl -pi -e \
+    'if ($. == $ENV{MUTANT_LINE}) { my $o = quotemeta($ENV{MUTANT_OLD}); s{$o}{$ENV{MUTANT_NEW}}; }' \
+    "$copy/$file"
+  read -r bench name seed extra <<< "$test"
+  printf '%s %s %s %s\n' "$bench" "$name" "$seed" "${extra:-}" > "$copy/mutant.list"
+  local flist
+  flist=$(cd "$copy" && find dv -name "$bench.f" | head -1)
+  if ! (cd "$copy" && $SIM_ELAB -F "$flist" dv/model/agr_model.c --top "$bench" > elab.log 2>&1); then
+    echo "m$id BUILD-ERROR $unit $file:$target" > "$copy.result"
+    return
+  fi
+  (cd "$copy" && TEST_DIR=build/test JOBS=1 dv/run_tests.sh mutant.list > run.log 2>&1)
+  if grep -q "^FAIL.*(exit 124)" "$copy/run.log"; then
+    echo "m$id TIME-OUT $unit $file:$target" > "$copy.result"
+  elif grep -q "^PASS" "$copy/run.log"; then
+    echo "m$id SURVIVED $unit $file:$target" > "$copy.result"
+  else
+    echo "m$id KILLED $unit $file:$target" > "$copy.result"
+  fi
+}
+export -f run_mutant
+export out SIM SIM_FLAGS SIM_ELAB
+
+grep -v -E '^(#|id)' "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _
+
+killed=0
+survived=0
+other=0
+for result in "$out"/m*.result; do
+  cat "$result"
+  case "$(cut -d' ' -f2 "$result")" in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $other not run"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
