@@ -20,10 +20,356 @@ module agr_router
     output axis_req_t                     eject_req_o,
     input  axis_rsp_t                     eject_rsp_i,
     output axi_req_t                      ring_req_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the drain unit that uses the ring port is not built yet
     input  axi_rsp_t                      ring_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  apb_req_t                      apb_req_i,
     output apb_rsp_t                      apb_rsp_o,
     output logic                          irq_o
 );
+
+  localparam int unsigned NumNodeCountSrcs = NumTorusPorts + 3;
+  localparam int unsigned NodeCountSrcInject = NumTorusPorts;
+  localparam int unsigned NodeCountSrcEject = NumTorusPorts + 1;
+  localparam int unsigned NodeCountSrcDrain = NumTorusPorts + 2;
+  localparam int unsigned RingPtrWidth = 16;
+
+  // reset
+  logic rst_n;
+
+  agr_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // configuration and status
+  agr_csr_cfg_t cfg;
+  logic [NumTorusPorts-1:0] retrain;
+  agr_link_status_t [NumTorusPorts-1:0] link_status;
+  logic [NumTorusPorts-1:0] live_ports;
+
+  // the fault declarations go to the reconfiguration controller, which is not built yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTorusPorts-1:0] fault_declare;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_live
+    localparam int unsigned Dim = p / 2;
+    assign live_ports[p] = link_status[p].up && cfg.link_enable[p] &&
+        cfg.dim_last[CoordWidth*Dim+:CoordWidth] != '0;
+  end
+
+  // tables
+  agr_table_read_t [NumTableCopies-1:0] table_read;
+  agr_table_entry_t [NumTableCopies-1:0][1:0] table_entry;
+  agr_table_state_t table_state;
+  agr_table_write_t table_write;
+  logic table_begin;
+  logic [EpochWidth-1:0] table_begin_epoch;
+  logic table_dirs_valid;
+  logic [NumTorusPorts-1:0] table_dirs;
+  logic table_finish;
+  logic table_commit;
+  logic [EpochWidth-1:0] table_commit_epoch;
+  logic table_commit_done;
+  logic table_commit_refused;
+  logic table_begin_refused;
+  logic table_readback;
+  logic [NodeWidth-2:0] table_readback_pair;
+  logic table_readback_valid;
+  agr_table_entry_t [1:0] table_readback_entry;
+
+  // allocation and crossbar
+  agr_alloc_req_t [NumPorts-1:0][NumVcs-1:0] alloc_req;
+  agr_xbar_in_t [NumPorts-1:0] xbar_in;
+  logic [NumTorusPorts-1:0] tx_valid;
+  agr_flit_t [NumTorusPorts-1:0] tx_flit;
+  logic [NumTorusPorts-1:0] tx_ready;
+  logic [NumTorusPorts-1:0][NumVcs-1:0] tx_store_ok;
+  logic [NumTorusPorts-1:0][NumVcs-1:0][FreedWidth-1:0] credit_return;
+  logic [NumTorusPorts-1:0] credit_reset;
+  logic eject_valid;
+  agr_flit_t eject_flit;
+  logic eject_credit;
+  logic drain_valid;
+
+  // grant 7 belongs to the reconfiguration controller and the drain channel carries no data yet
+  // verilator lint_off UNUSEDSIGNAL
+  agr_grant_t [NumPorts-1:0] grant;
+  agr_flit_t drain_flit;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // events and counters
+  agr_event_t [NumEventSrcs-1:0] events;
+  logic [NumPorts-1:0][NumPortCounters-1:0] port_count;
+  logic [NumPortCounters-1:0] node_port_count;
+  logic [NumPortCounters-1:0] service_port_count;
+  logic [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count;
+
+  // torus ports
+  logic [NumTorusPorts-1:0] rx_valid;
+  agr_flit_t [NumTorusPorts-1:0] rx_flit;
+  agr_table_read_t [NumTorusPorts-1:0] lookahead;
+  logic [NumTorusPorts-1:0][NumVcs-1:0] rx_freed;
+  logic [NumTorusPorts-1:0] rx_empty;
+  logic [NumTorusPorts-1:0] link_down;
+
+  // notices and sequence numbers feed the reconfiguration controller, which is not built yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq;
+  logic [NumTorusPorts-1:0] control_valid;
+  agr_flit_t [NumTorusPorts-1:0] control_flit;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+    agr_link #(
+        .Cfg      (Cfg),
+        .Port     (p),
+        .phy_req_t(phy_req_t),
+        .phy_rsp_t(phy_rsp_t)
+    ) u_link (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .phy_tx_o       (phy_tx_o[p]),
+        .phy_rx_i       (phy_rx_i[p]),
+        .cfg_i          (cfg),
+        .enable_i       (cfg.link_enable[p]),
+        .retrain_i      (retrain[p]),
+        .rx_valid_o     (rx_valid[p]),
+        .rx_flit_o      (rx_flit[p]),
+        .lookahead_o    (lookahead[p]),
+        .rx_freed_i     (rx_freed[p]),
+        .rx_empty_i     (rx_empty[p]),
+        .tx_valid_i     (tx_valid[p]),
+        .tx_flit_i      (tx_flit[p]),
+        .tx_ready_o     (tx_ready[p]),
+        .tx_store_ok_o  (tx_store_ok[p]),
+        .credit_return_o(credit_return[p]),
+        .credit_reset_o (credit_reset[p]),
+        .status_o       (link_status[p]),
+        .down_o         (link_down[p]),
+        .last_rx_seq_o  (last_rx_seq[p]),
+        .count_o        (port_count[p]),
+        .event_o        (events[EventSrcLink+p])
+    );
+
+    agr_input_unit #(
+        .Cfg (Cfg),
+        .Port(p)
+    ) u_input (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .cfg_i          (cfg),
+        .live_ports_i   (live_ports),
+        .rx_valid_i     (rx_valid[p]),
+        .rx_flit_i      (rx_flit[p]),
+        .lookahead_i    (lookahead[p]),
+        .rx_freed_o     (rx_freed[p]),
+        .empty_o        (rx_empty[p]),
+        .link_down_i    (link_down[p]),
+        .table_read_o   (table_read[p]),
+        .table_entry_i  (table_entry[p]),
+        .table_state_i  (table_state),
+        .alloc_req_o    (alloc_req[p]),
+        .grant_i        (grant[p]),
+        .xbar_o         (xbar_in[p]),
+        .control_valid_o(control_valid[p]),
+        .control_flit_o (control_flit[p]),
+        .control_keep_i (1'b0),
+        .control_ports_i('0),
+        .event_o        (events[EventSrcInput+p]),
+        .count_o        (node_count[p])
+    );
+  end
+
+  // node port, injection and ejection
+  agr_alloc_req_t inject_alloc_req;
+
+  agr_inject #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_inject (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .req_i        (inject_req_i),
+      .rsp_o        (inject_rsp_o),
+      .enable_i     (1'b1),
+      .live_ports_i (live_ports),
+      .table_read_o (table_read[PortNode]),
+      .table_entry_i(table_entry[PortNode]),
+      .table_state_i(table_state),
+      .alloc_req_o  (inject_alloc_req),
+      .grant_i      (grant[PortNode]),
+      .xbar_o       (xbar_in[PortNode]),
+      .event_o      (events[EventSrcInject]),
+      .count_o      (node_count[NodeCountSrcInject])
+  );
+
+  agr_eject #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_eject (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .valid_i (eject_valid),
+      .flit_i  (eject_flit),
+      .credit_o(eject_credit),
+      .req_o   (eject_req_o),
+      .rsp_i   (eject_rsp_i),
+      .event_o (events[EventSrcEject]),
+      .count_o (node_count[NodeCountSrcEject])
+  );
+
+  assign alloc_req[PortNode][0] = inject_alloc_req;
+  assign alloc_req[PortNode][NumVcs-1:1] = '0;
+
+  // service port, with no reconfiguration controller or drain buffer behind it yet
+  assign alloc_req[PortService] = '0;
+
+  assign xbar_in[PortService] = '0;
+  assign ring_req_o = '0;
+
+  // drained and discarded packets are counted where they leave their input, so the
+  // service port only counts their flits
+  always_comb begin
+    node_port_count = '0;
+    node_port_count[PortCountFlitIn] = xbar_in[PortNode].valid;
+    node_port_count[PortCountFlitOut] = eject_valid;
+    service_port_count = '0;
+    service_port_count[PortCountFlitOut] = drain_valid;
+  end
+
+  assign port_count[PortNode] = node_port_count;
+  assign port_count[PortService] = service_port_count;
+
+  assign node_count[NodeCountSrcDrain] = '0;
+  assign events[EventSrcDrain] = '0;
+  assign events[EventSrcControl] = '0;
+
+  // switch
+  agr_switch #(
+      .Cfg(Cfg)
+  ) u_switch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .live_ports_i   (live_ports),
+      .alloc_req_i    (alloc_req),
+      .grant_o        (grant),
+      .xbar_i         (xbar_in),
+      .tx_valid_o     (tx_valid),
+      .tx_flit_o      (tx_flit),
+      .tx_ready_i     (tx_ready),
+      .tx_store_ok_i  (tx_store_ok),
+      .credit_return_i(credit_return),
+      .credit_reset_i (credit_reset),
+      .eject_valid_o  (eject_valid),
+      .eject_flit_o   (eject_flit),
+      .eject_credit_i (eject_credit),
+      .drain_valid_o  (drain_valid),
+      .drain_flit_o   (drain_flit),
+      .drain_credit_i (drain_valid)
+  );
+
+  // table manager
+  agr_table_mgr #(
+      .Cfg(Cfg)
+  ) u_table_mgr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .read_i          (table_read),
+      .entry_o         (table_entry),
+      .state_o         (table_state),
+      .write_i         (table_write),
+      .begin_i         (table_begin),
+      .begin_epoch_i   (table_begin_epoch),
+      .dirs_valid_i    (table_dirs_valid),
+      .dirs_i          (table_dirs),
+      .finish_i        (table_finish),
+      .commit_i        (table_commit),
+      .commit_epoch_i  (table_commit_epoch),
+      .commit_done_o   (table_commit_done),
+      .commit_refused_o(table_commit_refused),
+      .begin_refused_o (table_begin_refused),
+      .readback_i      (table_readback),
+      .readback_pair_i (table_readback_pair),
+      .readback_valid_o(table_readback_valid),
+      .readback_o      (table_readback_entry),
+      .event_o         (events[EventSrcTable])
+  );
+
+  // registers
+  // verilator lint_off UNUSEDSIGNAL
+  // the ring registers are for the drain unit, which is not built yet
+  logic [AxiAddrWidth-1:0] ring_base;
+  logic [RingPtrWidth-1:0] ring_slots;
+  // verilator lint_on UNUSEDSIGNAL
+
+  agr_csr #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_csr (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .apb_req_i             (apb_req_i),
+      .apb_rsp_o             (apb_rsp_o),
+      .cfg_o                 (cfg),
+      .retrain_o             (retrain),
+      .fault_declare_o       (fault_declare),
+      .link_status_i         (link_status),
+      .table_write_o         (table_write),
+      .table_begin_o         (table_begin),
+      .table_begin_epoch_o   (table_begin_epoch),
+      .table_dirs_valid_o    (table_dirs_valid),
+      .table_dirs_o          (table_dirs),
+      .table_finish_o        (table_finish),
+      .table_commit_o        (table_commit),
+      .table_commit_epoch_o  (table_commit_epoch),
+      .table_commit_done_i   (table_commit_done),
+      .table_commit_refused_i(table_commit_refused),
+      .table_begin_refused_i (table_begin_refused),
+      .table_readback_o      (table_readback),
+      .table_readback_pair_o (table_readback_pair),
+      .table_readback_valid_i(table_readback_valid),
+      .table_readback_i      (table_readback_entry),
+      .table_state_i         (table_state),
+      .event_i               (events),
+      .port_count_i          (port_count),
+      .node_count_i          (node_count),
+      .ring_base_o           (ring_base),
+      .ring_slots_o          (ring_slots),
+      .ring_write_ptr_i      ('0),
+      .ring_read_ptr_i       ('0),
+      .irq_o                 (irq_o)
+  );
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the synchronized reset only disables the checks here
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  assert property (!grant[PortService].valid)
+  else $error("agr_router: grant to the service input, which never requests");
+
+  assert property (grant[PortNode].valid |-> grant[PortNode].vc == '0)
+  else $error("agr_router: grant to a node input channel other than 0");
+
+  assert property ((live_ports & ~cfg.link_enable) == '0)
+  else $error("agr_router: a disabled port is live");
+
+  assert property (eject_valid |-> !$isunknown(eject_flit.ftype))
+  else $error("agr_router: ejected flit of unknown type");
+`endif
 
 endmodule

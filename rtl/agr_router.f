@@ -1,0 +1,23 @@
+pkg/agr_pkg.sv
+common/agr_ram_1p.sv
+common/agr_ram_1r1w.sv
+common/agr_reset_sync.sv
+alloc/agr_rr_arbiter.sv
+alloc/agr_prio_arbiter.sv
+link/agr_crc32.sv
+link/agr_retry_store.sv
+link/agr_link_tx.sv
+link/agr_link_rx.sv
+link/agr_link.sv
+route/agr_route_compute.sv
+input/agr_input_unit.sv
+table/agr_table_mgr.sv
+alloc/agr_vc_alloc.sv
+alloc/agr_sw_alloc.sv
+xbar/agr_xbar.sv
+xbar/agr_output_unit.sv
+alloc/agr_switch.sv
+csr/agr_csr.sv
+inject/agr_inject.sv
+eject/agr_eject.sv
+top/agr_router.sv
