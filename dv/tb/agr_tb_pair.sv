@@ -1,0 +1,907 @@
+module agr_tb_pair;
+  timeunit 1ns; timeprecision 1ps;
+  import agr_pkg::*;
+  import agr_tb_pkg::*;
+
+  localparam int unsigned NumNodes = 2;
+  localparam int unsigned NumChannels = 4;
+
+  agr_tb_clock_if clock_if ();
+
+  virtual agr_tb_reset_if reset_vif[NumNodes];
+  virtual agr_tb_apb_if apb_vif[NumNodes];
+  virtual agr_tb_axis_if inject_vif[NumNodes];
+  virtual agr_tb_axis_if eject_vif[NumNodes];
+  virtual agr_tb_axi_if ring_vif[NumNodes];
+  virtual agr_tb_phy_if phy_vif[NumNodes][NumTorusPorts];
+  logic [NumNodes-1:0] irq;
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    agr_tb_reset_if reset_if (.clk(clock_if.clk));
+    agr_tb_apb_if apb_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axis_if inject_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axis_if eject_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axi_if ring_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
+    agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
+
+    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+      agr_tb_phy_if phy_if (.clk(clock_if.clk));
+      assign phy_if.tx = phy_tx[p];
+      assign phy_rx[p] = phy_if.rx;
+      initial phy_vif[n][p] = phy_if;
+    end
+
+    agr_router router (
+        .clk_i       (clock_if.clk),
+        .rst_ni      (reset_if.rst_n),
+        .phy_tx_o    (phy_tx),
+        .phy_rx_i    (phy_rx),
+        .inject_req_i(inject_if.req),
+        .inject_rsp_o(inject_if.rsp),
+        .eject_req_o (eject_if.req),
+        .eject_rsp_i (eject_if.rsp),
+        .ring_req_o  (ring_if.req),
+        .ring_rsp_i  (ring_if.rsp),
+        .apb_req_i   (apb_if.req),
+        .apb_rsp_o   (apb_if.rsp),
+        .irq_o       (irq[n])
+    );
+
+    // the logic is in reset until the second rising edge with rst_ni high; checks start after
+    // the first rising edge, because a reset synchronizer that starts at zero gives its
+    // registers no falling edge, and they take their reset value only at that clock edge
+    int unsigned edges_high;
+    bit started;
+    always @(posedge clock_if.clk) started <= 1'b1;
+    always @(posedge clock_if.clk or negedge reset_if.rst_n) begin
+      if (!reset_if.rst_n) edges_high <= 0;
+      else if (edges_high < 3) edges_high <= edges_high + 1;
+    end
+
+    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_reset_phy
+      assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !phy_tx[p].word.valid)
+      else fail_at_cycle($sformatf("node %0d port %0d sends a PHY word in reset", n, p));
+    end
+    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !inject_if.rsp.tready)
+    else
+      fail_at_cycle($sformatf(
+                    "node %0d: injection tready in reset or in the first cycle after it", n));
+    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !eject_if.req.tvalid)
+    else
+      fail_at_cycle($sformatf("node %0d: ejection tvalid in reset or in the first cycle after it", n
+                    ));
+    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !apb_if.rsp.pready && !irq[n])
+    else fail_at_cycle($sformatf("node %0d: pready or irq in reset", n));
+    assert property (@(posedge clock_if.clk) started |-> ring_if.req == '0)
+    else fail_at_cycle($sformatf("node %0d: drain ring manager is active", n));
+
+    initial begin
+      reset_vif[n] = reset_if;
+      apb_vif[n] = apb_if;
+      inject_vif[n] = inject_if;
+      eject_vif[n] = eject_if;
+      ring_vif[n] = ring_if;
+    end
+  end
+
+  // link A joins X+ of node 0 and X- of node 1, link B is the wraparound; channel 2k carries
+  // link k from node 0 to node 1 and channel 2k+1 the other way
+  localparam int unsigned ChannelNode[NumChannels] = '{0, 1, 0, 1};
+  localparam int unsigned ChannelPort[NumChannels] = '{
+      PortXPlus,
+      PortXMinus,
+      PortXMinus,
+      PortXPlus
+  };
+  localparam int unsigned ChannelFarPort[NumChannels] = '{
+      PortXMinus,
+      PortXPlus,
+      PortXPlus,
+      PortXMinus
+  };
+
+  agr_tb_clock clock;
+  agr_tb_reset reset[NumNodes];
+  agr_tb_host host[NumNodes];
+  agr_tb_scoreboard scoreboard;
+  agr_tb_watchdog watchdog;
+  agr_tb_phy_channel channel[NumChannels];
+  agr_tb_phy_monitor monitor[NumNodes][NumTorusPorts];
+  agr_tb_random random;
+  agr_node_t coord[NumNodes];
+  agr_node_t dim_last;
+  string test_name;
+  int unsigned latency = 3;
+  bit single_link;
+  int unsigned packets_per_node = 400;
+  logic [NumTorusPorts-1:0] link_ports[NumNodes];
+
+  // bench
+
+  task automatic build(int unsigned size_x = 2);
+    dim_last   = '0;
+    dim_last.x = CoordWidth'(size_x - 1);
+    for (int n = 0; n < NumNodes; n++) begin
+      coord[n]   = '0;
+      coord[n].x = CoordWidth'(n);
+    end
+    void'(agr_model_reset(int'(size_x), 1, 1));
+    link_ports[0] = single_link ? 6'b000001 : 6'b000011;
+    link_ports[1] = single_link ? 6'b000010 : 6'b000011;
+    if (single_link) void'(agr_model_link_set(0, PortXMinus, 0));
+
+    clock = new(clock_if);
+    watchdog = new("watchdog");
+    void'($value$plusargs("cycle_limit=%d", watchdog.cycle_limit));
+    void'($value$plusargs("age_limit=%d", watchdog.age_limit));
+    scoreboard = new("scoreboard", watchdog);
+    for (int n = 0; n < NumNodes; n++) begin
+      string name = $sformatf("node%0d", n);
+      reset[n] = new(reset_vif[n], name);
+      host[n] = new(name, coord[n], dim_last, apb_vif[n], inject_vif[n], eject_vif[n], ring_vif[n],
+                    scoreboard);
+      host[n].idle();
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        monitor[n][p] = new(phy_vif[n][p], $sformatf("node%0d.port%0d", n, p), coord[n], p);
+        monitor[n][p].add_listener(scoreboard);
+        phy_vif[n][p].rx = '0;
+        if (!link_ports[n][p]) agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      string name = $sformatf("channel%0d", c);
+      int unsigned far = 1 - ChannelNode[c];
+      channel[c] = new(phy_vif[ChannelNode[c]][ChannelPort[c]], phy_vif[far][ChannelFarPort[c]],
+                       name, latency);
+    end
+
+    clock.start();
+    fork
+      watchdog.run(clock_if);
+    join_none
+    for (int n = 0; n < NumNodes; n++) host[n].start();
+    for (int c = 0; c < NumChannels; c++) begin
+      automatic int index = c;
+      if (!single_link || index < 2)
+        fork
+          channel[index].run();
+        join_none
+    end
+  endtask
+
+  // monitors start once the first reset has passed
+  task automatic reset_all();
+    fork
+      reset[0].apply();
+      reset[1].apply();
+    join
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        automatic int node = n;
+        automatic int port = p;
+        if (link_ports[node][port])
+          fork
+            monitor[node][port].run();
+          join_none
+      end
+    end
+  endtask
+
+  task automatic configure_all();
+    fork
+      host[0].configure();
+      host[1].configure();
+    join
+    fork
+      host[0].wait_links_up(link_ports[0]);
+      host[1].wait_links_up(link_ports[1]);
+    join
+  endtask
+
+  task automatic bring_up(int unsigned size_x = 2);
+    build(size_x);
+    reset_all();
+    configure_all();
+  endtask
+
+  task automatic load_tables(int unsigned epoch);
+    void'(agr_model_build(int'(epoch)));
+    fork
+      host[0].tables.load(epoch);
+      host[1].tables.load(epoch);
+    join
+  endtask
+
+  task automatic commit_tables(int unsigned epoch);
+    bit accepted[NumNodes];
+    fork
+      host[0].tables.commit(epoch, accepted[0]);
+      host[1].tables.commit(epoch, accepted[1]);
+    join
+  endtask
+
+  // traffic
+
+  function automatic agr_node_t pick_destination(int unsigned node, int unsigned self_percent);
+    return random.chance(self_percent, 100) ? coord[node] : coord[1-node];
+  endfunction
+
+  function automatic void offer(int unsigned count, int unsigned length = 0,
+                                int unsigned self_percent = 0, bit both = 1'b1);
+    for (int i = 0; i < int'(count); i++) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        if (n == 1 && !both) continue;
+        void'(host[n].send(pick_destination(n, self_percent), length));
+      end
+    end
+  endfunction
+
+  task automatic drain_traffic(int unsigned limit = 200000);
+    host[0].wait_quiet(limit);
+    host[1].wait_quiet(limit);
+  endtask
+
+  task automatic check_node_counters();
+    int unsigned injected[NumNodes];
+    int unsigned ejected [NumNodes];
+    repeat (4) @(posedge clock_if.clk);
+    foreach (injected[n]) begin
+      injected[n] = host[n].source.sent_count;
+      ejected[n]  = host[n].sink.received_count;
+    end
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].apb.read_expect(RegNodeCounters + 16'(4 * NodeCountInjected), injected[n]);
+      host[n].apb.read_expect(RegNodeCounters + 16'(4 * NodeCountEjected), ejected[n]);
+    end
+  endtask
+
+  task automatic finish_test();
+    int errors;
+    repeat (20) @(posedge clock_if.clk);
+    errors = scoreboard.final_check();
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (link_ports[n][p]) begin
+          $display(
+              "%s: %0d flits sent (last in cycle %0d), %0d replayed, %0d idle words, %0d bad words received",
+              monitor[n][p].name, monitor[n][p].tx_new_flits, monitor[n][p].tx_last_new_cycle,
+              monitor[n][p].tx_replayed_flits, monitor[n][p].tx_idle_words,
+              monitor[n][p].rx_bad_words);
+        end
+      end
+    end
+    if (errors == 0 && failures == 0) $display("TEST PASSED %s", test_name);
+    else $error("TEST FAILED %s with %0d failures", test_name, failures + errors);
+    $finish;
+  endtask
+
+  // one packet through an idle network
+  task automatic zero_load_packet(int unsigned node, int unsigned length,
+                                  output agr_tb_packet packet, output agr_tb_packet frame);
+    host[1-node].keep_delivered = 1'b1;
+    host[1-node].delivered.delete();
+    packet = host[node].send(coord[1-node], length);
+    while (host[1-node].delivered.size() == 0) @(posedge clock_if.clk);
+    frame = host[1-node].delivered[0];
+    host[1-node].keep_delivered = 1'b0;
+    repeat (50) @(posedge clock_if.clk);
+  endtask
+
+  // from the last accepted injection beat to the first ejected beat
+  task automatic end_to_end(int unsigned node, int unsigned length, output int unsigned cycles);
+    agr_tb_packet packet;
+    agr_tb_packet frame;
+    zero_load_packet(node, length, packet, frame);
+    cycles = int'(frame.eject_first_cycle - packet.last_accept_cycle);
+  endtask
+
+  // tests
+
+  task automatic test_lengths();
+    bring_up();
+    for (int length = 1; length <= int'(MaxPacketFlits); length++) offer(4, length);
+    drain_traffic();
+    for (int length = 1; length <= int'(MaxPacketFlits); length++) offer(2, length, 30);
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  task automatic test_backpressure();
+    bring_up();
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].sink.ready_percent = 25;
+      host[n].sink.max_stall = 40;
+      host[n].source.gap_percent = 50;
+      host[n].source.max_gap = 6;
+      host[n].memory.ready_percent = 20;
+      host[n].apb.max_idle = 6;
+    end
+    offer(packets_per_node, 0, 10);
+    // status reads meet the traffic on the register port
+    for (int i = 0; i < 50; i++) begin
+      logic [31:0] data;
+      host[i%2].apb.read(RegLinkStatus, data);
+      host[i%2].apb.read_expect(RegId, AgrIdValue);
+    end
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  task automatic test_credit_exhaustion();
+    int unsigned sent_before[NumChannels];
+    bring_up();
+    watchdog.age_limit = 20000;
+
+    // node 1 stops sinking, node 0 floods it, node 1 keeps sending to node 0
+    host[1].sink.ready_percent = 0;
+    host[1].sink.max_stall = 1000000;
+    offer(150, 0, 0, 1'b0);
+    for (int i = 0; i < 60; i++) void'(host[1].send(coord[0]));
+    repeat (2500) @(posedge clock_if.clk);
+    for (int c = 0; c < NumChannels; c++)
+      sent_before[c] = monitor[ChannelNode[c]][ChannelPort[c]].tx_new_flits;
+    repeat (1000) @(posedge clock_if.clk);
+    for (int c = 0; c < NumChannels; c += 2) begin
+      int unsigned sent_now = monitor[ChannelNode[c]][ChannelPort[c]].tx_new_flits;
+      if (sent_now != sent_before[c]) begin
+        fail_at_cycle($sformatf(
+                      "channel %0d sent %0d flits into a full input", c, sent_now - sent_before[c]
+                      ));
+      end
+    end
+    if (host[0].source.quiet()) fail_at_cycle("node 0 injection was never held back");
+    if (host[0].sink.received_count < 60) begin
+      fail_at_cycle(
+          $sformatf(
+          "reverse traffic blocked, %0d of 60 packets at node 0", host[0].sink.received_count));
+    end
+
+    host[1].sink.ready_percent = 100;
+    host[1].sink.max_stall = 12;
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  task automatic test_random();
+    bring_up();
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        host[n].sink.ready_percent = random.range(30, 100);
+        host[n].source.gap_percent = random.range(0, 60);
+      end
+      offer(packets_per_node / 4, 0, 15);
+      repeat (random.range(100, 2000)) @(posedge clock_if.clk);
+    end
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  task automatic test_tables();
+    bit accepted;
+    build();
+    reset_all();
+    check_reset_values(0);
+    configure_all();
+
+    // register behaviour around the table
+    host[0].apb.write_expect_error(RegTableData, 32'h0);
+    host[0].apb.read_expect_error(RegTableData);
+    host[0].apb.write_expect_error(RegTableDirs, 32'h1);
+    host[0].apb.write_expect_error(RegTableCtrl, 32'h2);
+    host[0].apb.write_expect_error(RegTableCtrl, 32'h3);
+    host[0].apb.read_expect_error(16'h0FFC);
+    host[0].apb.read_expect_error(RegId + 16'h2);
+    host[0].apb.write_expect_error(RegMisrouteLimit, 32'h3, 4'b0011);
+    host[0].apb.write_expect_error(RegLinkStatus + 16'h18, 32'h0);
+    host[0].tables.commit(0, accepted);
+    if (accepted) fail_at_cycle("commit with no ready bank was accepted");
+
+    // tables under traffic, every drain flag read back
+    offer(packets_per_node / 2, 0, 10);
+    load_tables(0);
+    commit_tables(0);
+
+    // epoch 1 without link B, epoch 2 with it again, so node 1 gets drain flags on X+
+    void'(agr_model_link_set(0, PortXMinus, 0));
+    load_tables(1);
+    commit_tables(1);
+    void'(agr_model_link_set(0, PortXMinus, 1));
+    offer(packets_per_node / 2, 0, 10);
+    load_tables(2);
+
+    // a commit naming another epoch is refused and changes nothing
+    host[1].tables.commit(3, accepted);
+    if (accepted) fail_at_cycle("commit of a wrong epoch was accepted");
+    commit_tables(2);
+
+    // a second begin of the pending epoch takes a ready table back to writing
+    void'(agr_model_build(3));
+    host[0].tables.load(3);
+    host[0].tables.start(3, accepted);
+    if (!accepted) fail_at_cycle("restart of the pending epoch was refused");
+    host[0].apb.read_expect(RegTableStatus, 32'h0000_3100, 32'h0000_3300);
+    host[0].tables.commit(3, accepted);
+    if (accepted) fail_at_cycle("commit of a bank being written was accepted");
+
+    // stale and skipping epochs are refused and leave the writing bank alone
+    host[0].tables.start(1, accepted);
+    if (accepted) fail_at_cycle("begin of a stale epoch was accepted");
+    host[0].tables.start(0, accepted);
+    if (accepted) fail_at_cycle("begin that skips an epoch was accepted");
+    host[0].apb.read_expect(RegTableStatus, 32'h0002_3100, 32'h0002_3300);
+    host[0].tables.load(3);
+    host[0].tables.commit(3, accepted);
+    if (!accepted) fail_at_cycle("commit of the reloaded epoch was refused");
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  // refused table requests leave the banks alone and are logged by the table manager
+  task automatic test_table_refusals();
+    agr_tb_apb_manager apb;
+    agr_tb_event_t events[$];
+    agr_tb_event_t table_events[$];
+    bit accepted;
+    bring_up();
+    apb = host[0].apb;
+    load_tables(0);
+    commit_tables(0);
+    host[0].read_events(events);
+    events.delete();
+
+    // a begin that skips epoch 1 is refused and leaves the other bank idle
+    apb.write(RegTableAddr, 32'd5);
+    host[0].tables.start(2, accepted);
+    if (accepted) fail_at_cycle("begin that skips an epoch was accepted");
+    apb.read_expect(RegTableStatus, 32'h0002_0003, 32'h0003_0333);
+    apb.read_expect(RegTableAddr, 32'h0);
+    apb.write_expect_error(RegTableData, 32'h0);
+
+    // a commit that names another epoch than the ready one is refused
+    void'(agr_model_build(1));
+    host[0].tables.load(1);
+    apb.read_expect(RegTableStatus, 32'h0000_1203, 32'h0003_3333);
+    host[0].tables.commit(2, accepted);
+    if (accepted) fail_at_cycle("commit of a wrong epoch was accepted");
+    apb.read_expect(RegTableStatus, 32'h0001_1203, 32'h0003_3333);
+    host[0].tables.commit(1, accepted);
+    if (!accepted) fail_at_cycle("commit of the ready epoch was refused");
+    apb.read_expect(RegTableStatus, 32'h0000_0011, 32'h0003_0333);
+    host[1].tables.load(1);
+    host[1].tables.commit(1, accepted);
+
+    // begin refused, commit refused, commit, in that order from the table manager
+    host[0].read_events(events);
+    foreach (events[i]) if (events[i].source == EventSrcTable) table_events.push_back(events[i]);
+    if (table_events.size() != 3) begin
+      fail_at_cycle($sformatf("%0d table manager events, expected 3", table_events.size()));
+    end else begin
+      if (table_events[0].kind != EventBeginRefused || table_events[0].epoch != 2 ||
+          table_events[0].info[1:0] != 0 || table_events[0].port != 0 ||
+          table_events[0].header != '0)
+        fail_at_cycle($sformatf(
+                      "begin refused event kind %0d epoch %0d info 0x%02h port %0d",
+                      table_events[0].kind,
+                      table_events[0].epoch,
+                      table_events[0].info,
+                      table_events[0].port
+                      ));
+      if (table_events[1].kind != EventCommitRefused || table_events[1].epoch != 2 ||
+          table_events[1].info[1:0] != BankReady || table_events[1].info[3:2] != 1 ||
+          table_events[1].port != 0 || table_events[1].header != '0)
+        fail_at_cycle($sformatf(
+                      "commit refused event kind %0d epoch %0d info 0x%02h port %0d",
+                      table_events[1].kind,
+                      table_events[1].epoch,
+                      table_events[1].info,
+                      table_events[1].port
+                      ));
+      if (table_events[2].kind != EventCommit || table_events[2].epoch != 1 ||
+          table_events[2].info[0] != 0)
+        fail_at_cycle($sformatf(
+                      "commit event kind %0d epoch %0d info 0x%02h",
+                      table_events[2].kind,
+                      table_events[2].epoch,
+                      table_events[2].info
+                      ));
+    end
+
+    offer(packets_per_node / 4, 0, 10);
+    drain_traffic();
+    check_node_counters();
+  endtask
+
+  task automatic test_bit_errors();
+    int unsigned baseline[NumNodes];
+    int unsigned recovered[NumNodes];
+    int unsigned crc_counted;
+    int unsigned injected = 0;
+    bring_up();
+    for (int n = 0; n < NumNodes; n++) end_to_end(n, 1, baseline[n]);
+
+    for (int c = 0; c < NumChannels; c++) channel[c].set_error_rate(1, 10000);
+    offer(packets_per_node * 2, 0, 0);
+    drain_traffic();
+    for (int c = 0; c < NumChannels; c++) channel[c].set_error_rate(1, 300);
+    offer(packets_per_node / 2, 0, 0);
+    drain_traffic();
+    for (int c = 0; c < NumChannels; c++) begin
+      injected += channel[c].errors_injected;
+      channel[c].set_error_rate(0);
+    end
+    if (injected == 0) fail_at_cycle("no bit errors were injected");
+
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (!link_ports[n][p]) continue;
+        host[n].apb.read(RegPortCounters + 16'(32 * p + 4 * PortCountCrcError), crc_counted);
+        if (crc_counted != monitor[n][p].rx_bad_words) begin
+          fail_at_cycle($sformatf(
+                        "node %0d port %0d counted %0d crc errors, %0d bad words arrived",
+                        n,
+                        p,
+                        crc_counted,
+                        monitor[n][p].rx_bad_words
+                        ));
+        end
+      end
+    end
+
+    repeat (500) @(posedge clock_if.clk);
+    for (int n = 0; n < NumNodes; n++) begin
+      end_to_end(n, 1, recovered[n]);
+      $display("MEASURED node%0d_end_to_end_latency before=%0d after=%0d", n, baseline[n],
+               recovered[n]);
+      if (recovered[n] != baseline[n])
+        fail_at_cycle($sformatf("latency from node %0d did not come back", n));
+    end
+    $display("bit errors injected: %0d", injected);
+    check_node_counters();
+  endtask
+
+  // configuration and table registers read their reset values after a reset
+  task automatic check_reset_values(int unsigned node);
+    agr_tb_apb_manager apb = host[node].apb;
+    apb.read_expect(RegId, AgrIdValue);
+    apb.read_expect(RegVersion, AgrVersionValue);
+    apb.read_expect(RegNode, 32'h0);
+    apb.read_expect(RegTorusSize, 32'h0);
+    apb.read_expect(RegProtocol, 32'h1);
+    apb.read_expect(RegMisrouteLimit, 32'h2);
+    apb.read_expect(RegBlockedTimeout, 32'h20);
+    apb.read_expect(RegHeartbeat, 32'h20);
+    apb.read_expect(RegLinkDownTimeout, 32'h400);
+    apb.read_expect(RegAckTimeout, 32'h80);
+    apb.read_expect(RegReplayLimit, 32'h8);
+    apb.read_expect(RegResendTimeout, 32'h100);
+    apb.read_expect(RegRecoveryTimeout, 32'h1000);
+    apb.read_expect(RegThrottle, 32'h0004_0010);
+    apb.read_expect(RegLinkEnable, 32'h3F);
+    apb.read_expect(RegLinkRetrain, 32'h0);
+    apb.read_expect(RegTableStatus, 32'h0);
+    apb.read_expect(RegTableDirs, 32'h0);
+    apb.read_expect(RegTableAddr, 32'h0);
+    apb.read_expect(RegIrqEnable, 32'h0);
+    apb.read_expect(RegRing + 16'h8, 32'h0);
+  endtask
+
+  task automatic test_reset_traffic();
+    agr_tb_packet local_packet;
+    logic [31:0] data;
+    bit error;
+    int unsigned node = 1;
+    void'($value$plusargs("reset_node=%d", node));
+    bring_up();
+    watchdog.age_limit = 20000;
+    offer(packets_per_node, 0, 10);
+    repeat (random.range(300, 1500)) @(posedge clock_if.clk);
+
+    // one node is reset under traffic, every packet not yet delivered may be gone
+    fork
+      reset[node].apply();
+      begin
+        @(reset[node].asserted);
+        watchdog.forget_all();
+        for (int n = 0; n < NumNodes; n++) void'(host[n].source.flush());
+        host[node].coord = '0;
+      end
+      // the logic leaves reset at the second rising edge with rst_ni high, and the cycle after
+      // that edge is the first cycle after reset
+      begin
+        // register access phase in the first cycle after reset
+        @(reset[node].edge_before_first_cycle);
+        host[node].apb.transfer(1'b0, RegId, '0, data, error, '1, 1'b1);
+        if (error || data !== AgrIdValue || host[node].apb.last_wait_states != 1) begin
+          fail_at_cycle($sformatf(
+                        "read after reset: 0x%08h err %0d after %0d wait states",
+                        data,
+                        error,
+                        host[node].apb.last_wait_states
+                        ));
+        end
+      end
+      begin
+        // a stale link word in the first cycle after reset
+        @(reset[node].released);
+        if (!$test$plusargs("no_stale_word")) begin
+          for (int c = 0; c < NumChannels; c++) begin
+            if (1 - ChannelNode[c] == node) channel[c].repeat_edge = current_cycle + 2;
+          end
+        end
+      end
+      begin
+        // injection beat offered from the release on, to the node's reset identity
+        @(reset[node].last_cycle);
+        local_packet = agr_tb_packet::create(host[node].random, '0, '0, 3);
+        host[node].source.push(local_packet);
+      end
+    join
+    begin
+      int unsigned waited = 0;
+      while (!host[node].source.quiet() && waited < 2000) begin
+        @(posedge clock_if.clk);
+        waited++;
+      end
+      repeat (200) @(posedge clock_if.clk);
+      if (!scoreboard.is_finished(local_packet.id))
+        fail_at_cycle("packet injected after reset was not ejected");
+    end
+    check_reset_values(node);
+    host[node].coord = coord[node];
+    foreach (monitor[n, p]) monitor[n][p].resync();
+
+    // without a retrain the packets of the other node stay behind the fault
+    if ($test$plusargs("no_retrain")) begin
+      repeat (200) @(posedge clock_if.clk);
+      scoreboard.excuse_outstanding(node);
+      return;
+    end
+
+    // the node comes back with its identity and both ends retrain
+    host[node].configure();
+    for (int n = 0; n < NumNodes; n++) host[n].apb.write(RegLinkRetrain, 32'(link_ports[n]));
+    fork
+      host[0].wait_links_up(link_ports[0]);
+      host[1].wait_links_up(link_ports[1]);
+    join
+    repeat (1000) @(posedge clock_if.clk);
+    scoreboard.excuse_outstanding(node);
+    offer(packets_per_node / 2, 0, 10);
+    drain_traffic();
+  endtask
+
+  // link A is retrained from node 0, then link B from node 1, each under traffic
+  task automatic test_retrain();
+    agr_tb_event_t events[$];
+    int unsigned link_ups[NumNodes][NumTorusPorts];
+    bring_up();
+    for (int round = 0; round < 2; round++) begin
+      offer(packets_per_node / 2, 0, 0);
+      repeat (random.range(100, 600)) @(posedge clock_if.clk);
+      host[round].apb.write(RegLinkRetrain, 32'(1 << PortXPlus));
+      $display("[%0d] node%0d: retrain of X+ written", current_cycle, round);
+      repeat (20) @(posedge clock_if.clk);
+      fork
+        host[0].wait_links_up(link_ports[0], 20000, 20000);
+        host[1].wait_links_up(link_ports[1], 20000, 20000);
+      join
+      drain_traffic();
+    end
+    check_node_counters();
+
+    // each end of both links came up once after reset and once after its retrain
+    foreach (host[n]) begin
+      events.delete();
+      host[n].read_events(events);
+      foreach (events[i]) if (events[i].kind == EventLinkUp) link_ups[n][events[i].port]++;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (link_ports[n][p] && link_ups[n][p] != 2) begin
+          fail_at_cycle($sformatf("node %0d port %0d came up %0d times", n, p, link_ups[n][p]));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_link_cut();
+    int unsigned on_link[$];
+    agr_tb_event_t events[$];
+    string kind = "los";
+    agr_tb_phy_channel::cut_e cut_kind = agr_tb_phy_channel::CutLossOfSignal;
+    bit busy = $test$plusargs("busy");
+    int unsigned cuts = 0;
+    int unsigned poison_drops = 0;
+    void'($value$plusargs("cut=%s", kind));
+    if (kind == "silent") cut_kind = agr_tb_phy_channel::CutSilent;
+    if (kind == "garbage") cut_kind = agr_tb_phy_channel::CutGarbage;
+    bring_up();
+    watchdog.age_limit = 40000;
+
+    // node 1 sinks slowly so heads queue at node 0 for both X ports, or, when busy, fast so
+    // that worms are on the link when it is cut
+    if (!busy) begin
+      host[1].sink.ready_percent = 10;
+      host[1].sink.max_stall = 60;
+    end
+    offer(packets_per_node, 0, 0, 1'b0);
+    repeat (random.range(busy ? 100 : 400, busy ? 600 : 900)) @(posedge clock_if.clk);
+    $display("[%0d] link A cut", current_cycle);
+    channel[0].cut(cut_kind);
+    channel[1].cut(cut_kind);
+
+    // loss of signal takes the link down at once, dead words only after the link-down time-out;
+    // the model learns of the fault when node 0 has stopped sending on the link
+    repeat (cut_kind == agr_tb_phy_channel::CutLossOfSignal ? 50 : 1100) @(posedge clock_if.clk);
+    void'(agr_model_link_set(0, PortXPlus, 0));
+    foreach (monitor[0][0].tx_heads[i])
+      on_link.push_back(agr_tb_packet::id_of(monitor[0][0].tx_heads[i].data));
+    begin
+      int unsigned sent_at_cut = monitor[0][0].tx_new_flits;
+      int unsigned waited = 0;
+      host[1].sink.ready_percent = 100;
+      host[1].sink.max_stall = 12;
+      while ((!host[0].source.quiet() || scoreboard.outstanding() > on_link.size()) && waited < 30000) begin
+        @(posedge clock_if.clk);
+        waited++;
+      end
+      repeat (500) @(posedge clock_if.clk);
+      if (monitor[0][0].tx_new_flits != sent_at_cut)
+        fail_at_cycle("node 0 sent on X+ after the link went down");
+    end
+
+    // packets that were on the cut link stay in its retry store, whose recovery is not built,
+    // or were cut; every other packet must arrive
+    if (!$test$plusargs("recovery")) begin
+      int unsigned excused = 0;
+      foreach (on_link[i]) begin
+        if (!scoreboard.is_finished(on_link[i])) begin
+          void'(agr_model_sb_lost(int'(coord[0]), int'(coord[0]), int'(coord[1])));
+          watchdog.packet_finished(on_link[i]);
+          excused++;
+        end
+      end
+      $display("%0d packets of the cut link excused", excused);
+    end
+    host[0].apb.read_expect(RegLinkStatus + 16'(4 * PortXPlus), 32'h0, 32'h1);
+    host[1].apb.read_expect(RegLinkStatus + 16'(4 * PortXMinus), 32'h0, 32'h1);
+
+    // every worm cut at node 1 is dropped there whole as a poisoned packet
+    host[1].read_events(events);
+    foreach (events[i]) begin
+      $display("node 1 event %s port %0d header %016h", events[i].kind.name(), events[i].port,
+               events[i].header);
+      if (events[i].kind == EventCut) cuts++;
+      if (events[i].kind == EventPoisonDrop) poison_drops++;
+    end
+    if (cuts != poison_drops) begin
+      fail_at_cycle($sformatf(
+                    "%0d worms cut at node 1, %0d poisoned packets dropped", cuts, poison_drops));
+    end
+    host[1].apb.read_expect(RegNodeCounters + 16'(4 * NodeCountPoisonDrop), poison_drops);
+  endtask
+
+  // zero-load transit measured on a 3x1x1 ring whose third node is the wire between node 1 X+
+  // and node 0 X-: a packet from node 0 to node 2 passes node 1 in and out on X+, then node 0
+  // in and out on X-, and is discarded at node 1 once its new table makes node 2 unreachable
+  task automatic test_latency();
+    agr_tb_packet packet;
+    agr_tb_phy_monitor node1_port;
+    agr_tb_phy_monitor node0_port;
+    agr_node_t phantom = '0;
+    bit accepted;
+    phantom.x = 2;
+    bring_up(3);
+    foreach (monitor[n, p]) if (link_ports[n][p]) monitor[n][p].record_flits = 1'b1;
+    foreach (host[n]) host[n].source.gap_percent = 0;
+    node1_port = monitor[1][PortXPlus];
+    node0_port = monitor[0][PortXMinus];
+
+    // node 1 holds a ready table without node 2
+    void'(agr_model_link_set(1, PortXPlus, 0));
+    void'(agr_model_link_set(0, PortXMinus, 0));
+    void'(agr_model_build(1));
+    host[1].tables.load(1);
+    repeat (100) @(posedge clock_if.clk);
+
+    packet = host[0].send(phantom, MaxPacketFlits);
+    while (node1_port.tx_heads.size() == 0) @(posedge clock_if.clk);
+    host[1].tables.commit(1, accepted);
+    repeat (200) @(posedge clock_if.clk);
+    scoreboard.excuse(packet, 1);
+
+    if (node1_port.rx_heads.size() == 0 || node1_port.tx_heads.size() == 0 ||
+        node0_port.rx_heads.size() == 0 || node0_port.tx_heads.size() < 2) begin
+      fail_at_cycle("the packet did not pass both nodes");
+    end else begin
+      int unsigned transit = int'(node1_port.tx_heads[0].cycle - node1_port.rx_heads[0].cycle);
+      int unsigned transit_node0 = int'(node0_port.tx_heads[1].cycle - node0_port.rx_heads[0].cycle);
+      $display("MEASURED zero_load_latency=%0d", transit);
+      $display("MEASURED zero_load_latency_node0=%0d", transit_node0);
+      $display("MEASURED injection_to_transmit=%0d",
+               node0_port.tx_heads[0].cycle - packet.last_accept_cycle);
+      if (transit != 5 || transit_node0 != 5) fail_at_cycle("zero-load transit is not 5 cycles");
+      check_body_rate(node1_port);
+    end
+
+    // node 0 to node 1 over X+, for the ejection side
+    for (int length = 1; length <= int'(MaxPacketFlits); length += MaxPacketFlits - 1) begin
+      agr_tb_packet sent;
+      agr_tb_packet frame;
+      longint unsigned head_tx;
+      longint unsigned head_rx;
+      zero_load_packet(0, length, sent, frame);
+      head_tx = monitor[0][PortXPlus].tx_heads[$].cycle;
+      head_rx = monitor[1][PortXMinus].rx_heads[$].cycle;
+      $display(
+          "length %0d: beats in %0d..%0d, head on node 0 transmit %0d, on node 1 receive %0d, beats out %0d..%0d",
+          length, sent.first_accept_cycle, sent.last_accept_cycle, head_tx, head_rx,
+          frame.eject_first_cycle, frame.eject_last_cycle);
+      $display("MEASURED receive_to_eject_length%0d=%0d", length,
+               frame.eject_first_cycle - head_rx);
+      $display("MEASURED end_to_end_length%0d=%0d", length,
+               frame.eject_first_cycle - sent.last_accept_cycle);
+    end
+  endtask
+
+  // body flits leave one per cycle behind the head
+  function automatic void check_body_rate(agr_tb_phy_monitor port_monitor);
+    longint unsigned head_cycle = port_monitor.tx_heads[0].cycle;
+    int unsigned body = 0;
+    foreach (port_monitor.tx_flits[i]) begin
+      agr_tb_flit_record_t flit = port_monitor.tx_flits[i];
+      if (flit.cycle <= head_cycle || is_head(flit.ftype)) continue;
+      body++;
+      if (flit.cycle != head_cycle + body) begin
+        fail_at_cycle($sformatf(
+                      "body flit %0d left in cycle %0d, head in %0d", body, flit.cycle, head_cycle
+                      ));
+        return;
+      end
+      if (is_tail(flit.ftype)) break;
+    end
+    $display("MEASURED body_flits_per_cycle=1 (%0d body flits)", body);
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "lengths";
+    if ($value$plusargs("seed=%d", seed)) agr_tb_random::base_seed = seed;
+    else agr_tb_random::base_seed = $urandom;
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("packets=%d", packets_per_node));
+    single_link = $test$plusargs("single_link");
+    random = new("bench");
+    $display("agr_tb_pair: test %s seed %0d latency %0d", test_name, agr_tb_random::base_seed,
+             latency);
+    #1ps;
+
+    case (test_name)
+      "lengths": test_lengths();
+      "backpressure": test_backpressure();
+      "credit_exhaustion": test_credit_exhaustion();
+      "random": test_random();
+      "tables": test_tables();
+      "table_refusals": test_table_refusals();
+      "bit_errors": test_bit_errors();
+      "reset_traffic": test_reset_traffic();
+      "retrain": test_retrain();
+      "link_cut": test_link_cut();
+      "latency": test_latency();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule

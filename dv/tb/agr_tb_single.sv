@@ -1,0 +1,1180 @@
+module agr_tb_single;
+  timeunit 1ns; timeprecision 1ps;
+  import agr_pkg::*;
+  import agr_tb_pkg::*;
+  import agr_link_bfm_pkg::*;
+
+  localparam agr_cfg_t Cfg = AgrDefaultCfg;
+  localparam int unsigned Latency = 3;
+  localparam int unsigned SizeX = 4;
+  localparam int unsigned SizeY = 4;
+  localparam int unsigned SizeZ = 4;
+  localparam int unsigned HereX = SizeX - 1;
+  localparam int unsigned HereY = 1;
+  localparam int unsigned HereZ = 2;
+  localparam int unsigned ZeroLoadTarget = 5;
+
+  // clock, reset and buses
+  agr_tb_clock_if clock_if ();
+  agr_tb_reset_if reset_if (.clk(clock_if.clk));
+  agr_tb_apb_if apb_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axis_if inject_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axis_if eject_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axi_if ring_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+
+  agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
+  agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
+  logic irq;
+
+  agr_router #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clock_if.clk),
+      .rst_ni      (reset_if.rst_n),
+      .phy_tx_o    (phy_tx),
+      .phy_rx_i    (phy_rx),
+      .inject_req_i(inject_if.req),
+      .inject_rsp_o(inject_if.rsp),
+      .eject_req_o (eject_if.req),
+      .eject_rsp_i (eject_if.rsp),
+      .ring_req_o  (ring_if.req),
+      .ring_rsp_i  (ring_if.rsp),
+      .apb_req_i   (apb_if.req),
+      .apb_rsp_o   (apb_if.rsp),
+      .irq_o       (irq)
+  );
+
+  // one emulated neighbour per torus port, each behind its own pair of phy channels
+  virtual agr_tb_phy_if port_vif[NumTorusPorts];
+  virtual agr_tb_phy_if neighbour_vif[NumTorusPorts];
+  agr_link_bfm bfm[NumTorusPorts];
+  bit bfm_running;
+
+  // transmit words of the router in the cycle they leave, for the latency measurement
+  typedef struct {
+    longint unsigned cycle;
+    agr_phy_word_t   word;
+  } timed_word_t;
+  timed_word_t tx_log[NumTorusPorts][$];
+  timed_word_t rx_log[NumTorusPorts][$];
+  bit logging;
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+    agr_tb_phy_if port_if (.clk(clock_if.clk));
+    agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
+
+    assign port_if.tx = phy_tx[p];
+    assign phy_rx[p]  = port_if.rx;
+
+    initial begin
+      port_vif[p] = port_if;
+      neighbour_vif[p] = neighbour_if;
+      neighbour_if.tx = '0;
+    end
+
+    // the neighbour sees the word of the cycle that just ended and answers in the next one
+    always @(posedge clock_if.clk) begin
+      agr_phy_word_t word;
+      if (bfm_running) begin
+        bfm[p].step(neighbour_if.rx.word, 1'b0, neighbour_if.rx.los, word);
+        neighbour_if.tx.word <= word;
+      end
+      if (logging && port_if.tx.word.valid && port_if.tx.word.ctrl.is_data)
+        tx_log[p].push_back('{current_cycle - 1, port_if.tx.word});
+      if (logging && port_if.rx.word.valid && port_if.rx.word.ctrl.is_data)
+        rx_log[p].push_back('{current_cycle - 1, port_if.rx.word});
+    end
+  end
+
+  // bench objects
+  agr_tb_clock clock;
+  agr_tb_reset reset;
+  agr_tb_watchdog watchdog;
+  agr_tb_scoreboard scoreboard;
+  agr_tb_host host;
+  agr_tb_phy_channel to_router[NumTorusPorts];
+  agr_tb_phy_channel to_neighbour[NumTorusPorts];
+  agr_tb_phy_monitor monitor[NumTorusPorts];
+  agr_tb_random random;
+  string test_name;
+
+  agr_node_t here;
+  agr_node_t dim_last;
+  int unsigned here_id;
+  int unsigned misroute_limit;
+  int unsigned active_epoch;
+
+  // what the bench knows of every packet it sends into the router
+  typedef struct {
+    agr_tb_packet packet;
+    int unsigned in_port;
+    agr_route_word_t word;
+    bit drained;
+    int escape_decision;
+  } sent_record_t;
+  sent_record_t records[int unsigned];
+
+  // packets that left on each port, being assembled per channel
+  agr_tb_packet open_frame[NumTorusPorts][NumVcs];
+  agr_route_word_t open_word[NumTorusPorts][NumVcs];
+  int unsigned arrivals[NumTorusPorts][NumVcs];
+  int unsigned arrived_ids[NumTorusPorts][$];
+  int unsigned expected_drains;
+
+  function automatic void fail(string text);
+    agr_tb_pkg::fail($sformatf("[%0d] %s", current_cycle, text));
+  endfunction
+
+  function automatic int unsigned neighbour(int unsigned port);
+    return int'(agr_model_neighbor(int'(here_id), int'(port)));
+  endfunction
+
+  function automatic int unsigned live_mask();
+    return int'(agr_model_live_ports(int'(here_id)));
+  endfunction
+
+  // packets into the router from neighbour in_port
+  function automatic agr_tb_packet neighbour_packet(
+      int unsigned in_port, int unsigned dst, int unsigned vc, int unsigned length = 0,
+      int unsigned misroute = 0, bit escape = 1'b0, bit phase_down = 1'b0, bit count = 1'b1);
+    agr_tb_packet packet;
+    agr_route_word_t word;
+    agr_flit_t flits[$];
+    agr_flit_t flit;
+    sent_record_t record;
+    if (vc == VcControl) length = 1;
+    packet = agr_tb_packet::create(random, NodeWidth'(neighbour(in_port)), NodeWidth'(dst), length);
+    word = packet.beats[0][RouteWordWidth-1:0];
+    word.misroute = MisrouteWidth'(misroute);
+    word.escape = escape;
+    word.phase_down = phase_down;
+    word.epoch = EpochWidth'(active_epoch);
+    packet.beats[0][RouteWordWidth-1:0] = word;
+    for (int i = 0; i < packet.length; i++) begin
+      flit.poison = 1'b0;
+      flit.vc = VcWidth'(vc);
+      flit.data = packet.beats[i];
+      if (packet.length == 1) flit.ftype = FlitHeadTail;
+      else if (i == 0) flit.ftype = FlitHead;
+      else if (i == packet.length - 1) flit.ftype = FlitTail;
+      else flit.ftype = FlitBody;
+      flits.push_back(flit);
+    end
+    bfm[in_port].push_packet(flits);
+    record.packet = packet;
+    record.in_port = in_port;
+    record.word = word;
+    record.drained = 1'b0;
+    record.escape_decision = -1;
+    records[packet.id] = record;
+    if (count && vc != VcControl) scoreboard.expect_packet(packet);
+    return packet;
+  endfunction
+
+  function automatic agr_tb_packet host_packet(int unsigned dst, int unsigned length = 0);
+    agr_tb_packet packet;
+    sent_record_t record;
+    agr_route_word_t word;
+    packet = host.send(NodeWidth'(dst), length);
+    word = packet.beats[0][RouteWordWidth-1:0];
+    word.epoch = EpochWidth'(active_epoch);
+    record.packet = packet;
+    record.in_port = PortNode;
+    record.word = word;
+    record.drained = 1'b0;
+    record.escape_decision = -1;
+    records[packet.id] = record;
+    return packet;
+  endfunction
+
+  // a packet that left the router on a torus port: legal port, channel and header rewrite
+  function automatic void check_departure(int unsigned port, int unsigned vc, agr_tb_packet frame,
+                                          agr_route_word_t word);
+    sent_record_t record;
+    int unsigned  min_ports;
+    int unsigned  nonmin_ports;
+    int unsigned  decision;
+    int unsigned  id;
+    int unsigned  misroute;
+    id = agr_tb_packet::id_of(frame.beats[0]);
+    arrivals[port][vc]++;
+    arrived_ids[port].push_back(id);
+    if (!records.exists(id)) begin
+      fail($sformatf("port %0d vc%0d: packet id %0d was never sent", port, vc, id));
+      return;
+    end
+    record = records[id];
+    if (word.dst != record.word.dst || word.src != record.word.src ||
+        word.length != record.word.length || word.reinjected != record.word.reinjected)
+      fail($sformatf("%s: routing word %h left as %h", record.packet.describe(), record.word, word
+           ));
+
+    if (record.word.escape) begin
+      if (record.escape_decision >= 0) decision = record.escape_decision;
+      else
+        decision = int'(agr_model_escape_route(
+            int'(here_id),
+            int'(record.word.dst),
+            int'(record.word.epoch),
+            int'(record.word.phase_down),
+            -1
+        ));
+      if (decision[7:6] != 0)
+        fail($sformatf(
+             "%s: left on port %0d, model action %0d reason %0d",
+             record.packet.describe(),
+             port,
+             decision[7:6],
+             decision[11:8]
+             ));
+      else if (port != decision[2:0] || vc != VcEscape || !word.escape ||
+               word.phase_down != decision[3] || word.epoch != decision[5:4] ||
+               word.misroute != record.word.misroute)
+        fail($sformatf(
+             "%s: escape hop on port %0d vc%0d phase %0d epoch %0d, model port %0d phase %0d epoch %0d",
+             record.packet.describe(),
+             port,
+             vc,
+             word.phase_down,
+             word.epoch,
+             decision[2:0],
+             decision[3],
+             decision[5:4]
+             ));
+    end else begin
+      min_ports = int'(agr_model_min_ports(int'(here_id), int'(record.word.dst), -1));
+      nonmin_ports = int'(agr_model_nonmin_ports(
+          int'(here_id),
+          int'(record.word.dst),
+          int'(record.in_port),
+          int'(record.word.misroute),
+          int'(misroute_limit),
+          -1
+      ));
+      misroute = record.word.misroute;
+      if (nonmin_ports[port] && !min_ports[port]) misroute = (misroute == 7) ? 7 : misroute + 1;
+      if (!min_ports[port] && !nonmin_ports[port])
+        fail($sformatf(
+             "%s from port %0d misroute %0d: left on port %0d, minimal %06b, non-minimal %06b",
+             record.packet.describe(),
+             record.in_port,
+             record.word.misroute,
+             port,
+             min_ports[5:0],
+             nonmin_ports[5:0]
+             ));
+      if (vc < VcAdaptive0)
+        fail($sformatf("%s: adaptive packet on channel %0d", record.packet.describe(), vc));
+      if (word.escape)
+        fail($sformatf("%s: escape bit set on an adaptive hop", record.packet.describe()));
+      if (word.misroute != misroute)
+        fail($sformatf(
+             "%s: misroute %0d after the hop, expected %0d",
+             record.packet.describe(),
+             word.misroute,
+             misroute
+             ));
+      if (word.epoch != EpochWidth'(active_epoch))
+        fail($sformatf(
+             "%s: epoch %0d after the hop, active %0d",
+             record.packet.describe(),
+             word.epoch,
+             active_epoch
+             ));
+    end
+    scoreboard.deliver(frame, record.word.dst);
+  endfunction
+
+  // assemble the flits each neighbour accepted into packets
+  function automatic void collect(int unsigned port);
+    agr_flit_t flit;
+    agr_tb_packet frame;
+    int unsigned vc;
+    while (bfm[port].received.size() != 0) begin
+      flit = bfm[port].received.pop_front();
+      vc   = flit.vc;
+      if (vc >= NumVcs) continue;
+      if (flit.poison) begin
+        open_frame[port][vc] = null;
+        continue;
+      end
+      if (is_head(flit.ftype)) begin
+        frame = new();
+        frame.beats.push_back(flit.data);
+        open_frame[port][vc] = frame;
+        open_word[port][vc]  = flit.data[RouteWordWidth-1:0];
+      end else if (open_frame[port][vc] != null) begin
+        open_frame[port][vc].beats.push_back(flit.data);
+      end
+      if (is_tail(flit.ftype) && open_frame[port][vc] != null) begin
+        frame = open_frame[port][vc];
+        open_frame[port][vc] = null;
+        frame.length = frame.beats.size();
+        frame.id = agr_tb_packet::id_of(frame.beats[0]);
+        check_departure(port, vc, frame, open_word[port][vc]);
+      end
+    end
+  endfunction
+
+  always @(posedge clock_if.clk) begin
+    if (bfm_running) for (int p = 0; p < NumTorusPorts; p++) collect(p);
+  end
+
+  // helpers
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clock_if.clk);
+  endtask
+
+  task automatic wait_links_up(int unsigned limit = 5000);
+    int unsigned waited = 0;
+    logic [31:0] status;
+    bit all_up;
+    do begin
+      all_up = 1'b1;
+      for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].state != BfmUp) all_up = 1'b0;
+      if (!all_up) cycles(1);
+      if (++waited > limit) $fatal(1, "links not up after %0d cycles", limit);
+    end while (!all_up);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      host.apb.read(RegLinkStatus + 16'(4 * p), status);
+      if (!status[0]) fail($sformatf("port %0d link status 0x%08h after training", p, status));
+    end
+  endtask
+
+  function automatic bit neighbours_quiet();
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (bfm[p].queued() != 0 || bfm[p].retry_flit.size() != 0 || bfm[p].far_in_use() != 0)
+        return 1'b0;
+      for (int v = 0; v < NumVcs; v++) if (open_frame[p][v] != null) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_delivered(int unsigned limit = 8000);
+    int unsigned waited = 0;
+    while (!neighbours_quiet() || !host.source.quiet() || scoreboard.outstanding() != 0) begin
+      cycles(1);
+      if (++waited > limit) begin
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          $display("%s", bfm[p].summary());
+          $display(
+              "  %s: queued %0d, unacknowledged %0d, credits in use %0d/%0d/%0d/%0d/%0d, buffered %0d",
+              bfm[p].name, bfm[p].queued(), bfm[p].retry_flit.size(), bfm[p].far_occupancy[0],
+              bfm[p].far_occupancy[1], bfm[p].far_occupancy[2], bfm[p].far_occupancy[3],
+              bfm[p].far_occupancy[4], bfm[p].buffered());
+          for (int v = 0; v < NumVcs; v++)
+          if (open_frame[p][v] != null)
+            $display(
+                "  port %0d vc%0d holds %0d flits of packet %0d",
+                p,
+                v,
+                open_frame[p][v].beats.size(),
+                agr_tb_packet::id_of(
+                    open_frame[p][v].beats[0]
+                )
+            );
+        end
+        for (int i = 0; i < NumNodeCounters; i++) begin
+          logic [31:0] value;
+          read_node_counter(i, value);
+          $display("  node counter %0d = %0d", i, value);
+        end
+        $fatal(1, "traffic not delivered after %0d cycles, %0d packets outstanding", limit,
+               scoreboard.outstanding());
+      end
+    end
+  endtask
+
+  function automatic void hold_all(bit hold);
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].hold_buffer = hold;
+  endfunction
+
+  task automatic read_node_counter(int unsigned index, output logic [31:0] value);
+    host.apb.read(RegNodeCounters + 16'(4 * index), value);
+  endtask
+
+  // tests
+  task automatic test_all_ports();
+    int unsigned vc;
+    int unsigned dst;
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (p == q) continue;
+          for (vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+          void'(neighbour_packet(q, neighbour(p), vc));
+        end
+        for (vc = VcAdaptive0; vc <= VcAdaptive2; vc++) void'(neighbour_packet(q, here_id, vc));
+      end
+      for (int p = 0; p < NumTorusPorts; p++) void'(host_packet(neighbour(p)));
+
+      // full far buffers make the router spread packets over all three adaptive channels
+      if (round > 0) begin
+        hold_all(1'b1);
+        cycles(300);
+        hold_all(1'b0);
+      end
+      wait_delivered();
+    end
+
+    // control flits are taken by the controller and their slots come back at once
+    for (int q = 0; q < NumTorusPorts; q++)
+      for (int i = 0; i < 3 * Cfg.BufDepth; i++)
+        void'(neighbour_packet(q, here_id, VcControl, 1, 0, 0, 0, 0));
+    wait_delivered();
+
+    // every output port and adaptive channel carried traffic
+    for (int p = 0; p < NumTorusPorts; p++)
+      for (vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+        if (arrivals[p][vc] == 0) fail($sformatf("port %0d never sent on channel %0d", p, vc));
+  endtask
+
+  // several packets with different routes queued on one input channel
+  task automatic test_queued_routes();
+    int unsigned blocked_port;
+    int unsigned other_port;
+    int unsigned in_port;
+    agr_tb_packet first;
+    agr_tb_packet second;
+    agr_tb_packet third;
+    agr_tb_packet fillers[$];
+    int unsigned escape_a;
+    int unsigned escape_b;
+    int unsigned decision;
+    for (int unsigned vc = VcAdaptive0; vc <= VcAdaptive2; vc++) begin
+      for (int unsigned source = 0; source < NumTorusPorts; source++) begin
+        in_port = source;
+        blocked_port = (in_port + 1 + random.range(0, 4)) % NumTorusPorts;
+        other_port = (blocked_port + 1) % NumTorusPorts;
+        if (other_port == in_port) other_port = (other_port + 1) % NumTorusPorts;
+
+        // back to back
+        first  = neighbour_packet(in_port, neighbour(blocked_port), vc);
+        second = neighbour_packet(in_port, here_id, vc);
+        third  = neighbour_packet(in_port, neighbour(other_port), vc);
+        void'(neighbour_packet(in_port, neighbour(blocked_port), vc, 1));
+        void'(neighbour_packet(in_port, here_id, vc, 1));
+        wait_delivered();
+      end
+    end
+
+    // the escape channel, each head with its own table route
+    escape_a = 0;
+    escape_b = 0;
+    for (int d = 1; d < 4096 && escape_b == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0) continue;
+      if (escape_a == 0) escape_a = d;
+      else if (decision[2:0] != agr_model_escape_route(
+              int'(here_id), escape_a, int'(active_epoch), 0, -1
+          ) % 8)
+        escape_b = d;
+    end
+    if (escape_b == 0) $fatal(1, "no two escape routes with different ports");
+    for (int unsigned source = 0; source < NumTorusPorts; source++) begin
+      void'(neighbour_packet(source, escape_a, VcEscape, 0, 0, 1'b1));
+      void'(neighbour_packet(source, here_id, VcEscape, 0, 0, 1'b1));
+      void'(neighbour_packet(source, escape_b, VcEscape, 0, 0, 1'b1));
+    end
+    wait_delivered();
+
+    // the first packet waits for its port while two more queue behind it
+    in_port = PortZPlus;
+    blocked_port = PortXPlus;
+    other_port = PortYMinus;
+    block_port(blocked_port, VcAdaptive0, '{PortXMinus, PortYPlus, PortZMinus}, fillers);
+    first  = neighbour_packet(in_port, neighbour(blocked_port), VcAdaptive1, 3, misroute_limit);
+    second = neighbour_packet(in_port, here_id, VcAdaptive1, 2);
+    third  = neighbour_packet(in_port, neighbour(other_port), VcAdaptive1, 4);
+    cycles(200);
+    if (arrived(other_port, third.id)) fail("a packet overtook the blocked one on its channel");
+    bfm[blocked_port].hold_buffer = 1'b0;
+    wait_delivered();
+  endtask
+
+  // two and then three packets with different routes wait behind a blocked head, on every
+  // adaptive channel and on the escape channel
+  task automatic test_queued_channels();
+    localparam int unsigned InPort = PortZPlus;
+    localparam int unsigned BlockedPort = PortXPlus;
+    localparam int unsigned OtherPort = PortYMinus;
+    int unsigned channels[4] = '{VcAdaptive0, VcAdaptive1, VcAdaptive2, VcEscape};
+    int unsigned escape_blocked;
+    int unsigned escape_other;
+    int unsigned decision;
+    int unsigned vc;
+    bit escape;
+    agr_tb_packet fillers[$];
+    agr_tb_packet first;
+    agr_tb_packet followers[$];
+
+    // escape destinations whose table port is x+, and another port
+    escape_blocked = 0;
+    escape_other = 0;
+    for (int d = 0; d < 4096; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0) continue;
+      if (decision[2:0] == BlockedPort && escape_blocked == 0) escape_blocked = d;
+      if (decision[2:0] != BlockedPort && decision[2:0] != InPort && escape_other == 0)
+        escape_other = d;
+    end
+    if (escape_blocked == 0 || escape_other == 0) $fatal(1, "no escape destinations for the test");
+
+    foreach (channels[c]) begin
+      for (int count = 2; count <= 3; count++) begin
+        vc = channels[c];
+        escape = vc == VcEscape;
+
+        // x+ full, then the first head for x+
+        if (escape) begin
+          bfm[BlockedPort].hold_buffer = 1'b1;
+          for (int i = 0; i < 5; i++)
+            void'(neighbour_packet(PortXMinus, escape_blocked, VcEscape, MaxPacketFlits, 0, 1'b1));
+          cycles(300);
+          first = neighbour_packet(InPort, escape_blocked, VcEscape, 3, 0, 1'b1);
+        end else begin
+          block_port(BlockedPort, VcAdaptive0, '{PortXMinus, PortYPlus, PortZMinus}, fillers);
+          first = neighbour_packet(InPort, neighbour(BlockedPort), vc, 3, misroute_limit);
+        end
+
+        // one for this node, and one for another port
+        followers.delete();
+        followers.push_back(neighbour_packet(InPort, here_id, vc, 2, 0, escape));
+        if (count == 3)
+          followers.push_back(neighbour_packet(
+                              InPort, escape ? escape_other : neighbour(OtherPort), vc, 4, 0,
+                              escape));
+        cycles(200);
+        if (scoreboard.is_finished(first.id))
+          fail($sformatf("channel %0d: the blocked head left", vc));
+        foreach (followers[i])
+          if (scoreboard.is_finished(followers[i].id))
+            fail($sformatf("channel %0d: %s overtook the blocked head", vc,
+                           followers[i].describe()));
+
+        bfm[BlockedPort].hold_buffer = 1'b0;
+        wait_delivered();
+      end
+    end
+  endtask
+
+  // fill the far buffer of a port so that all three of its adaptive channels stay held; the
+  // fillers are at the misroute limit, so they cannot leave anywhere else
+  task automatic block_port(input int unsigned port, input int unsigned vc,
+                            input int unsigned inputs[3], output agr_tb_packet fillers[$]);
+    fillers.delete();
+    bfm[port].hold_buffer = 1'b1;
+    for (int i = 0; i < 9; i++)
+      fillers.push_back(neighbour_packet(
+                        inputs[i%3], neighbour(port), vc, MaxPacketFlits, misroute_limit));
+    cycles(300);
+  endtask
+
+  function automatic bit arrived(int unsigned port, int unsigned id);
+    foreach (arrived_ids[port][i]) if (arrived_ids[port][i] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the router sits on the dateline of x, and a packet at the limit must not misroute
+  task automatic test_misroute_dateline();
+    agr_tb_packet below;
+    agr_tb_packet at_limit;
+    agr_tb_packet fillers  [$];
+    int unsigned  target;
+    target = neighbour(PortXPlus);
+    if (agr_model_min_ports(int'(here_id), int'(target), -1) != (1 << PortXPlus))
+      $fatal(1, "x+ is not the only minimal port to %03h", target);
+
+    block_port(PortXPlus, VcAdaptive0, '{PortXMinus, PortYMinus, PortZMinus}, fillers);
+    below = neighbour_packet(PortZPlus, target, VcAdaptive2, 2, misroute_limit - 1);
+    at_limit = neighbour_packet(PortYPlus, target, VcAdaptive2, 2, misroute_limit);
+    cycles(300);
+    for (int p = 0; p < NumTorusPorts; p++)
+      if (arrived(p, at_limit.id))
+        fail($sformatf("packet at the misroute limit left on port %0d", p));
+    bfm[PortXPlus].hold_buffer = 1'b0;
+    wait_delivered();
+    if (arrived(PortXPlus, below.id)) fail("packet below the limit waited for the blocked port");
+    if (!arrived(PortXPlus, at_limit.id)) fail("packet at the limit did not leave on x+");
+
+    // a count of 6 under a limit of 7 leaves with 7, which never wraps
+    misroute_limit = 7;
+    host.apb.write(RegMisrouteLimit, 32'd7);
+    block_port(PortXPlus, VcAdaptive0, '{PortXMinus, PortYMinus, PortZMinus}, fillers);
+    below = neighbour_packet(PortYPlus, target, VcAdaptive1, 1, 6);
+    cycles(200);
+    bfm[PortXPlus].hold_buffer = 1'b0;
+    wait_delivered();
+    if (arrived(PortXPlus, below.id)) fail("packet with count 6 waited for the blocked port");
+  endtask
+
+  // escape packets follow the table, drained ones leave on the drain output
+  task automatic test_escape_table();
+    int unsigned decision;
+    int unsigned dst;
+    int unsigned in_port;
+    bit phase;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    int unsigned drains;
+    read_node_counter(NodeCountDrained, drained_before);
+    drains = 0;
+    for (int i = 0; i < 200; i++) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id) continue;
+      in_port = random.range(0, NumTorusPorts - 1);
+      phase = random.range(0, 1);
+      decision =
+          agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), int'(phase), -1);
+      if (decision[7:6] == 0) begin
+        void'(neighbour_packet(in_port, dst, VcEscape, 0, 0, 1'b1, phase));
+      end else begin
+        void'(neighbour_packet(in_port, dst, VcEscape, 0, 0, 1'b1, phase, 1'b0));
+        drains++;
+      end
+    end
+    wait_delivered();
+    cycles(50);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != drains)
+      fail($sformatf("%0d escape packets drained, model %0d", drained_after - drained_before, drains
+           ));
+    $display("escape packets: %0d hops checked, %0d drained", 200 - drains, drains);
+  endtask
+
+  // heads wait for x+, then its link is cut
+  task automatic test_cut_waiting();
+    agr_tb_packet adaptive;
+    agr_tb_packet escape;
+    agr_tb_packet x_fillers[$];
+    agr_tb_packet y_fillers[$];
+    int unsigned target;
+    int unsigned escape_target;
+    int unsigned decision;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    read_node_counter(NodeCountDrained, drained_before);
+
+    // an adaptive head whose only minimal ports are x+ and y+, both full
+    target = agr_model_node((HereX + 1) % SizeX, (HereY + 1) % SizeY, HereZ);
+    block_port(PortXPlus, VcAdaptive0, '{PortXMinus, PortYMinus, PortZMinus}, x_fillers);
+    block_port(PortYPlus, VcAdaptive1, '{PortXMinus, PortYMinus, PortZMinus}, y_fillers);
+    adaptive = neighbour_packet(PortZPlus, target, VcAdaptive2, 3, misroute_limit);
+
+    // an escape head whose table port is x+, behind another escape packet that holds channel 1
+    escape_target = 0;
+    for (int d = 0; d < 4096 && escape_target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == PortXPlus) escape_target = d;
+    end
+    if (escape_target == 0) $fatal(1, "no escape route uses x+");
+    void'(neighbour_packet(
+        PortZMinus, escape_target, VcEscape, MaxPacketFlits, 0, 1'b1, 1'b0, 1'b0
+    ));
+    cycles(50);
+    escape = neighbour_packet(PortYMinus, escape_target, VcEscape, 2, 0, 1'b1, 1'b0, 1'b0);
+    cycles(100);
+
+    // cut both directions
+    void'(agr_model_link_set(int'(here_id), PortXPlus, 0));
+    to_router[PortXPlus].cut(agr_tb_phy_channel::CutLossOfSignal);
+    to_neighbour[PortXPlus].cut(agr_tb_phy_channel::CutLossOfSignal);
+    foreach (x_fillers[i])
+      if (!arrived(PortXPlus, x_fillers[i].id)) scoreboard.excuse(x_fillers[i], here_id);
+    cycles(300);
+    for (int v = 0; v < NumVcs; v++) open_frame[PortXPlus][v] = null;
+    if (arrived(PortYPlus, adaptive.id)) fail("adaptive head left on y+ while y+ was full");
+
+    // the escape head is drained, the adaptive head takes y+ once it has room
+    bfm[PortYPlus].hold_buffer = 1'b0;
+    cycles(300);
+    if (!arrived(PortYPlus, adaptive.id)) fail("adaptive head did not leave on y+");
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != 1)
+      fail($sformatf(
+           "%0d packets drained after the cut, expected the escape head only",
+           drained_after - drained_before
+           ));
+    for (int i = 0; i < monitor[PortXPlus].tx_heads.size(); i++)
+      if (agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data) == adaptive.id)
+        fail("adaptive head was sent on the cut port");
+  endtask
+
+  function automatic bit head_sent(int unsigned id);
+    for (int p = 0; p < NumTorusPorts; p++)
+      foreach (monitor[p].tx_heads[i])
+        if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // escape heads wait for a full escape channel on y- while the next table is committed; its
+  // entries either carry the drain flag or are restamped to the new epoch
+  task automatic test_escape_swap();
+    localparam int unsigned BlockedPort = PortYMinus;
+    localparam int unsigned NextEpoch = 1;
+    int unsigned drain_dst[$];
+    int unsigned keep_dst[$];
+    int unsigned decision;
+    int unsigned entry;
+    int unsigned fillers[$];
+    agr_tb_packet packet;
+    agr_tb_packet drained_front;
+    agr_tb_packet drained_queued;
+    agr_tb_packet kept_front;
+    agr_tb_packet kept_queued;
+    agr_tb_event_t events[$];
+    agr_tb_event_t drain_events[$];
+    agr_tb_packet drained[2];
+    logic [31:0] drained_before;
+    logic [31:0] value;
+    sent_record_t record;
+    bit accepted;
+    int unsigned commits;
+
+    // the next table as the manager computes it after a fault of node 0, which moves the root
+    for (int p = 0; p < NumTorusPorts; p++)
+      void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    void'(agr_model_build(NextEpoch));
+    if (agr_model_live_ports(int'(here_id)) != 6'h3F) $fatal(1, "the fault reaches this node");
+
+    // destinations whose old escape hop is y-, split by the drain flag of their new entry
+    for (int d = 0; d < 4096; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0 || decision[2:0] != BlockedPort || decision[3]) continue;
+      entry = agr_model_entry(NextEpoch, int'(here_id), d, int'(active_epoch));
+      if (entry[8]) drain_dst.push_back(d);
+      else if (entry[7]) keep_dst.push_back(d);
+    end
+    if (drain_dst.size() < 2 || keep_dst.size() < 3)
+      $fatal(1, "%0d drain and %0d restamp destinations behind y-", drain_dst.size(),
+             keep_dst.size());
+    $display("drain destinations %p, restamp destinations %p", drain_dst, keep_dst);
+
+    // written and finished ahead of the test, so that the commit is the only change
+    host.tables.load(NextEpoch);
+
+    // five escape packets of 40 flits fill the reserved and shared slots of y-, and the last one
+    // keeps channel 1 with its tail still here
+    bfm[BlockedPort].hold_buffer = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      packet = neighbour_packet(PortXPlus, keep_dst[0], VcEscape, MaxPacketFlits, 0, 1'b1);
+      record = records[packet.id];
+      record.escape_decision =
+          agr_model_escape_route(int'(here_id), int'(keep_dst[0]), int'(active_epoch), 0, -1);
+      records[packet.id] = record;
+      fillers.push_back(packet.id);
+    end
+    cycles(300);
+    if (!head_sent(fillers[4]) || arrived(BlockedPort, fillers[4]))
+      $fatal(1, "the last filler does not hold channel 1 of y-");
+
+    // heads that wait for y-, two of them queued behind another escape packet
+    drained_front = neighbour_packet(PortXMinus, drain_dst[0], VcEscape, 3, 0, 1'b1, 1'b0, 1'b0);
+    kept_front = neighbour_packet(PortZPlus, keep_dst[1], VcEscape, 2, 0, 1'b1);
+    kept_queued = neighbour_packet(PortXMinus, keep_dst[2], VcEscape, 4, 0, 1'b1);
+    drained_queued = neighbour_packet(PortZPlus, drain_dst[1], VcEscape, 1, 0, 1'b1, 1'b0, 1'b0);
+    drained = '{drained_front, drained_queued};
+    cycles(200);
+    foreach (drained[i])
+      if (head_sent(drained[i].id)) fail($sformatf("%s left before the commit", drained[i].describe()));
+    if (head_sent(kept_front.id) || head_sent(kept_queued.id))
+      fail("an escape head left on y- while it was full");
+    read_node_counter(NodeCountDrained, drained_before);
+    host.read_events(events);
+    foreach (events[i])
+      if (events[i].kind == EventDrain) fail("drain event before the commit");
+    events.delete();
+
+    host.tables.commit(NextEpoch, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", NextEpoch);
+    active_epoch = NextEpoch;
+    foreach (drain_dst[i]) begin
+      decision = agr_model_escape_route(int'(here_id), int'(drain_dst[i]), 0, 0, -1);
+      if (decision[7:6] != 1 || decision[11:8] != 1)
+        $fatal(1, "model does not drain %03h by its flag: 0x%03h", drain_dst[i], decision);
+    end
+
+    // the head at the front is drained at once, the restamped ones still wait for y-
+    cycles(100);
+    read_node_counter(NodeCountDrained, value);
+    if (value - drained_before != 1)
+      fail($sformatf("%0d packets drained after the commit, expected 1", value - drained_before));
+    if (head_sent(drained_front.id)) fail("the flagged head was sent");
+    if (head_sent(kept_front.id) || head_sent(kept_queued.id))
+      fail("an escape head left on y- while it was full");
+
+    bfm[BlockedPort].hold_buffer = 1'b0;
+    wait_delivered();
+    cycles(50);
+    read_node_counter(NodeCountDrained, value);
+    if (value - drained_before != 2)
+      fail($sformatf("%0d packets drained after the commit, expected 2", value - drained_before));
+    foreach (drained[i])
+      if (head_sent(drained[i].id)) fail($sformatf("%s was sent", drained[i].describe()));
+    if (!arrived(BlockedPort, kept_front.id) || !arrived(BlockedPort, kept_queued.id))
+      fail("a restamped head did not leave on y-");
+    foreach (fillers[i])
+      if (!arrived(BlockedPort, fillers[i])) fail($sformatf("filler %0d did not leave on y-", i));
+
+    // one drain event per flagged head, channel 1 and the epoch rule bit, header as received
+    host.read_events(events);
+    commits = 0;
+    foreach (events[i]) begin
+      if (events[i].kind == EventDrain) drain_events.push_back(events[i]);
+      if (events[i].kind == EventCommit) begin
+        commits++;
+        if (events[i].epoch != NextEpoch || events[i].source != EventSrcTable)
+          fail($sformatf("commit event epoch %0d source %0d", events[i].epoch, events[i].source));
+      end
+    end
+    if (commits != 1) fail($sformatf("%0d commit events, expected 1", commits));
+    if (drain_events.size() != 2)
+      fail($sformatf("%0d drain events, expected 2", drain_events.size()));
+    foreach (drain_events[i]) begin
+      int match = -1;
+      foreach (drained[j]) if (drain_events[i].header == records[drained[j].id].word) match = j;
+      if (match < 0) begin
+        fail($sformatf("drain event with header %h matches no flagged head", drain_events[i].header));
+        continue;
+      end
+      record = records[drained[match].id];
+      if (drain_events[i].port != record.in_port ||
+          drain_events[i].source != EventSrcInput + record.in_port ||
+          drain_events[i].epoch != record.word.epoch || drain_events[i].info[2:0] != VcEscape ||
+          !drain_events[i].info[3])
+        fail($sformatf(
+             "%s: drain event port %0d source %0d epoch %0d info 0x%02h",
+             drained[match].describe(),
+             drain_events[i].port,
+             drain_events[i].source,
+             drain_events[i].epoch,
+             drain_events[i].info
+             ));
+    end
+    host.apb.read(RegEventLost, value);
+    if (value[15:0] != 0) fail($sformatf("%0d events lost", value[15:0]));
+  endtask
+
+  task automatic test_backpressure();
+    int unsigned dst;
+    int unsigned q;
+    host.sink.ready_percent = 40;
+    for (int round = 0; round < 8; round++) begin
+      for (int i = 0; i < 60; i++) begin
+        q   = random.range(0, NumTorusPorts);
+        dst = (random.range(0, 5) == 0) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+        if (q == NumTorusPorts) void'(host_packet(dst == here_id ? neighbour(0) : dst));
+        else void'(neighbour_packet(q, dst, random.range(VcAdaptive0, VcAdaptive2)));
+      end
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        bfm[p].hold_buffer = random.range(0, 1);
+        bfm[p].free_one_in = random.range(1, 4);
+        bfm[p].send_one_in = random.range(1, 3);
+      end
+      cycles(random.range(100, 400));
+      hold_all(1'b0);
+    end
+    host.sink.ready_percent = 100;
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].send_one_in = 1;
+    wait_delivered(50_000);
+  endtask
+
+  // bit errors on every phy channel, then the zero-load latency once they stop
+  task automatic test_bit_errors();
+    int unsigned dst;
+    int unsigned q;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].check_crc = 1'b0;
+      to_router[p].set_error_rate(1, 100);
+      to_neighbour[p].set_error_rate(1, 100);
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 80; i++) begin
+        q   = random.range(0, NumTorusPorts);
+        dst = (random.range(0, 5) == 0) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+        if (q == NumTorusPorts) void'(host_packet(dst == here_id ? neighbour(0) : dst));
+        else void'(neighbour_packet(q, dst, random.range(VcAdaptive0, VcAdaptive2)));
+      end
+      wait_delivered();
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      to_router[p].set_error_rate(0);
+      to_neighbour[p].set_error_rate(0);
+      $display("port %0d: %0d and %0d words damaged", p, to_router[p].errors_injected,
+               to_neighbour[p].errors_injected);
+    end
+    test_zero_load();
+  endtask
+
+  // bit errors at one word in 10,000 on every phy channel until enough have been seen, then the
+  // zero-load latency once they stop
+  task automatic test_rare_bit_errors();
+    localparam int unsigned MinErrors = 20;
+    localparam int unsigned MaxRounds = 400;
+    int unsigned injected;
+    int unsigned carried;
+    int unsigned rounds;
+    int unsigned dst;
+    int unsigned q;
+    logic [31:0] counted;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].check_crc = 1'b0;
+      to_router[p].set_error_rate(1, 10_000);
+      to_neighbour[p].set_error_rate(1, 10_000);
+    end
+    injected = 0;
+    rounds = 0;
+    while (injected < MinErrors && rounds < MaxRounds) begin
+      for (int i = 0; i < 150; i++) begin
+        q   = random.range(0, NumTorusPorts);
+        dst = (random.range(0, 5) == 0) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+        if (q == NumTorusPorts) void'(host_packet(dst == here_id ? neighbour(0) : dst));
+        else void'(neighbour_packet(q, dst, random.range(VcAdaptive0, VcAdaptive2)));
+      end
+      wait_delivered();
+      rounds++;
+      injected = 0;
+      carried = 0;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        injected += to_router[p].errors_injected + to_neighbour[p].errors_injected;
+        carried += to_router[p].words_carried + to_neighbour[p].words_carried;
+      end
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      to_router[p].set_error_rate(0);
+      to_neighbour[p].set_error_rate(0);
+    end
+    $display("MEASURED rare_bit_errors=%0d words=%0d rounds=%0d", injected, carried, rounds);
+    if (injected < MinErrors)
+      fail($sformatf("%0d bit errors in %0d rounds, wanted %0d", injected, rounds, MinErrors));
+
+    // every damaged word that reached the router was counted
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      host.apb.read(RegPortCounters + 16'(32 * p + 4 * PortCountCrcError), counted);
+      if (counted != monitor[p].rx_bad_words)
+        fail($sformatf("port %0d counted %0d crc errors, %0d bad words arrived", p, counted,
+                       monitor[p].rx_bad_words));
+    end
+    test_zero_load();
+  endtask
+
+  // a lone packet from x- to the node beyond x+, on an idle router
+  task automatic test_zero_load();
+    agr_tb_packet packet;
+    longint unsigned rx_cycle;
+    longint unsigned tx_cycles[$];
+    int unsigned latency;
+    int unsigned gap;
+    cycles(100);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      tx_log[p].delete();
+      rx_log[p].delete();
+      bfm[p].free_one_in = 1;
+    end
+    logging = 1'b1;
+    packet  = neighbour_packet(PortXMinus, neighbour(PortXPlus), VcAdaptive0, MaxPacketFlits);
+    wait_delivered();
+    logging  = 1'b0;
+
+    rx_cycle = 0;
+    foreach (rx_log[PortXMinus][i])
+      if (is_head(
+              rx_log[PortXMinus][i].word.ctrl.ftype
+          ) && agr_tb_packet::id_of(
+              rx_log[PortXMinus][i].word.data
+          ) == packet.id)
+        rx_cycle = rx_log[PortXMinus][i].cycle;
+    foreach (tx_log[PortXPlus][i]) begin
+      if (tx_log[PortXPlus][i].word.data[31:0] == packet.id && !is_head(
+              tx_log[PortXPlus][i].word.ctrl.ftype
+          ) || is_head(
+              tx_log[PortXPlus][i].word.ctrl.ftype
+          ) && agr_tb_packet::id_of(
+              tx_log[PortXPlus][i].word.data
+          ) == packet.id)
+        tx_cycles.push_back(tx_log[PortXPlus][i].cycle);
+    end
+    if (rx_cycle == 0 || tx_cycles.size() != MaxPacketFlits)
+      $fatal(
+          1, "packet not seen whole: rx head at %0d, %0d flits sent", rx_cycle, tx_cycles.size()
+      );
+    latency = tx_cycles[0] - rx_cycle;
+    gap = 0;
+    for (int i = 1; i < tx_cycles.size(); i++)
+      if (tx_cycles[i] - tx_cycles[i-1] > gap) gap = tx_cycles[i] - tx_cycles[i-1];
+    $display("MEASURED zero_load_latency=%0d", latency);
+    $display("MEASURED body_gap=%0d", gap);
+    if (latency != ZeroLoadTarget)
+      fail($sformatf("zero-load latency %0d, target %0d", latency, ZeroLoadTarget));
+    if (gap != 1) fail($sformatf("body flits %0d cycles apart", gap));
+  endtask
+
+  // a router reset while it holds packets looks like a node fault to the neighbours, which
+  // give up what they had in flight and train again
+  task automatic test_reset_traffic();
+    int unsigned dst;
+    logic [31:0] id_value;
+    bit id_error;
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].abandon_on_reset = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      dst = (random.range(0, 5) == 0) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+      void'(neighbour_packet(
+          random.range(0, NumTorusPorts - 1), dst, random.range(VcAdaptive0, VcAdaptive2)
+      ));
+    end
+    hold_all(1'b1);
+    cycles(random.range(150, 400));
+
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].far_heartbeat = 0;
+      bfm[p].abandon();
+      for (int v = 0; v < NumTorusPorts; v++) bfm[p].tx_queue[v%NumVcs].delete();
+      for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
+      monitor[p].resync();
+    end
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
+    reset.apply();
+    hold_all(1'b0);
+
+    // a register access starts in the first cycle out of reset
+    host.apb.transfer(1'b0, RegId, '0, id_value, id_error, '1, 1'b1);
+    if (id_error || id_value != AgrIdValue)
+      fail($sformatf("ID reads 0x%08h, pslverr %0d, right after reset", id_value, id_error));
+    configure();
+    wait_links_up();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    test_all_ports();
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "all_ports": test_all_ports();
+      "queued_routes": test_queued_routes();
+      "queued_channels": test_queued_channels();
+      "misroute_dateline": test_misroute_dateline();
+      "escape_table": test_escape_table();
+      "cut_waiting": test_cut_waiting();
+      "escape_swap": test_escape_swap();
+      "backpressure": test_backpressure();
+      "zero_load": test_zero_load();
+      "bit_errors": test_bit_errors();
+      "rare_bit_errors": test_rare_bit_errors();
+      "reset_traffic": test_reset_traffic();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  // programming as the manager does it: coordinates, sizes, and the first table
+  task automatic configure();
+    bit accepted;
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    void'(agr_model_build(0));
+    host.configure(misroute_limit);
+    host.apb.write(RegHeartbeat, 32'd32);
+    host.tables.load(0);
+    host.tables.commit(0, accepted);
+    if (!accepted) $fatal(1, "first commit refused");
+    active_epoch = 0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all_ports";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    agr_tb_random::base_seed = seed;
+    random = new("single");
+    misroute_limit = 2;
+
+    here = '{z: CoordWidth'(HereZ), y: CoordWidth'(HereY), x: CoordWidth'(HereX)};
+    dim_last = '{
+        z: CoordWidth'(SizeZ - 1),
+        y: CoordWidth'(SizeY - 1),
+        x: CoordWidth'(SizeX - 1)
+    };
+    here_id = int'(here);
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+
+    clock = new(clock_if);
+    reset = new(reset_if, "single");
+    watchdog = new("single", 400_000);
+    watchdog.age_limit = 10_000;
+    scoreboard = new("single", watchdog);
+    host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
+    host.idle();
+    #0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p] = new($sformatf("neighbour%0d", p), seed * 8 + p);
+      bfm[p].check_order = 1'b0;
+      bfm[p].keep_sent = 1'b0;
+      bfm[p].far_heartbeat = 32;
+      bfm[p].heartbeat = 32;
+      bfm[p].link_down_timeout = 1024;
+      bfm[p].ack_timeout = 64;
+      to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
+      to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
+      monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
+      monitor[p].add_listener(scoreboard);
+    end
+
+    clock.start();
+    fork
+      reset.apply(8);
+      watchdog.run(clock_if);
+    join_none
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      automatic int unsigned port = p;
+      fork
+        to_router[port].run();
+        to_neighbour[port].run();
+        monitor[port].run();
+      join_none
+    end
+    reset.wait_released();
+    host.start();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].power_up();
+    bfm_running = 1'b1;
+    configure();
+    wait_links_up();
+
+    run_test();
+
+    cycles(100);
+    for (int p = 0; p < NumTorusPorts; p++)
+    $display(
+        "port %0d packets out per channel: %0d %0d %0d %0d %0d",
+        p,
+        arrivals[p][0],
+        arrivals[p][1],
+        arrivals[p][2],
+        arrivals[p][3],
+        arrivals[p][4]
+    );
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      $display("%s", bfm[p].summary());
+      if (bfm[p].errors != 0) fail($sformatf("%0d errors in %s", bfm[p].errors, bfm[p].name));
+    end
+    if (scoreboard.final_check() != 0) fail("scoreboard errors");
+    if (agr_tb_pkg::failures != 0) $fatal(1, "%0d failures", agr_tb_pkg::failures);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
