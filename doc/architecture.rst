@@ -1,0 +1,262 @@
+Architecture
+============
+
+agadir-rtr is the router and network interface of one node of a 3D torus. An
+8x8 crossbar of 256-bit flits joins six torus ports, the node's injection and
+ejection interfaces and an internal service port. The block runs on one core
+clock of 400 MHz in ASAP7 and implements the Detour-UD scheme of "Performance
+Evaluation of Dynamic Network Reconfiguration using Detour-UD Routing"
+(sections 2 and 3): adaptive virtual channels without routing restriction, one
+up*/down* escape channel that a packet enters after a blocked-packet time-out
+and never leaves, drain flags in the routing tables, a table version in every
+header, and four reconfiguration protocols selected at run time.
+
+The port-level behaviour is specified in ``doc/interface.rst``. This chapter
+describes how the block is built.
+
+Ports and virtual channels
+--------------------------
+
+==========  ===========================================  ==========================================
+Port        Input side                                   Output side
+==========  ===========================================  ==========================================
+0 to 5      X+, X-, Y+, Y-, Z+, Z- link receive and      output unit and link transmit
+            input unit
+6           injection unit (new and reinjected packets)  ejection unit
+7           reconfiguration controller                   drain unit
+==========  ===========================================  ==========================================
+
+A torus link carries five virtual channels: channel 0 for control packets,
+channel 1 for escape packets and channels 2 to 4 for adaptive packets. Ports 6
+and 7 have a single channel in each direction. Both ports of a dimension of
+size one are disabled.
+
+Packets and flits
+-----------------
+
+A packet is a head flit followed by up to eight body flits, the last flit
+being the tail. The head flit carries a 192-bit user header above the 64-bit
+routing word, so a packet holds up to 256 bytes of payload. The routing word
+holds the destination and source node (x, y and z in 4 bits each), the length
+in flits, a 2-bit epoch, a 3-bit misroute count and the escape, phase and
+reinjected bits. Inside the router a flit also carries its type, its virtual
+channel and a poison bit. A poisoned packet is never delivered. It is
+discarded, counted and logged with its header wherever it leaves the network.
+
+Node identifiers are ``{z, y, x}``, so the 4,096-entry routing table is
+indexed by the destination directly. The torus size and the node's own
+coordinates are registers.
+
+Pipeline
+--------
+
+=====  ==============  ==================================================================
+Cycle  Stage           Work
+=====  ==============  ==================================================================
+0      link receive    CRC-32 and sequence check, credit and acknowledgment decode,
+                       table read issued from the head flit's routing word
+1      router 1        buffer write, route compute with the table entry
+2      router 2        speculative separable VC and switch allocation
+3      router 3        buffer read, header rewrite, crossbar into the output register
+4      link transmit   sequence number, CRC-32, retry-store write, framing
+5                      head flit on the transmit interface
+=====  ==============  ==================================================================
+
+A head flit therefore leaves the next port 5 cycles after it arrives, 3 of them
+in the router, and body flits follow at one per cycle because a packet that
+holds its output channel only needs switch allocation. Allocation is the
+tightest stage. Per-output credit rankings, shared-occupancy sums, send
+permissions and each channel's head-slot pointer are kept in registers that
+are updated every cycle, so stage 2 selects by mask and compares nothing wide.
+A stage that misses timing moves logic into its neighbours, never into a new
+stage.
+
+Link layer
+----------
+
+The PHY interface carries one 256-bit flit and a link control word per cycle
+in each direction. The control word holds the word kind (data or idle), the
+sequence number, channel, flit type and poison bit of the flit, the cumulative
+acknowledgment, a replay request, cumulative freed-flit counters of all five
+channels, the training state and a CRC-32 over the flit and the rest of the
+word.
+
+The transmitter numbers every data flit and keeps it in a 128-entry retry store
+(two one-port 64x256 RAMs) until the tail of its packet is acknowledged. A
+sequence-to-entry map lets the store replay in sequence order from the oldest
+unacknowledged flit on a replay request or an acknowledgment time-out. Each
+channel has 9 entries reserved so that it can always hold one whole packet, and
+an output channel is offered to a new packet only when the store can take the
+whole packet. New flits wait during a replay, and a small skid buffer covers
+the flits already granted when the link's ready falls.
+
+The receiver accepts only the expected sequence number with a good CRC, drops
+everything else and requests one replay per error episode. Credits travel as
+cumulative counters in every control word, so a corrupted word delays credits
+but never loses one. An idle word is sent when credits or acknowledgments have
+changed or the heartbeat interval has passed.
+
+A link is declared down on loss of signal from the PHY, when no good word
+arrives within the link-down time-out, after a programmed number of replays
+without progress, when the far end reports its own end down in the training
+field, or when software clears the link's enable bit. It stays down until software retrains it. Retraining resets
+sequence numbers and credits at both ends and completes only when the
+receiving input unit and the retry store at each end are empty.
+
+Input unit and credits
+----------------------
+
+Each torus input has a 48-flit buffer shared by its five channels, with 2
+flits reserved per channel and 38 shared. Both ends of a link track the
+occupancy of every channel. A flit may be sent on channel v when v holds fewer
+than 2 flits, or when fewer than 38 shared flits are in use (the sum over
+channels of occupancy above 2). The credit loop from upstream switch allocation
+to a usable returned credit is 2L + 9 cycles for a PHY latency of L cycles, so
+the 24-cycle loop that the buffer covers allows L up to 7, and one channel alone
+sustains a flit per cycle.
+
+The buffer is a linked-list queue per channel over a 1R1W RAM with one write
+and one read per cycle. The route of every head is computed as the head is
+written and stored beside it in flip-flops (38 bits: the route, a stale bit,
+the phase and the destination), then loaded into the channel's route register
+when the head reaches the front, because a channel can hold several packets.
+Each channel is idle, routed and waiting, active with an output channel, or
+waiting for its table entry to be read again after a commit.
+
+Route compute
+-------------
+
+Route compute runs in router stage 1 for every head flit. It decides whether
+the packet is ejected here, and otherwise produces a mask of minimal adaptive
+ports, a mask of non-minimal ports, the escape port from the routing table, and
+a drain or discard decision. Ring distance counts the wraparound link, and a
+distance of exactly half a ring makes both directions minimal. Ports whose link
+is down are removed. The allocator masks every stored candidate set with the
+live ports again in every cycle, so a head routed before a link failed is never
+granted a channel on it. Non-minimal ports exclude the arrival port and are
+offered only while the misroute count is below the programmed limit (0 to 7).
+Each non-minimal hop increments the count, which saturates.
+
+Routing tables
+--------------
+
+Each torus input and the injection input hold two banks of 4,096 entries, each
+bank a 2048x39 one-port RAM holding two 10-bit entries per word (19 bits of
+the word are unused). An entry holds the
+up-phase next port, the down-phase next port or none, a reachable bit, a drain
+flag and parity. Per bank the table manager keeps the epoch, the direction (up
+or down) of each of the node's six output channels in that version, and a
+state: idle, writing, ready or active. Software writes the inactive bank over
+APB, broadcast to all seven copies, and never reads it for routing while it is
+being written.
+
+The drain flag is computed as each entry is written. It is set when the
+entry's up-phase port was a down channel in the active version and is an up
+channel in the new one, as in section 2.3 of the reference paper. The first
+table after reset carries no drain flags. Epoch numbers are never skipped. Writing a bank
+can only begin with the active epoch plus one (modulo 4), or with any epoch
+before the first commit. A commit names an epoch, is refused unless the other
+bank is ready with that epoch, and swaps the active bank for every copy in one
+cycle. A head keeps the bank and epoch it was routed with,
+so the swap takes effect at packet boundaries. Escape heads that hold no output
+channel at the swap are routed again under the new table.
+
+An escape packet is routed with the table of its own epoch when a bank holds
+that epoch and is active or ready. When its epoch is exactly one behind the
+active one, it is drained if the active entry's drain flag is set, or if it is in the
+down phase and the entry has no down-phase port. Otherwise its epoch is
+rewritten to the active one and it continues in the same phase. Any other
+epoch is drained and logged, and a packet whose destination is unreachable
+under its table is discarded and logged.
+
+Allocators, crossbar and output units
+-------------------------------------
+
+VC and switch allocation run in parallel in one stage and are separable, input
+first. A head requests an output channel and, speculatively, the switch.
+Speculative switch requests lose to packets that already hold an output
+channel. The order at every arbiter is control flits, flits from port 7,
+escape-entry requests, packets that hold an output channel, then speculative
+heads, with round robin inside each class. A free escape output channel
+alternates its grant between heads already on the escape channel and new
+escape entries, so a stream of entries cannot starve an escape packet, which
+has no timer. An adaptive head prefers a minimal
+port, chooses among candidates by free downstream credits, and takes a
+non-minimal port only when no minimal port has a free adaptive channel.
+
+The crossbar is 8x8 by 256 bits and can send one input to several outputs in
+the same cycle, which the flood of control packets uses. Each torus output
+unit keeps the state of its five downstream channels (free or held by one input
+channel), their occupancy counters and the link's ready.
+
+Escape entry and deadlock detection
+-----------------------------------
+
+Every adaptive channel of a torus input and of the injection input has a
+blocked timer. It counts cycles in which its head is routed to torus ports and
+gets no output channel, and it clears when the packet advances. Heads routed to
+ejection or drain never time out, because those outputs always sink. Outside a
+reconfiguration window a timed-out packet enters escape: its request changes to
+the escape channel at the active table's port, its escape bit is set, its epoch
+becomes the active one, and it never leaves the escape channel again. An
+escape-entry request is not speculative and crosses the crossbar within 4
+cycles of the later of time-out and the escape channel being free with credit.
+
+Reconfiguration
+---------------
+
+A window opens at a node when a fault is declared there or when it first
+receives a notice of a newer epoch, and it closes at the commit of its newest
+pending epoch. The protocol register selects the behaviour in the window:
+
+===============  =======================  ==================================  ==============================
+Protocol         New injection            Adaptive packet at time-out         Escape packets
+===============  =======================  ==================================  ==============================
+static           stopped                  drained                             drained
+ud-sel           continues                waits, enters escape after commit   drained when blocked by a fault
+                                                                              or flagged after commit
+ud-sel/throttle  token-bucket throttled   as ud-sel                           as ud-sel
+ud-sel/fa-sel    continues                drained                             as ud-sel
+===============  =======================  ==================================  ==============================
+
+Control packets are single flits on channel 0: a fault notice (epoch, origin
+node and port, fault kind, and the last sequence number the origin accepted on
+the failed link) and an acknowledgment. Every distinct notice is flooded to
+every node and acknowledged hop by hop, and the controller resends to a port
+that has not acknowledged within the resend time-out.
+
+When a link goes down, the input unit at each end closes every open worm of
+that port with a poisoned tail. The transmitter keeps its retry store. When the
+far end's notice arrives, stored packets whose tail the far end accepted are
+freed and the others are looped back whole into the same port's input unit and
+routed again, so a link fault under load delivers every packet intact exactly
+once.
+
+Injection, ejection and drain
+-----------------------------
+
+The injection unit takes one AXI4-Stream frame per packet, stores the whole
+packet before its head is offered to the allocator, drops frames longer than
+9 beats or addressed outside the programmed torus, fills the routing word and stamps the active
+epoch. It has its own table copy and route compute. The ejection unit presents
+packets on AXI4-Stream out through a FIFO whose space is the eject channel's
+credit, and holds each packet until its tail has arrived so that a poisoned
+packet is discarded whole. The drain unit captures drained packets in a 16 KB
+buffer that spills to a ring in node memory over a 256-bit AXI4 manager.
+
+Registers
+---------
+
+An APB4 register block on the core clock holds identity, coordinates and torus
+size, protocol and time-outs, link control and status, table programming and
+commit, an event log of 64 entries, per-port and per-node counters and a level
+interrupt. The C header ``sw/include/agr_regs.h`` gives the map.
+
+Reset and clocking
+------------------
+
+There is one clock and one active-low asynchronous reset, released through a
+two-stage synchronizer. No port accepts a transfer while the block is in reset.
+A router reset looks like a node fault to the neighbours. A link retrain is a
+local reset of one link layer. RAMs and synchronizers sit behind wrappers, and
+the RAM wrapper maps every array over 4,096 bits to an ASAP7 macro.

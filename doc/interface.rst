@@ -1,0 +1,2208 @@
+Interface specification
+=======================
+
+agadir-rtr is the router of one node of a 3D-torus fabric of up to 16x16x16
+nodes. The block ``agr_router`` has six torus ports (X+, X-, Y+, Y-, Z+ and
+Z-), each a 256-bit PHY flit interface with a link control word beside the
+flit, an AXI4-Stream pair towards the node for injection and ejection, an AXI4
+manager towards node memory for the drain ring, an APB4 register port and one
+interrupt. It implements the Detour-UD scheme of "Performance Evaluation of
+Dynamic Network Reconfiguration using Detour-UD Routing" (sections 2 and 3).
+
+Internal structure is described in ``doc/architecture.rst``. Rules that are
+decided but not built in this release are kept apart in
+`Reconfiguration (not implemented in this release)`_, and no other rule
+depends on them.
+
+Ports
+-----
+
+.. list-table:: Ports of ``agr_router``
+   :header-rows: 1
+   :widths: 18 8 14 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``phy_tx_o``
+     - out
+     - 6 x 355
+     - PHY word sent on torus port p (``agr_phy_req_t``)
+   * - ``phy_rx_i``
+     - in
+     - 6 x 356
+     - PHY word received on torus port p, and loss of signal in bit 355
+       (``agr_phy_rsp_t``)
+   * - ``inject_req_i``
+     - in
+     - 270
+     - injection stream, ``TVALID``, ``TDATA``, ``TLAST`` and ``TDEST``
+       (``agr_axis_req_t``)
+   * - ``inject_rsp_o``
+     - out
+     - 1
+     - injection stream ``TREADY`` (``agr_axis_rsp_t``)
+   * - ``eject_req_o``
+     - out
+     - 270
+     - ejection stream, same fields as the injection stream
+   * - ``eject_rsp_i``
+     - in
+     - 1
+     - ejection stream ``TREADY``
+   * - ``ring_req_o``
+     - out
+     - 438
+     - AXI4 manager requests, channels AW, W, AR and the B and R ready
+       (``agr_axi_req_t``)
+   * - ``ring_rsp_i``
+     - in
+     - 274
+     - AXI4 manager responses, channels B, R and the AW, W and AR ready
+       (``agr_axi_rsp_t``)
+   * - ``apb_req_i``
+     - in
+     - 58
+     - APB4 request, 16-bit address, 32-bit data (``agr_apb_req_t``)
+   * - ``apb_rsp_o``
+     - out
+     - 34
+     - APB4 response, ``PREADY``, ``PRDATA`` and ``PSLVERR``
+       (``agr_apb_rsp_t``)
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Torus port p is numbered as in ``agr_port_e``: 0 X+, 1 X-, 2 Y+, 3 Y-, 4 Z+,
+5 Z-. Port 6 is the node port (injection and ejection) and port 7 the service
+port (drain channel and reconfiguration controller). The port number also
+selects the element of ``phy_tx_o`` and ``phy_rx_i`` and the bit of every
+per-port register field. The opposite of port p is p with bit 0 inverted.
+
+The request and response structs are type parameters of the block, and the
+sizes of one build are fields of the configuration struct ``Cfg``
+(``agr_cfg_t``). Every figure in this specification is that of the default
+configuration ``AgrDefaultCfg``.
+
+.. list-table:: Default configuration
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``BufDepth``
+     - 48
+     - flits of the input buffer of a torus port
+   * - ``BufReserved``
+     - 2
+     - flits reserved per channel in that buffer
+   * - ``RetryDepth``
+     - 128
+     - entries of the retry store of a torus port
+   * - ``RetryReserved``
+     - 9
+     - entries reserved per channel in the retry store
+   * - ``SkidDepth``
+     - 4
+     - flits of the transmit skid of a torus port
+   * - ``TableDepth``
+     - 4096
+     - entries per routing-table bank
+   * - ``InjectDepth``
+     - 32
+     - flits of the injection buffer
+   * - ``EjectDepth``
+     - 32
+     - flits of the ejection buffer, and credits of outputs 6 and 7
+   * - ``DrainDepth``
+     - 512
+     - flits of the drain buffer
+   * - ``EventDepth``
+     - 64
+     - entries of the event log
+   * - ``CounterWidth``
+     - 32
+     - bits of every counter
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk_i`` and every input is sampled at its
+rising edge. There is no other clock. ``rst_ni`` resets the whole block
+asynchronously. Its release passes through a two-stage synchronizer, so the
+logic leaves reset at the second rising edge of ``clk_i`` at which ``rst_ni``
+is high, and the cycle after that edge is called the first cycle after reset.
+While the block is in reset no port accepts or offers a transfer. The state of
+every port in reset and in the first cycle after it is given in
+`Reset behaviour`_.
+
+Packets and flits
+-----------------
+
+A packet is one head flit and zero to eight body flits, the last flit being
+the tail, so a packet is 1 to 9 flits of 256 bits. A single-flit packet is
+both head and tail. Bits 63:0 of the head flit are the routing word, and the
+rest of the head flit and every other flit are user data, which the router
+carries unchanged.
+
+.. list-table:: Routing word, bits 63:0 of every head flit (``agr_route_word_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``dst``
+     - destination node {z, y, x}, 4 bits each, x in bits 3:0
+   * - 23:12
+     - ``src``
+     - source node, same layout
+   * - 27:24
+     - ``length``
+     - flits in the packet, 1 to 9
+   * - 29:28
+     - ``epoch``
+     - table version the packet was last routed with
+   * - 32:30
+     - ``misroute``
+     - non-minimal hops taken
+   * - 33
+     - ``escape``
+     - the packet travels on the escape channel
+   * - 34
+     - ``phase_down``
+     - the packet has taken a down channel on the escape channel
+   * - 35
+     - ``reinjected``
+     - the packet was drained and injected again
+   * - 63:36
+     - reserved
+     - zero when injected, carried unchanged
+
+Node identifiers are {z, y, x}, so a node identifier indexes the routing
+table directly. Every flit also carries a type (``agr_flit_type_e``, bit 0
+head and bit 1 tail), the virtual channel it travels on and a poison bit. A
+packet with a poisoned flit is never delivered.
+
+Every torus link carries five virtual channels.
+
+.. list-table:: Virtual channels of a torus link (``agr_vc_e``)
+   :header-rows: 1
+
+   * - Channel
+     - Name
+     - Carries
+   * - 0
+     - control
+     - single-flit control packets
+   * - 1
+     - escape
+     - escape packets, routed up*/down*
+   * - 2, 3, 4
+     - adaptive
+     - all other packets
+
+Link layer
+----------
+
+Each torus port runs one link layer, and the two ends of a link run the same
+protocol. The link numbers data flits, protects every word with a CRC-32,
+keeps every flit it sends until the tail of its packet is acknowledged, resends
+by go-back-N, returns credits as cumulative counters, and declares the link
+down on loss of signal, silence or repeated replays. A link that is down stays
+down until software retrains it.
+
+PHY word
+~~~~~~~~
+
+In every cycle each direction of a link carries one PHY word of 355 bits
+(``agr_phy_word_t``): a valid bit, a 98-bit link control word
+(``agr_link_ctrl_t``) and 256 bits of flit data. The receive side adds loss of
+signal from the PHY as bit 355 of ``phy_rx_i``.
+
+.. list-table:: PHY word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 355
+     - ``los``
+     - loss of signal, receive side only
+   * - 354
+     - ``valid``
+     - a word is sent in this cycle
+   * - 353:322
+     - ``ctrl.crc``
+     - CRC-32 over bits 321:0
+   * - 321:282
+     - ``ctrl.freed``
+     - cumulative freed-slot counter per channel, 8 bits each, channel 4 in
+       bits 321:314 down to channel 0 in bits 289:282
+   * - 281
+     - ``ctrl.replay_req``
+     - replay request
+   * - 280:273
+     - ``ctrl.ack``
+     - sequence number of the last flit the sender of this word accepted
+   * - 272:271
+     - ``ctrl.train``
+     - link state of the sender, 0 up, 1 reset, 2 ready, 3 down
+       (``agr_train_e``)
+   * - 270
+     - ``ctrl.poison``
+     - poison bit of the flit
+   * - 269:268
+     - ``ctrl.ftype``
+     - flit type
+   * - 267:265
+     - ``ctrl.vc``
+     - virtual channel of the flit
+   * - 264:257
+     - ``ctrl.seq``
+     - sequence number of the flit
+   * - 256
+     - ``ctrl.is_data``
+     - 1 for a data word, 0 for an idle word
+   * - 255:0
+     - ``data``
+     - flit data
+
+Every word that is sent (``valid`` = 1), data or idle, carries the current
+``ack``, ``freed``, ``train`` and ``replay_req`` of its sender and a CRC. In
+an idle word ``seq``, ``vc``, ``ftype``, ``poison`` and ``data`` are zero. A
+word with ``valid`` = 0 is all zeros and is ignored by the receiver.
+
+CRC-32
+~~~~~~
+
+The CRC uses the polynomial 0x04C11DB7 with an initial value of 0xFFFFFFFF,
+no reflection and no final inversion. It covers the 322-bit message of bits
+321:0 of the word, bit 321 first, so it protects the whole control word and
+the data. A good word has ``valid`` = 1, ``los`` = 0 and a matching CRC.
+
+.. list-table:: CRC reference values
+   :header-rows: 1
+
+   * - Message
+     - CRC
+   * - all zeros
+     - 0xCDCE3C17
+   * - idle word with ``train`` = 1, ``ack`` = 255, all else zero (the first
+       word after reset)
+     - 0xF67CD76A
+
+Link states
+~~~~~~~~~~~
+
+.. list-table:: Link states
+   :header-rows: 1
+
+   * - State
+     - ``train`` sent
+     - ``LINK_STATUS``
+     - Words sent
+   * - up
+     - 0
+     - ``UP`` = 1
+     - data words, and idle words as in `Idle words and heartbeat`_
+   * - training, reset phase
+     - 1
+     - ``TRAINING`` = 1
+     - an idle word every cycle
+   * - training, ready phase
+     - 2
+     - ``TRAINING`` = 1
+     - an idle word every cycle
+   * - down
+     - 3
+     - both 0
+     - idle words as in `Idle words and heartbeat`_, never a data word
+
+While the port's ``LINK_ENABLE`` bit is 0 the link is down and sends nothing
+(``valid`` = 0), and a retrain is ignored. When the bit is set again the link
+stays down until it is retrained.
+
+Sequence numbers and acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Data flits carry an 8-bit sequence number that starts at 0 after training and
+is incremented for every new flit. A resent flit keeps its number. Both ends
+use one sequence space for all five channels, so flits are accepted in the
+order the far end sent them, across channels. Let d be the word's ``seq``
+minus the expected number, modulo 256. In the up state the receiver:
+
+* accepts a good data word with ``train`` = 0 and d = 0, and increments the
+  expected number
+* drops a good data word with d from 1 to 127 (a flit was lost) and counts
+  it as an error
+* drops a good data word with d from 128 to 255 (a resent flit it already
+  holds) without an error
+* drops a word with a bad CRC and counts it as an error.
+
+A good data word with ``train`` other than 0 is never accepted.
+In training and in the down state no data flit is accepted and no error is
+counted, except for the word that completes training (see `Training`_). The
+sender keeps at most 128 flits between the oldest flit not yet freed and the
+next new one, so the sequence space never aliases.
+
+Acknowledgment
+~~~~~~~~~~~~~~
+
+``ack`` is cumulative and is taken from good words only, as follows.
+
+.. list-table:: Words whose ``ack`` is taken
+   :header-rows: 1
+
+   * - State of this end
+     - ``train`` of the word
+   * - up
+     - 0
+   * - down, or training in the reset phase
+     - 0 or 3
+   * - training in the ready phase
+     - only the word that completes training
+
+An ``ack`` is taken only when it lies between the last acknowledged number and
+the last number sent. Any other value is ignored. A flit stays in the retry
+store until the tail of its packet is acknowledged, and the whole packet, up to
+9 entries, is freed then. Acknowledged flits are freed at one flit per cycle,
+so a large acknowledgment step frees over the following cycles.
+
+Replay
+~~~~~~
+
+An error episode starts with the first error the receiver counts while it is
+not in one, and ends when it accepts the expected flit. The first word this end
+sends after an episode starts carries ``replay_req`` = 1, and an idle word is
+sent for it if no data word is due. No other word of the episode carries the
+request. A request still waiting when its episode ends is withdrawn.
+
+The sender starts a replay when a good up word with ``replay_req`` = 1
+arrives, or when its acknowledgment time-out expires. The time-out counter
+counts cycles in which at least one flit is unacknowledged, a flit counting
+from the cycle in which it is first on ``phy_tx_o``. It restarts at zero on
+acknowledgment progress and when a replay starts, and stays at zero while no
+flit is unacknowledged. The replay starts in the cycle in which the counter
+reaches ``ACK_TIMEOUT``, and 0 disables the time-out.
+
+A replay resends, in sequence order and one per cycle, every flit from the
+first unacknowledged number (taken from the ``ack`` of the requesting word) up
+to the last number sent. New flits wait until the last resent flit has been
+sent, and resent flits are not charged to credits again.
+
+A replay skips what acknowledgments received during it cover. When a good word
+that acknowledges sequence number s is on ``phy_rx_i`` in cycle C, s is not
+resent on ``phy_tx_o`` in cycle C + 3 or later, and the cycle its resend would
+have used carries no data word. A resend of s can still appear in cycles C + 1
+and C + 2, and the receiver drops it as a duplicate.
+
+.. list-table:: Replay timing
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - requesting word on ``phy_rx_i``
+     - first resent flit on ``phy_tx_o``
+     - 4
+   * - a flit first on ``phy_tx_o``, never acknowledged
+     - its resend by time-out on ``phy_tx_o``
+     - ``ACK_TIMEOUT`` + 3
+   * - a word with acknowledgment progress on ``phy_rx_i``, flits still
+       unacknowledged
+     - resend by time-out on ``phy_tx_o``
+     - ``ACK_TIMEOUT`` + 5
+
+When ``REPLAY_LIMIT`` is not 0 and that many replays have started since the
+last acknowledgment progress, the next replay that is due is not started and
+the link goes down with cause replay limit. Acknowledgment progress clears the
+count.
+
+Credits and the send rule
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each end counts, per channel and modulo 256, the slots its input buffer has
+freed, from 0 after training. Every word carries these counters, including the
+slots freed in the cycle it is sent. For each good up word the other end
+returns, per channel, the word's counter minus that of the previous good up
+word, modulo 256, as credits usable from the second cycle after the word. A
+corrupted word therefore delays credits but never loses one. Words other than
+up words return no credit, except that the credits of the last good up word
+can still be returned in the first cycle after the link leaves the up state.
+
+The sender keeps the occupancy ``occ[v]`` of every downstream channel v, the
+flits sent on v less the credits returned for v. With 48 slots downstream and 2
+reserved per channel, a flit may be sent on v only when ``occ[v]`` < 2 or when
+the shared flits in use, the sum over channels of ``max(occ[v] - 2, 0)``, are
+fewer than 38. Occupancy and the rule are evaluated on the state at the start
+of the cycle. With no credit returned, one channel alone can therefore send 40
+flits, after which every other channel can still send 2.
+
+A returned slot is reported in the cycle after its flit leaves the input
+buffer. When two channel-0 slots fall due in one cycle, the second is reported
+in a later cycle.
+
+Retry store admission
+~~~~~~~~~~~~~~~~~~~~~
+
+The retry store has 128 entries, and a new packet is granted an output channel
+only when the store can take a whole packet of 9 flits on that channel. Each
+channel charges entries as flits reach the transmitter: a head that is not a
+tail charges 9, a single-flit packet charges 1, a tail returns what its packet
+did not use, and freed entries are returned one cycle after they are freed. The
+claim is the sum over channels of the larger of the channel's charge and 9. A
+new packet on channel v is admitted in a cycle when the link was up in the
+cycle before and, for the charges at the start of that cycle, the claim plus
+what a 9-flit packet on v adds to it plus 27 is at most 128. The 27 covers
+three grants that the charges cannot yet show. A new packet on a channel with
+no charge adds nothing to the claim, so it is refused only while the claim is
+within 27 of the depth.
+
+New flits are not granted during a replay, and flits granted before the
+transmitter stopped wait in the skid of 4 flits, which is sent in order before
+any later flit. A flit that reaches the transmitter while the link is up, with
+no replay and an empty skid, is on ``phy_tx_o`` in the next cycle.
+
+Idle words and heartbeat
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the up and down states an idle word is sent in a cycle with no data word
+when ``ack`` or a freed counter differs from the last word sent, when a replay
+request is waiting (up state only), or when ``HEARTBEAT`` cycles have passed
+since the last word sent. ``HEARTBEAT`` = 0 disables the heartbeat. It must be
+shorter than the far end's ``LINK_DOWN_TIMEOUT``.
+
+Link down
+~~~~~~~~~
+
+The link leaves the up state on the first of these conditions, in order of
+priority.
+
+.. list-table:: Causes of leaving the up state
+   :header-rows: 1
+
+   * - Condition
+     - Next state
+     - ``CAUSE``
+     - Event ``INFO[2]``
+   * - ``LINK_ENABLE`` bit cleared
+     - down
+     - 3, software
+     - 0
+   * - ``los`` high
+     - down
+     - 0, loss of signal
+     - 0
+   * - a good word with ``train`` = 1 or 3 (the far end left the up state)
+     - down
+     - 0, loss of signal
+     - 1
+   * - no good word for ``LINK_DOWN_TIMEOUT`` cycles (0 disables)
+     - down
+     - 1, time-out
+     - 0
+   * - a replay due past ``REPLAY_LIMIT``
+     - down
+     - 2, replay limit
+     - 0
+   * - ``LINK_RETRAIN`` bit written
+     - training, reset phase
+     - 3, software
+     - 0
+
+Leaving the up state increments the ``LINK_DOWN`` counter and logs
+``LINK_DOWN`` in the next cycle. While the link is not up the transmitter sends
+no new flit and resends nothing, and the retry store keeps its flits.
+Acknowledgments that still arrive free packets whose tails the far end
+accepted.
+
+In the down state the transmitter still takes the flits of packets that already
+hold one of its output channels, writes them into the
+retry store with the next sequence numbers and does not send them. No new
+packet is granted on a port whose link is not up. The store is otherwise emptied
+only by recovery, which is not built in this release.
+
+Training
+~~~~~~~~
+
+A ``LINK_RETRAIN`` write in the down state and the end of reset start training
+in the reset phase. A retrain during training is ignored. The link moves to the
+ready phase when all of these hold:
+
+* the retry store and the skid are empty, no new flit has been granted for 3
+  cycles and none is arriving
+* this end's input buffer is empty and no accepted flit is pending
+* a good word with ``train`` other than 0 has arrived since training began,
+  so the far end is known to have left the up state.
+
+On entering the ready phase the transmit numbering restarts, with next
+sequence number 0 and last acknowledged number 255. The receive numbering is
+kept through the ready phase, so the far end can still take acknowledgments of
+the old numbering.
+
+The ready phase ends in the up state when a good word with ``train`` = 2 or 0
+arrives. In that cycle the receive numbering restarts (expected number 0, last
+accepted 255, no error episode) and the freed counters of both directions
+restart at 0. An up data word with ``seq`` = 0 that ends the ready phase is
+accepted. ``LINK_UP`` is logged in the next cycle, and the downstream
+occupancy restarts at zero.
+
+Retraining therefore clears the sequence numbers, the acknowledgment state, the
+error episode, the replay count and the freed counters, and the far end's
+downstream occupancy. It does not clear the retry store, which must be empty
+before training can complete.
+
+Routing
+-------
+
+Every head flit that enters a torus input or the injection input is routed
+once at that node, from its routing word and the two table entries of its
+destination. Control flits (channel 0) are not routed. In this release every
+control flit that arrives on a torus input is consumed there, and its slot is
+reported freed in the next cycle. The result of routing a head is one of these
+outcomes.
+
+.. list-table:: Routing outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - When
+     - Output
+   * - eject
+     - ``dst`` equals ``NODE``, whatever the epoch, escape bit or phase
+     - 6
+   * - discard
+     - an adaptive packet whose destination is unreachable in the active
+       table, or an escape packet by `Escape hops and epochs`_
+     - 7
+   * - drain
+     - an escape packet by `Escape hops and epochs`_
+     - 7
+   * - escape hop
+     - any other packet with ``escape`` set
+     - channel 1 of ``esc_port``
+   * - adaptive
+     - any other packet
+     - an adaptive channel of a minimal or non-minimal port
+
+Ejection comes first, so a packet at its destination is always delivered.
+Drained and discarded packets leave whole on output 7, the drain channel.
+
+A port is live when its link is up, its ``LINK_ENABLE`` bit is set and its
+dimension has a size above 1. Every candidate set contains live ports only, and
+the allocator masks the stored sets with the live ports again in every cycle,
+so a head routed before a link failed is never granted a channel on it.
+
+Adaptive candidates
+~~~~~~~~~~~~~~~~~~~
+
+The minimal set holds, for every dimension in which the destination coordinate
+differs from the node's, each direction whose ring distance is minimal. With
+``n`` the size of the dimension (its ``TORUS_SIZE`` field plus one) and ``d``
+the distance in the plus direction, ``(dst - here) mod n``, the plus port is
+minimal when ``2d <= n`` and the minus port when ``2d >= n``. Distances wrap
+over the dateline link, and at exactly half the ring both directions are
+minimal, so a dimension of size 2 always offers both ports.
+
+.. list-table:: Minimal ports in one dimension (X shown)
+   :header-rows: 1
+
+   * - Size
+     - Here
+     - Destination
+     - Minimal ports
+   * - 4
+     - 0
+     - 1
+     - X+
+   * - 4
+     - 0
+     - 3
+     - X- (over the dateline)
+   * - 4
+     - 1
+     - 3
+     - X+ and X-
+   * - 5
+     - 3
+     - 0
+     - X+ (over the dateline)
+   * - 2
+     - 1
+     - 0
+     - X+ and X-
+   * - 16
+     - 2
+     - 10
+     - X+ and X-
+
+The non-minimal set holds every live port that is not minimal and is not the
+port the packet arrived on. It is offered only while the packet's ``misroute``
+is below ``MISROUTE_LIMIT``, so a limit of 0 disables misrouting. Packets from
+the injection input exclude no arrival port.
+
+An adaptive packet is routed with the active table. The active entry's
+``UP_PORT`` is kept with the route as the packet's escape port. Before the
+first commit no bank is active, every destination counts as reachable and an
+adaptive packet has no escape port.
+
+Escape hops and epochs
+~~~~~~~~~~~~~~~~~~~~~~
+
+A packet with ``escape`` set travels only on channel 1 and never returns to the
+adaptive channels. Its next port is the entry's ``UP_PORT`` in the up phase and
+its ``DOWN_PORT`` in the down phase. A hop on an output channel that is a down
+channel in the table used puts the packet in the down phase, and a packet never
+returns to the up phase. The table and the outcome depend on the packet's
+epoch, and the conditions of each row are checked in the order given.
+
+.. list-table:: Escape packet outcome by epoch
+   :header-rows: 1
+
+   * - Packet epoch
+     - Table used
+     - Outcome
+   * - held by a bank that is active or ready
+     - that bank
+     - discarded if unreachable, drained if in the down phase with no
+       down-phase port, otherwise routed with its epoch unchanged
+   * - one behind the active epoch (modulo 4), and held by no such bank
+     - the active bank
+     - drained if the entry's drain flag is set or if in the down phase with no
+       down-phase port, otherwise discarded if unreachable, otherwise routed
+       with the epoch rewritten to the active one and the phase unchanged
+   * - any other epoch
+     - none
+     - drained
+   * - any epoch, before the first commit
+     - none
+     - drained
+
+An escape packet whose next port is not live is drained, both when it is
+routed and later while its head waits at the front of its channel. A table
+entry that names port 6 or 7 counts as a port that is not live. Routing does
+not check the parity bit of an entry.
+
+When the active bank changes, every escape head at the input that holds no
+output channel is routed again under the new table state before it is offered
+to the allocator, including heads queued behind other packets. The new routing
+uses the epoch the head would have carried out (its own, or the active epoch
+it was restamped to), with the same destination and phase. Adaptive heads, and
+heads already routed to eject, drain or discard, keep their route.
+
+Header rewrite
+~~~~~~~~~~~~~~
+
+A head flit that leaves on a torus port has its routing word rewritten as
+below, and every other bit of the packet passes unchanged. Flits that leave on
+output 6 or 7 and control flits are never rewritten.
+
+.. list-table:: Routing word rewrite on a torus hop
+   :header-rows: 1
+
+   * - Field
+     - New value
+   * - ``misroute``
+     - incremented when the hop uses a non-minimal port, holding at 7
+   * - ``escape``
+     - set when the output channel is channel 1, never cleared
+   * - ``phase_down``
+     - set when the hop takes a down channel of the table used, never cleared
+   * - ``epoch``
+     - the epoch of the table used at this node (the active epoch for an
+       adaptive packet, the packet's own or the restamped epoch for an escape
+       packet), and the arriving epoch unchanged before the first commit
+
+Ordering on a channel
+~~~~~~~~~~~~~~~~~~~~~
+
+Packets on one input channel leave in the order they arrived, and the flits of
+two packets never interleave on a channel, at an input or an output. A channel
+can hold several packets, each with its own route. Body flits of a packet that
+holds its output channel follow one per cycle. A head flit is on ``phy_tx_o`` of
+the next port 5 cycles after it was on ``phy_rx_i`` at zero load, 3 of them in
+the router.
+
+Poisoned tails on link-down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the link of a torus port leaves the up state, every worm whose head has
+entered that port's input and whose tail has not is closed. After its last
+buffered flit the input sends a poisoned tail flit with a zero payload on the
+same output channel, without a buffer slot or credit of its own. The front part
+of the packet continues and is discarded where it leaves the network. Each
+closed worm is logged once as ``CUT``. Worms whose tail has arrived are not
+affected.
+
+Allocation
+----------
+
+An 8x8 crossbar joins every input to every output. In each cycle every input
+sends at most one flit and every output takes at most one flit, except that one
+control flit from one input can leave on several torus outputs in the same
+cycle.
+
+Output channels
+~~~~~~~~~~~~~~~
+
+.. list-table:: Channels of each output
+   :header-rows: 1
+
+   * - Output
+     - Channel
+     - Carries
+     - Held by a packet
+   * - 0 to 5
+     - 0
+     - control flits
+     - never
+   * - 0 to 5
+     - 1
+     - escape packets, including packets entering escape at this node
+     - from head to tail
+   * - 0 to 5
+     - 2, 3, 4
+     - adaptive packets
+     - from head to tail
+   * - 6
+     - one
+     - ejected packets
+     - from head to tail
+   * - 7
+     - one
+     - drained and discarded packets
+     - from head to tail
+
+An output channel is free, or held by one packet from the cycle its head is
+granted up to and including the cycle its tail is granted. Another packet can
+take it from the next cycle. A new packet is given a torus output channel only
+when, in that cycle, the channel is free (channel 0 always is), the port is
+live, the retry store admits the packet, the send rule allows a flit on the
+channel and the transmitter takes new flits. Such a channel is called
+available. A body flit of a packet that holds a channel needs only the send
+rule and the transmitter, and is sent even when the port is no longer live. A
+flit sent on a port that is not live takes no downstream slot, because the
+transmitter keeps it in the retry store, and from the cycle after the port
+stops being live its flits no longer need the send rule. A worm cut at a full
+downstream buffer therefore still drains from its input.
+
+Outputs 6 and 7 each start with 32 credits after reset. A flit sent uses one,
+and a freed slot returns one for the next cycle. A new packet needs the channel
+free and a credit, and a body flit needs a credit.
+
+Choice of output
+~~~~~~~~~~~~~~~~
+
+The output of a head is chosen from its route in this order.
+
+#. A control flit goes on channel 0 to every live port it names, in one cycle,
+   and only when channel 0 is available on all of them at once. A control flit
+   none of whose ports is live is removed without being sent.
+#. A packet routed to drain or discard goes to output 7.
+#. A packet routed to eject goes to output 6.
+#. An escape packet, or a packet entering escape, goes to its escape port on
+   channel 1. When that port is missing or not live, the packet is drained on
+   output 7 instead.
+#. Any other packet is offered the live minimal ports that have an available
+   adaptive channel, and only when there is none, the live non-minimal ports
+   that have one. It takes the offered port with the most free adaptive
+   credits, the lower port number on a tie, and on that port the
+   lowest-numbered available adaptive channel. An adaptive head with no
+   offered port waits.
+
+The free adaptive credits of torus output p are ``(38 - shared) + sum over v in
+2..4 of max(2 - occ[v], 0)``, on the occupancy at the start of the cycle. A
+minimal port whose transmitter is replaying or whose retry store refuses the
+packet is not offered in that cycle, so a head can take a non-minimal port
+while a minimal link replays.
+
+Priority classes
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Priority classes, highest first
+   :header-rows: 1
+
+   * - Class
+     - Requests
+   * - 1
+     - control flits from torus inputs
+   * - 2
+     - flits from input 7
+   * - 3
+     - escape entries, and escape heads in their turn
+   * - 4
+     - flits of packets that hold an output channel
+   * - 5
+     - other heads
+
+Allocation is separable, input first. Every input chooses one of its channels
+whose flit could be sent this cycle, by class and then round robin within the
+class. Every output then takes one of the inputs that chose it, by class and
+then round robin. An input is granted when it won every output it asked for,
+which for a control flit is all of its ports. A head that loses at either stage
+asks again in the next cycle.
+
+Round robin is kept per class at every input and every output. After a grant
+the granted channel or input becomes the last of its class at that arbiter,
+and arbiters whose choice did not lead to a grant keep their order. After
+reset every order starts at channel 0 and input 0.
+
+Escape channel turns
+~~~~~~~~~~~~~~~~~~~~
+
+Every torus output keeps a turn for its channel 1 between escape entries and
+escape heads (escape packets that are not entering escape), because escape
+packets have no timer and could otherwise starve. While the turn is with
+heads, an escape head asking for that port ranks in class 3 and escape entries
+for that port are refused at that output for as long as such a head asks. A new
+packet granted on channel 1 gives the turn to heads when it was an escape entry
+and to entries when it was an escape head. After reset the turn is with
+entries, so an escape head waits for at most one entry's packet on its output
+channel.
+
+Node port
+---------
+
+The node attaches through two AXI4-Stream interfaces, one for injection and one
+for ejection. Each stream carries one packet per frame, and beat i of a frame is
+flit i of the packet.
+
+.. list-table:: Stream signals, both directions
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``TVALID``
+     - 1
+     - a beat is offered
+   * - ``TREADY``
+     - 1
+     - the beat is taken at the rising edge where both are high
+   * - ``TDATA``
+     - 256
+     - flit data, the routing word in bits 63:0 of the first beat
+   * - ``TLAST``
+     - 1
+     - last beat of the frame
+   * - ``TDEST``
+     - 12
+     - node {z, y, x}, the destination on injection and the source on
+       ejection
+
+Every beat carries 32 bytes, so there is no ``TKEEP`` or ``TSTRB``, and there
+is no ``TID`` or ``TUSER``. The sender holds ``TVALID`` high and the beat
+unchanged until it is taken, and ``TREADY`` may be low for any number of
+cycles.
+
+Injection
+~~~~~~~~~
+
+The injection unit stores every frame whole in a buffer of 32 flits before the
+packet competes for an output, so a slow source never holds a network channel.
+A frame of 1 to 9 beats becomes one packet of the same length. ``TDEST`` is
+read from the first beat. Bits 63:0 of the first beat are replaced by a
+routing word, and all other data bits are carried unchanged.
+
+.. list-table:: Routing word of a new packet
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``dst``
+     - ``TDEST`` of the first beat
+   * - ``src``
+     - ``NODE``
+   * - ``length``
+     - number of beats
+   * - ``epoch``
+     - epoch of the active bank when the packet is routed, 0 before the first
+       commit
+   * - other fields
+     - zero, until the first hop rewrites them
+
+The packet is routed like a packet on a torus input, with the injection input's
+own copy of the routing table. A routed packet keeps its epoch and route until
+it leaves, across a commit. Packets leave in the order of their frames, one
+flit per cycle, and are never interleaved. At zero load the head flit is on
+``phy_tx_o`` 6 cycles after the rising edge that took the last beat.
+
+``TREADY`` depends only on registered state. It is low while the buffer holds
+32 flits, counting the beats already taken of the frame in progress, except
+while the rest of a dropped frame is being taken. Every frame increments
+exactly one of the ``INJECTED`` and ``RANGE_DROP`` counters.
+
+A frame is dropped whole when a coordinate of its destination is above the
+matching field of ``TORUS_SIZE``, or when it is longer than 9 beats, which is
+found when its tenth beat arrives. Every beat of a dropped frame is still
+taken, up to and including the one with ``TLAST``, and no part of it enters the
+network. After the last beat ``RANGE_DROP`` is incremented and ``RANGE_DROP``
+is logged, and ``TREADY`` is then low for at least one cycle and until the
+entry has been handed to the event log.
+
+An unreachable new packet is discarded on output 7 as at a torus input. A new
+packet is never drained in this release, because it is always routed
+adaptively.
+
+Ejection
+~~~~~~~~
+
+Packets for this node leave the crossbar on output 6 into an ejection buffer of
+32 flits, whose free space is the credit of output 6. The buffer holds each
+packet until its tail has arrived and only then shows its first beat. The first
+beat is the head flit as it arrived, routing word included. ``TDEST`` is the
+``src`` of that routing word on every beat of the frame, and ``TLAST`` marks
+the tail. Frames follow in the order their packets arrived, one beat per cycle
+while ``TREADY`` is high. ``EJECTED`` is incremented when the last beat is
+taken. At zero load the first beat of a packet of n flits is offered n + 6
+cycles after its head flit was on ``phy_rx_i``.
+
+A packet with any poisoned flit is discarded whole when its tail arrives and is
+never shown. Its slots are freed at once, their credits return one per cycle,
+``POISON_DROP`` is incremented and ``POISON_DROP`` is logged.
+
+The node must always sink ejection traffic. It may hold ``TREADY`` low for any
+time, and packets for the node then wait in the network. A head routed to
+ejection never times out, but a node that never takes its frames stops every
+packet routed through the ports that feed it.
+
+Drain ring port
+---------------
+
+The 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``) belongs to the drain
+unit, which is not built in this release. Every signal of ``ring_req_o`` is
+held at zero, so it issues no request and accepts no response, and
+``ring_rsp_i`` is ignored. Packets sent to output 7 are discarded as they
+leave the crossbar, and output 7 returns their credit at once. The ring
+registers are kept for software but have no effect, and both ring pointers read
+zero.
+
+Registers
+---------
+
+The register port is an APB4 completer on ``clk_i`` with a 16-bit byte
+address and 32-bit data. Every register is 32 bits wide and word aligned. Bits
+not named in a register's table are reserved, read as zero and ignore writes.
+The C header ``sw/include/agr_regs.h`` gives every offset, field and value
+below with the prefix ``AGR_``.
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+Every transfer completes with zero wait states, except a read of
+``TABLE_DATA`` (at most six cycles from the start of its access phase to
+``PREADY``) and a transfer in the first cycle after reset (see
+`Reset behaviour`_). ``PSLVERR`` is asserted with ``PREADY``, and the transfer
+has no effect, when:
+
+* the address is not in the map, which includes ``PADDR[1:0]`` not zero and
+  the unused words of the link status, port counter and node counter groups
+* a write has ``PSTRB`` other than ``4'b1111``
+* a table access needs a bank in the writing state and none is
+  (see `Table programming and commit`_)
+* a ``TABLE_CTRL`` write has both ``BEGIN`` and ``FINISH`` set.
+
+A write to a read-only register is ignored and completes without error, and a
+read of a write-only register returns zero. ``PPROT`` is ignored. Read data is
+taken in the access phase, except for ``EVENT_DATA0`` to ``EVENT_DATA3``,
+which are taken in the setup phase. A write takes effect in the cycle after its
+access phase and is seen by a read whose access phase is at least two cycles
+after it, which is the earliest that APB allows.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x41475231
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x0008
+     - ``NODE``
+     - RW
+     - 0x00000000
+     - coordinates of this node
+   * - 0x000C
+     - ``TORUS_SIZE``
+     - RW
+     - 0x00000000
+     - size minus one per dimension
+   * - 0x0010
+     - ``PROTOCOL``
+     - RW
+     - 0x00000001
+     - reconfiguration protocol
+   * - 0x0014
+     - ``MISROUTE_LIMIT``
+     - RW
+     - 0x00000002
+     - non-minimal hops allowed per packet
+   * - 0x0018
+     - ``BLOCKED_TIMEOUT``
+     - RW
+     - 0x00000020
+     - blocked-packet time-out
+   * - 0x001C
+     - ``HEARTBEAT``
+     - RW
+     - 0x00000020
+     - idle word interval
+   * - 0x0020
+     - ``LINK_DOWN_TIMEOUT``
+     - RW
+     - 0x00000400
+     - cycles without a good word before link-down
+   * - 0x0024
+     - ``ACK_TIMEOUT``
+     - RW
+     - 0x00000080
+     - cycles without acknowledgment progress before a replay
+   * - 0x0028
+     - ``REPLAY_LIMIT``
+     - RW
+     - 0x00000008
+     - replays without progress before link-down
+   * - 0x002C
+     - ``RESEND_TIMEOUT``
+     - RW
+     - 0x00000100
+     - notice resend time-out
+   * - 0x0030
+     - ``RECOVERY_TIMEOUT``
+     - RW
+     - 0x00001000
+     - wait for the far end's notice
+   * - 0x0034
+     - ``THROTTLE``
+     - RW
+     - 0x00040010
+     - token bucket rate and burst
+   * - 0x0040
+     - ``LINK_ENABLE``
+     - RW
+     - 0x0000003F
+     - link enable per torus port
+   * - 0x0044
+     - ``LINK_RETRAIN``
+     - WO
+     - 0x00000000
+     - retrain per torus port
+   * - 0x004C
+     - ``FAULT_DECLARE``
+     - WO
+     - 0x00000000
+     - software fault declaration per torus port
+   * - 0x0080 + 4p
+     - ``LINK_STATUS``\ p
+     - RO
+     - 0x00000002
+     - state of the link of torus port p, p = 0 to 5
+   * - 0x0100
+     - ``TABLE_CTRL``
+     - WO
+     - 0x00000000
+     - begin and finish writing a table
+   * - 0x0104
+     - ``TABLE_DIRS``
+     - RW
+     - 0x00000000
+     - up directions of the writing bank
+   * - 0x0108
+     - ``TABLE_ADDR``
+     - RW
+     - 0x00000000
+     - entry pair index
+   * - 0x010C
+     - ``TABLE_DATA``
+     - RW
+     - 0x00000000
+     - one entry pair
+   * - 0x0110
+     - ``COMMIT``
+     - WO
+     - 0x00000000
+     - commit the ready bank
+   * - 0x0114
+     - ``TABLE_STATUS``
+     - RO
+     - 0x00000000
+     - bank states and epochs
+   * - 0x0200
+     - ``EVENT_COUNT``
+     - RO
+     - 0x00000000
+     - entries in the event log
+   * - 0x0204
+     - ``EVENT_POP``
+     - WO
+     - 0x00000000
+     - remove the oldest entry
+   * - 0x0208
+     - ``EVENT_LOST``
+     - RW
+     - 0x00000000
+     - events lost, any write clears
+   * - 0x0210 + 4w
+     - ``EVENT_DATA``\ w
+     - RO
+     - 0x00000000
+     - word w of the oldest entry, w = 0 to 3
+   * - 0x0300
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0x00000000
+     - interrupt causes
+   * - 0x0304
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - interrupt enables
+   * - 0x0400 + 0x20p + 4i
+     - ``PORT_COUNTER``
+     - RO
+     - 0x00000000
+     - counter i of port p, p = 0 to 7, i = 0 to 4
+   * - 0x0500 + 4i
+     - ``NODE_COUNTER``
+     - RO
+     - 0x00000000
+     - node counter i, i = 0 to 5
+   * - 0x0600
+     - ``RING_BASE_LO``
+     - RW
+     - 0x00000000
+     - drain ring base, low word
+   * - 0x0604
+     - ``RING_BASE_HI``
+     - RW
+     - 0x00000000
+     - drain ring base, high bits
+   * - 0x0608
+     - ``RING_SIZE``
+     - RW
+     - 0x00000000
+     - drain ring size in slots
+   * - 0x060C
+     - ``RING_WRITE_PTR``
+     - RO
+     - 0x00000000
+     - next slot the drain unit writes
+   * - 0x0610
+     - ``RING_READ_PTR``
+     - RO
+     - 0x00000000
+     - next slot the drain unit reads back
+
+The ``LINK_STATUS`` reset value is what it reads in the first cycle after
+reset, with the link training. ``TORUS_SIZE`` holds each size minus one, so the
+reset value describes a 1x1x1 torus, in which no torus port is live.
+
+Configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Configuration fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``NODE``, ``TORUS_SIZE``
+     - 3:0
+     - ``X``
+     - x coordinate, or x size minus one
+   * - ``NODE``, ``TORUS_SIZE``
+     - 7:4
+     - ``Y``
+     - y coordinate, or y size minus one
+   * - ``NODE``, ``TORUS_SIZE``
+     - 11:8
+     - ``Z``
+     - z coordinate, or z size minus one
+   * - ``PROTOCOL``
+     - 1:0
+     - ``MODE``
+     - 0 static, 1 ud-sel, 2 ud-sel/throttle, 3 ud-sel/fa-sel
+   * - ``MISROUTE_LIMIT``
+     - 2:0
+     - ``LIMIT``
+     - 0 to 7
+   * - ``BLOCKED_TIMEOUT``, ``HEARTBEAT``, ``LINK_DOWN_TIMEOUT``,
+       ``ACK_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT``
+     - 15:0
+     - ``VALUE``
+     - cycles
+   * - ``REPLAY_LIMIT``
+     - 3:0
+     - ``VALUE``
+     - replays
+   * - ``THROTTLE``
+     - 15:0
+     - ``RATE``
+     - cycles between two tokens of the injection token bucket
+   * - ``THROTTLE``
+     - 31:16
+     - ``BURST``
+     - tokens the bucket holds at most, one token per packet
+   * - ``LINK_ENABLE``
+     - 5:0
+     - ``PORT``
+     - one bit per torus port, 1 enables the link
+
+``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
+``THROTTLE`` are read by units that are not built in this release and have no
+effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+
+Link control and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``LINK_RETRAIN`` and ``FAULT_DECLARE`` have one bit per torus port in bits
+5:0. Writing a one sends a one-cycle pulse to the port's link layer (retrain)
+or to the reconfiguration controller (fault declaration) in the cycle after the
+access phase, and writing zero does nothing. ``FAULT_DECLARE`` has no effect in
+this release.
+
+.. list-table:: ``LINK_STATUS``\ p
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``UP``
+     - the link is up and carries data
+   * - 1
+     - ``TRAINING``
+     - the link is training
+   * - 3:2
+     - ``CAUSE``
+     - cause of the last link-down, 0 loss of signal, 1 time-out, 2 replay
+       limit, 3 software
+
+Table registers
+~~~~~~~~~~~~~~~
+
+.. list-table:: Table programming fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``TABLE_CTRL``
+     - 0
+     - ``BEGIN``
+     - start writing the inactive bank with epoch ``EPOCH``
+   * - ``TABLE_CTRL``
+     - 1
+     - ``FINISH``
+     - end writing, the bank becomes ready
+   * - ``TABLE_CTRL``
+     - 5:4
+     - ``EPOCH``
+     - epoch of the new table, used with ``BEGIN``
+   * - ``TABLE_DIRS``
+     - 5:0
+     - ``UP``
+     - one bit per torus port, 1 when that output is an up channel
+   * - ``TABLE_ADDR``
+     - 10:0
+     - ``PAIR``
+     - entry pair index, entries 2 ``PAIR`` and 2 ``PAIR`` + 1
+   * - ``TABLE_DATA``
+     - 9:0
+     - ``ENTRY0``
+     - entry 2 ``PAIR``
+   * - ``TABLE_DATA``
+     - 25:16
+     - ``ENTRY1``
+     - entry 2 ``PAIR`` + 1
+   * - ``COMMIT``
+     - 1:0
+     - ``EPOCH``
+     - epoch to commit
+
+``TABLE_DIRS`` reads the up directions of the bank that is not active.
+
+.. list-table:: Routing-table entry, in both halves of ``TABLE_DATA``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 2:0
+     - ``UP_PORT``
+     - next port in the up phase
+   * - 5:3
+     - ``DOWN_PORT``
+     - next port in the down phase
+   * - 6
+     - ``DOWN_VALID``
+     - the destination has a down-phase port
+   * - 7
+     - ``REACHABLE``
+     - the destination is reachable under this table
+   * - 8
+     - ``DRAIN``
+     - drain flag, computed by the hardware
+   * - 9
+     - ``PARITY``
+     - even parity over bits 8:0, computed by the hardware
+
+.. list-table:: ``TABLE_STATUS``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``ACTIVE_VALID``
+     - a bank is active, zero from reset until the first commit
+   * - 1
+     - ``ACTIVE_BANK``
+     - index of the active bank, or before the first commit of the bank that
+       is not written first
+   * - 5:4
+     - ``ACTIVE_EPOCH``
+     - epoch of the active bank
+   * - 9:8
+     - ``OTHER_STATE``
+     - state of the other bank, 0 idle, 1 writing, 2 ready
+   * - 13:12
+     - ``OTHER_EPOCH``
+     - epoch of the other bank
+   * - 16
+     - ``COMMIT_REFUSED``
+     - the last commit was refused, cleared by an accepted commit
+   * - 17
+     - ``BEGIN_REFUSED``
+     - the last ``BEGIN`` was refused, cleared by an accepted ``BEGIN``
+   * - 29:24
+     - ``ACTIVE_DIRS``
+     - up directions of the active bank
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide, read only, and wraps. A read returns
+every pulse that arrived at least two cycles before its access phase, and
+later pulses show in later reads.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Index
+     - Port counter
+     - Counts on ports 0 to 5
+     - Node counter
+     - Counts
+   * - 0
+     - ``FLIT_IN``
+     - flits accepted
+     - ``INJECTED``
+     - frames taken whole by the injection unit
+   * - 1
+     - ``FLIT_OUT``
+     - data words on ``phy_tx_o``, new or resent
+     - ``EJECTED``
+     - frames whose last beat was taken
+   * - 2
+     - ``CRC_ERROR``
+     - words with ``valid`` = 1 and a bad CRC, in every link state
+     - ``POISON_DROP``
+     - poisoned packets discarded at ejection
+   * - 3
+     - ``REPLAY``
+     - replays started
+     - ``RANGE_DROP``
+     - frames dropped at injection
+   * - 4
+     - ``LINK_DOWN``
+     - times the link left the up state
+     - ``UNREACHABLE``
+     - packets discarded as unreachable, when the head leaves its input
+   * - 5
+     -
+     -
+     - ``DRAINED``
+     - packets drained, when the head leaves its input
+
+On port 6 ``FLIT_IN`` counts flits leaving the injection unit into the crossbar
+and ``FLIT_OUT`` flits entering the ejection buffer, poisoned ones included.
+On port 7 ``FLIT_OUT`` counts flits leaving the crossbar on the drain channel.
+The other counters of ports 6 and 7 stay at zero.
+
+Drain ring registers
+~~~~~~~~~~~~~~~~~~~~
+
+These registers describe a ring of 512-byte slots in node memory. Software must
+program them before the first fault and not change them while the ring holds
+packets.
+
+.. list-table:: Drain ring fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``RING_BASE_LO``
+     - 31:9
+     - ``ADDR``
+     - base address bits 31:9, bits 8:0 of the base are zero
+   * - ``RING_BASE_HI``
+     - 15:0
+     - ``ADDR``
+     - base address bits 47:32
+   * - ``RING_SIZE``
+     - 15:0
+     - ``SLOTS``
+     - slots in the ring
+   * - ``RING_WRITE_PTR``
+     - 15:0
+     - ``SLOT``
+     - slot index written next
+   * - ``RING_READ_PTR``
+     - 15:0
+     - ``SLOT``
+     - slot index read back next
+
+Table programming and commit
+----------------------------
+
+Every torus input and the injection input has its own copy of the routing
+table, and every copy has two banks of 4,096 entries indexed by the
+destination. Each bank has a state, an epoch and the up directions of the six
+torus outputs in that version. A bank is used for routing only while it is
+active or ready, and at most one bank is active. Software writes the bank that
+is not active, and every write reaches that bank in all seven copies.
+
+.. list-table:: Bank states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - idle
+     - holds no valid table. Both banks are idle after reset.
+   * - writing
+     - being written by software, never used for routing
+   * - ready
+     - written and waiting for its commit. Escape packets of its epoch are
+       routed with it.
+   * - active
+     - the table of the node. New packets are stamped with its epoch.
+
+After reset the first table is written into bank 1. A table is written and
+committed as follows.
+
+#. Write ``TABLE_CTRL`` with ``BEGIN`` and the new epoch, which must be the
+   active epoch plus one (modulo 4) once a table is active. The inactive bank
+   enters the writing state with that epoch, its up directions are cleared and
+   ``TABLE_ADDR`` is set to zero.
+#. Write ``TABLE_DIRS`` before the first entry, because the drain flags are
+   computed from it.
+#. Write all 2,048 pairs through ``TABLE_DATA``. ``TABLE_ADDR`` advances by
+   one after every write and wraps from 2047 to 0, and it can be written to
+   start elsewhere. Every pair must be written, because entries not written
+   since reset are undefined.
+#. Optionally read pairs back through ``TABLE_ADDR`` and ``TABLE_DATA``. A
+   read returns the pair at ``TABLE_ADDR`` of the writing bank, with
+   ``DRAIN`` and ``PARITY``, and leaves ``TABLE_ADDR`` unchanged.
+#. Write ``TABLE_CTRL`` with ``FINISH``. The bank becomes ready.
+#. Write ``COMMIT`` with the epoch of step 1.
+
+An accepted commit swaps the active bank of all seven copies on one clock
+edge. The old active bank becomes idle, ``ACTIVE_EPOCH`` holds the new epoch
+and ``COMMIT_REFUSED`` is cleared. The swap is atomic at packet boundaries,
+because a head keeps the bank and epoch it was routed with until its tail has
+left, apart from the rerouting of waiting escape heads in
+`Escape hops and epochs`_. The injection unit stamps the new epoch on every
+head it routes after the swap.
+
+Because a ``BEGIN`` must name the active epoch plus one, epoch numbers are
+never skipped and every accepted commit after the first advances the active
+epoch by one. The table of the pending epoch can be restarted with another
+``BEGIN`` of the same epoch, for example to load a table that also covers a
+later fault. The manager of the fabric must write the ready table at every
+node before it commits any node, and commit every epoch at all nodes before it
+writes the next, so the active epochs of any two nodes are at most one apart.
+The 2-bit epoch in a header is compared with the active epoch of every node the
+packet passes, and needs this bound.
+
+Drain flag and parity
+~~~~~~~~~~~~~~~~~~~~~
+
+The hardware computes two bits of every entry as the pair is written, and
+ignores what software writes in them. ``DRAIN`` is set when a bank is active,
+the entry's ``UP_PORT`` is a torus port, and that port is a down channel in the
+active bank and an up channel in the writing bank, as in section 2.3 of the
+reference paper. ``REACHABLE`` and the down-phase fields do not affect it, so
+an unreachable entry can carry a drain flag. The first table after reset has no
+drain flags. ``PARITY`` makes the number of ones in the ten entry bits even.
+The flags of a pair use the up directions held when the pair is written, and a
+later ``TABLE_DIRS`` write does not change pairs already written.
+
+Entries expected from the manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The router does not check table contents. The reference model writes the
+entry of a node for its own identifier as reachable, with ``UP_PORT`` and
+``DOWN_PORT`` equal to 6 and ``DOWN_VALID`` set, which reads back as 0x0F6, and
+writes every unreachable entry, including those outside the programmed torus,
+with all four software fields zero. A port whose link is down, or whose
+dimension has size 1, is written as a down channel in ``TABLE_DIRS``.
+
+Event log and interrupts
+------------------------
+
+Units report events to the register block, which keeps them in a log of 64
+entries. Each of 17 sources has one holding register. An event is taken into
+its source's holding register in the cycle it arrives, and the holding
+registers move into the log one entry per cycle, in round-robin order over the
+sources. Entries of one source are logged in the order they arrived.
+
+``EVENT_COUNT`` (bits 6:0) gives the entries in the log, 0 to 64.
+``EVENT_DATA0`` to ``EVENT_DATA3`` show the oldest entry and read as zero
+while the log is empty. Because they are read in the setup phase, an entry that
+enters an empty log in the setup cycle of a read is not yet shown by it. A
+write of any value to ``EVENT_POP`` removes the oldest entry.
+
+.. list-table:: Event entry
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``EVENT_DATA0``
+     - 3:0
+     - ``KIND``
+     - event kind
+   * - ``EVENT_DATA0``
+     - 6:4
+     - ``PORT``
+     - port of the event
+   * - ``EVENT_DATA0``
+     - 9:8
+     - ``EPOCH``
+     - epoch of the event
+   * - ``EVENT_DATA0``
+     - 22:16
+     - ``INFO``
+     - kind-specific information
+   * - ``EVENT_DATA0``
+     - 28:24
+     - ``SOURCE``
+     - reporting source
+   * - ``EVENT_DATA1``
+     - 31:0
+     - ``HEADER``
+     - routing word bits 31:0 of the packet concerned, or zero
+   * - ``EVENT_DATA2``
+     - 31:0
+     - ``HEADER``
+     - routing word bits 63:32, or zero
+   * - ``EVENT_DATA3``
+     - 31:0
+     - ``TIME``
+     - core cycles since reset when the event arrived, wrapping
+
+.. list-table:: Event sources
+   :header-rows: 1
+
+   * - ``SOURCE``
+     - Unit
+   * - 0 to 5
+     - link layer of port 0 to 5
+   * - 6 to 11
+     - input of port 0 to 5
+   * - 12
+     - injection unit
+   * - 13
+     - ejection unit
+   * - 14
+     - drain unit
+   * - 15
+     - table manager
+   * - 16
+     - reconfiguration controller
+
+.. list-table:: Event kinds reported in this release
+   :header-rows: 1
+   :widths: 6 16 12 12 12 24 18
+
+   * - Kind
+     - Name
+     - Source
+     - ``PORT``
+     - ``EPOCH``
+     - ``INFO``
+     - ``HEADER``
+   * - 1
+     - ``LINK_DOWN``
+     - link
+     - the port
+     - 0
+     - bits 1:0 cause, bit 2 set when the far end left the up state
+     - zero
+   * - 5
+     - ``COMMIT``
+     - table manager
+     - 0
+     - named epoch
+     - bit 0 the bank that became active
+     - zero
+   * - 6
+     - ``DRAIN``
+     - input, injection
+     - arrival port, 6 for injection
+     - header epoch
+     - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
+       clear when the escape port was down
+     - routing word as received
+   * - 7
+     - ``CUT``
+     - input
+     - the port
+     - header epoch
+     - bits 2:0 input channel
+     - routing word as received
+   * - 8
+     - ``UNREACHABLE``
+     - input, injection
+     - arrival port, 6 for injection
+     - header epoch
+     - bits 2:0 input channel, 0 for injection
+     - routing word as received, or as written by the injection unit
+   * - 11
+     - ``POISON_DROP``
+     - ejection
+     - 6
+     - header epoch
+     - flits received of the packet
+     - routing word of the head flit
+   * - 12
+     - ``RANGE_DROP``
+     - injection
+     - 6
+     - 0
+     - 0 destination out of range, 1 frame too long, 0 for both
+     - ``dst`` = ``TDEST``, ``src`` = ``NODE``, ``length`` = beats saturating
+       at 15, other fields zero
+   * - 13
+     - ``COMMIT_REFUSED``
+     - table manager
+     - 0
+     - named epoch
+     - bits 1:0 state of the other bank, bits 3:2 its epoch
+     - zero
+   * - 14
+     - ``LINK_UP``
+     - link
+     - the port
+     - 0
+     - 0
+     - zero
+   * - 15
+     - ``BEGIN_REFUSED``
+     - table manager
+     - 0
+     - named epoch
+     - bits 1:0 the active epoch
+     - zero
+
+Kinds 2 ``NOTICE``, 3 ``WINDOW_OPEN``, 4 ``WINDOW_CLOSE``, 9 ``MERGE`` and 10
+``AXI_ERROR`` belong to units not built in this release and are never
+reported. A drained or unreachable packet is logged and counted when its head
+leaves towards output 7. When a departure event and cut events of one input
+fall due together, the departure is logged first and the cuts follow one per
+cycle. The injection unit hands the log at most one entry per cycle, a
+departure entry first, and loses none.
+
+An event is lost when it arrives while its source's holding register is still
+occupied. This happens when one source reports faster than the log drains, or
+when the log is full, because a holding register is not emptied until software
+pops an entry. Every lost event increments ``EVENT_LOST`` (bits 15:0), which
+saturates at 0xFFFF.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bit k, for k from 1 to 15, is set when an event of kind k
+arrives at the register block, whether it is logged or lost. Bit 0 (``LOST``)
+is set when an event is lost. Writing a one to a bit clears it, and writing
+zero leaves it. ``IRQ_ENABLE`` has the same layout. ``irq_o`` is high while
+any bit is set in both registers. It follows an event by at most three cycles,
+and a clear or enable write by at most two cycles after the access phase.
+
+Reset behaviour
+---------------
+
+While ``rst_ni`` is low every register of the block holds its reset value and
+no port accepts or offers a transfer.
+
+.. list-table:: Ports in reset and in the first cycle after reset
+   :header-rows: 1
+
+   * - Port
+     - In reset
+     - First cycle after reset
+   * - ``phy_tx_o``
+     - all zeros
+     - an idle word with ``train`` = 1 when the port's ``LINK_ENABLE`` bit is
+       set, then one every cycle until training completes
+   * - ``phy_rx_i``
+     - ignored
+     - decoded as in `Training`_, and no data flit is accepted before the link
+       is up
+   * - injection stream
+     - ``TREADY`` low
+     - ``TREADY`` low. It can rise in the second cycle after reset.
+   * - ejection stream
+     - ``TVALID`` low
+     - ``TVALID`` low, until a whole packet has arrived
+   * - ``ring_req_o``
+     - all zeros
+     - all zeros
+   * - APB
+     - ``PREADY`` low
+     - a transfer whose access phase falls in this cycle gets one wait state
+       and then completes normally
+   * - ``irq_o``
+     - low
+     - low
+
+The first grant on a torus port after reset can happen once its link is up.
+A reset in mid-traffic loses every flit inside the router. A frame partly taken
+on the injection stream is lost, and the source must send it again from its
+first beat. A frame partly shown on the ejection stream ends without
+``TLAST``, and the node must discard the beats it has taken of it.
+
+To its neighbours a reset of one router looks like a node fault. The link of
+each neighbour goes down on the first word with ``train`` = 1, or on its
+link-down time-out, and must be retrained by software. A retrain is a local reset of one link
+layer, with the effects given in `Training`_.
+
+Where requests meet
+-------------------
+
+This chapter gives the outcome wherever two requests meet on one address or
+resource in this release. Cases of the reconfiguration controller are in the
+next chapter.
+
+.. list-table:: Link layer
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - replay request during a replay
+     - the replay restarts from the first unacknowledged flit, and a flit
+       already read from the store is still sent
+   * - acknowledgment time-out and replay request in one cycle
+     - one replay, counted once
+   * - acknowledgment that passes the replay position
+     - the replay continues from the first unacknowledged flit, with the
+       timing of `Replay`_
+   * - replay request in a word that also makes acknowledgment progress
+     - the replay count restarts and this replay counts as the first
+   * - replay request decoded in a cycle in which a new flit is sent
+     - the replay starts, with the same 4-cycle timing
+   * - retrain while flits are still buffered in the far input
+     - the far end stays in the reset phase until its input is empty, so this
+       end stays in the ready phase and no credit is reset early
+   * - retrain of one end while the other is up
+     - the other end sees ``train`` = 1 and goes down, and trains after its
+       own retrain
+   * - retrain while this end holds unacknowledged flits, or a packet whose
+       tail it never received
+     - training waits in the reset phase until acknowledgments empty the
+       store. Recovery is not built, so a retrain of a link cut under traffic,
+       or after the far router was reset, does not complete in this release.
+   * - words of the old numbering still in the PHY when training completes
+     - they precede the far end's first word with ``train`` other than 0 and
+       are not taken
+   * - acknowledgment outside the window, for example from an old numbering
+       or from a far end that was reset
+     - ignored
+
+.. list-table:: Switch
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - several heads want the same output channel
+     - by class, then round robin within the class
+   * - control flit and a body flit of a held packet want one output
+     - the control flit is sent, and the body flit follows later on its own
+       channel
+   * - two control flits want overlapping ports
+     - all outputs use one round-robin order of the inputs for control flits,
+       so the two are never split between them and neither waits forever
+   * - credit return and a flit sent on one channel in one cycle
+     - the credit is usable from the next cycle and the flit counts from the
+       next cycle
+   * - retrain and a flit sent in the same cycle
+     - the occupancy restarts at zero and only that flit counts against it
+   * - link goes down while heads wait for its port
+     - no new packet is granted on the port from the cycle the port stops
+       being live, and packets that hold a channel on it keep sending
+   * - escape entry and escape head want channel 1 of one port
+     - they alternate by the turn in `Escape channel turns`_
+
+.. list-table:: Routing tables
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two table requests in one cycle
+     - cannot happen, because requests come one per APB transfer
+   * - ``TABLE_DATA`` access, no bank writing
+     - ``PSLVERR``, nothing changes, ``TABLE_ADDR`` unchanged
+   * - ``TABLE_DIRS`` write or ``FINISH``, no bank writing
+     - ``PSLVERR``, nothing changes
+   * - ``BEGIN`` with an epoch other than the active epoch plus one, once a
+       table is active
+     - refused, no bank changes, ``BEGIN_REFUSED`` set, event logged,
+       ``TABLE_ADDR`` set to zero, no ``PSLVERR``
+   * - ``BEGIN`` while the other bank is writing or ready
+     - the bank restarts writing with the new epoch, and the whole table must
+       be written again
+   * - ``COMMIT`` while the other bank is idle or writing, or with another
+       epoch
+     - refused, no state changes, ``COMMIT_REFUSED`` set, event logged, no
+       ``PSLVERR``
+   * - commit in the cycle an escape head is granted an output channel
+     - the head keeps its route
+   * - commit in the cycle a blocked timer expires
+     - both are taken, and the head enters escape under the new table (once
+       the deadlock detector is built)
+
+.. list-table:: Registers and event log
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - events of several sources in one cycle
+     - all kept, order between sources free
+   * - event while its source's holding register is occupied
+     - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
+   * - event lost within two cycles of a write to ``EVENT_LOST``
+     - may count before or after the clear
+   * - ``IRQ_STATUS`` clear and a new event of that kind in one cycle
+     - the bit stays set
+   * - ``EVENT_POP`` while the log is empty
+     - ignored
+   * - pulses of several units on one node counter in one cycle
+     - each counts once
+
+Reconfiguration (not implemented in this release)
+-------------------------------------------------
+
+The rules of this chapter are decided but not built. In this release the
+reconfiguration controller, the deadlock detector, the recovery of a failed
+link's retry store, the drain buffer, the token-bucket throttle and the
+reinjection of drained packets are absent. Input 7 never requests, no escape
+entry is made, new injection is never gated and the ``reinjected`` bit of a new
+packet is zero.
+
+Control packets
+~~~~~~~~~~~~~~~
+
+Control packets are single flits on channel 0, a notice or an acknowledgment.
+
+.. list-table:: Control flit (``agr_control_flit_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``kind``
+     - 1 notice, 2 acknowledgment (``agr_control_kind_e``)
+   * - 2
+     - ``spare``
+     - zero
+   * - 4:3
+     - ``epoch``
+     - epoch of the notice
+   * - 16:5
+     - ``origin``
+     - node that declared the fault
+   * - 19:17
+     - ``origin_port``
+     - its port that went down
+   * - 21:20
+     - ``fault``
+     - 0 loss of signal, 1 time-out, 2 replay limit, 3 software
+   * - 29:22
+     - ``last_seq``
+     - last sequence number the origin accepted on the failed link
+   * - 255:30
+     - reserved
+     - zero
+
+Windows and protocols
+~~~~~~~~~~~~~~~~~~~~~
+
+A window opens at a node when a fault is declared there or when it first
+receives a notice of a newer epoch, and closes at the commit of its newest
+pending epoch.
+
+.. list-table:: Protocols
+   :header-rows: 1
+
+   * - Protocol
+     - New injection in a window
+     - Adaptive packet at time-out in a window
+     - Escape packets
+   * - static
+     - stopped
+     - drained
+     - drained
+   * - ud-sel
+     - continues
+     - waits, enters escape after commit
+     - drained when blocked directly by a fault, or by the drain flag after
+       commit
+   * - ud-sel/throttle
+     - token-bucket throttled
+     - as ud-sel
+     - as ud-sel
+   * - ud-sel/fa-sel
+     - continues
+     - drained
+     - as ud-sel
+
+In static mode every user packet whose epoch is older than the pending one is
+drained where its head is, including heads already waiting in allocation when
+the window opens. Reinjection of drained packets waits for commit in every
+protocol.
+
+Escape entry
+~~~~~~~~~~~~
+
+Every adaptive channel of a torus input and of the injection input has a
+blocked timer. It counts the cycles in which its head is routed to torus ports
+and gets no output channel, and clears when the packet advances. Heads routed
+to eject, drain or discard never time out, and escape packets have no timer.
+When the timer reaches ``BLOCKED_TIMEOUT`` outside a window, the packet enters
+escape. Its request changes to channel 1 of the active table's escape port,
+its ``escape`` bit is set and its epoch becomes the active epoch, and an entry
+read under an older epoch is read again first. The request is not speculative
+and ranks in class 3. The head must cross the crossbar within 4 cycles of the
+later of the time-out and channel 1 of that port being free with a credit.
+Inside a window the protocol table above decides instead.
+
+Notices and declaration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A notice is identified by its key, the epoch, origin node and origin port. Two
+notices with the same epoch and different origins are different notices, and
+both are flooded to every node. A node keeps the keys of every notice whose
+epoch is one or two ahead of its active epoch (modulo 4), so each node forwards
+a notice at most once.
+
+A node declares a port down when its link goes down or when software writes
+``FAULT_DECLARE``. It then stops that port's transmitter, drops every open
+send and every expected or owed acknowledgment of that port, records a new
+notice with its own node and port as seen, and queues it for every other live
+torus port. The epoch of the notice is the pending epoch plus one, the pending
+epoch being the newest epoch the node has seen, or its active epoch when no
+window is open. When that would put the pending epoch three ahead of the active
+one, the notice takes the pending epoch and ``MERGE`` is logged.
+
+A node that receives a new notice naming the far end of one of its own live
+links (the origin is the neighbour on port p and the origin port is the
+opposite of p) declares port p down at once. Its own notice takes the epoch of
+the notice it received, also when its pending epoch is already newer, because
+that epoch's table already excludes the link. A link fault therefore costs one
+epoch, whichever end detects it first and whether one or both directions were
+cut.
+
+Receiving and sending
+~~~~~~~~~~~~~~~~~~~~~
+
+The controller takes every control flit of every torus input in the cycle it
+arrives and frees its slot at once, so receiving never waits for sending.
+
+.. list-table:: Control flits at a torus input
+   :header-rows: 1
+
+   * - Flit
+     - Action
+   * - acknowledgment of a notice sent on this port
+     - the notice is no longer expected on this port
+   * - acknowledgment on a port this node has declared down
+     - discarded
+   * - acknowledgment of a notice not expected on a live port
+     - discarded, which cannot happen while the resend time-out exceeds the
+       round trip
+   * - notice already seen, or whose epoch equals the active epoch or is one
+       behind it (modulo 4)
+     - an acknowledgment is owed on the arrival port
+   * - new notice
+     - recorded as seen, the pending epoch is raised to its epoch (a window
+       opens), an acknowledgment is owed on the arrival port and the notice is
+       queued for every other live torus port
+
+Control flits already buffered on channel 0 of a port when it is declared down
+are taken in the same way, except that no acknowledgment is owed on that port.
+Two copies of one new notice that arrive in the same cycle are taken as one new
+notice and one copy already seen.
+
+Each torus port sends at most one control flit per cycle from the record, when
+its channel 0 has a credit. A queued notice goes before an owed
+acknowledgment, and among notices the one queued first goes first. A notice
+expected on a live port and not acknowledged within ``RESEND_TIMEOUT`` cycles
+is queued again for that port. ``RESEND_TIMEOUT`` must exceed the longest round
+trip of a notice and its acknowledgment over one link, so a port resends only
+while its link is failing and stops when the link is declared down.
+
+When the far end's notice arrives, every packet in the failed port's retry
+store whose tail the far end accepted is freed, and every other stored packet
+is looped back whole into the same port's input and routed again. Control flits
+are not looped back. When no notice from the far end arrives within
+``RECOVERY_TIMEOUT`` cycles, the far node is taken as failed, stored packets
+whose head was sent are discarded and logged, and a stored packet whose head
+was never sent is looped back.
+
+.. list-table:: Where notices meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - both ends of a link declare in the same cycle
+     - two notices of the same epoch, both flooded, each end taking the
+       other's as new
+   * - two distant faults declared before either notice arrives
+     - both notices take the same epoch, both reach every node, and one table
+       covers both faults
+   * - a second fault at a node that has seen epoch e
+     - its notice takes epoch e + 1
+   * - a notice naming the far end of a live link arrives
+     - the link is declared here too, with that notice's epoch, before the
+       local time-out
+   * - a link goes down while notices cross it
+     - flits on the wire are lost and flits in the receiving buffer are
+       taken, and every node still connected to the origin receives the notice
+       over other links
+   * - an acknowledgment meets the declaration of its port
+     - the acknowledgment is discarded
+
+Flood model
+~~~~~~~~~~~
+
+The flood and acknowledgment protocol was model-checked with rumur
+(``dv/murphi/agr_flood.m``, run by ``dv/murphi/run_flood.sh``) on four routers
+on a ring with two torus ports each, and on two routers joined by two links as
+in a dimension of size 2. Every input has a channel-0 buffer of two slots. A
+link fault cuts one or both directions and can lose the last message on the
+wire, time-outs are untimed, and each port resends at most twice. The model
+checks that every node still connected to an origin gets its notice, that no
+state is stuck with work left, that a node resends only on a link with a cut
+direction and that two resends per port suffice, that the pending epoch never
+exceeds the number of faulted links, and that no unexpected acknowledgment, flit
+without credit or notice beyond the model's table appears.
+
+.. list-table:: Flood model runs (8 threads)
+   :header-rows: 1
+
+   * - Run
+     - Faults
+     - States
+     - Time
+   * - one_fault
+     - one, of every kind, with acknowledgments and wire loss
+     - 6,199
+     - 1 s
+   * - two_faults_no_acks
+     - two, of every kind, with wire loss, without acknowledgments
+     - 27,095
+     - 1 s
+   * - two_faults_far
+     - two, both directions, the second on the opposite link
+     - 1,075,086
+     - 17 to 55 s
+   * - two_faults_near
+     - two, both directions, on neighbouring links (as in a node fault)
+     - 1,262,799
+     - 23 to 62 s
+   * - two_nodes
+     - two, of every kind including faults outside the pair
+     - 64,351
+     - 1 s
+
+The model leaves out retraining, commits (the active epoch stays 0), the
+multicast of one notice to several ports, a queue at input 7, time-out values
+and the flood-time target, the notice fields other than the key, and the
+data-path recovery. The runs with acknowledgments leave out one-direction cuts
+and wire loss combined with a second fault.
+
+.. list-table:: Findings of the flood model
+   :header-rows: 1
+
+   * - Finding
+     - Rule taken
+   * - an acknowledgment still buffered from a port that was just declared
+       down matched nothing
+     - an acknowledgment from a declared port is discarded
+   * - one link fault cut in both directions opened two epochs, because the
+       notice of one end reached the other end before its own time-out, and two
+       such faults reached the merge
+     - the far-end rule of `Notices and declaration`_
+   * - with notices identified by epoch alone, two faults of the same epoch
+       stopped each other's flood
+     - a notice is identified by epoch, origin node and origin port
+   * - without any resend every notice still reached every connected node,
+       because control flits are lost only on a link that is then declared
+       down
+     - resends stay as a guard, bounded by the link-down time-out, and are
+       needed for a retrained link
+   * - a notice held in channel 0 until every other port could take it could
+       form a cycle of waiting channel-0 buffers on a torus, which the model's
+       scopes cannot show
+     - receiving never waits for sending, and notices are sent from the
+       controller's record
+
+Link replay model
+~~~~~~~~~~~~~~~~~
+
+The replay protocol of the link layer, which is built, was model-checked with
+rumur (``dv/murphi``, run by ``make model``) before its RTL was written, with
+two channels, packets of two flits, a retry store of 5 entries with 2 reserved
+per channel, sequence numbers modulo 10, one receive slot per channel and one
+word in flight each way, every word possibly corrupted. It checks that store
+entries have one owner until their tail is acknowledged, that every flit is
+accepted once and in order, that credits are neither lost nor invented, that
+the store claim stays within its depth, and that the receiver can always pass
+through the whole sequence space again. It explores 1,775,930 states in 44 to
+76 seconds on eight threads. It found that an acknowledgment time-out followed
+by the acknowledgment of the flits it was about to resend left the replay
+position behind the acknowledged point, from which the rule that a replay skips
+what a new acknowledgment covers was taken. It leaves out link-down, training,
+reset, the skid and the two-cycle grant delay.
