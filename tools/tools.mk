@@ -1,7 +1,8 @@
 # commands of the team's synthesis, simulation and equivalence tools
 
 SIM := poppy sim
-SIM_FLAGS :=
+# every test starts the design from a random two-state value in each register
+SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link
 SIM_ELAB := poppy elab
 
 SYNTH := gatesyn
