@@ -375,11 +375,20 @@ module agr_link_tb;
       if (link_event.kind == EventLinkDown) begin
         link_down_events++;
         link_down_info = link_event.info;
-        if (link_event.port != 3'd0 || link_event.header != '0)
-          fail($sformatf(
-               "link-down event with port %0d, header %h", link_event.port, link_event.header));
+      end else if (link_event.kind == EventLinkUp) begin
+        link_up_events++;
+      end else begin
+        fail($sformatf("link event of kind %0d", link_event.kind));
       end
-      if (link_event.kind == EventLinkUp) link_up_events++;
+      // the link layer knows no table, so its events carry epoch 0
+      if (link_event.port != 3'd0 || link_event.header != '0 || link_event.epoch != '0)
+        fail($sformatf(
+             "link event kind %0d with port %0d, epoch %0d, header %h",
+             link_event.kind,
+             link_event.port,
+             link_event.epoch,
+             link_event.header
+             ));
     end
     if (phy_tx.word.valid && phy_tx.word.ctrl.is_data && phy_tx.word.ctrl.train == TrainUp &&
         (!tx_any_data || phy_tx.word.ctrl.seq == tx_max_seq + 1'b1)) begin

@@ -523,7 +523,7 @@ module agr_tb_single;
 
     // escape destinations whose table port is x+, and another port
     escape_blocked = 0;
-    escape_other = 0;
+    escape_other   = 0;
     for (int d = 0; d < 4096; d++) begin
       if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
       decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
@@ -543,7 +543,7 @@ module agr_tb_single;
         if (escape) begin
           bfm[BlockedPort].hold_buffer = 1'b1;
           for (int i = 0; i < 5; i++)
-            void'(neighbour_packet(PortXMinus, escape_blocked, VcEscape, MaxPacketFlits, 0, 1'b1));
+          void'(neighbour_packet(PortXMinus, escape_blocked, VcEscape, MaxPacketFlits, 0, 1'b1));
           cycles(300);
           first = neighbour_packet(InPort, escape_blocked, VcEscape, 3, 0, 1'b1);
         end else begin
@@ -556,15 +556,14 @@ module agr_tb_single;
         followers.push_back(neighbour_packet(InPort, here_id, vc, 2, 0, escape));
         if (count == 3)
           followers.push_back(neighbour_packet(
-                              InPort, escape ? escape_other : neighbour(OtherPort), vc, 4, 0,
-                              escape));
+                              InPort, escape ? escape_other : neighbour(OtherPort), vc, 4, 0, escape
+                              ));
         cycles(200);
         if (scoreboard.is_finished(first.id))
           fail($sformatf("channel %0d: the blocked head left", vc));
         foreach (followers[i])
-          if (scoreboard.is_finished(followers[i].id))
-            fail($sformatf("channel %0d: %s overtook the blocked head", vc,
-                           followers[i].describe()));
+        if (scoreboard.is_finished(followers[i].id))
+          fail($sformatf("channel %0d: %s overtook the blocked head", vc, followers[i].describe()));
 
         bfm[BlockedPort].hold_buffer = 1'b0;
         wait_delivered();
@@ -716,15 +715,50 @@ module agr_tb_single;
         fail("adaptive head was sent on the cut port");
   endtask
 
+  // the escape head drained at the cut is logged with the port-down reason
+  task automatic test_cut_waiting_log();
+    agr_tb_event_t events[$];
+    agr_tb_event_t drains[$];
+    sent_record_t record;
+    bit found;
+    host.read_events(events);
+    events.delete();
+    test_cut_waiting();
+    host.read_events(events);
+    foreach (events[i]) if (events[i].kind == EventDrain) drains.push_back(events[i]);
+    if (drains.size() != 1) begin
+      fail($sformatf("%0d drain events after the cut, expected 1", drains.size()));
+      return;
+    end
+    found = 1'b0;
+    foreach (records[id])
+      if (records[id].word.escape && records[id].word == drains[0].header) begin
+        found  = 1'b1;
+        record = records[id];
+      end
+    if (!found) fail($sformatf("drain event header %h matches no escape packet", drains[0].header));
+    else if (drains[0].port != record.in_port || drains[0].source != EventSrcInput + record.in_port ||
+             drains[0].epoch != record.word.epoch || drains[0].info[2:0] != VcEscape ||
+             drains[0].info[3])
+      fail($sformatf(
+           "%s: drain event port %0d source %0d epoch %0d info 0x%02h",
+           record.packet.describe(),
+           drains[0].port,
+           drains[0].source,
+           drains[0].epoch,
+           drains[0].info
+           ));
+  endtask
+
   function automatic bit head_sent(int unsigned id);
     for (int p = 0; p < NumTorusPorts; p++)
-      foreach (monitor[p].tx_heads[i])
-        if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == id) return 1'b1;
+    foreach (monitor[p].tx_heads[i])
+    if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == id) return 1'b1;
     return 1'b0;
   endfunction
 
-  // escape heads wait for a full escape channel on y- while the next table is committed; its
-  // entries either carry the drain flag or are restamped to the new epoch
+  // escape heads wait for a full escape channel on y- while the next table is committed, and are
+  // then drained or restamped by their new entries
   task automatic test_escape_swap();
     localparam int unsigned BlockedPort = PortYMinus;
     localparam int unsigned NextEpoch = 1;
@@ -763,8 +797,9 @@ module agr_tb_single;
       else if (entry[7]) keep_dst.push_back(d);
     end
     if (drain_dst.size() < 2 || keep_dst.size() < 3)
-      $fatal(1, "%0d drain and %0d restamp destinations behind y-", drain_dst.size(),
-             keep_dst.size());
+      $fatal(
+          1, "%0d drain and %0d restamp destinations behind y-", drain_dst.size(), keep_dst.size()
+      );
     $display("drain destinations %p, restamp destinations %p", drain_dst, keep_dst);
 
     // written and finished ahead of the test, so that the commit is the only change
@@ -793,13 +828,13 @@ module agr_tb_single;
     drained = '{drained_front, drained_queued};
     cycles(200);
     foreach (drained[i])
-      if (head_sent(drained[i].id)) fail($sformatf("%s left before the commit", drained[i].describe()));
+      if (head_sent(drained[i].id))
+        fail($sformatf("%s left before the commit", drained[i].describe()));
     if (head_sent(kept_front.id) || head_sent(kept_queued.id))
       fail("an escape head left on y- while it was full");
     read_node_counter(NodeCountDrained, drained_before);
     host.read_events(events);
-    foreach (events[i])
-      if (events[i].kind == EventDrain) fail("drain event before the commit");
+    foreach (events[i]) if (events[i].kind == EventDrain) fail("drain event before the commit");
     events.delete();
 
     host.tables.commit(NextEpoch, accepted);
@@ -851,7 +886,8 @@ module agr_tb_single;
       int match = -1;
       foreach (drained[j]) if (drain_events[i].header == records[drained[j].id].word) match = j;
       if (match < 0) begin
-        fail($sformatf("drain event with header %h matches no flagged head", drain_events[i].header));
+        fail($sformatf("drain event with header %h matches no flagged head", drain_events[i].header
+             ));
         continue;
       end
       record = records[drained[match].id];
@@ -940,7 +976,7 @@ module agr_tb_single;
       to_neighbour[p].set_error_rate(1, 10_000);
     end
     injected = 0;
-    rounds = 0;
+    rounds   = 0;
     while (injected < MinErrors && rounds < MaxRounds) begin
       for (int i = 0; i < 150; i++) begin
         q   = random.range(0, NumTorusPorts);
@@ -951,7 +987,7 @@ module agr_tb_single;
       wait_delivered();
       rounds++;
       injected = 0;
-      carried = 0;
+      carried  = 0;
       for (int p = 0; p < NumTorusPorts; p++) begin
         injected += to_router[p].errors_injected + to_neighbour[p].errors_injected;
         carried += to_router[p].words_carried + to_neighbour[p].words_carried;
@@ -969,8 +1005,12 @@ module agr_tb_single;
     for (int p = 0; p < NumTorusPorts; p++) begin
       host.apb.read(RegPortCounters + 16'(32 * p + 4 * PortCountCrcError), counted);
       if (counted != monitor[p].rx_bad_words)
-        fail($sformatf("port %0d counted %0d crc errors, %0d bad words arrived", p, counted,
-                       monitor[p].rx_bad_words));
+        fail($sformatf(
+             "port %0d counted %0d crc errors, %0d bad words arrived",
+             p,
+             counted,
+             monitor[p].rx_bad_words
+             ));
     end
     test_zero_load();
   endtask
@@ -1072,6 +1112,7 @@ module agr_tb_single;
       "misroute_dateline": test_misroute_dateline();
       "escape_table": test_escape_table();
       "cut_waiting": test_cut_waiting();
+      "cut_waiting_log": test_cut_waiting_log();
       "escape_swap": test_escape_swap();
       "backpressure": test_backpressure();
       "zero_load": test_zero_load();
