@@ -11,7 +11,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test tools-check clean
+.PHONY: all lint test elab model synth model-test mutants tools-check clean
 
 all: lint test elab
 
@@ -32,6 +32,10 @@ model-test:
 
 elab:
 	$(elab_recipe)
+
+# one-line faults of dv/mutants/mutants.tsv, each applied to a copy and run against its test
+mutants:
+	MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh dv/mutants/mutants.tsv
 
 # rumur models of the link replay and the flood, outside ci
 model:

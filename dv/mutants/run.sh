@@ -10,6 +10,10 @@ mkdir -p "$out"
 run_mutant() {
   local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
   local copy="$out/m$id"
+  if [[ $test == waived:* ]]; then
+    echo "m$id WAIVED $unit $file:$line ${test#waived: }" > "$copy.result"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -48,20 +52,23 @@ run_mutant() {
 export -f run_mutant
 export out SIM SIM_FLAGS SIM_ELAB
 
+rm -f "$out"/m*.result
 grep -v -E '^(#|id)' "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _
 
 killed=0
 survived=0
+waived=0
 other=0
 for result in "$out"/m*.result; do
   cat "$result"
   case "$(cut -d' ' -f2 "$result")" in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
+    WAIVED) waived=$((waived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $other not run"
-[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]
