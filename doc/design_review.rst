@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had only the
+requirements and the plan. Each finding below was worked as a concrete case,
+and the plan was changed. A second set of cases, found by reading the plan and
+the requirements later, follows in the same form. The last column names the
+test or run that covers the case, or says that none exists yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A channel holds packet A waiting for Y+ and behind it packet B for this
+       node. With one route register per channel, B's eject route replaced A's
+       and A was ejected at the wrong node. Queued control flits hit this
+       constantly.
+     - high
+     - The route of every head is stored beside it in the buffer and loaded
+       when it reaches the front.
+     - ``agr_tb_single queued_routes`` and ``queued_channels`` (adaptive and escape channels). The control channel cannot queue until the reconfiguration controller exists.
+   * - A2
+     - The node holds ejection back for 40 cycles with a 32-cycle time-out. A
+       head routed to eject timed out and entered escape away from its own
+       destination, or was drained there.
+     - high
+     - The blocked timer runs only while the head is routed to torus ports.
+     - No test yet. The blocked timer belongs to the deadlock detector, which is not built.
+   * - A3
+     - Misroute limit 0 and the only minimal link of the source down. The
+       injected head had no candidate, no timer and no escape port, and blocked
+       injection for good.
+     - high
+     - The injection input has its own table copy and blocked timer and enters
+       escape like a torus input.
+     - No test yet. The injection input's blocked timer and escape entry are not built.
+   * - A4
+     - A head routed to X+ waits and X+ goes down. The next allocation granted
+       it a freed X+ channel, and it hung or was discarded without a log entry.
+     - high
+     - The VC allocator masks candidates with the live ports in every cycle.
+       An escape head whose port is down is drained at allocation.
+     - ``agr_tb_single cut_waiting`` and ``cut_waiting_log`` (adaptive and escape heads), ``agr_tb_pair link_cut``.
+   * - A5
+     - A packet whose head crossed the crossbar to X+ in the cycle X+ went down
+       was discarded whole, though it never left the node. A cut under load
+       also lost the packets inside the replay window.
+     - high
+     - The retry store keeps each packet until its tail is acknowledged, each
+       end's notice carries its last accepted sequence number, and every packet
+       the far end did not fully accept is looped back and routed again. On a
+       node fault only packets whose head was never sent are looped back.
+     - Partly. ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged. Loop-back recovery is not built, so no test shows intact delivery across a cut.
+   * - A6
+     - Retrain after a cut reset the credits while the far input still held 30
+       flits, and 22 flits overwrote others. The same after a router reset.
+     - high
+     - Retrain completes only when the receiving input and the retry store at
+       each end are empty.
+     - ``agr_link_tb retrain_busy`` and ``retrain_unacked``. ``agr_tb_pair retrain`` and ``reset_traffic`` fail as known issues until recovery empties the store.
+   * - A7
+     - With chained windows e1 then e2 in ud-sel, a head routed under e0 timed
+       out and entered escape after e2's commit still carrying e0, which aliases
+       in the 2-bit epoch and gives a wrong drain decision.
+     - high
+     - Escape entry always uses the active table and epoch, and an entry read
+       under an older epoch is read again.
+     - No test yet. Escape entry is not built.
+   * - A8
+     - Two distant faults were both announced with epoch a+1. Deduplication by
+       epoch alone stopped each notice partway, so neither reached every node.
+     - medium
+     - Notices are identified by epoch, origin node and origin port. Every
+       distinct notice floods everywhere, and an epoch covers all faults
+       announced with it.
+     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``). The controller is not built.
+   * - A9
+     - Two copies of a notice arrived together and both went to output 7 with
+       the forward, which cost a cycle per hop and missed the 40-cycle flood
+       budget over four hops.
+     - medium
+     - The controller takes control flits from stage 1, only first-seen notices
+       are forwarded, and they win every output. Output 7 carries the drain
+       channel.
+     - No test yet. The controller is not built and the flood time has not been measured.
+   * - A10
+     - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
+       the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
+     - medium
+     - Credit rankings, occupancy sums and head pointers are registered. A stage
+       that misses moves logic into its neighbours and never adds a stage.
+     - ``make synth``, worst paths in ``build/synth/synth.log``.
+   * - A11
+     - A timed-out head's first request was speculative and lost to a streaming
+       body flit at the same input, so escape entry took 5 cycles or more.
+     - medium
+     - Escape-entry requests are not speculative and rank just below control.
+     - No test yet. Escape entry is not built.
+   * - A12
+     - Drain writes and spill reads on one-port banks of the same parity
+       collided every cycle. Writes won, so the spill starved.
+     - low
+     - On a conflict the read wins and the write waits one cycle in a skid,
+       after which the two streams alternate banks.
+     - No test yet. The drain buffer is not built.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Only direction B to A of a link is cut. A declares the link down and
+       floods a notice. B still sees the link up, records the notice as seen,
+       later times out, waits for a far-end notice that has already passed,
+       and at the recovery time-out discards stored packets that A never
+       accepted.
+     - high
+     - A node that receives a notice naming the far end of one of its own links
+       declares its end down at once in the same epoch, sends its own notice,
+       and recovers with the received sequence number.
+     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts). The controller is not built.
+   * - B2
+     - Escape heads waiting at a commit keep the route of the old table, skip
+       the new drain flag, and with new escape traffic close a cycle of full
+       escape queues that never drains.
+     - high
+     - At the swap every escape head that holds no output channel is routed
+       again under the new table, with its drain and restamp rules, before it
+       can be granted one.
+     - ``agr_tb_single escape_swap``.
+   * - B3
+     - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
+       escape entries, which rank above packets already on the escape channel,
+       starves an escape head that has no timer.
+     - medium
+     - A free escape output channel alternates its grant between heads already
+       on the escape channel and new escape entries.
+     - Built in the switch allocator. No top-level test until escape entries exist (the deadlock detector is not built).
+   * - B4
+     - With an epoch skipped, a new fault joins an epoch that is already being
+       committed, its window closes with a table that still uses the failed
+       link, and nodes stand two epochs apart, which the 2-bit field cannot
+       order.
+     - high
+     - Epoch numbers are never skipped. The table manager refuses to begin a
+       bank whose epoch is not the active epoch plus one, and every epoch is
+       committed at all nodes before the next is written.
+     - ``agr_tb_pair tables`` and ``table_refusals``.
+   * - B5
+     - With channel 0 down to its reserved slots, new notices on a ring each
+       wait for a slot held by another new notice, and nothing moves.
+     - high
+     - A new notice is copied into the controller's resend record on arrival
+       and its channel-0 slot is freed. It is sent later from the record, port
+       by port.
+     - Rule in the interface specification, ``make model`` (flood model). The controller is not built.
