@@ -1412,6 +1412,8 @@ Counters
 Every counter is 32 bits wide, read only, and wraps. A read returns
 every pulse that arrived at least two cycles before its access phase, and
 later pulses show in later reads.
+Every counter reads zero after reset until a unit reports an event that it
+counts. Leaving reset is not counted.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1584,7 +1586,11 @@ Units report events to the register block, which keeps them in a log of 64
 entries. Each of 17 sources has one holding register. An event is taken into
 its source's holding register in the cycle it arrives, and the holding
 registers move into the log one entry per cycle, in round-robin order over the
-sources. Entries of one source are logged in the order they arrived.
+sources. Entries of one source are logged in the order they arrived. The log
+is empty after reset, and a source logs only the events listed below for it.
+Link-down and link-up events carry epoch 0, because the link layer holds no
+table state. The ejection unit logs exactly one poison-drop event per poisoned
+packet it discards and nothing else.
 
 ``EVENT_COUNT`` (bits 6:0) gives the entries in the log, 0 to 64.
 ``EVENT_DATA0`` to ``EVENT_DATA3`` show the oldest entry and read as zero

@@ -17,17 +17,19 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  # the old text is looked for at its line, then once anywhere in the file
+  # the old text is looked for at its line, then anywhere in the file
   local target=$line
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
   if [ "$current" != "$old" ]; then
     mapfile -t matches < <(grep -n -F -x -- "$old" <(sed -E 's/^[[:space:]]+//' "$copy/$file") | cut -d: -f1)
-    if [ "${#matches[@]}" -ne 1 ]; then
+    if [ "${#matches[@]}" -eq 0 ]; then
       echo "m$id GONE $unit $file:$line no longer holds the old text" > "$copy.result"
       return
     fi
-    target=${matches[0]}
+    # a line that moved is taken where it now stands nearest to its old place
+    target=$(printf '%s\n' "${matches[@]}" | awk -v line="$line" \
+      '{ d = $1 - line; if (d < 0) d = -d; if (best == "" || d < best) { best = d; pick = $1 } } END { print pick }')
   fi
   MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$target" perl -pi -e \
     'if ($. == $ENV{MUTANT_LINE}) { my $o = quotemeta($ENV{MUTANT_OLD}); s{$o}{$ENV{MUTANT_NEW}}; }' \

@@ -1104,6 +1104,102 @@ module agr_tb_single;
     test_all_ports();
   endtask
 
+  // an adaptive head meets a stream of escape packets on x+. No escape entry is ever granted, so
+  // the escape heads stay in the head class and round robin lets it out within two of them.
+  task automatic test_escape_turn();
+    localparam int unsigned EscapeInput = PortZPlus;
+    localparam int unsigned AdaptiveInput = PortYMinus;
+    localparam int unsigned StreamPackets = 12;
+    int unsigned escape_target;
+    int unsigned decision;
+    int unsigned stream_ids[int unsigned];
+    int unsigned sent;
+    int unsigned overtaking;
+    longint unsigned arrival;
+    longint unsigned departure;
+    agr_tb_packet packet;
+    agr_tb_packet adaptive;
+    agr_tb_flit_record_t head;
+
+    escape_target = 0;
+    for (int d = 0; d < 4096 && escape_target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == PortXPlus) escape_target = d;
+    end
+    if (escape_target == 0) $fatal(1, "no escape route uses x+");
+    bfm[PortXPlus].free_one_in = 1;
+
+    for (int round = 0; round < 3; round++) begin
+      stream_ids.delete();
+      for (int i = 0; i < StreamPackets; i++) begin
+        packet = neighbour_packet(EscapeInput, escape_target, VcEscape, MaxPacketFlits, 0, 1'b1);
+        stream_ids[packet.id] = 1;
+      end
+
+      // the adaptive packet joins once three escape packets are out
+      do begin
+        cycles(1);
+        sent = 0;
+        foreach (monitor[PortXPlus].tx_heads[i])
+        if (stream_ids.exists(agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data))) sent++;
+      end while (sent < 3);
+      adaptive = neighbour_packet(AdaptiveInput, neighbour(PortXPlus), VcAdaptive0 + round,
+                                  MaxPacketFlits, misroute_limit);
+      wait_delivered();
+
+      arrival = 0;
+      foreach (monitor[AdaptiveInput].rx_heads[i])
+      if (agr_tb_packet::id_of(monitor[AdaptiveInput].rx_heads[i].data) == adaptive.id)
+        arrival = monitor[AdaptiveInput].rx_heads[i].cycle;
+      departure = 0;
+      foreach (monitor[PortXPlus].tx_heads[i])
+      if (agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data) == adaptive.id)
+        departure = monitor[PortXPlus].tx_heads[i].cycle;
+      if (arrival == 0 || departure == 0)
+        $fatal(1, "adaptive head not seen: arrived %0d, left %0d", arrival, departure);
+      overtaking = 0;
+      foreach (monitor[PortXPlus].tx_heads[i]) begin
+        head = monitor[PortXPlus].tx_heads[i];
+        if (!stream_ids.exists(agr_tb_packet::id_of(head.data))) continue;
+        if (head.cycle > arrival && head.cycle < departure) overtaking++;
+      end
+      $display("round %0d: %0d escape heads left on x+ while the adaptive head waited", round,
+               overtaking);
+      if (overtaking > 2)
+        fail($sformatf("%0d escape heads overtook a waiting adaptive head on x+", overtaking));
+    end
+  endtask
+
+  // reset itself counts nothing, and the ejection unit logs nothing without a poisoned packet
+  task automatic test_reset_state();
+    logic [31:0] value;
+    agr_tb_event_t events[$];
+    for (int i = 0; i < NumNodeCounters; i++) begin
+      read_node_counter(i, value);
+      if (value != 0) fail($sformatf("node counter %0d reads %0d before any traffic", i, value));
+    end
+    for (int round = 0; round < 2; round++) begin
+      host.read_events(events);
+      foreach (events[i])
+      if (events[i].source == EventSrcEject)
+        fail($sformatf(
+             "ejection event of kind %0d, info %0d, without a poisoned packet",
+             events[i].kind,
+             events[i].info
+             ));
+      events.delete();
+      host.apb.read(RegIrqStatus, value);
+      if (value[EventPoisonDrop]) fail($sformatf("poison-drop interrupt, status 0x%08h", value));
+      for (int i = 0; i < 20; i++) begin
+        void'(neighbour_packet(random.range(0, NumTorusPorts - 1), here_id, VcAdaptive0));
+        void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+      end
+      wait_delivered();
+      cycles(50);
+    end
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1119,6 +1215,8 @@ module agr_tb_single;
       "bit_errors": test_bit_errors();
       "rare_bit_errors": test_rare_bit_errors();
       "reset_traffic": test_reset_traffic();
+      "escape_turn": test_escape_turn();
+      "reset_state": test_reset_state();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
