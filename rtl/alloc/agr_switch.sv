@@ -37,7 +37,6 @@ module agr_switch
   logic [NumPorts-1:0][NumVcs-1:0] avail;
   logic [NumPorts-1:0][NumVcs-1:0] send_ok;
   logic [NumPorts-1:0][CreditWidth-1:0] free_credits;
-  logic [NumPorts-1:0] free_credits_dec;
   logic [NumTorusPorts-1:0][NumTorusPorts-1:0] better_q, better_d;
 
   logic [NumPorts-1:0][NumVcs-1:0] eligible;
@@ -144,6 +143,7 @@ module agr_switch
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
     localparam bit Sink = o >= NumTorusPorts;
 
+    logic live;
     logic tx_ready;
     logic [NumVcs-1:0] tx_store_ok;
     logic [NumVcs-1:0][FreedWidth-1:0] credit_return;
@@ -151,12 +151,14 @@ module agr_switch
     logic sink_credit;
 
     if (Sink) begin : g_sink_link
+      assign live = 1'b1;
       assign tx_ready = 1'b1;
       assign tx_store_ok = '1;
       assign credit_return = '0;
       assign credit_reset = 1'b0;
       assign sink_credit = (o == PortNode) ? eject_credit_i : drain_credit_i;
     end else begin : g_torus_link
+      assign live = live_ports_i[o];
       assign tx_ready = tx_ready_i[o];
       assign tx_store_ok = tx_store_ok_i[o];
       assign credit_return = credit_return_i[o];
@@ -169,25 +171,25 @@ module agr_switch
         .Sink  (Sink),
         .flit_t(flit_t)
     ) u_output (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .tx_ready_i        (tx_ready),
-        .tx_store_ok_i     (tx_store_ok),
-        .credit_return_i   (credit_return),
-        .credit_reset_i    (credit_reset),
-        .sink_credit_i     (sink_credit),
-        .avail_o           (avail[o]),
-        .send_ok_o         (send_ok[o]),
-        .free_credits_o    (free_credits[o]),
-        .free_credits_dec_o(free_credits_dec[o]),
-        .send_valid_i      (send_valid[o]),
-        .send_vc_i         (send_vc[o]),
-        .send_new_i        (send_new[o]),
-        .send_tail_i       (send_tail[o]),
-        .xbar_valid_i      (out_valid[o]),
-        .xbar_flit_i       (out_flit[o]),
-        .tx_valid_o        (port_valid[o]),
-        .tx_flit_o         (port_flit[o])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .live_i         (live),
+        .tx_ready_i     (tx_ready),
+        .tx_store_ok_i  (tx_store_ok),
+        .credit_return_i(credit_return),
+        .credit_reset_i (credit_reset),
+        .sink_credit_i  (sink_credit),
+        .avail_o        (avail[o]),
+        .send_ok_o      (send_ok[o]),
+        .free_credits_o (free_credits[o]),
+        .send_valid_i   (send_valid[o]),
+        .send_vc_i      (send_vc[o]),
+        .send_new_i     (send_new[o]),
+        .send_tail_i    (send_tail[o]),
+        .xbar_valid_i   (out_valid[o]),
+        .xbar_flit_i    (out_flit[o]),
+        .tx_valid_o     (port_valid[o]),
+        .tx_flit_o      (port_flit[o])
     );
   end
 
@@ -198,24 +200,13 @@ module agr_switch
   assign drain_valid_o = port_valid[PortService];
   assign drain_flit_o = port_flit[PortService];
 
-  // port ranking by free adaptive credits after this cycle, ties to the lower port
+  // port ranking by free adaptive credits, ties to the lower port
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       better_d[p][p] = 1'b1;
       for (int q = p + 1; q < NumTorusPorts; q++) begin
-        logic [CreditWidth:0] credits_p, credits_q;
-        logic ahead;
-        credits_p = {1'b0, free_credits[p]};
-        credits_q = {1'b0, free_credits[q]};
-        case ({
-          free_credits_dec[p], free_credits_dec[q]
-        })
-          2'b10:   ahead = credits_p > credits_q;
-          2'b01:   ahead = credits_p + 1'b1 >= credits_q;
-          default: ahead = credits_p >= credits_q;
-        endcase
-        better_d[p][q] = ahead;
-        better_d[q][p] = !ahead;
+        better_d[p][q] = free_credits[p] >= free_credits[q];
+        better_d[q][p] = !better_d[p][q];
       end
     end
   end

@@ -85,8 +85,10 @@ module agr_vc_alloc
         logic control;
         logic [NumTorusPorts-1:0] min_candidates;
         logic [NumTorusPorts-1:0] nonmin_candidates;
-        logic [NumTorusPorts-1:0] candidates;
+        logic [NumTorusPorts-1:0] min_pick;
+        logic [NumTorusPorts-1:0] nonmin_pick;
         logic [NumTorusPorts-1:0] pick;
+        logic minimal;
         logic [NumTorusPorts-1:0] control_ports;
         logic escape_live;
 
@@ -104,8 +106,11 @@ module agr_vc_alloc
 
         min_candidates = req.route.min_ports & live_ports_i & adaptive_ok;
         nonmin_candidates = req.route.nonmin_ports & live_ports_i & adaptive_ok;
-        candidates = (|min_candidates) ? min_candidates : nonmin_candidates;
-        pick = best_port(candidates, better_i);
+        // both rankings run in parallel, the minimal test only selects the result
+        minimal = |min_candidates;
+        min_pick = best_port(min_candidates, better_i);
+        nonmin_pick = best_port(nonmin_candidates, better_i);
+        pick = minimal ? min_pick : nonmin_pick;
         control_ports = req.route.min_ports & live_ports_i;
         escape_live = req.route.esc_valid && live_padded[req.route.esc_port];
 
@@ -143,8 +148,8 @@ module agr_vc_alloc
               end
             end else begin
               target_o[i][v][NumTorusPorts-1:0] = pick;
-              nonminimal_o[i][v] = ~|min_candidates;
-              eligible_o[i][v] = |candidates;
+              nonminimal_o[i][v] = !minimal;
+              eligible_o[i][v] = minimal || |nonmin_candidates;
               for (int p = 0; p < NumTorusPorts; p++) begin
                 out_vc_o[i][v] |= pick[p] ? adaptive_vc[p] : '0;
               end

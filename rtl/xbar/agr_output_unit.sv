@@ -10,6 +10,7 @@ module agr_output_unit
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     // link
+    input  logic                                    live_i,
     input  logic                                    tx_ready_i,
     input  logic  [     NumVcs-1:0]                 tx_store_ok_i,
     input  logic  [     NumVcs-1:0][FreedWidth-1:0] credit_return_i,
@@ -19,7 +20,6 @@ module agr_output_unit
     output logic  [     NumVcs-1:0]                 avail_o,
     output logic  [     NumVcs-1:0]                 send_ok_o,
     output logic  [CreditWidth-1:0]                 free_credits_o,
-    output logic                                    free_credits_dec_o,
     input  logic                                    send_valid_i,
     input  logic  [    VcWidth-1:0]                 send_vc_i,
     input  logic                                    send_new_i,
@@ -35,9 +35,10 @@ module agr_output_unit
   logic [NumVcs-1:0] sent_vc;
   logic [NumVcs-1:0] increment;
 
+  // flits sent while the port is down stay in the retry store and take no downstream slot
   always_comb begin
     sent_vc   = NumVcs'((2 ** VcWidth)'(1) << send_vc_i);
-    increment = send_valid_i ? sent_vc : '0;
+    increment = send_valid_i && live_i ? sent_vc : '0;
   end
 
   if (!Sink) begin : g_torus
@@ -48,15 +49,16 @@ module agr_output_unit
     logic [NumVcs-1:0][CreditWidth-1:0] occupancy_q, occupancy_d, occupancy_pre;
     logic [NumVcs-1:0] free_q, free_d;
     logic [NumVcs-1:0] can_send_q, can_send_d;
+    logic down_q;
     logic [NumVcs-1:0] low_now, low_after;
     logic [CreditWidth-1:0] shared_pre;
-    logic [CreditWidth-1:0] reserved_free;
+    logic [CreditWidth-1:0] ranking_shared;
+    logic [CreditWidth-1:0] ranking_reserved_free;
     logic shared_now, shared_after, shared_increment;
 
     // occupancy after this cycle's credits, before this cycle's flit
     always_comb begin
       shared_pre = '0;
-      reserved_free = '0;
       for (int v = 0; v < NumVcs; v++) begin
         if (credit_reset_i || CreditWidth'(credit_return_i[v]) > occupancy_q[v]) begin
           occupancy_pre[v] = '0;
@@ -67,12 +69,24 @@ module agr_output_unit
         low_after[v] = occupancy_pre[v] + CreditWidth'(1) < CreditWidth'(Reserved);
         if (!low_now[v]) begin
           shared_pre += occupancy_pre[v] - CreditWidth'(Reserved);
-        end else if (AdaptiveMask[v]) begin
-          reserved_free += CreditWidth'(Reserved) - occupancy_pre[v];
         end
       end
       shared_now   = shared_pre < CreditWidth'(Shared);
       shared_after = shared_pre + CreditWidth'(1) < CreditWidth'(Shared);
+    end
+
+    // the port ranking reads registered occupancy, a cycle old, to keep the credit return and
+    // the grant off its path
+    always_comb begin
+      ranking_shared = '0;
+      ranking_reserved_free = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (occupancy_q[v] >= CreditWidth'(Reserved)) begin
+          ranking_shared += occupancy_q[v] - CreditWidth'(Reserved);
+        end else if (AdaptiveMask[v]) begin
+          ranking_reserved_free += CreditWidth'(Reserved) - occupancy_q[v];
+        end
+      end
     end
 
     // send_valid_i arrives last, so it only selects between precomputed results
@@ -90,8 +104,7 @@ module agr_output_unit
       can_send_d = send_valid_i ? can_send_sent : can_send_idle;
     end
 
-    assign free_credits_o = CreditWidth'(Shared) - shared_pre + reserved_free;
-    assign free_credits_dec_o = send_valid_i && |(sent_vc & (AdaptiveMask | ~low_now));
+    assign free_credits_o = CreditWidth'(Shared) - ranking_shared + ranking_reserved_free;
 
     // channel 0 carries single-flit packets and is never held
     always_comb begin
@@ -109,15 +122,19 @@ module agr_output_unit
         occupancy_q <= '0;
         free_q <= '1;
         can_send_q <= '1;
+        down_q <= 1'b0;
       end else begin
         occupancy_q <= occupancy_d;
         free_q <= free_d;
         can_send_q <= can_send_d;
+        down_q <= !live_i;
       end
     end
 
     assign avail_o   = free_q & tx_store_ok_i & can_send_q & {NumVcs{tx_ready_i}};
-    assign send_ok_o = can_send_q & {NumVcs{tx_ready_i}};
+    // a held packet on a down port goes into the retry store without downstream credit; the
+    // port state is taken a cycle late to keep it off the allocation path
+    assign send_ok_o = (can_send_q | {NumVcs{down_q}}) & {NumVcs{tx_ready_i}};
 
     // verilator lint_off UNUSED
     // sink credits have no meaning on a torus output
@@ -126,7 +143,7 @@ module agr_output_unit
     // verilator lint_on UNUSED
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send_valid_i |-> can_send_q[send_vc_i] && tx_ready_i);
+        send_valid_i |-> (can_send_q[send_vc_i] || down_q) && tx_ready_i);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         send_valid_i && send_new_i |-> free_q[send_vc_i] && tx_store_ok_i[send_vc_i]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -176,13 +193,12 @@ module agr_output_unit
     assign avail_o = NumVcs'({free_q && can_send_q});
     assign send_ok_o = NumVcs'(can_send_q);
     assign free_credits_o = '0;
-    assign free_credits_dec_o = 1'b0;
 
     // verilator lint_off UNUSED
     // a sink has no link behind it
     logic unused_link;
-    assign unused_link = tx_ready_i ^ (^tx_store_ok_i) ^ (^credit_return_i) ^ credit_reset_i
-        ^ (^increment) ^ (^sent_vc);
+    assign unused_link = live_i ^ tx_ready_i ^ (^tx_store_ok_i) ^ (^credit_return_i)
+        ^ credit_reset_i ^ (^increment) ^ (^sent_vc);
     // verilator lint_on UNUSED
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> can_send_q);
