@@ -107,88 +107,91 @@ module agr_input_unit
   /* verilator lint_on UNUSEDSIGNAL */
 
   // shared buffer storage
-  addr_t                                        next_q               [Depth];
-  logic            [           1:0]             ftype_q              [Depth];
-  head_route_t                                  store_q              [Depth];
-  logic            [     Depth-1:0]             store_reroute_q;
+  addr_t                                             next_q               [Depth];
+  logic            [           1:0]                  ftype_q              [Depth];
+  head_route_t                                       store_q              [Depth];
+  logic            [     Depth-1:0]                  store_reroute_q;
 
   // free list
-  addr_t                                        free_list_q          [Depth];
-  addr_t                                        free_pop_ptr_q;
-  addr_t                                        free_push_ptr_q;
-  count_t                                       free_count_q;
+  addr_t                                             free_list_q          [Depth];
+  addr_t                                             free_pop_ptr_q;
+  addr_t                                             free_push_ptr_q;
+  count_t                                            free_count_q;
+  logic                                              release_q;
+  addr_t                                             release_addr_q;
 
   // channel state
-  addr_t           [    NumVcs-1:0]             tail_q;
-  addr_t           [    NumVcs-1:0]             tail_d;
-  logic            [    NumVcs-1:0]             open_q;
-  logic            [    NumVcs-1:0]             open_d;
-  logic            [    NumVcs-1:0]             cut_q;
-  logic            [    NumVcs-1:0]             cut_d;
-  agr_route_word_t [    NumVcs-1:0]             header_q;
+  addr_t           [    NumVcs-1:0]                  tail_q;
+  addr_t           [    NumVcs-1:0]                  tail_d;
+  logic            [    NumVcs-1:0]                  open_q;
+  logic            [    NumVcs-1:0]                  open_d;
+  logic            [    NumVcs-1:0]                  cut_q;
+  logic            [    NumVcs-1:0]                  cut_d;
+  agr_route_word_t [    NumVcs-1:0]                  header_q;
 
-  channel_t        [    NumVcs-1:0]             channel_q;
-  logic                                         poisoned;
-  channel_t        [           1:0][NumVcs-1:0] next_case;
-  channel_t        [    NumVcs-1:0]             channel_d;
-  logic            [    NumVcs-1:0]             fetch_case;
+  channel_t        [    NumVcs-1:0]                  channel_q;
+  logic                                              poisoned;
+  channel_t        [           1:0][1:0][NumVcs-1:0] next_case;
+  logic            [    NumVcs-1:0]                  push;
+  channel_t        [    NumVcs-1:0]                  channel_d;
+  logic            [    NumVcs-1:0]                  fetch_case;
 
   // second-entry route fetch, one channel per cycle
-  logic                                         fetch_q;
-  logic            [   VcWidth-1:0]             fetch_vc_q;
-  logic                                         fetch_d;
-  logic            [   VcWidth-1:0]             fetch_vc_d;
-  head_route_t                                  fetched;
-  logic                                         fetched_reroute;
+  logic                                              fetch_q;
+  logic            [   VcWidth-1:0]                  fetch_vc_q;
+  logic                                              fetch_d;
+  logic            [   VcWidth-1:0]                  fetch_vc_d;
+  head_route_t                                       fetched;
+  logic                                              fetched_reroute;
 
   // reroute after a table swap
-  logic                                         reread_q;
-  logic            [   VcWidth-1:0]             reread_vc_q;
-  logic                                         reread_issue;
-  logic            [   VcWidth-1:0]             reread_vc;
-  logic                                         swap;
-  logic            [  NumPorts-1:0]             live_wide;
+  logic                                              reread_q;
+  logic            [   VcWidth-1:0]                  reread_vc_q;
+  logic                                              reread_issue;
+  logic            [   VcWidth-1:0]                  reread_vc;
+  logic                                              swap;
+  logic            [  NumPorts-1:0]                  live_wide;
 
   // write side, cycle 1
-  logic                                         rx_control;
-  logic                                         write_valid;
-  logic            [   VcWidth-1:0]             write_vc;
-  logic                                         write_head;
-  logic                                         write_tail;
-  addr_t                                        write_addr;
-  logic                                         consumed;
+  logic                                              rx_control;
+  logic                                              write_valid;
+  logic            [   VcWidth-1:0]                  write_vc;
+  logic                                              write_head;
+  logic                                              write_tail;
+  addr_t                                             write_addr;
+  logic                                              consumed;
 
   // route compute
-  logic                                         compute_arrival;
-  logic                                         compute_reroute;
-  agr_route_word_t                              arrival_word;
-  agr_route_word_t                              compute_word;
-  agr_route_t                                   computed_route;
-  logic                                         computed_unreachable;
-  logic                                         computed_stale;
-  head_route_t                                  computed_info;
-  head_route_t                                  arrival_info;
+  logic                                              compute_arrival;
+  logic                                              compute_reroute;
+  agr_route_word_t                                   arrival_word;
+  agr_route_word_t                                   compute_word;
+  agr_route_t                                        computed_route;
+  logic                                              computed_unreachable;
+  logic                                              computed_stale;
+  head_route_t                                       computed_info;
+  head_route_t                                       arrival_info;
 
   // grant side, cycle 2
-  logic            [    NumVcs-1:0]             grant_onehot;
-  logic            [    NumVcs-1:0]             pop;
-  logic            [    NumVcs-1:0]             synthetic;
-  logic                                         read_valid;
-  addr_t                                        read_addr;
-  departure_t                                   departure_q;
-  departure_t                                   departure_d;
+  logic            [    NumVcs-1:0]                  grant_onehot;
+  logic            [    NumVcs-1:0]                  pop;
+  logic            [    NumVcs-1:0]                  synthetic;
+  logic                                              read_valid;
+  addr_t                                             read_addr;
+  departure_t                                        departure_q;
+  departure_t                                        departure_d;
 
   // departure side, cycle 3
-  slot_t                                        read_slot;
-  slot_t                                        write_slot;
-  agr_route_word_t                              departure_word;
-  agr_route_word_t                              out_word;
+  slot_t                                             read_slot;
+  slot_t                                             write_slot;
+  agr_route_word_t                                   departure_word;
+  agr_route_word_t                                   out_word;
 
-  logic            [CountWidth-1:0]             control_free_q;
-  logic            [CountWidth-1:0]             control_free_d;
-  logic            [    NumVcs-1:0]             freed_q;
-  logic            [    NumVcs-1:0]             freed_d;
-  logic            [    NumVcs-1:0]             cut_log;
+  logic            [CountWidth-1:0]                  control_free_q;
+  logic            [CountWidth-1:0]                  control_free_d;
+  logic            [    NumVcs-1:0]                  freed_q;
+  logic            [    NumVcs-1:0]                  freed_d;
+  logic            [    NumVcs-1:0]                  cut_log;
 
   assign swap = table_state_i.swap;
   assign live_wide = {2'b00, live_ports_i};
@@ -207,12 +210,13 @@ module agr_input_unit
   assign arrival_word = rx_flit_i.data[RouteWordWidth-1:0];
 
   // route compute, shared by arriving heads and reroutes
+  // a reread is issued only when no lookahead was, so it never meets an arriving data head
   assign compute_arrival = rx_valid_i && write_head && !rx_control;
-  assign compute_reroute = reread_q && !compute_arrival;
+  assign compute_reroute = reread_q;
 
   always_comb begin
     compute_word = arrival_word;
-    if (!compute_arrival) begin
+    if (reread_q) begin
       compute_word = '0;
       compute_word.dst = channel_q[reread_vc_q].head.dst;
       compute_word.epoch = channel_q[reread_vc_q].head.route.epoch;
@@ -271,214 +275,237 @@ module agr_input_unit
       pop[v] = grant_onehot[v] && channel_q[v].nonempty;
       synthetic[v] = grant_onehot[v] && !channel_q[v].nonempty;
     end
+  end
 
-    read_valid = |pop;
-    read_addr  = '0;
+  // the read port takes the granted channel straight from the grant, away from the wide
+  // one-hot selects of the channel state
+  logic  [2**VcWidth-1:0] nonempty_padded;
+  addr_t [2**VcWidth-1:0] front_padded;
+
+  always_comb begin
+    nonempty_padded = '0;
+    front_padded = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      if (pop[v]) begin
-        read_addr = read_addr | channel_q[v].front;
-      end
+      nonempty_padded[v] = channel_q[v].nonempty;
+      front_padded[v] = channel_q[v].front;
     end
+    read_valid = grant_i.valid && nonempty_padded[grant_i.vc];
+    read_addr  = front_padded[grant_i.vc];
   end
 
   // route of the entry that moved up to second place in the last cycle
   assign fetched = store_q[channel_q[fetch_vc_q].second];
   assign fetched_reroute = store_reroute_q[channel_q[fetch_vc_q].second];
 
+  // write side per channel
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      push[v]   = write_valid && write_vc == VcWidth'(v);
+      tail_d[v] = push[v] ? write_addr : tail_q[v];
+      open_d[v] = push[v] ? !write_tail : open_q[v];
+      cut_d[v]  = cut_q[v] && !cut_log[v];
+      if (link_down_i && open_d[v]) begin
+        open_d[v] = 1'b0;
+        cut_d[v]  = 1'b1;
+      end
+    end
+  end
+
   // channel queues and wormhole state
-  // the next state is built for both grant outcomes, so the late grant only selects between them
+  // the next state is built for both grant and both write outcomes, so the late grant and the
+  // channel decode of the arriving flit only select between them
   always_comb begin
     fetch_case = '0;
     next_case  = '0;
 
     for (int g = 0; g < 2; g++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        channel_t    outcome;
-        logic        granted;
-        logic        pop_case;
-        logic        synthetic_case;
-        logic        push;
-        logic        front_from_write;
-        logic        front_from_second;
-        logic        second_from_write;
-        logic        second_from_list;
-        logic        packet_done;
-        head_route_t second_route;
-        logic        second_reroute;
-        head_route_t front_route;
-        logic        front_reroute;
-        logic        front_head;
+      for (int w = 0; w < 2; w++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          channel_t    outcome;
+          logic        granted;
+          logic        pop_case;
+          logic        synthetic_case;
+          logic        push_case;
+          logic        open_case;
+          logic        front_from_write;
+          logic        front_from_second;
+          logic        second_from_write;
+          logic        second_from_list;
+          logic        packet_done;
+          head_route_t second_route;
+          logic        second_reroute;
+          head_route_t front_route;
+          logic        front_reroute;
+          logic        front_head;
 
-        granted = g != 0;
-        pop_case = granted && channel_q[v].nonempty;
-        synthetic_case = granted && !channel_q[v].nonempty;
-        push = write_valid && write_vc == VcWidth'(v);
-        front_from_write = 1'b0;
-        front_from_second = 1'b0;
-        second_from_write = 1'b0;
-        second_from_list = 1'b0;
+          granted = g != 0;
+          pop_case = granted && channel_q[v].nonempty;
+          synthetic_case = granted && !channel_q[v].nonempty;
+          push_case = w != 0;
+          front_from_write = 1'b0;
+          front_from_second = 1'b0;
+          second_from_write = 1'b0;
+          second_from_list = 1'b0;
 
-        if (fetch_q && fetch_vc_q == VcWidth'(v)) begin
-          second_route   = fetched;
-          second_reroute = fetched_reroute;
-        end else begin
-          second_route   = channel_q[v].next_head;
-          second_reroute = channel_q[v].next_reroute;
-        end
-
-        // queue pointers
-        if (pop_case) begin
-          if (channel_q[v].holds_one) begin
-            front_from_write = push;
+          if (fetch_q && fetch_vc_q == VcWidth'(v)) begin
+            second_route   = fetched;
+            second_reroute = fetched_reroute;
           end else begin
-            front_from_second = 1'b1;
-            if (channel_q[v].holds_two) begin
-              second_from_write = push;
+            second_route   = channel_q[v].next_head;
+            second_reroute = channel_q[v].next_reroute;
+          end
+
+          // queue pointers
+          if (pop_case) begin
+            if (channel_q[v].holds_one) begin
+              front_from_write = push_case;
             end else begin
-              second_from_list = 1'b1;
+              front_from_second = 1'b1;
+              if (channel_q[v].holds_two) begin
+                second_from_write = push_case;
+              end else begin
+                second_from_list = 1'b1;
+              end
+            end
+          end else if (push_case) begin
+            if (!channel_q[v].nonempty) begin
+              front_from_write = 1'b1;
+            end else if (channel_q[v].holds_one) begin
+              second_from_write = 1'b1;
             end
           end
-        end else if (push) begin
-          if (!channel_q[v].nonempty) begin
-            front_from_write = 1'b1;
-          end else if (channel_q[v].holds_one) begin
-            second_from_write = 1'b1;
-          end
-        end
 
-        outcome.count = channel_q[v].count + count_t'(push) - count_t'(pop_case);
-        tail_d[v] = push ? write_addr : tail_q[v];
-        outcome.front = front_from_write ? write_addr :
+          outcome.count = channel_q[v].count + count_t'(push_case) - count_t'(pop_case);
+          outcome.front = front_from_write ? write_addr :
             front_from_second ? channel_q[v].second : channel_q[v].front;
-        outcome.second = second_from_write ? write_addr :
+          outcome.second = second_from_write ? write_addr :
           second_from_list ? next_q[channel_q[v].second] : channel_q[v].second;
 
-        fetch_case[v] = second_from_list;
+          fetch_case[v] = second_from_list;
 
-        // route of the entry behind the front
-        if (second_from_write) begin
-          outcome.next_head = arrival_info;
-          outcome.next_reroute = swap;
-        end else begin
-          outcome.next_head = second_route;
-          outcome.next_reroute = second_reroute || swap;
-        end
-
-        // new front
-        if (front_from_write) begin
-          front_head = write_head;
-          outcome.front_tail = write_tail;
-          front_route = arrival_info;
-          front_reroute = swap;
-        end else if (front_from_second) begin
-          front_head = ftype_q[channel_q[v].second][0];
-          outcome.front_tail = ftype_q[channel_q[v].second][1];
-          front_route = second_route;
-          front_reroute = second_reroute || swap;
-        end else begin
-          front_head = 1'b0;
-          outcome.front_tail = channel_q[v].front_tail;
-          front_route = channel_q[v].head;
-          front_reroute = 1'b0;
-        end
-
-        // wormhole state
-        outcome.state = channel_q[v].state;
-        outcome.head = channel_q[v].head;
-        outcome.out_port = channel_q[v].out_port;
-        outcome.out_vc = channel_q[v].out_vc;
-        packet_done = 1'b0;
-
-        unique case (channel_q[v].state)
-          ChanIdle: begin
-            packet_done = 1'b1;
+          // route of the entry behind the front
+          if (second_from_write) begin
+            outcome.next_head = arrival_info;
+            outcome.next_reroute = swap;
+          end else begin
+            outcome.next_head = second_route;
+            outcome.next_reroute = second_reroute || swap;
           end
-          ChanRouted: begin
-            if (granted) begin
-              if (channel_q[v].front_tail) begin
-                packet_done = 1'b1;
-              end else begin
-                outcome.state = ChanActive;
-                outcome.out_port = grant_i.out_port;
-                outcome.out_vc = grant_i.out_vc;
-              end
-            end else if (swap && escape_hop(channel_q[v].head.route)) begin
-              outcome.state = ChanReroute;
-            end else if (escape_hop(
-                    channel_q[v].head.route
-                ) && !live_wide[channel_q[v].head.route.esc_port]) begin
-              // a waiting escape head whose port went down is drained
-              outcome.head.route.drain = 1'b1;
-              outcome.head.route.esc_valid = 1'b0;
-              outcome.head.stale = 1'b0;
-            end
+
+          // new front
+          if (front_from_write) begin
+            front_head = write_head;
+            outcome.front_tail = write_tail;
+            front_route = arrival_info;
+            front_reroute = swap;
+          end else if (front_from_second) begin
+            front_head = ftype_q[channel_q[v].second][0];
+            outcome.front_tail = ftype_q[channel_q[v].second][1];
+            front_route = second_route;
+            front_reroute = second_reroute || swap;
+          end else begin
+            front_head = 1'b0;
+            outcome.front_tail = channel_q[v].front_tail;
+            front_route = channel_q[v].head;
+            front_reroute = 1'b0;
           end
-          ChanReroute: begin
-            if (compute_reroute && reread_vc_q == VcWidth'(v)) begin
-              outcome.head  = computed_info;
-              outcome.state = (swap && escape_hop(computed_info.route)) ? ChanReroute : ChanRouted;
-            end
-          end
-          ChanActive: begin
-            if (granted && (synthetic_case || channel_q[v].front_tail)) begin
+
+          // wormhole state
+          outcome.state = channel_q[v].state;
+          outcome.head = channel_q[v].head;
+          outcome.out_port = channel_q[v].out_port;
+          outcome.out_vc = channel_q[v].out_vc;
+          packet_done = 1'b0;
+
+          unique case (channel_q[v].state)
+            ChanIdle: begin
               packet_done = 1'b1;
             end
+            ChanRouted: begin
+              if (granted) begin
+                if (channel_q[v].front_tail) begin
+                  packet_done = 1'b1;
+                end else begin
+                  outcome.state = ChanActive;
+                  outcome.out_port = grant_i.out_port;
+                  outcome.out_vc = grant_i.out_vc;
+                end
+              end else if (swap && escape_hop(channel_q[v].head.route)) begin
+                outcome.state = ChanReroute;
+              end else if (escape_hop(
+                      channel_q[v].head.route
+                  ) && !live_wide[channel_q[v].head.route.esc_port]) begin
+                // a waiting escape head whose port went down is drained
+                outcome.head.route.drain = 1'b1;
+                outcome.head.route.esc_valid = 1'b0;
+                outcome.head.stale = 1'b0;
+              end
+            end
+            ChanReroute: begin
+              if (compute_reroute && reread_vc_q == VcWidth'(v)) begin
+                outcome.head = computed_info;
+                outcome.state = (swap && escape_hop(computed_info.route)) ? ChanReroute :
+                    ChanRouted;
+              end
+            end
+            ChanActive: begin
+              if (granted && (synthetic_case || channel_q[v].front_tail)) begin
+                packet_done = 1'b1;
+              end
+            end
+            default: ;
+          endcase
+
+          // the next packet's head reaches the front
+          if (packet_done) begin
+            if (front_head) begin
+              outcome.head = front_route;
+              outcome.state = (front_reroute && escape_hop(front_route.route)) ? ChanReroute :
+                  ChanRouted;
+            end else begin
+              outcome.state = ChanIdle;
+            end
           end
-          default: ;
-        endcase
 
-        // the next packet's head reaches the front
-        if (packet_done) begin
-          if (front_head) begin
-            outcome.head = front_route;
-            outcome.state = (front_reroute && escape_hop(front_route.route)) ? ChanReroute :
-                ChanRouted;
-          end else begin
-            outcome.state = ChanIdle;
+          // worms still open when the link goes down get a poisoned tail
+          open_case = push_case ? !write_tail : open_q[v];
+          outcome.poison = (channel_q[v].poison && !synthetic_case) || (link_down_i && open_case);
+
+          // occupancy flags follow the count
+          outcome.nonempty = channel_q[v].nonempty;
+          outcome.holds_one = channel_q[v].holds_one;
+          outcome.holds_two = channel_q[v].holds_two;
+          outcome.holds_three = channel_q[v].holds_three;
+          if (push_case && !pop_case) begin
+            outcome.nonempty = 1'b1;
+            outcome.holds_one = !channel_q[v].nonempty;
+            outcome.holds_two = channel_q[v].holds_one;
+            outcome.holds_three = channel_q[v].holds_two;
+          end else if (pop_case && !push_case) begin
+            outcome.nonempty = !channel_q[v].holds_one;
+            outcome.holds_one = channel_q[v].holds_two;
+            outcome.holds_two = channel_q[v].holds_three;
+            outcome.holds_three = channel_q[v].count == count_t'(4);
           end
-        end
 
-        // worms still open when the link goes down get a poisoned tail
-        open_d[v] = push ? !write_tail : open_q[v];
-        outcome.poison = channel_q[v].poison && !synthetic_case;
-        cut_d[v] = cut_q[v] && !cut_log[v];
-        if (link_down_i && open_d[v]) begin
-          open_d[v] = 1'b0;
-          outcome.poison = 1'b1;
-          cut_d[v] = 1'b1;
-        end
-
-        // occupancy flags follow the count
-        outcome.nonempty = channel_q[v].nonempty;
-        outcome.holds_one = channel_q[v].holds_one;
-        outcome.holds_two = channel_q[v].holds_two;
-        outcome.holds_three = channel_q[v].holds_three;
-        if (push && !pop_case) begin
-          outcome.nonempty = 1'b1;
-          outcome.holds_one = !channel_q[v].nonempty;
-          outcome.holds_two = channel_q[v].holds_one;
-          outcome.holds_three = channel_q[v].holds_two;
-        end else if (pop_case && !push) begin
-          outcome.nonempty = !channel_q[v].holds_one;
-          outcome.holds_one = channel_q[v].holds_two;
-          outcome.holds_two = channel_q[v].holds_three;
-          outcome.holds_three = channel_q[v].count == count_t'(4);
-        end
-
-        // request flags are kept in flops to leave the allocator the whole cycle
-        outcome.request.valid = outcome.state == ChanRouted ||
+          // request flags are kept in flops to leave the allocator the whole cycle
+          outcome.request.valid = outcome.state == ChanRouted ||
           (outcome.state == ChanActive && (outcome.nonempty || outcome.poison));
-        outcome.request.head = outcome.state == ChanRouted;
-        outcome.request.tail = !outcome.nonempty || outcome.front_tail;
-        outcome.request.held = outcome.state == ChanActive;
-        next_case[g][v] = outcome;
+          outcome.request.head = outcome.state == ChanRouted;
+          outcome.request.tail = !outcome.nonempty || outcome.front_tail;
+          outcome.request.held = outcome.state == ChanActive;
+          next_case[g][w][v] = outcome;
+        end
       end
     end
   end
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      channel_d[v] = grant_onehot[v] ? next_case[1][v] : next_case[0][v];
+      channel_t written_idle, written_granted;
+      written_idle = next_case[0][push[v]][v];
+      written_granted = next_case[1][push[v]][v];
+      channel_d[v] = grant_onehot[v] ? written_granted : written_idle;
     end
     fetch_d = |(grant_onehot & fetch_case);
     fetch_vc_d = grant_i.vc;
@@ -534,6 +561,19 @@ module agr_input_unit
   end
 
   // free list
+  // a read slot goes back on the list and into the count one cycle after its grant, to keep
+  // the late grant off them; the credit loop keeps every new flit out of the slot for far
+  // longer than that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+      release_addr_q <= '0;
+    end else begin
+      release_q <= read_valid;
+      release_addr_q <= read_addr;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < Depth; i++) begin
@@ -543,14 +583,14 @@ module agr_input_unit
       free_push_ptr_q <= '0;
       free_count_q <= count_t'(Depth);
     end else begin
-      if (read_valid) begin
-        free_list_q[free_push_ptr_q] <= read_addr;
+      if (release_q) begin
+        free_list_q[free_push_ptr_q] <= release_addr_q;
         free_push_ptr_q <= (free_push_ptr_q == addr_t'(Depth - 1)) ? '0 : free_push_ptr_q + 1'b1;
       end
       if (write_valid) begin
         free_pop_ptr_q <= (free_pop_ptr_q == addr_t'(Depth - 1)) ? '0 : free_pop_ptr_q + 1'b1;
       end
-      free_count_q <= free_count_q + count_t'(read_valid) - count_t'(write_valid);
+      free_count_q <= free_count_q - count_t'(write_valid) + count_t'(release_q);
     end
   end
 
@@ -743,6 +783,9 @@ module agr_input_unit
   assert property (compute_arrival |-> $past(lookahead_i.valid))
   else $error("agr_input_unit: head arrived without a lookahead read");
 
+  assert property (reread_q |-> !compute_arrival)
+  else $error("agr_input_unit: reread result met an arriving head");
+
   assert property (write_valid && write_vc != VcControl |-> write_head == !open_q[write_vc])
   else $error("agr_input_unit: head inside a worm or body outside one");
 
@@ -754,7 +797,7 @@ module agr_input_unit
 
   count_t buffered;
   always_comb begin
-    buffered = free_count_q;
+    buffered = free_count_q + count_t'(release_q);
     for (int v = 0; v < NumVcs; v++) begin
       buffered += channel_q[v].count;
     end
