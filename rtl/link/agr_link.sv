@@ -250,13 +250,18 @@ module agr_link
     end
   end
 
+  // the up flag has its own flop because live ports fan out into every allocation path
+  logic status_up_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= LinkTrainReset;
+      status_up_q <= 1'b0;
       cause_q <= FaultLossOfSignal;
       far_cause_q <= 1'b0;
     end else begin
       state_q <= state_next;
+      status_up_q <= state_next == LinkUp;
       cause_q <= cause_next;
       far_cause_q <= far_cause_next;
     end
@@ -288,7 +293,7 @@ module agr_link
   end
 
   assign status_o = '{
-          up: link_up,
+          up: status_up_q,
           training: (state_q == LinkTrainReset) || (state_q == LinkTrainReady),
           cause: cause_q
       };
@@ -311,6 +316,9 @@ module agr_link
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_o |=> !down_o)
   else $error("agr_link: down pulse longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) status_up_q == link_up)
+  else $error("agr_link: status up flag disagrees with the link state");
 
 `endif
 

@@ -79,6 +79,7 @@ module agr_link_rx
   logic accept;
   logic ahead;
   logic drop_error;
+  logic [SeqWidth-1:0] expected_toggle;
 
   // a ready or up word from the far end completes training; the numbering
   // restarts at zero and an up word is taken in the same cycle, which in the
@@ -92,6 +93,13 @@ module agr_link_rx
   assign ahead = (distance != '0) && (distance < SeqWidth'(HalfSpace));
   assign drop_error = link_up_i && word_valid && (!crc_ok || (up_word && word.ctrl.is_data && ahead));
 
+  // increment as a toggle mask taken from the register alone, so that the late accept only
+  // gates it and does not become the carry input of an adder
+  assign expected_toggle[0] = 1'b1;
+  for (genvar i = 1; i < SeqWidth; i++) begin : g_toggle
+    assign expected_toggle[i] = &expected_q[i-1:0];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expected_q <= '0;
@@ -103,7 +111,7 @@ module agr_link_rx
       request_q  <= 1'b0;
     end else begin
       if (accept) begin
-        expected_q <= expected_q + SeqWidth'(1);
+        expected_q <= expected_q ^ expected_toggle;
         episode_q  <= 1'b0;
         request_q  <= 1'b0;
       end else if (drop_error && !episode_q) begin
@@ -132,8 +140,10 @@ module agr_link_rx
     end
   end
 
+  // every data word is captured, before its check, so that the late accept drives only
+  // rx_valid_o and the sequence state; rx_flit_o is valid only with rx_valid_o
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (word_valid && word.ctrl.is_data) begin
       rx_flit_o <= '{
           poison: word.ctrl.poison,
           ftype: word.ctrl.ftype,
