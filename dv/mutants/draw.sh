@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # draws one unit's share of mutants and appends them to the table
-# usage: draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST FILES...
+# usage: [DRAW_ROUND=N] draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST FILES...
 set -euo pipefail
 
 unit=$1
@@ -13,7 +13,7 @@ seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
 # a fixed stream of bytes per unit, so every draw can be repeated
 for block in $(seq 1 2000); do
-  printf '%s-%s' "agr-mutants-$unit" "$block" | sha256sum
+  printf '%s-%s-%s' "agr-mutants-$unit" "${DRAW_ROUND:-1}" "$block" | sha256sum
 done > "$seed_file"
 
 # fixed list of operators: pattern, replacement
