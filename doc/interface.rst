@@ -822,8 +822,10 @@ The output of a head is chosen from its route in this order.
    offered port waits.
 
 The free adaptive credits of torus output p are ``(38 - shared) + sum over v in
-2..4 of max(2 - occ[v], 0)``, on the occupancy at the start of the cycle. A
-minimal port whose transmitter is replaying or whose retry store refuses the
+2..4 of max(2 - occ[v], 0)``. The ranking used in a cycle is taken on the
+occupancy at the start of the previous cycle, so it does not yet see the flits
+sent and the credits returned in that cycle. Only the choice among offered
+ports depends on the ranking, so the send rule is exact. A minimal port whose transmitter is replaying or whose retry store refuses the
 packet is not offered in that cycle, so a head can take a non-minimal port
 while a minimal link replays.
 
