@@ -47,7 +47,7 @@ built to reconfigure around link and node faults without stopping traffic.
   escape heads waiting at a commit are routed again under the new table.
 - Speculative separable VC and switch allocation in one stage with the
   specified priority classes, adaptive port choice by downstream credits,
-  multicast crossbar, send rule with shared and reserved buffer space.
+  an 8x8 crossbar, and the send rule with shared and reserved buffer space.
 - Injection packetizer with range check and epoch stamp, ejection with
   whole-packet poison discard.
 - APB4 register block with the C header `sw/include/agr_regs.h`, event log,
@@ -124,5 +124,7 @@ Other weaknesses found by tests and review:
 - The escape-channel turn between escape heads and new escape entries is
   tested at the top level only through escape heads, because no escape entry
   is made until the deadlock detector exists.
-- The control channel's queueing of several packets is untested, because no
-  control flit is kept until the reconfiguration controller exists.
+- The control channel's queueing of several packets, and the crossbar's
+  multicast of one control flit to several ports, are untested at the top
+  level, because no control flit is kept until the reconfiguration controller
+  exists.
