@@ -1,0 +1,87 @@
+Verification
+============
+
+The block is verified against one transaction-level C reference model
+(``dv/model``), linked into SystemVerilog testbenches over DPI-C. The model
+and the tests were written from ``doc/interface.rst``, not from the RTL. The
+model computes the BFS spanning tree, the up*/down* tables, port directions
+and drain flags, the adaptive candidate sets and the escape decision of every
+hop, and its scoreboard checks exactly-once delivery, escape hops under each
+hop's epoch and that flits of two packets never interleave on a channel.
+
+Benches
+-------
+
+==============  ===================================================================
+Bench           Contents
+==============  ===================================================================
+agr_link_tb     One link layer against an independent link protocol model, through
+                a PHY channel with latency, bit errors and cuts
+agr_tb_single   One router with six emulated neighbours at the wraparound position
+                of a 4x4x4 torus, host on the node port, tables from the model
+agr_tb_pair     Two routers joined by their X links, hosts on both sides
+==============  ===================================================================
+
+Every test is selected by ``+test=NAME``, starts every register of the design
+from a random two-state value, runs with assertions on, and ends with a cycle
+watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
+A test that fails against the design stays in the list marked ``known``, and
+the README gives the reason.
+
+The C model has a self-test of its own (``make model-test``, part of
+``make test``) built on cases worked by hand, among them the ternary 2-cube
+example of "Performance Evaluation of Dynamic Network Reconfiguration using
+Detour-UD Routing", section 2.2.
+
+Model checking
+--------------
+
+``make model`` runs two rumur models outside CI. The link replay model covers
+go-back-N with corrupted data and idle words in both directions, cumulative
+acknowledgments, one replay request per error episode, the acknowledgment
+time-out, cumulative credit counters and retry-store entries freed at tail
+acknowledgment. To finish within five minutes it keeps one word in flight each
+way, two channels, 2-flit packets and a 5-entry store, and leaves out link
+down, training, reset, the skid and the store's read pipeline. The flood model
+covers notices keyed by epoch, origin node and origin port, acknowledgments,
+resends, one-way and two-way cuts and two faults with one epoch on a 4-node
+ring and a 2-node pair, in five scopes. It leaves out retraining, commits and
+time-out values. Each counterexample the models found is a directed test
+(``agr_link_tb model_timeout_ack`` and ``model_cases``) or, for the flood, a
+rule in the reconfiguration chapter of the interface specification.
+
+Mutants
+-------
+
+Thirty one-line faults are planned across the eleven units, apportioned by
+size and half of them in control logic. They are deliberate test bugs, applied
+only to copies of the tree by ``dv/mutants/run.sh``. ``dv/mutants/draw.sh``
+draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
+fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
+holds the old and new text and the test that must catch each fault, and
+``make mutants`` runs them.
+
+==========================  =====  ===========================================
+Unit                        Share  State
+==========================  =====  ===========================================
+Link layer                  5      drawn, all caught
+Input unit                  3      drawn, all caught
+Route compute               2      drawn, all caught
+Table manager               2      drawn, all caught
+Allocators                  3      drawn, all caught
+Crossbar and output units   2      drawn, all caught (one row replaced after
+                                   its line was rewritten)
+CSR block                   2      drawn, all caught
+Injection                   2      drawn, all caught
+Ejection and drain          3      1 drawn and caught, 2 to be drawn with the
+                                   drain buffer
+Deadlock detector           2      to be drawn when the unit is built
+Reconfiguration controller  4      to be drawn when the unit is built
+==========================  =====  ===========================================
+
+Not yet run
+-----------
+
+Line and branch coverage (Verilator), formal proofs (SymbiYosys) and the
+layout flow have not been set up. The testbenches build in Verilator, but no
+coverage figure has been measured.
