@@ -883,14 +883,19 @@ module agr_link_tb;
     check_stays_down(3 * cfg.link_down_timeout);
   endtask
 
-  task automatic test_down_timeout();
+  // no good word arrives, with nothing unacknowledged so that no replay runs: either nothing
+  // arrives at all, or words keep arriving damaged
+  task automatic down_without_good_words(bit damaged);
     longint unsigned last_good;
 
-    // nothing arrives at all, with nothing unacknowledged so that no replay runs
     queue_random(40, 40);
     wait_settled();
     cycles(rng.below(cfg.heartbeat));
-    to_dut.cut = 1'b1;
+    if (damaged) begin
+      to_dut.corrupt_all = 1'b1;
+    end else begin
+      to_dut.cut = 1'b1;
+    end
     cycles(Latency + 1);
     last_good = dut_last_good;
     expect_down(FaultTimeout, last_good, last_good + cfg.link_down_timeout - 1,
@@ -898,19 +903,12 @@ module agr_link_tb;
     check_stays_down(100);
   endtask
 
-  task automatic test_down_damaged();
-    longint unsigned last_good;
+  task automatic test_down_timeout();
+    down_without_good_words(1'b0);
+  endtask
 
-    // words keep arriving but none is good
-    queue_random(40, 40);
-    wait_settled();
-    cycles(rng.below(cfg.heartbeat));
-    to_dut.corrupt_all = 1'b1;
-    cycles(Latency + 1);
-    last_good = dut_last_good;
-    expect_down(FaultTimeout, last_good, last_good + cfg.link_down_timeout - 1,
-                last_good + cfg.link_down_timeout + 4);
-    check_stays_down(100);
+  task automatic test_down_damaged();
+    down_without_good_words(1'b1);
   endtask
 
   task automatic test_down_replay();
