@@ -54,8 +54,8 @@ built to reconfigure around link and node faults without stopping traffic.
   counters and interrupt.
 
 The port-level specification is `doc/interface.rst`, the design is described in
-`doc/architecture.rst`, and the review of the plan is in
-`doc/design_review.rst`.
+`doc/architecture.rst`, the review of the plan is in `doc/design_review.rst`,
+and the benches, models and mutants are described in `doc/verification.rst`.
 
 ## Building and testing
 
@@ -116,6 +116,13 @@ Other weaknesses found by tests and review:
   entry only in cycles without a new head on the same input, so back-to-back
   single-flit packets on that input can delay it without bound.
 - Table entry parity is written and read back but not checked on routing reads.
+- A held packet is sent without downstream credit on any port that is not
+  live. A port also stops being live when software sets its dimension's size
+  to one while the link is up, and flits sent then can overrun the neighbour's
+  buffer.
+- `rtl/input/agr_input_unit.sv` (about 840 lines) and `rtl/csr/agr_csr.sv`
+  (about 900 lines) are longer than the team's limit for one module and are
+  still to be split.
 - The event log takes one entry per cycle round robin over its sources, so
   entries of different sources are not in arrival order. The time stamp in
   `EVENT_DATA3` orders them.
