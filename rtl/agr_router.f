@@ -17,6 +17,8 @@ alloc/agr_sw_alloc.sv
 xbar/agr_xbar.sv
 xbar/agr_output_unit.sv
 alloc/agr_switch.sv
+csr/agr_counters.sv
+csr/agr_event_log.sv
 csr/agr_csr.sv
 inject/agr_inject.sv
 eject/agr_eject.sv

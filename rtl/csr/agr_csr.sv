@@ -49,22 +49,14 @@ module agr_csr
 
   localparam int unsigned DataWidth = ApbDataWidth;
   localparam int unsigned CounterWidth = Cfg.CounterWidth;
-  localparam int unsigned LogDepth = Cfg.EventDepth;
-  localparam int unsigned LogPtrWidth = $clog2(LogDepth);
-  localparam int unsigned LogCountWidth = LogPtrWidth + 1;
-  localparam int unsigned SourceWidth = $clog2(NumEventSrcs);
-  localparam int unsigned TimeWidth = 32;
+  localparam int unsigned LogCountWidth = $clog2(Cfg.EventDepth) + 1;
   localparam int unsigned LostWidth = 16;
   localparam int unsigned NumIrqs = 16;
   localparam int unsigned PairWidth = NodeWidth - 1;
   localparam int unsigned RingBaseLow = 9;
-  localparam int unsigned NodeSumWidth = $clog2(NumNodeCountSrcs + 1);
-  localparam int unsigned LostSumWidth = $clog2(NumEventSrcs + 1);
 
   typedef logic [DataWidth-1:0] data_t;
   typedef logic [CounterWidth-1:0] counter_t;
-  typedef logic [LogPtrWidth-1:0] log_ptr_t;
-  typedef logic [LogCountWidth-1:0] log_count_t;
 
   typedef enum logic [5:0] {
     SelNone,
@@ -112,23 +104,6 @@ module agr_csr
     logic [2:0] port;
     logic [2:0] index;
   } decode_t;
-
-  typedef struct packed {
-    logic [TimeWidth-1:0]  time_stamp;
-    agr_route_word_t       header;
-    logic [6:0]            info;
-    logic [EpochWidth-1:0] epoch;
-    logic [PortWidth-1:0]  port;
-    agr_event_kind_e       kind;
-  } hold_entry_t;
-
-  // one log entry as stored
-  typedef struct packed {
-    logic [SourceWidth-1:0] source;
-    hold_entry_t            event_data;
-  } log_entry_t;
-
-  localparam int unsigned LogWidth = $bits(log_entry_t);
 
   typedef enum logic [1:0] {
     ReadbackIdle,
@@ -261,33 +236,16 @@ module agr_csr
   logic [NumTorusPorts-1:0] fault_q;
 
   // counters
-  logic [NumPorts-1:0][NumPortCounters-1:0] port_pulse_q;
-  counter_t [NumPorts-1:0][NumPortCounters-1:0] port_counter_q;
-  logic [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_pulse_q;
-  counter_t [NumNodeCounters-1:0] node_counter_q;
+  counter_t [NumPorts-1:0][NumPortCounters-1:0] port_counter;
+  counter_t [NumNodeCounters-1:0] node_counter;
 
   // event log
-  logic [NumEventSrcs-1:0] hold_valid_q;
-  hold_entry_t [NumEventSrcs-1:0] hold_q;
-  logic [NumEventSrcs-1:0] arrival;
-  logic [NumEventSrcs-1:0] lost;
-  logic [NumEventSrcs-1:0] lost_q;
-  logic [NumEventSrcs-1:0] log_request;
-  logic [NumEventSrcs-1:0] masked_request;
-  logic [NumEventSrcs-1:0] grant;
-  logic [NumEventSrcs-1:0] rr_mask_q;
-  logic log_push;
   logic log_pop;
-  logic log_read;
-  log_entry_t log_in;
-  log_entry_t log_out;
-  log_ptr_t log_write_ptr_q;
-  log_ptr_t log_read_ptr_q;
-  log_count_t log_count_q;
-  logic [LostWidth-1:0] lost_count_q;
-  logic [LostSumWidth-1:0] lost_sum;
-  logic [LostWidth:0] lost_next;
-  logic [TimeWidth-1:0] time_q;
+  logic lost_clear;
+  logic [LogCountWidth-1:0] log_count;
+  data_t [3:0] log_entry;
+  logic [LostWidth-1:0] lost_count;
+  logic lost;
 
   // interrupts
   logic [NumIrqs-1:0] irq_status_q;
@@ -314,7 +272,7 @@ module agr_csr
       if (apb_req_i.psel) begin
         decode_q <= decode(apb_req_i.paddr);
         strobe_error_q <= apb_req_i.pwrite && apb_req_i.pstrb != '1;
-        log_nonempty_q <= log_count_q != '0;
+        log_nonempty_q <= log_count != '0;
       end
     end
   end
@@ -549,182 +507,40 @@ module agr_csr
   assign ring_slots_o = ring_slots_q;
 
   // counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_pulse_q <= '0;
-      node_pulse_q <= '0;
-    end else begin
-      port_pulse_q <= port_count_i;
-      node_pulse_q <= node_count_i;
-    end
-  end
-
-  for (genvar port = 0; port < NumPorts; port++) begin : g_port_counter
-    for (genvar index = 0; index < NumPortCounters; index++) begin : g_index
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          port_counter_q[port][index] <= '0;
-        end else if (port_pulse_q[port][index]) begin
-          port_counter_q[port][index] <= port_counter_q[port][index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar index = 0; index < NumNodeCounters; index++) begin : g_node_counter
-    logic [NodeSumWidth-1:0] pulses;
-
-    always_comb begin
-      pulses = '0;
-      for (int source = 0; source < NumNodeCountSrcs; source++) begin
-        pulses = pulses + NodeSumWidth'(node_pulse_q[source][index]);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        node_counter_q[index] <= '0;
-      end else begin
-        node_counter_q[index] <= node_counter_q[index] + CounterWidth'(pulses);
-      end
-    end
-  end
-
-  // event holding registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      time_q <= '0;
-    end else begin
-      time_q <= time_q + 1'b1;
-    end
-  end
-
-  for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold
-    assign arrival[source] = event_i[source].valid;
-    assign lost[source] = arrival[source] && hold_valid_q[source] && !grant[source];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_valid_q[source] <= 1'b0;
-      end else if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
-        hold_valid_q[source] <= 1'b1;
-      end else if (grant[source]) begin
-        hold_valid_q[source] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
-        hold_q[source] <= '{
-            time_stamp: time_q,
-            header: event_i[source].header,
-            info: event_i[source].info,
-            epoch: event_i[source].epoch,
-            port: event_i[source].port,
-            kind: event_i[source].kind
-        };
-      end
-    end
-  end
-
-  // one entry into the log per cycle, round robin over the sources
-  assign log_request = (log_count_q < log_count_t'(LogDepth)) ? hold_valid_q : '0;
-  assign masked_request = log_request & rr_mask_q;
-  assign grant = (|masked_request) ? masked_request & (~masked_request + NumEventSrcs'(1)) :
-      log_request & (~log_request + NumEventSrcs'(1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_mask_q <= '1;
-    end else if (|grant) begin
-      // sources after the granted one go first next time
-      rr_mask_q <= ~((grant << 1) - NumEventSrcs'(1));
-    end
-  end
-
-  always_comb begin
-    log_in = '0;
-    for (int source = 0; source < NumEventSrcs; source++) begin
-      if (grant[source]) begin
-        log_in.source = log_in.source | SourceWidth'(source);
-        log_in.event_data = log_in.event_data | hold_q[source];
-      end
-    end
-  end
-
-  assign log_push = |grant;
-
-  // an empty log is not read, because its read entry may be written in the same cycle
-  assign log_read = apb_req_i.psel && log_count_q != '0;
-  assign log_pop  = write_done && decode_q.sel == SelEventPop && log_count_q != '0;
-
-  agr_ram_1r1w #(
-      .Depth(LogDepth),
-      .Width(LogWidth)
-  ) u_log (
-      .clk_i  (clk_i),
-      .we_i   (log_push),
-      .waddr_i(log_write_ptr_q),
-      .wdata_i(log_in),
-      .re_i   (log_read),
-      .raddr_i(log_read_ptr_q),
-      .rdata_o(log_out)
+  agr_counters #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .port_count_i  (port_count_i),
+      .node_count_i  (node_count_i),
+      .port_counter_o(port_counter),
+      .node_counter_o(node_counter)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_write_ptr_q <= '0;
-      log_read_ptr_q <= '0;
-      log_count_q <= '0;
-    end else begin
-      if (log_push) begin
-        log_write_ptr_q <= log_write_ptr_q + LogPtrWidth'(1);
-      end
-      if (log_pop) begin
-        log_read_ptr_q <= log_read_ptr_q + LogPtrWidth'(1);
-      end
-      if (log_push && !log_pop) begin
-        log_count_q <= log_count_q + LogCountWidth'(1);
-      end else if (log_pop && !log_push) begin
-        log_count_q <= log_count_q - LogCountWidth'(1);
-      end
-    end
-  end
+  // event log
+  assign log_pop = write_done && decode_q.sel == SelEventPop;
+  assign lost_clear = write_done && decode_q.sel == SelEventLost;
 
-  // lost events, registered to keep the arbiter out of the count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_q <= '0;
-    end else begin
-      lost_q <= lost;
-    end
-  end
-
-  always_comb begin
-    lost_sum = '0;
-    for (int source = 0; source < NumEventSrcs; source++) begin
-      lost_sum = lost_sum + LostSumWidth'(lost_q[source]);
-    end
-  end
-
-  assign lost_next = {1'b0, lost_count_q} + (LostWidth + 1)'(lost_sum);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_count_q <= '0;
-    end else if (write_done && decode_q.sel == SelEventLost) begin
-      lost_count_q <= LostWidth'(lost_sum);
-    end else if (lost_next[LostWidth]) begin
-      lost_count_q <= '1;
-    end else begin
-      lost_count_q <= lost_next[LostWidth-1:0];
-    end
-  end
+  agr_event_log #(
+      .Cfg(Cfg)
+  ) u_event_log (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .event_i     (event_i),
+      .read_i      (apb_req_i.psel),
+      .pop_i       (log_pop),
+      .lost_clear_i(lost_clear),
+      .count_o     (log_count),
+      .entry_o     (log_entry),
+      .lost_count_o(lost_count),
+      .lost_o      (lost)
+  );
 
   // interrupts
   always_comb begin
     irq_set = '0;
-    irq_set[0] = |lost_q;
+    irq_set[0] = lost;
     for (int source = 0; source < NumEventSrcs; source++) begin
       for (int kind = 1; kind < NumIrqs; kind++) begin
         if (event_i[source].valid && event_i[source].kind == agr_event_kind_e'(kind)) begin
@@ -793,22 +609,11 @@ module agr_csr
         rdata[17] = begin_refused;
         rdata[29:24] = active_info.up_dirs;
       end
-      SelEventCount: rdata = data_t'(log_count_q);
-      SelEventLost:  rdata = data_t'(lost_count_q);
+      SelEventCount: rdata = data_t'(log_count);
+      SelEventLost:  rdata = data_t'(lost_count);
       SelEventData: begin
         if (log_nonempty_q) begin
-          unique case (decode_q.index[1:0])
-            2'd0: begin
-              rdata[3:0] = log_out.event_data.kind;
-              rdata[6:4] = log_out.event_data.port;
-              rdata[9:8] = log_out.event_data.epoch;
-              rdata[22:16] = log_out.event_data.info;
-              rdata[24+:SourceWidth] = log_out.source;
-            end
-            2'd1: rdata = log_out.event_data.header[31:0];
-            2'd2: rdata = log_out.event_data.header[63:32];
-            default: rdata = log_out.event_data.time_stamp;
-          endcase
+          rdata = log_entry[decode_q.index[1:0]];
         end
       end
       SelIrqStatus:  rdata = data_t'(irq_status_q);
@@ -817,7 +622,7 @@ module agr_csr
         for (int port = 0; port < NumPorts; port++) begin
           for (int index = 0; index < NumPortCounters; index++) begin
             if (decode_q.port == 3'(port) && decode_q.index == 3'(index)) begin
-              rdata = data_t'(port_counter_q[port][index]);
+              rdata = data_t'(port_counter[port][index]);
             end
           end
         end
@@ -825,7 +630,7 @@ module agr_csr
       SelNodeCounter: begin
         for (int index = 0; index < NumNodeCounters; index++) begin
           if (decode_q.index == 3'(index)) begin
-            rdata = data_t'(node_counter_q[index]);
+            rdata = data_t'(node_counter[index]);
           end
         end
       end
@@ -846,16 +651,8 @@ module agr_csr
   end
 
   // assertions
-  initial begin
-    assert (LogDepth >= 2 && (1 << LogPtrWidth) == LogDepth)
-    else $fatal(1, "agr_csr needs a power-of-two event log depth");
-    assert (CounterWidth >= 1 && CounterWidth <= DataWidth)
-    else $fatal(1, "agr_csr counters must fit a data word");
-  end
-
   logic transfer_open;
   logic [5:0] table_strobes;
-  logic log_overrun;
   logic [1:0] response_flags;
 
   assign transfer_open = apb_req_i.psel && !transfer_done;
@@ -867,8 +664,6 @@ module agr_csr
     table_write_valid_q,
     table_readback_q
   };
-  assign log_overrun = log_count_q > log_count_t'(LogDepth) ||
-      (log_push && log_count_q == log_count_t'(LogDepth));
 
   assign response_flags = {apb_rsp_o.pready, apb_rsp_o.pslverr};
 
@@ -886,8 +681,6 @@ module agr_csr
   assert property (transfer_open |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
   a_readback_only_when_waiting :
   assert property (table_readback_valid_i |-> readback_state_q == ReadbackWait);
-  a_log_bounds :
-  assert property (!log_overrun);
   a_one_table_strobe :
   assert property ($onehot0(table_strobes));
   a_response_known :

@@ -1,0 +1,239 @@
+module agr_event_log
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    localparam int unsigned LogCountWidth = $clog2(Cfg.EventDepth) + 1,
+    localparam int unsigned LostWidth = 16,
+    localparam int unsigned NumEntryWords = 4
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  agr_event_t [ NumEventSrcs-1:0]                   event_i,
+    input  logic                                             read_i,
+    input  logic                                             pop_i,
+    input  logic                                             lost_clear_i,
+    output logic       [LogCountWidth-1:0]                   count_o,
+    output logic       [NumEntryWords-1:0][ApbDataWidth-1:0] entry_o,
+    output logic       [    LostWidth-1:0]                   lost_count_o,
+    output logic                                             lost_o
+);
+
+  localparam int unsigned LogDepth = Cfg.EventDepth;
+  localparam int unsigned LogPtrWidth = $clog2(LogDepth);
+  localparam int unsigned SourceWidth = $clog2(NumEventSrcs);
+  localparam int unsigned TimeWidth = 32;
+  localparam int unsigned LostSumWidth = $clog2(NumEventSrcs + 1);
+
+  typedef logic [LogPtrWidth-1:0] log_ptr_t;
+  typedef logic [LogCountWidth-1:0] log_count_t;
+
+  typedef struct packed {
+    logic [TimeWidth-1:0]  time_stamp;
+    agr_route_word_t       header;
+    logic [6:0]            info;
+    logic [EpochWidth-1:0] epoch;
+    logic [PortWidth-1:0]  port;
+    agr_event_kind_e       kind;
+  } hold_entry_t;
+
+  // one log entry as stored
+  typedef struct packed {
+    logic [SourceWidth-1:0] source;
+    hold_entry_t            event_data;
+  } log_entry_t;
+
+  localparam int unsigned LogWidth = $bits(log_entry_t);
+
+  logic [NumEventSrcs-1:0] hold_valid_q;
+  hold_entry_t [NumEventSrcs-1:0] hold_q;
+  logic [NumEventSrcs-1:0] arrival;
+  logic [NumEventSrcs-1:0] lost;
+  logic [NumEventSrcs-1:0] lost_q;
+  logic [NumEventSrcs-1:0] log_request;
+  logic [NumEventSrcs-1:0] masked_request;
+  logic [NumEventSrcs-1:0] grant;
+  logic [NumEventSrcs-1:0] rr_mask_q;
+  logic log_push;
+  logic log_pop;
+  logic log_read;
+  log_entry_t log_in;
+  log_entry_t log_out;
+  log_ptr_t log_write_ptr_q;
+  log_ptr_t log_read_ptr_q;
+  log_count_t log_count_q;
+  logic [LostWidth-1:0] lost_count_q;
+  logic [LostSumWidth-1:0] lost_sum;
+  logic [LostWidth:0] lost_next;
+  logic [TimeWidth-1:0] time_q;
+
+  // event holding registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold
+    assign arrival[source] = event_i[source].valid;
+    assign lost[source] = arrival[source] && hold_valid_q[source] && !grant[source];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[source] <= 1'b0;
+      end else if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
+        hold_valid_q[source] <= 1'b1;
+      end else if (grant[source]) begin
+        hold_valid_q[source] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
+        hold_q[source] <= '{
+            time_stamp: time_q,
+            header: event_i[source].header,
+            info: event_i[source].info,
+            epoch: event_i[source].epoch,
+            port: event_i[source].port,
+            kind: event_i[source].kind
+        };
+      end
+    end
+  end
+
+  // one entry into the log per cycle, round robin over the sources
+  assign log_request = (log_count_q < log_count_t'(LogDepth)) ? hold_valid_q : '0;
+  assign masked_request = log_request & rr_mask_q;
+  assign grant = (|masked_request) ? masked_request & (~masked_request + NumEventSrcs'(1)) :
+      log_request & (~log_request + NumEventSrcs'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '1;
+    end else if (|grant) begin
+      // sources after the granted one go first next time
+      rr_mask_q <= ~((grant << 1) - NumEventSrcs'(1));
+    end
+  end
+
+  always_comb begin
+    log_in = '0;
+    for (int source = 0; source < NumEventSrcs; source++) begin
+      if (grant[source]) begin
+        log_in.source = log_in.source | SourceWidth'(source);
+        log_in.event_data = log_in.event_data | hold_q[source];
+      end
+    end
+  end
+
+  assign log_push = |grant;
+
+  // an empty log is not read, because its read entry may be written in the same cycle
+  assign log_read = read_i && log_count_q != '0;
+  assign log_pop  = pop_i && log_count_q != '0;
+
+  agr_ram_1r1w #(
+      .Depth(LogDepth),
+      .Width(LogWidth)
+  ) u_log (
+      .clk_i  (clk_i),
+      .we_i   (log_push),
+      .waddr_i(log_write_ptr_q),
+      .wdata_i(log_in),
+      .re_i   (log_read),
+      .raddr_i(log_read_ptr_q),
+      .rdata_o(log_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_write_ptr_q <= '0;
+      log_read_ptr_q <= '0;
+      log_count_q <= '0;
+    end else begin
+      if (log_push) begin
+        log_write_ptr_q <= log_write_ptr_q + LogPtrWidth'(1);
+      end
+      if (log_pop) begin
+        log_read_ptr_q <= log_read_ptr_q + LogPtrWidth'(1);
+      end
+      if (log_push && !log_pop) begin
+        log_count_q <= log_count_q + LogCountWidth'(1);
+      end else if (log_pop && !log_push) begin
+        log_count_q <= log_count_q - LogCountWidth'(1);
+      end
+    end
+  end
+
+  // lost events, registered to keep the arbiter out of the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost;
+    end
+  end
+
+  always_comb begin
+    lost_sum = '0;
+    for (int source = 0; source < NumEventSrcs; source++) begin
+      lost_sum = lost_sum + LostSumWidth'(lost_q[source]);
+    end
+  end
+
+  assign lost_next = {1'b0, lost_count_q} + (LostWidth + 1)'(lost_sum);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_count_q <= '0;
+    end else if (lost_clear_i) begin
+      lost_count_q <= LostWidth'(lost_sum);
+    end else if (lost_next[LostWidth]) begin
+      lost_count_q <= '1;
+    end else begin
+      lost_count_q <= lost_next[LostWidth-1:0];
+    end
+  end
+
+  // entry as read over the bus
+  always_comb begin
+    entry_o = '0;
+    entry_o[0][3:0] = log_out.event_data.kind;
+    entry_o[0][6:4] = log_out.event_data.port;
+    entry_o[0][9:8] = log_out.event_data.epoch;
+    entry_o[0][22:16] = log_out.event_data.info;
+    entry_o[0][24+:SourceWidth] = log_out.source;
+    entry_o[1] = log_out.event_data.header[31:0];
+    entry_o[2] = log_out.event_data.header[63:32];
+    entry_o[3] = log_out.event_data.time_stamp;
+  end
+
+  assign count_o = log_count_q;
+  assign lost_count_o = lost_count_q;
+  assign lost_o = |lost_q;
+
+  // assertions
+  initial begin
+    assert (LogDepth >= 2 && (1 << LogPtrWidth) == LogDepth)
+    else $fatal(1, "agr_event_log needs a power-of-two depth");
+  end
+
+  logic log_overrun;
+
+  assign log_overrun = log_count_q > log_count_t'(LogDepth) ||
+      (log_push && log_count_q == log_count_t'(LogDepth));
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the reset only disables the checks, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_log_bounds :
+  assert property (!log_overrun);
+
+endmodule
