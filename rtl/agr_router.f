@@ -10,6 +10,7 @@ link/agr_link_tx.sv
 link/agr_link_rx.sv
 link/agr_link.sv
 route/agr_route_compute.sv
+input/agr_input_buffer.sv
 input/agr_input_unit.sv
 table/agr_table_mgr.sv
 alloc/agr_vc_alloc.sv

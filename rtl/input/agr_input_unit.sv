@@ -106,23 +106,15 @@ module agr_input_unit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // shared buffer storage
-  addr_t                                             next_q               [Depth];
-  logic            [           1:0]                  ftype_q              [Depth];
-  head_route_t                                       store_q              [Depth];
-  logic            [     Depth-1:0]                  store_reroute_q;
-
-  // free list
-  addr_t                                             free_list_q          [Depth];
-  addr_t                                             free_pop_ptr_q;
-  addr_t                                             free_push_ptr_q;
-  count_t                                            free_count_q;
-  logic                                              release_q;
-  addr_t                                             release_addr_q;
+  // shared buffer
+  addr_t           [    NumVcs-1:0]                  second_addr;
+  addr_t           [    NumVcs-1:0]                  second_next;
+  logic            [    NumVcs-1:0][1:0]             second_ftype;
+  logic            [    NumVcs-1:0]                  nonempty;
+  count_t                                            free_count;
+  logic                                              releasing;
 
   // channel state
-  addr_t           [    NumVcs-1:0]                  tail_q;
-  addr_t           [    NumVcs-1:0]                  tail_d;
   logic            [    NumVcs-1:0]                  open_q;
   logic            [    NumVcs-1:0]                  open_d;
   logic            [    NumVcs-1:0]                  cut_q;
@@ -206,7 +198,6 @@ module agr_input_unit
   assign write_vc = rx_flit_i.vc;
   assign write_head = is_head(rx_flit_i.ftype);
   assign write_tail = is_tail(rx_flit_i.ftype);
-  assign write_addr = free_list_q[free_pop_ptr_q];
   assign arrival_word = rx_flit_i.data[RouteWordWidth-1:0];
 
   // route compute, shared by arriving heads and reroutes
@@ -293,15 +284,18 @@ module agr_input_unit
     read_addr  = front_padded[grant_i.vc];
   end
 
-  // route of the entry that moved up to second place in the last cycle
-  assign fetched = store_q[channel_q[fetch_vc_q].second];
-  assign fetched_reroute = store_reroute_q[channel_q[fetch_vc_q].second];
+  // entries behind the front
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      nonempty[v] = channel_q[v].nonempty;
+      second_addr[v] = channel_q[v].second;
+    end
+  end
 
   // write side per channel
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       push[v]   = write_valid && write_vc == VcWidth'(v);
-      tail_d[v] = push[v] ? write_addr : tail_q[v];
       open_d[v] = push[v] ? !write_tail : open_q[v];
       cut_d[v]  = cut_q[v] && !cut_log[v];
       if (link_down_i && open_d[v]) begin
@@ -379,7 +373,7 @@ module agr_input_unit
           outcome.front = front_from_write ? write_addr :
             front_from_second ? channel_q[v].second : channel_q[v].front;
           outcome.second = second_from_write ? write_addr :
-          second_from_list ? next_q[channel_q[v].second] : channel_q[v].second;
+          second_from_list ? second_next[v] : channel_q[v].second;
 
           fetch_case[v] = second_from_list;
 
@@ -399,8 +393,8 @@ module agr_input_unit
             front_route = arrival_info;
             front_reroute = swap;
           end else if (front_from_second) begin
-            front_head = ftype_q[channel_q[v].second][0];
-            outcome.front_tail = ftype_q[channel_q[v].second][1];
+            front_head = second_ftype[v][0];
+            outcome.front_tail = second_ftype[v][1];
             front_route = second_route;
             front_reroute = second_reroute || swap;
           end else begin
@@ -514,7 +508,6 @@ module agr_input_unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       channel_q <= '0;
-      tail_q <= '0;
       open_q <= '0;
       cut_q <= '0;
       header_q <= '0;
@@ -524,7 +517,6 @@ module agr_input_unit
       reread_vc_q <= '0;
     end else begin
       channel_q <= channel_d;
-      tail_q <= tail_d;
       open_q <= open_d;
       cut_q <= cut_d;
       if (write_valid && write_head) begin
@@ -537,77 +529,38 @@ module agr_input_unit
     end
   end
 
-  // links, flit types and head routes, written before they are read
-  always_ff @(posedge clk_i) begin
-    if (write_valid) begin
-      ftype_q[write_addr] <= rx_flit_i.ftype;
-      if (channel_q[write_vc].nonempty) begin
-        next_q[tail_q[write_vc]] <= write_addr;
-      end
-      if (write_head) begin
-        store_q[write_addr] <= arrival_info;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_reroute_q <= '0;
-    end else if (swap) begin
-      store_reroute_q <= '1;
-    end else if (write_valid) begin
-      store_reroute_q[write_addr] <= 1'b0;
-    end
-  end
-
-  // free list
-  // a read slot goes back on the list and into the count one cycle after its grant, to keep
-  // the late grant off them; the credit loop keeps every new flit out of the slot for far
-  // longer than that cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= 1'b0;
-      release_addr_q <= '0;
-    end else begin
-      release_q <= read_valid;
-      release_addr_q <= read_addr;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Depth; i++) begin
-        free_list_q[i] <= addr_t'(i);
-      end
-      free_pop_ptr_q <= '0;
-      free_push_ptr_q <= '0;
-      free_count_q <= count_t'(Depth);
-    end else begin
-      if (release_q) begin
-        free_list_q[free_push_ptr_q] <= release_addr_q;
-        free_push_ptr_q <= (free_push_ptr_q == addr_t'(Depth - 1)) ? '0 : free_push_ptr_q + 1'b1;
-      end
-      if (write_valid) begin
-        free_pop_ptr_q <= (free_pop_ptr_q == addr_t'(Depth - 1)) ? '0 : free_pop_ptr_q + 1'b1;
-      end
-      free_count_q <= free_count_q - count_t'(write_valid) + count_t'(release_q);
-    end
-  end
-
-  // flit buffer
+  // shared buffer and free list
   assign write_slot = '{poison: rx_flit_i.poison, ftype: rx_flit_i.ftype, data: rx_flit_i.data};
 
-  agr_ram_1r1w #(
-      .Depth(Depth),
-      .Width($bits(slot_t))
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (write_valid),
-      .waddr_i(write_addr),
-      .wdata_i(write_slot),
-      .re_i   (read_valid),
-      .raddr_i(read_addr),
-      .rdata_o(read_slot)
+  agr_input_buffer #(
+      .Cfg    (Cfg),
+      .addr_t (addr_t),
+      .count_t(count_t),
+      .route_t(head_route_t),
+      .slot_t (slot_t)
+  ) u_input_buffer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .swap_i         (swap),
+      .write_valid_i  (write_valid),
+      .write_vc_i     (write_vc),
+      .write_head_i   (write_head),
+      .write_ftype_i  (rx_flit_i.ftype),
+      .write_slot_i   (write_slot),
+      .write_route_i  (arrival_info),
+      .nonempty_i     (nonempty),
+      .write_addr_o   (write_addr),
+      .second_i       (second_addr),
+      .second_next_o  (second_next),
+      .second_ftype_o (second_ftype),
+      .fetch_addr_i   (second_addr[fetch_vc_q]),
+      .fetch_route_o  (fetched),
+      .fetch_reroute_o(fetched_reroute),
+      .read_valid_i   (read_valid),
+      .read_addr_i    (read_addr),
+      .read_slot_o    (read_slot),
+      .free_count_o   (free_count),
+      .release_o      (releasing)
   );
 
   // departure record for cycle 3
@@ -702,7 +655,7 @@ module agr_input_unit
     end
   end
 
-  assign empty_o = free_count_q == count_t'(Depth) && !poisoned;
+  assign empty_o = free_count == count_t'(Depth) && !poisoned;
 
   // requests from registered state
   always_comb begin
@@ -770,9 +723,6 @@ module agr_input_unit
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
 
-  assert property (write_valid |-> free_count_q != '0)
-  else $error("agr_input_unit: flit arrived with the buffer full");
-
   assert property (grant_i.valid |-> grant_i.vc < VcWidth'(NumVcs) && alloc_req_o[grant_i.vc].valid)
   else $error("agr_input_unit: grant to a channel that did not request");
 
@@ -797,7 +747,7 @@ module agr_input_unit
 
   count_t buffered;
   always_comb begin
-    buffered = free_count_q + count_t'(release_q);
+    buffered = free_count + count_t'(releasing);
     for (int v = 0; v < NumVcs; v++) begin
       buffered += channel_q[v].count;
     end
