@@ -80,11 +80,13 @@ versions, are listed in `tools/README.rst`.
 | Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_pair latency) |
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
 | Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors) |
-| Clock at the ASAP7 slow corner | 400 MHz | met, worst slack +105 ps, 264,378 cells | `make synth` |
+| Clock at the ASAP7 slow corner | 400 MHz | met, worst slack +90 ps, 263,857 cells | `make synth` |
 
 The slack is from synthesis with estimated wires and ideal clocks. Across
 synthesis runs during timing closure it moved between -108 ps and +105 ps with
-small RTL changes, so the margin is thin. Layout (`make pnr`) has not been run.
+small RTL changes, even with changes away from the worst path (from the link
+transmitter's ready through allocation into the input unit's channel state),
+so the margin is thin. Layout (`make pnr`) has not been run.
 The escape-entry, flood-time and throughput targets need units that are not
 built yet and have not been measured.
 
@@ -120,9 +122,10 @@ Other weaknesses found by tests and review:
   live. A port also stops being live when software sets its dimension's size
   to one while the link is up, and flits sent then can overrun the neighbour's
   buffer.
-- `rtl/input/agr_input_unit.sv` (about 840 lines) and `rtl/csr/agr_csr.sv`
-  (about 900 lines) are longer than the team's limit for one module and are
-  still to be split.
+- `rtl/input/agr_input_unit.sv` still holds about 700 lines of logic, over
+  the team's limit of about 600 for one module. A deeper split that moved the
+  grant handling and header rewrite out cost 12 ps of slack at the slow corner
+  and waits for a fix of the grant path.
 - The event log takes one entry per cycle round robin over its sources, so
   entries of different sources are not in arrival order. The time stamp in
   `EVENT_DATA3` orders them.
