@@ -1154,6 +1154,11 @@ Register map
      - RO
      - 0x00000000
      - bank states and epochs
+   * - 0x0118
+     - ``TABLE_EPOCH``
+     - RO
+     - 0x00000000
+     - 8-bit epoch numbers of both banks
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1325,9 +1330,9 @@ Table registers
      - ``FINISH``
      - end writing, the bank becomes ready
    * - ``TABLE_CTRL``
-     - 5:4
+     - 15:8
      - ``EPOCH``
-     - epoch of the new table, used with ``BEGIN``
+     - epoch number of the new table, used with ``BEGIN``
    * - ``TABLE_DIRS``
      - 5:0
      - ``UP``
@@ -1345,9 +1350,17 @@ Table registers
      - ``ENTRY1``
      - entry 2 ``PAIR`` + 1
    * - ``COMMIT``
-     - 1:0
+     - 7:0
      - ``EPOCH``
-     - epoch to commit
+     - epoch number to commit
+   * - ``TABLE_EPOCH``
+     - 7:0
+     - ``ACTIVE_EPOCH``
+     - epoch number of the active bank
+   * - ``TABLE_EPOCH``
+     - 15:8
+     - ``OTHER_EPOCH``
+     - epoch number of the other bank
 
 ``TABLE_DIRS`` reads the up directions of the bank that is not active.
 
@@ -1391,13 +1404,13 @@ Table registers
        is not written first
    * - 5:4
      - ``ACTIVE_EPOCH``
-     - epoch of the active bank
+     - low two bits of the active bank's epoch number
    * - 9:8
      - ``OTHER_STATE``
      - state of the other bank, 0 idle, 1 writing, 2 ready
    * - 13:12
      - ``OTHER_EPOCH``
-     - epoch of the other bank
+     - low two bits of the other bank's epoch number
    * - 16
      - ``COMMIT_REFUSED``
      - the last commit was refused, cleared by an accepted commit
@@ -1525,7 +1538,7 @@ After reset the first table is written into bank 1. A table is written and
 committed as follows.
 
 #. Write ``TABLE_CTRL`` with ``BEGIN`` and the new epoch, which must be the
-   active epoch plus one (modulo 4) once a table is active. The inactive bank
+   active epoch number plus one (modulo 256) once a table is active. The inactive bank
    enters the writing state with that epoch, its up directions are cleared and
    ``TABLE_ADDR`` is set to zero.
 #. Write ``TABLE_DIRS`` before the first entry, because the drain flags are
@@ -1616,9 +1629,9 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - ``PORT``
      - port of the event
    * - ``EVENT_DATA0``
-     - 9:8
+     - 15:8
      - ``EPOCH``
-     - epoch of the event
+     - epoch number of the event, or the 2-bit epoch of the header it carries
    * - ``EVENT_DATA0``
      - 22:16
      - ``INFO``
@@ -1955,22 +1968,22 @@ Control packets are single flits on channel 0, a notice or an acknowledgment.
    * - 2
      - ``spare``
      - zero
-   * - 4:3
+   * - 10:3
      - ``epoch``
-     - epoch of the notice
-   * - 16:5
+     - epoch number of the notice
+   * - 22:11
      - ``origin``
      - node that declared the fault
-   * - 19:17
+   * - 25:23
      - ``origin_port``
      - its port that went down
-   * - 21:20
+   * - 27:26
      - ``fault``
      - 0 loss of signal, 1 time-out, 2 replay limit, 3 software
-   * - 29:22
+   * - 35:28
      - ``last_seq``
      - last sequence number the origin accepted on the failed link
-   * - 255:30
+   * - 255:36
      - reserved
      - zero
 

@@ -47,7 +47,7 @@ class agr_tb_table_programmer;
   task start(int unsigned epoch, output bit accepted);
     logic [31:0] status;
     accepted = agr_model_node_begin(int'(node), int'(epoch)) == 0;
-    apb.write(RegTableCtrl, 32'h1 | (32'(epoch) << 4));
+    apb.write(RegTableCtrl, 32'h1 | (32'(epoch) << 8));
     apb.read(RegTableStatus, status);
     if (status[17] == accepted) begin
       fail_at_cycle($sformatf(
@@ -118,7 +118,7 @@ class agr_tb_table_programmer;
   task finish_table(int unsigned epoch);
     void'(agr_model_node_finish(int'(node)));
     apb.write(RegTableCtrl, 32'h2);
-    apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'(epoch) << 12), 32'h0000_3300);
+    apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'(epoch & 3) << 12), 32'h0000_3300);
   endtask
 
   task load(int unsigned epoch);
@@ -149,7 +149,7 @@ class agr_tb_table_programmer;
                     ));
     end
     if (active >= 0) begin
-      logic [31:0] expected = 32'h1 | (32'(active) << 4) | (32'(agr_model_up_dirs(
+      logic [31:0] expected = 32'h1 | (32'(active & 3) << 4) | (32'(agr_model_up_dirs(
           active, int'(node)
       )) << 24);
       if ((status & 32'h3F00_0031) !== expected) begin

@@ -20,12 +20,12 @@ module agr_csr
     input  agr_link_status_t [   NumTorusPorts-1:0]                      link_status_i,
     output agr_table_write_t                                             table_write_o,
     output logic                                                         table_begin_o,
-    output logic             [      EpochWidth-1:0]                      table_begin_epoch_o,
+    output agr_epoch_t                                                   table_begin_epoch_o,
     output logic                                                         table_dirs_valid_o,
     output logic             [   NumTorusPorts-1:0]                      table_dirs_o,
     output logic                                                         table_finish_o,
     output logic                                                         table_commit_o,
-    output logic             [      EpochWidth-1:0]                      table_commit_epoch_o,
+    output agr_epoch_t                                                   table_commit_epoch_o,
     input  logic                                                         table_commit_done_i,
     input  logic                                                         table_commit_refused_i,
     input  logic                                                         table_begin_refused_i,
@@ -84,6 +84,7 @@ module agr_csr
     SelTableData,
     SelCommit,
     SelTableStatus,
+    SelTableEpoch,
     SelEventCount,
     SelEventPop,
     SelEventLost,
@@ -139,6 +140,7 @@ module agr_csr
       RegTableData:       result.sel = SelTableData;
       RegCommit:          result.sel = SelCommit;
       RegTableStatus:     result.sel = SelTableStatus;
+      RegTableEpoch:      result.sel = SelTableEpoch;
       RegEventCount:      result.sel = SelEventCount;
       RegEventPop:        result.sel = SelEventPop;
       RegEventLost:       result.sel = SelEventLost;
@@ -229,7 +231,7 @@ module agr_csr
   logic table_finish_q;
   logic table_dirs_valid_q;
   logic table_commit_q;
-  logic [EpochWidth-1:0] table_epoch_q;
+  agr_epoch_t table_epoch_q;
   logic [NumTorusPorts-1:0] table_dirs_q;
   logic table_readback_q;
   logic [NumTorusPorts-1:0] retrain_q;
@@ -427,8 +429,8 @@ module agr_csr
   always_ff @(posedge clk_i) begin
     if (write_done) begin
       unique case (decode_q.sel)
-        SelTableCtrl: table_epoch_q <= wdata[5:4];
-        SelCommit:    table_epoch_q <= wdata[EpochWidth-1:0];
+        SelTableCtrl: table_epoch_q <= wdata[15:8];
+        SelCommit:    table_epoch_q <= wdata[EpochNumWidth-1:0];
         SelTableDirs: table_dirs_q <= wdata[NumTorusPorts-1:0];
         SelTableData: begin
           table_write_pair_q <= table_addr_q;
@@ -599,12 +601,16 @@ module agr_csr
       SelTableData: begin
         rdata = {6'b0, readback_data_q[1], 6'b0, readback_data_q[0]};
       end
+      SelTableEpoch: begin
+        rdata[7:0]  = active_info.epoch;
+        rdata[15:8] = shadow_info.epoch;
+      end
       SelTableStatus: begin
         rdata[0] = active_info.state == BankActive;
         rdata[1] = table_state_i.active_bank;
-        rdata[5:4] = active_info.epoch;
+        rdata[5:4] = active_info.epoch[EpochWidth-1:0];
         rdata[9:8] = shadow_info.state;
-        rdata[13:12] = shadow_info.epoch;
+        rdata[13:12] = shadow_info.epoch[EpochWidth-1:0];
         rdata[16] = commit_refused;
         rdata[17] = begin_refused;
         rdata[29:24] = active_info.up_dirs;

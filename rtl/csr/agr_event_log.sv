@@ -31,7 +31,7 @@ module agr_event_log
     logic [TimeWidth-1:0]  time_stamp;
     agr_route_word_t       header;
     logic [6:0]            info;
-    logic [EpochWidth-1:0] epoch;
+    agr_epoch_t epoch;
     logic [PortWidth-1:0]  port;
     agr_event_kind_e       kind;
   } hold_entry_t;
@@ -202,7 +202,7 @@ module agr_event_log
     entry_o = '0;
     entry_o[0][3:0] = log_out.event_data.kind;
     entry_o[0][6:4] = log_out.event_data.port;
-    entry_o[0][9:8] = log_out.event_data.epoch;
+    entry_o[0][15:8] = log_out.event_data.epoch;
     entry_o[0][22:16] = log_out.event_data.info;
     entry_o[0][24+:SourceWidth] = log_out.source;
     entry_o[1] = log_out.event_data.header[31:0];

@@ -217,7 +217,7 @@ module agr_eject
         event_o.valid  <= 1'b1;
         event_o.kind   <= EventPoisonDrop;
         event_o.port   <= PortNode;
-        event_o.epoch  <= header_now.epoch;
+        event_o.epoch  <= agr_epoch_t'(header_now.epoch);
         event_o.info   <= 7'(packet_flits_q) + 7'd1;
         event_o.header <= header_now;
       end

@@ -209,7 +209,7 @@ module agr_inject
     stamp.dst = routing_packet_q.dst;
     stamp.src = cfg_i.node;
     stamp.length = routing_packet_q.length;
-    stamp.epoch = table_state_i.bank[table_state_i.active_bank].epoch;
+    stamp.epoch = table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0];
   end
 
   agr_route_compute u_route (
@@ -406,7 +406,7 @@ module agr_inject
         event_o.valid  <= 1'b1;
         event_o.kind   <= send_discard_q ? EventUnreachable : EventDrain;
         event_o.port   <= PortNode;
-        event_o.epoch  <= send_word_q.epoch;
+        event_o.epoch  <= agr_epoch_t'(send_word_q.epoch);
         event_o.header <= send_word_q;
       end else if (drop_pending_q) begin
         event_o.valid  <= 1'b1;

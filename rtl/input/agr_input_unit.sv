@@ -694,7 +694,7 @@ module agr_input_unit
         event_o.valid <= 1'b1;
         event_o.kind <= departure_q.discarded ? EventUnreachable : EventDrain;
         event_o.port <= PortWidth'(Port);
-        event_o.epoch <= departure_word.epoch;
+        event_o.epoch <= agr_epoch_t'(departure_word.epoch);
         event_o.info <= {3'b000, departure_q.stale, departure_q.vc};
         event_o.header <= departure_word;
         count_o[NodeCountUnreachable] <= departure_q.discarded;
@@ -705,7 +705,7 @@ module agr_input_unit
             event_o.valid  <= 1'b1;
             event_o.kind   <= EventCut;
             event_o.port   <= PortWidth'(Port);
-            event_o.epoch  <= header_q[v].epoch;
+            event_o.epoch  <= agr_epoch_t'(header_q[v].epoch);
             event_o.info   <= 7'(v);
             event_o.header <= header_q[v];
           end

@@ -16,6 +16,7 @@ package agr_pkg;
   localparam int unsigned MaxPacketFlits = 9;
   localparam int unsigned LengthWidth = 4;
   localparam int unsigned EpochWidth = 2;
+  localparam int unsigned EpochNumWidth = 8;
   localparam int unsigned MisrouteWidth = 3;
 
   // link word
@@ -69,6 +70,9 @@ package agr_pkg;
     ProtocolFaSel    = 2'd3
   } agr_protocol_e;
 
+  // epoch numbers of the controller, tables and registers, headers carry the low bits
+  typedef logic [EpochNumWidth-1:0] agr_epoch_t;
+
   typedef struct packed {
     logic [CoordWidth-1:0] z;
     logic [CoordWidth-1:0] y;
@@ -113,12 +117,12 @@ package agr_pkg;
   } agr_fault_kind_e;
 
   typedef struct packed {
-    logic [FlitWidth-31:0] reserved;
+    logic [FlitWidth-37:0] reserved;
     logic [SeqWidth-1:0]   last_seq;
     agr_fault_kind_e       fault;
     logic [PortWidth-1:0]  origin_port;
     agr_node_t             origin;
-    logic [EpochWidth-1:0] epoch;
+    agr_epoch_t            epoch;
     logic                  spare;
     agr_control_kind_e     kind;
   } agr_control_flit_t;
@@ -182,7 +186,7 @@ package agr_pkg;
 
   typedef struct packed {
     agr_bank_state_e          state;
-    logic [EpochWidth-1:0]    epoch;
+    agr_epoch_t               epoch;
     logic [NumTorusPorts-1:0] up_dirs;
   } agr_bank_info_t;
 
@@ -268,7 +272,15 @@ package agr_pkg;
     logic [TimeoutWidth-1:0]  throttle_rate;
     logic [TimeoutWidth-1:0]  throttle_burst;
     logic [NumTorusPorts-1:0] link_enable;
+    logic [TimeoutWidth-1:0]  drain_high_water;
   } agr_csr_cfg_t;
+
+  // reconfiguration window, from the controller to the inputs and the injection unit
+  typedef struct packed {
+    logic          open;
+    agr_protocol_e protocol;
+    agr_epoch_t    pending;
+  } agr_window_t;
 
   // event log
   typedef enum logic [3:0] {
@@ -294,7 +306,7 @@ package agr_pkg;
     logic                  valid;
     agr_event_kind_e       kind;
     logic [PortWidth-1:0]  port;
-    logic [EpochWidth-1:0] epoch;
+    agr_epoch_t            epoch;
     logic [6:0]            info;
     agr_route_word_t       header;
   } agr_event_t;
@@ -421,6 +433,8 @@ package agr_pkg;
     int unsigned DrainDepth;
     int unsigned EventDepth;
     int unsigned CounterWidth;
+    int unsigned RecordDepth;
+    int unsigned DrainFlits;
   } agr_cfg_t;
 
   localparam agr_cfg_t AgrDefaultCfg = '{
@@ -434,7 +448,9 @@ package agr_pkg;
       EjectDepth: 32,
       DrainDepth: 512,
       EventDepth: 64,
-      CounterWidth: 32
+      CounterWidth: 32,
+      RecordDepth: 32,
+      DrainFlits: 3072
   };
 
   // register map, byte addresses
@@ -462,6 +478,8 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegTableData = 16'h010C;
   localparam logic [ApbAddrWidth-1:0] RegCommit = 16'h0110;
   localparam logic [ApbAddrWidth-1:0] RegTableStatus = 16'h0114;
+  localparam logic [ApbAddrWidth-1:0] RegTableEpoch = 16'h0118;
+  localparam logic [ApbAddrWidth-1:0] RegWindow = 16'h011C;
   localparam logic [ApbAddrWidth-1:0] RegEventCount = 16'h0200;
   localparam logic [ApbAddrWidth-1:0] RegEventPop = 16'h0204;
   localparam logic [ApbAddrWidth-1:0] RegEventLost = 16'h0208;

@@ -85,10 +85,10 @@ module agr_route_compute
   // table selection by epoch
   assign active_bank = table_state_i.active_bank;
   assign table_valid = table_state_i.bank[active_bank].state == BankActive;
-  assign active_epoch = table_state_i.bank[active_bank].epoch;
+  assign active_epoch = table_state_i.bank[active_bank].epoch[EpochWidth-1:0];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    assign bank_holds[bank] = table_state_i.bank[bank].epoch == word_i.epoch &&
+    assign bank_holds[bank] = table_state_i.bank[bank].epoch[EpochWidth-1:0] == word_i.epoch &&
         (table_state_i.bank[bank].state == BankActive ||
          table_state_i.bank[bank].state == BankReady);
   end

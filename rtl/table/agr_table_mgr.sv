@@ -10,12 +10,12 @@ module agr_table_mgr
     output agr_table_state_t                           state_o,
     input  agr_table_write_t                           write_i,
     input  logic                                       begin_i,
-    input  logic             [    EpochWidth-1:0]      begin_epoch_i,
+    input  agr_epoch_t                                 begin_epoch_i,
     input  logic                                       dirs_valid_i,
     input  logic             [ NumTorusPorts-1:0]      dirs_i,
     input  logic                                       finish_i,
     input  logic                                       commit_i,
-    input  logic             [    EpochWidth-1:0]      commit_epoch_i,
+    input  agr_epoch_t                                 commit_epoch_i,
     output logic                                       commit_done_o,
     output logic                                       commit_refused_o,
     output logic                                       begin_refused_o,
@@ -48,7 +48,7 @@ module agr_table_mgr
   logic [NumTorusPorts-1:0] shadow_dirs;
   logic commit_accept;
   logic begin_accept;
-  logic [EpochWidth-1:0] next_epoch;
+  agr_epoch_t next_epoch;
 
   logic write_valid_q;
   logic write_bank_q;
@@ -80,7 +80,7 @@ module agr_table_mgr
   assign shadow_dirs = state_q.bank[shadow_bank].up_dirs;
 
   // epochs are never skipped, so a new table always carries the active epoch plus one
-  assign next_epoch = state_q.bank[active_bank].epoch + EpochWidth'(1);
+  assign next_epoch = state_q.bank[active_bank].epoch + EpochNumWidth'(1);
   assign begin_accept = begin_i && (!active_valid || begin_epoch_i == next_epoch);
 
   assign commit_accept = commit_i && state_q.bank[shadow_bank].state == BankReady &&
@@ -249,7 +249,7 @@ module agr_table_mgr
         event_q.valid <= 1'b1;
         event_q.kind  <= EventBeginRefused;
         event_q.epoch <= begin_epoch_i;
-        event_q.info  <= 7'(state_q.bank[active_bank].epoch);
+        event_q.info  <= state_q.bank[active_bank].epoch[6:0];
       end
       if (commit_i) begin
         event_q.valid <= 1'b1;
@@ -259,7 +259,7 @@ module agr_table_mgr
           event_q.info <= 7'(shadow_bank);
         end else begin
           event_q.kind <= EventCommitRefused;
-          event_q.info <= 7'({state_q.bank[shadow_bank].epoch, state_q.bank[shadow_bank].state});
+          event_q.info <= {state_q.bank[shadow_bank].epoch[4:0], state_q.bank[shadow_bank].state};
         end
       end
     end

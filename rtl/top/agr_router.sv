@@ -61,18 +61,29 @@ module agr_router
         cfg.dim_last[CoordWidth*Dim+:CoordWidth] != '0;
   end
 
+  // between the reconfiguration controller, the links, the inputs, injection and drain
+  // verilator lint_off UNUSEDSIGNAL
+  agr_window_t window;
+  logic [NumTorusPorts-1:0] link_declare;
+  logic [NumTorusPorts-1:0] far_notice;
+  logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq;
+  logic reinject_valid;
+  agr_flit_t reinject_flit;
+  logic reinject_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
   // tables
   agr_table_read_t [NumTableCopies-1:0] table_read;
   agr_table_entry_t [NumTableCopies-1:0][1:0] table_entry;
   agr_table_state_t table_state;
   agr_table_write_t table_write;
   logic table_begin;
-  logic [EpochWidth-1:0] table_begin_epoch;
+  agr_epoch_t table_begin_epoch;
   logic table_dirs_valid;
   logic [NumTorusPorts-1:0] table_dirs;
   logic table_finish;
   logic table_commit;
-  logic [EpochWidth-1:0] table_commit_epoch;
+  agr_epoch_t table_commit_epoch;
   logic table_commit_done;
   logic table_commit_refused;
   logic table_begin_refused;
@@ -246,6 +257,15 @@ module agr_router
 
   assign port_count[PortNode] = node_port_count;
   assign port_count[PortService] = service_port_count;
+
+  // held inactive until the controller and the drain unit drive them
+  assign window = '0;
+  assign link_declare = '0;
+  assign far_notice = '0;
+  assign far_seq = '0;
+  assign reinject_valid = 1'b0;
+  assign reinject_flit = '0;
+  assign reinject_ready = 1'b0;
 
   assign node_count[NodeCountSrcDrain] = '0;
   assign events[EventSrcDrain] = '0;
