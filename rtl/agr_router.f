@@ -23,4 +23,7 @@ csr/agr_event_log.sv
 csr/agr_csr.sv
 inject/agr_inject.sv
 eject/agr_eject.sv
+reconfig/agr_reconfig_record.sv
+reconfig/agr_reconfig_send.sv
+reconfig/agr_reconfig.sv
 top/agr_router.sv

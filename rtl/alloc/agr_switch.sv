@@ -28,7 +28,9 @@ module agr_switch
     input  logic                                                         eject_credit_i,
     output logic                                                         drain_valid_o,
     output flit_t                                                        drain_flit_o,
-    input  logic                                                         drain_credit_i
+    input  logic                                                         drain_credit_i,
+    // channel 0 of every torus output free with a credit, for the controller's requests
+    output logic         [NumTorusPorts-1:0]                             control_avail_o
 );
 
   localparam int unsigned NumClasses = 5;
@@ -199,6 +201,12 @@ module agr_switch
   assign eject_flit_o = port_flit[PortNode];
   assign drain_valid_o = port_valid[PortService];
   assign drain_flit_o = port_flit[PortService];
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      control_avail_o[p] = avail[p][VcControl];
+    end
+  end
 
   // port ranking by free adaptive credits, ties to the lower port
   always_comb begin

@@ -38,6 +38,8 @@ module agr_csr
     input  agr_table_state_t                                             table_state_i,
     // verilator lint_on UNUSEDSIGNAL
     input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
+    input  logic             [                 4:0]                      event_dropped_i,
+    input  agr_window_t                                                  window_i,
     input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
     input  logic             [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
     output logic             [    AxiAddrWidth-1:0]                      ring_base_o,
@@ -85,6 +87,7 @@ module agr_csr
     SelCommit,
     SelTableStatus,
     SelTableEpoch,
+    SelWindow,
     SelEventCount,
     SelEventPop,
     SelEventLost,
@@ -141,6 +144,7 @@ module agr_csr
       RegCommit:          result.sel = SelCommit;
       RegTableStatus:     result.sel = SelTableStatus;
       RegTableEpoch:      result.sel = SelTableEpoch;
+      RegWindow:          result.sel = SelWindow;
       RegEventCount:      result.sel = SelEventCount;
       RegEventPop:        result.sel = SelEventPop;
       RegEventLost:       result.sel = SelEventLost;
@@ -530,6 +534,7 @@ module agr_csr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .event_i     (event_i),
+      .dropped_i   (event_dropped_i),
       .read_i      (apb_req_i.psel),
       .pop_i       (log_pop),
       .lost_clear_i(lost_clear),
@@ -604,6 +609,11 @@ module agr_csr
       SelTableEpoch: begin
         rdata[7:0]  = active_info.epoch;
         rdata[15:8] = shadow_info.epoch;
+      end
+      SelWindow: begin
+        rdata[0] = window_i.open;
+        rdata[5:4] = window_i.protocol;
+        rdata[15:8] = window_i.pending;
       end
       SelTableStatus: begin
         rdata[0] = active_info.state == BankActive;

@@ -9,6 +9,8 @@ module agr_event_log
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  agr_event_t [ NumEventSrcs-1:0]                   event_i,
+    // events a source dropped before they reached the log
+    input  logic       [              4:0]                   dropped_i,
     input  logic                                             read_i,
     input  logic                                             pop_i,
     input  logic                                             lost_clear_i,
@@ -168,11 +170,15 @@ module agr_event_log
   end
 
   // lost events, registered to keep the arbiter out of the count
+  logic [4:0] dropped_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= '0;
+      dropped_q <= '0;
     end else begin
       lost_q <= lost;
+      dropped_q <= dropped_i;
     end
   end
 
@@ -183,13 +189,13 @@ module agr_event_log
     end
   end
 
-  assign lost_next = {1'b0, lost_count_q} + (LostWidth + 1)'(lost_sum);
+  assign lost_next = {1'b0, lost_count_q} + (LostWidth + 1)'(lost_sum) + (LostWidth + 1)'(dropped_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_count_q <= '0;
     end else if (lost_clear_i) begin
-      lost_count_q <= LostWidth'(lost_sum);
+      lost_count_q <= LostWidth'(lost_sum) + LostWidth'(dropped_q);
     end else if (lost_next[LostWidth]) begin
       lost_count_q <= '1;
     end else begin
@@ -212,7 +218,7 @@ module agr_event_log
 
   assign count_o = log_count_q;
   assign lost_count_o = lost_count_q;
-  assign lost_o = |lost_q;
+  assign lost_o = |lost_q || dropped_q != '0;
 
   // assertions
   initial begin

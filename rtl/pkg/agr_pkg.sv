@@ -127,6 +127,15 @@ package agr_pkg;
     agr_control_kind_e     kind;
   } agr_control_flit_t;
 
+  // notice fields kept by the reconfiguration controller
+  typedef struct packed {
+    logic [SeqWidth-1:0]  last_seq;
+    agr_fault_kind_e      fault;
+    logic [PortWidth-1:0] origin_port;
+    agr_node_t            origin;
+    agr_epoch_t           epoch;
+  } agr_notice_t;
+
   // link training field of the link word
   typedef enum logic [1:0] {
     TrainUp    = 2'd0,

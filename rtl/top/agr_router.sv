@@ -50,10 +50,7 @@ module agr_router
   agr_link_status_t [NumTorusPorts-1:0] link_status;
   logic [NumTorusPorts-1:0] live_ports;
 
-  // the fault declarations go to the reconfiguration controller, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
   logic [NumTorusPorts-1:0] fault_declare;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_live
     localparam int unsigned Dim = p / 2;
@@ -106,9 +103,11 @@ module agr_router
   logic eject_credit;
   logic drain_valid;
 
-  // grant 7 belongs to the reconfiguration controller and the drain channel carries no data yet
-  // verilator lint_off UNUSEDSIGNAL
   agr_grant_t [NumPorts-1:0] grant;
+  logic [NumTorusPorts-1:0] control_avail;
+
+  // the drain channel carries no data yet
+  // verilator lint_off UNUSEDSIGNAL
   agr_flit_t drain_flit;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -127,12 +126,9 @@ module agr_router
   logic [NumTorusPorts-1:0] rx_empty;
   logic [NumTorusPorts-1:0] link_down;
 
-  // notices and sequence numbers feed the reconfiguration controller, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
   logic [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq;
   logic [NumTorusPorts-1:0] control_valid;
   agr_flit_t [NumTorusPorts-1:0] control_flit;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
     agr_link #(
@@ -239,10 +235,36 @@ module agr_router
   assign alloc_req[PortNode][0] = inject_alloc_req;
   assign alloc_req[PortNode][NumVcs-1:1] = '0;
 
-  // service port, with no reconfiguration controller or drain buffer behind it yet
-  assign alloc_req[PortService] = '0;
+  // service port, the reconfiguration controller on input 7
+  logic [4:0] control_events_dropped;
 
-  assign xbar_in[PortService] = '0;
+  agr_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .table_state_i  (table_state),
+      .live_ports_i   (live_ports),
+      .link_status_i  (link_status),
+      .link_down_i    (link_down),
+      .last_rx_seq_i  (last_rx_seq),
+      .fault_declare_i(fault_declare),
+      .link_declare_o (link_declare),
+      .far_notice_o   (far_notice),
+      .far_seq_o      (far_seq),
+      .control_valid_i(control_valid),
+      .control_flit_i (control_flit),
+      .control_avail_i(control_avail),
+      .alloc_req_o    (alloc_req[PortService][0]),
+      .grant_i        (grant[PortService]),
+      .xbar_o         (xbar_in[PortService]),
+      .window_o       (window),
+      .event_o        (events[EventSrcControl]),
+      .event_lost_o   (control_events_dropped)
+  );
+
+  assign alloc_req[PortService][NumVcs-1:1] = '0;
   assign ring_req_o = '0;
 
   // drained and discarded packets are counted where they leave their input, so the
@@ -259,17 +281,12 @@ module agr_router
   assign port_count[PortService] = service_port_count;
 
   // held inactive until the controller and the drain unit drive them
-  assign window = '0;
-  assign link_declare = '0;
-  assign far_notice = '0;
-  assign far_seq = '0;
   assign reinject_valid = 1'b0;
   assign reinject_flit = '0;
   assign reinject_ready = 1'b0;
 
   assign node_count[NodeCountSrcDrain] = '0;
   assign events[EventSrcDrain] = '0;
-  assign events[EventSrcControl] = '0;
 
   // switch
   agr_switch #(
@@ -293,7 +310,8 @@ module agr_router
       .eject_credit_i (eject_credit),
       .drain_valid_o  (drain_valid),
       .drain_flit_o   (drain_flit),
-      .drain_credit_i (drain_valid)
+      .drain_credit_i (drain_valid),
+      .control_avail_o(control_avail)
   );
 
   // table manager
@@ -360,6 +378,8 @@ module agr_router
       .table_readback_i      (table_readback_entry),
       .table_state_i         (table_state),
       .event_i               (events),
+      .event_dropped_i       (control_events_dropped),
+      .window_i              (window),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
       .ring_base_o           (ring_base),
@@ -378,9 +398,6 @@ module agr_router
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
-
-  assert property (!grant[PortService].valid)
-  else $error("agr_router: grant to the service input, which never requests");
 
   assert property (grant[PortNode].valid |-> grant[PortNode].vc == '0)
   else $error("agr_router: grant to a node input channel other than 0");

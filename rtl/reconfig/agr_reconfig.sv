@@ -1,0 +1,622 @@
+module agr_reconfig
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter type req_t = agr_alloc_req_t,
+    parameter type grant_t = agr_grant_t,
+    parameter type xbar_in_t = agr_xbar_in_t,
+    parameter type flit_t = agr_flit_t,
+    localparam int unsigned LostWidth = 5
+) (
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    // only the coordinates, torus size, protocol and resend time-out are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  agr_csr_cfg_t                                        cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_off UNUSEDSIGNAL
+    // the swap pulse is for the input units only
+    input  agr_table_state_t                                    table_state_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // links
+    input  logic             [NumTorusPorts-1:0]                live_ports_i,
+    input  agr_link_status_t [NumTorusPorts-1:0]                link_status_i,
+    input  logic             [NumTorusPorts-1:0]                link_down_i,
+    input  logic             [NumTorusPorts-1:0][ SeqWidth-1:0] last_rx_seq_i,
+    input  logic             [NumTorusPorts-1:0]                fault_declare_i,
+    output logic             [NumTorusPorts-1:0]                link_declare_o,
+    output logic             [NumTorusPorts-1:0]                far_notice_o,
+    output logic             [NumTorusPorts-1:0][ SeqWidth-1:0] far_seq_o,
+    // control flits of the torus inputs, stage 1
+    input  logic             [NumTorusPorts-1:0]                control_valid_i,
+    input  flit_t            [NumTorusPorts-1:0]                control_flit_i,
+    // input 7 of the switch
+    input  logic             [NumTorusPorts-1:0]                control_avail_i,
+    output req_t                                                alloc_req_o,
+    input  grant_t                                              grant_i,
+    output xbar_in_t                                            xbar_o,
+    // window, events
+    output agr_window_t                                         window_o,
+    output agr_event_t                                          event_o,
+    output logic             [LostWidth-1:0]                    event_lost_o
+);
+
+  localparam int unsigned NumNew = NumTorusPorts + 1;
+  localparam int unsigned DeclareSlot = NumTorusPorts;
+  localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
+
+  typedef enum logic [6:0] {
+    InfoDeclare     = 7'd0,
+    InfoNewNotice   = 7'd1,
+    InfoResend      = 7'd2,
+    InfoRecordFull  = 7'd3
+  } info_e;
+
+  // helpers, each reads only some bits of its argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
+    agr_epoch_t distance;
+    distance = epoch - reference;
+    return distance != '0 && !distance[EpochNumWidth-1];
+  endfunction
+
+  function automatic logic same_key(agr_notice_t a, agr_notice_t b);
+    return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
+  endfunction
+
+  function automatic agr_notice_t notice_of(agr_control_flit_t flit);
+    agr_notice_t notice;
+    notice.epoch = flit.epoch;
+    notice.origin = flit.origin;
+    notice.origin_port = flit.origin_port;
+    notice.fault = flit.fault;
+    notice.last_seq = flit.last_seq;
+    return notice;
+  endfunction
+
+  function automatic agr_route_word_t notice_word(agr_notice_t notice);
+    agr_control_flit_t flit;
+    flit = '0;
+    flit.kind = ControlNotice;
+    flit.epoch = notice.epoch;
+    flit.origin = notice.origin;
+    flit.origin_port = notice.origin_port;
+    flit.fault = notice.fault;
+    flit.last_seq = notice.last_seq;
+    return flit[RouteWordWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // epochs
+  agr_epoch_t active;
+  agr_epoch_t pending_q, pending_d;
+  agr_epoch_t pending;
+  agr_epoch_t pending_mid;
+  logic window_open;
+  agr_protocol_e protocol_q;
+  logic open_q;
+
+  assign active = table_state_i.bank[table_state_i.active_bank].epoch;
+  assign window_open = epoch_ahead(pending_q, active);
+  assign pending = window_open ? pending_q : active;
+
+  // neighbour on every port, with the torus wraparound
+  agr_node_t [NumTorusPorts-1:0] neighbour;
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_neighbour
+    localparam int unsigned Dim = p / 2;
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] last;
+    logic [CoordWidth-1:0] next;
+
+    assign coord = cfg_i.node[CoordWidth*Dim+:CoordWidth];
+    assign last  = cfg_i.dim_last[CoordWidth*Dim+:CoordWidth];
+
+    if (p % 2 == 0) begin : g_plus
+      assign next = (coord == last) ? '0 : coord + CoordWidth'(1);
+    end else begin : g_minus
+      assign next = (coord == '0) ? last : coord - CoordWidth'(1);
+    end
+
+    always_comb begin
+      neighbour[p] = cfg_i.node;
+      neighbour[p][CoordWidth*Dim+:CoordWidth] = next;
+    end
+  end
+
+  // arrivals
+  agr_control_flit_t [NumTorusPorts-1:0] arrival_flit;
+  agr_notice_t [NumTorusPorts-1:0] arrival;
+  logic [NumTorusPorts-1:0] arrival_notice;
+  logic [NumTorusPorts-1:0] arrival_ack;
+  logic [NumTorusPorts-1:0] arrival_ahead;
+  logic [NumTorusPorts-1:0] arrival_hit;
+  logic [NumTorusPorts-1:0] arrival_twin;
+  logic [NumTorusPorts-1:0] arrival_new;
+  logic [NumTorusPorts-1:0] arrival_seen;
+  logic [NumTorusPorts-1:0] arrival_old;
+  logic [NumTorusPorts-1:0] arrival_recorded;
+  logic [NumTorusPorts-1:0] arrival_full;
+  logic [NumTorusPorts-1:0] arrival_accepted;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_flit[p] = agr_control_flit_t'(control_flit_i[p].data);
+      arrival[p] = notice_of(arrival_flit[p]);
+      arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
+      arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
+      arrival_ahead[p] = epoch_ahead(arrival[p].epoch, active);
+      // a second copy in the same cycle counts as seen
+      arrival_twin[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        arrival_twin[p] |= arrival_notice[q] && same_key(arrival[q], arrival[p]);
+      end
+    end
+  end
+
+  assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
+  assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
+  assign arrival_old = arrival_notice & ~arrival_ahead;
+
+  // declarations
+  logic [NumTorusPorts-1:0] closed_q, closed_d;
+  logic [NumTorusPorts-1:0] closed;
+  logic [NumTorusPorts-1:0] declare_now;
+  logic [NumTorusPorts-1:0] declare_soft;
+  logic [NumTorusPorts-1:0] declare_far;
+  logic [NumTorusPorts-1:0] declare_link;
+  logic [NumTorusPorts-1:0] link_declare_q;
+  logic [NumTorusPorts-1:0] settle_q;
+  logic [NumTorusPorts-1:0] waiting_q, waiting_d;
+  logic [NumTorusPorts-1:0] up_q;
+  logic [NumTorusPorts-1:0] far_pending_q;
+  logic [NumTorusPorts-1:0] far_capture;
+  logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq_q;
+  agr_fault_kind_e [NumTorusPorts-1:0] fault_q;
+  logic [NumTorusPorts-1:0] fixed_q;
+  agr_epoch_t [NumTorusPorts-1:0] fixed_epoch_q;
+  logic [NumTorusPorts-1:0] far_done_q;
+  logic [NumTorusPorts-1:0][NumTorusPorts-1:0] names_far;
+  logic [NumTorusPorts-1:0] far_seen;
+  logic [NumTorusPorts-1:0] far_new;
+  agr_notice_t [NumTorusPorts-1:0] far_notice;
+
+  // the far end of local port l is the neighbour there, on the opposite port
+  always_comb begin
+    for (int l = 0; l < NumTorusPorts; l++) begin
+      far_seen[l] = 1'b0;
+      far_new[l] = 1'b0;
+      far_notice[l] = '0;
+      for (int p = NumTorusPorts - 1; p >= 0; p--) begin
+        names_far[p][l] = arrival[p].origin == neighbour[l] &&
+            arrival[p].origin_port == port_opposite(PortWidth'(l));
+        if (arrival_accepted[p] && names_far[p][l]) begin
+          far_seen[l] = 1'b1;
+          far_new[l] |= arrival_recorded[p];
+          far_notice[l] = arrival[p];
+        end
+      end
+    end
+  end
+
+  assign declare_link = link_down_i & ~closed_q;
+  assign declare_soft = fault_declare_i & ~closed_q & ~declare_link & live_ports_i;
+  assign declare_far = far_new & ~closed_q & ~declare_link & ~declare_soft & live_ports_i;
+  assign declare_now = declare_link | declare_soft | declare_far;
+  assign closed = closed_q | declare_now;
+
+  // a port closes at its declaration and opens again when its link comes up after training
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      closed_d[p] = closed[p] && !(link_status_i[p].up && !up_q[p]);
+    end
+  end
+
+  // The notice of a software or far-end declaration is recorded two cycles later, once the
+  // link is down and its last accepted sequence number can no longer move.
+  logic [NumTorusPorts-1:0] declare_ready;
+  logic [NumTorusPorts-1:0] declare_pick;
+  logic declare_valid;
+  logic declare_merge;
+  agr_notice_t declare_notice;
+  logic [NumTorusPorts-1:0] declare_ports;
+  logic [NumNew-1:0] alloc_ok;
+  logic declare_held;
+  logic declare_done;
+  logic full_logged_q;
+
+  assign declare_ready = waiting_q | settle_q | declare_link;
+  assign declare_pick = declare_ready & (~declare_ready + NumTorusPorts'(1));
+  assign declare_valid = |declare_ready;
+
+  // pending epoch after this cycle's new notices
+  always_comb begin
+    agr_epoch_t distance;
+    agr_epoch_t newest;
+    newest = pending - active;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      distance = arrival[p].epoch - active;
+      if (arrival_new[p] && distance > newest) begin
+        newest = distance;
+      end
+    end
+    pending_mid = active + newest;
+  end
+
+  always_comb begin
+    agr_fault_kind_e fault;
+    logic fixed;
+    agr_epoch_t fixed_epoch;
+    logic [PortWidth-1:0] port;
+    fault = FaultSoftware;
+    fixed = 1'b0;
+    fixed_epoch = '0;
+    port = '0;
+    for (int p = NumTorusPorts - 1; p >= 0; p--) begin
+      if (declare_pick[p]) begin
+        port = PortWidth'(p);
+        fault = waiting_q[p] ? fault_q[p] : link_status_i[p].cause;
+        fixed = waiting_q[p] && fixed_q[p];
+        fixed_epoch = fixed_epoch_q[p];
+      end
+    end
+    declare_merge = !fixed && pending_mid - active >= EpochNumWidth'(2);
+    declare_notice.epoch = fixed ? fixed_epoch :
+        declare_merge ? pending_mid : pending_mid + EpochNumWidth'(1);
+    declare_notice.origin = cfg_i.node;
+    declare_notice.origin_port = port;
+    declare_notice.fault = fault;
+    declare_notice.last_seq = last_rx_seq_i[port];
+    declare_ports = live_ports_i & ~closed & ~declare_pick;
+  end
+
+  assign declare_done = alloc_ok[DeclareSlot] || declare_held;
+
+  always_comb begin
+    waiting_d = declare_ready & closed;
+    if (declare_done) begin
+      waiting_d &= ~declare_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= '0;
+      link_declare_q <= '0;
+      settle_q <= '0;
+      waiting_q <= '0;
+      far_done_q <= '0;
+      far_pending_q <= '0;
+      up_q <= '0;
+      full_logged_q <= 1'b0;
+    end else begin
+      closed_q <= closed_d;
+      link_declare_q <= declare_soft | declare_far;
+      settle_q <= link_declare_q;
+      waiting_q <= waiting_d;
+      far_done_q <= (far_done_q | far_notice_o) & closed_d;
+      far_pending_q <= (far_pending_q | far_capture) & ~far_notice_o & closed_d;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        up_q[p] <= link_status_i[p].up;
+      end
+      if (declare_done) begin
+        full_logged_q <= 1'b0;
+      end else if (declare_valid) begin
+        full_logged_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (declare_now[p]) begin
+        fault_q[p] <= declare_link[p] ? link_status_i[p].cause : FaultSoftware;
+        fixed_q[p] <= declare_far[p];
+        fixed_epoch_q[p] <= far_notice[p].epoch;
+      end
+      if (far_capture[p]) begin
+        far_seq_q[p] <= far_notice[p].last_seq;
+      end
+    end
+  end
+
+  assign link_declare_o = link_declare_q;
+
+  // The far end's notice is passed on once per down episode, and only after the link has
+  // gone down, because a far-end declaration reaches the link a cycle later.
+  always_comb begin
+    for (int l = 0; l < NumTorusPorts; l++) begin
+      far_capture[l] = far_seen[l] && closed[l] && !far_done_q[l] && !far_pending_q[l];
+      far_notice_o[l] = far_pending_q[l] && !link_status_i[l].up && !link_declare_q[l];
+    end
+  end
+
+  assign far_seq_o = far_seq_q;
+
+  // record
+  logic [NumNew-1:0] alloc_valid;
+  agr_notice_t [NumNew-1:0] alloc_notice;
+  logic [NumNew-1:0][NumTorusPorts-1:0] alloc_ports;
+  logic [NumNew-1:0][NumTorusPorts-1:0] alloc_taken;
+  logic [NumNew-1:0][NumTorusPorts-1:0] alloc_queued;
+  logic [NumTorusPorts-1:0] ready_ports;
+  logic [NumTorusPorts-1:0] ack_seen;
+  logic [NumNew-1:0] lookup_hit;
+  logic record_valid;
+  agr_notice_t record_notice;
+  logic [NumTorusPorts-1:0] record_ports;
+  logic record_take;
+  logic [NumTorusPorts-1:0] expected_ports;
+  logic [NumTorusPorts-1:0] resend_ports;
+  logic [CountWidth-1:0] record_used;
+
+  assign ready_ports = control_avail_i & live_ports_i & ~closed;
+  assign ack_seen = arrival_ack & ~closed;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      alloc_valid[p] = arrival_new[p];
+      alloc_notice[p] = arrival[p];
+      alloc_ports[p] = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
+    end
+    alloc_valid[DeclareSlot] = declare_valid && !declare_held;
+    alloc_notice[DeclareSlot] = declare_notice;
+    alloc_ports[DeclareSlot] = declare_ports;
+    for (int k = 0; k < NumNew; k++) begin
+      alloc_queued[k] = alloc_ports[k] & ~alloc_taken[k];
+    end
+  end
+
+  assign arrival_hit = lookup_hit[NumTorusPorts-1:0];
+  assign declare_held = lookup_hit[DeclareSlot];
+  assign arrival_recorded = alloc_ok[NumTorusPorts-1:0];
+  assign arrival_full = arrival_new & ~arrival_recorded;
+  assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full;
+
+  agr_reconfig_record #(
+      .Cfg     (Cfg),
+      .NumAlloc(NumNew)
+  ) u_record (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active),
+      .lookup_i        ({declare_notice, arrival}),
+      .lookup_hit_o    (lookup_hit),
+      .ack_valid_i     (ack_seen),
+      .ack_i           (arrival),
+      .alloc_valid_i   (alloc_valid),
+      .alloc_notice_i  (alloc_notice),
+      .alloc_queued_i  (alloc_queued),
+      .alloc_expected_i(alloc_taken),
+      .alloc_ok_o      (alloc_ok),
+      .ready_ports_i   (ready_ports),
+      .select_valid_o  (record_valid),
+      .select_notice_o (record_notice),
+      .select_ports_o  (record_ports),
+      .take_i          (record_take),
+      .drop_ports_i    (declare_now),
+      .resend_ports_i  (resend_ports),
+      .expected_ports_o(expected_ports),
+      .used_o          (record_used)
+  );
+
+  // sending
+  logic [NumTorusPorts-1:0] ack_owed;
+  logic [NumTorusPorts-1:0] sent_ports;
+
+  assign ack_owed = arrival_notice & ~arrival_full & ~closed;
+
+  agr_reconfig_send #(
+      .req_t    (req_t),
+      .grant_t  (grant_t),
+      .xbar_in_t(xbar_in_t),
+      .NumNew   (NumNew)
+  ) u_send (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .resend_timeout_i(cfg_i.resend_timeout),
+      .live_ports_i    (live_ports_i),
+      .ready_ports_i   (ready_ports),
+      .closed_ports_i  (closed),
+      .declare_now_i   (declare_now),
+      .ack_owed_i      (ack_owed),
+      .ack_notice_i    (arrival),
+      .ack_seen_i      (ack_seen),
+      .record_valid_i  (record_valid),
+      .record_notice_i (record_notice),
+      .record_ports_i  (record_ports),
+      .record_take_o   (record_take),
+      .expected_ports_i(expected_ports),
+      .resend_ports_o  (resend_ports),
+      .new_valid_i     (alloc_ok),
+      .new_notice_i    (alloc_notice),
+      .new_ports_i     (alloc_ports),
+      .new_taken_o     (alloc_taken),
+      .alloc_req_o     (alloc_req_o),
+      .grant_i         (grant_i),
+      .xbar_o          (xbar_o),
+      .sent_ports_o    (sent_ports)
+  );
+
+  // window
+  always_comb begin
+    pending_d = pending_mid;
+    if (alloc_ok[DeclareSlot] && declare_notice.epoch - active > pending_mid - active) begin
+      pending_d = declare_notice.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      protocol_q <= ProtocolStatic;
+      open_q <= 1'b0;
+    end else begin
+      pending_q <= pending_d;
+      open_q <= window_open;
+      if (!window_open && epoch_ahead(pending_d, active)) begin
+        protocol_q <= cfg_i.protocol;
+      end
+    end
+  end
+
+  assign window_o = '{open: window_open, protocol: protocol_q, pending: pending};
+
+  // events, several per cycle into a short queue
+  localparam int unsigned NumCandidates = 2 * NumTorusPorts + 4;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned SlotWidth = $clog2(NumCandidates + 1);
+
+  agr_event_t [NumCandidates-1:0] candidate;
+
+  always_comb begin
+    candidate = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      candidate[p] = '{
+          valid: arrival_new[p],
+          kind: EventNotice,
+          port: PortWidth'(p),
+          epoch: arrival[p].epoch,
+          info: arrival_full[p] ? InfoRecordFull : InfoNewNotice,
+          header: notice_word(arrival[p])
+      };
+      candidate[NumTorusPorts+p] = '{
+          valid: resend_ports[p],
+          kind: EventNotice,
+          port: PortWidth'(p),
+          epoch: pending,
+          info: InfoResend,
+          header: '0
+      };
+    end
+    candidate[2*NumTorusPorts] = '{
+        valid: declare_valid && !declare_held && (alloc_ok[DeclareSlot] || !full_logged_q),
+        kind: EventNotice,
+        port: declare_notice.origin_port,
+        epoch: declare_notice.epoch,
+        info: alloc_ok[DeclareSlot] ? InfoDeclare : InfoRecordFull,
+        header: notice_word(declare_notice)
+    };
+    candidate[2*NumTorusPorts+1] = '{
+        valid: alloc_ok[DeclareSlot] && declare_merge,
+        kind: EventMerge,
+        port: declare_notice.origin_port,
+        epoch: declare_notice.epoch,
+        info: '0,
+        header: notice_word(declare_notice)
+    };
+    candidate[2*NumTorusPorts+2] = '{
+        valid: window_open && !open_q,
+        kind: EventWindowOpen,
+        port: '0,
+        epoch: pending,
+        info: 7'(protocol_q),
+        header: '0
+    };
+    candidate[2*NumTorusPorts+3] = '{
+        valid: !window_open && open_q,
+        kind: EventWindowClose,
+        port: '0,
+        epoch: active,
+        info: '0,
+        header: '0
+    };
+  end
+
+  agr_event_t [QueueDepth-1:0] queue_q;
+  logic [QueuePtrWidth-1:0] queue_head_q;
+  logic [QueuePtrWidth-1:0] queue_tail_q;
+  logic [QueueCountWidth-1:0] queue_count_q;
+  logic [NumCandidates-1:0][SlotWidth-1:0] slot;
+  logic [NumCandidates-1:0] stored;
+  logic [SlotWidth-1:0] pushed;
+  logic [SlotWidth-1:0] lost;
+  logic queue_pop;
+
+  assign queue_pop = queue_count_q != '0;
+
+  always_comb begin
+    logic [SlotWidth-1:0] space;
+    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
+    pushed = '0;
+    lost = '0;
+    for (int c = 0; c < NumCandidates; c++) begin
+      slot[c] = pushed;
+      stored[c] = candidate[c].valid && pushed < space;
+      pushed += SlotWidth'(stored[c]);
+      lost += SlotWidth'(candidate[c].valid && !stored[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q <= '0;
+      queue_tail_q <= '0;
+      queue_count_q <= '0;
+      event_o <= '0;
+      event_lost_o <= '0;
+    end else begin
+      queue_tail_q <= queue_tail_q + QueuePtrWidth'(pushed);
+      queue_head_q <= queue_head_q + QueuePtrWidth'(queue_pop);
+      queue_count_q <= queue_count_q + QueueCountWidth'(pushed) - QueueCountWidth'(queue_pop);
+      event_o <= queue_pop ? queue_q[queue_head_q] : '0;
+      event_lost_o <= lost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCandidates; c++) begin
+      if (stored[c]) begin
+        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= candidate[c];
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (queue_count_q <= QueueCountWidth'(QueueDepth))
+  else $error("agr_reconfig: event queue overrun");
+
+  assert property (record_used <= CountWidth'(Cfg.RecordDepth))
+  else $error("agr_reconfig: record over capacity");
+
+  assert property ((declare_soft & declare_far) == '0)
+  else $error("agr_reconfig: one port declared twice in a cycle");
+
+  assert property (xbar_o.valid |-> xbar_o.flit.vc == VcControl && xbar_o.flit.ftype == FlitHeadTail)
+  else $error("agr_reconfig: control flit off channel 0 or longer than one flit");
+
+  assert property ((sent_ports & ~control_avail_i) == '0)
+  else $error("agr_reconfig: control flit sent without channel-0 credit");
+
+  assert property ((sent_ports & closed) == '0)
+  else $error("agr_reconfig: control flit sent on a declared port");
+
+  assert property ($onehot0(declare_pick))
+  else $error("agr_reconfig: two declarations recorded in one cycle");
+
+  assert property ((link_declare_o & ~closed_q) == '0)
+  else $error("agr_reconfig: link declared without closing its port");
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_arrival_checks
+    // every control flit is taken in its cycle as exactly one kind
+    assert property (control_valid_i[p] |-> !$isunknown(arrival_flit[p].kind))
+    else $error("agr_reconfig: control flit of unknown kind");
+    assert property (control_valid_i[p] |-> $onehot0(
+        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}))
+    else $error("agr_reconfig: control flit taken in two ways");
+    assert property (arrival_notice[p] |-> $onehot({arrival_new[p], arrival_seen[p], arrival_old[p]}))
+    else $error("agr_reconfig: notice neither new, seen nor old");
+    assert property (far_notice_o[p] |=> !far_notice_o[p])
+    else $error("agr_reconfig: far notice longer than one cycle");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,304 @@
+module agr_reconfig_send
+  import agr_pkg::*;
+#(
+    parameter type notice_t = agr_notice_t,
+    parameter type req_t = agr_alloc_req_t,
+    parameter type grant_t = agr_grant_t,
+    parameter type xbar_in_t = agr_xbar_in_t,
+    parameter int unsigned NumNew = NumTorusPorts + 1,
+    parameter int unsigned AckDepth = 4
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic     [ TimeoutWidth-1:0]                resend_timeout_i,
+    input  logic     [NumTorusPorts-1:0]                live_ports_i,
+    // channel 0 free with a credit on a live port that is not declared
+    input  logic     [NumTorusPorts-1:0]                ready_ports_i,
+    // ports declared now or before
+    input  logic     [NumTorusPorts-1:0]                closed_ports_i,
+    input  logic     [NumTorusPorts-1:0]                declare_now_i,
+    // acknowledgments owed and received
+    input  logic     [NumTorusPorts-1:0]                ack_owed_i,
+    input  notice_t  [NumTorusPorts-1:0]                ack_notice_i,
+    input  logic     [NumTorusPorts-1:0]                ack_seen_i,
+    // oldest queued notice of the record
+    input  logic                                        record_valid_i,
+    input  notice_t                                     record_notice_i,
+    input  logic     [NumTorusPorts-1:0]                record_ports_i,
+    output logic                                        record_take_o,
+    input  logic     [NumTorusPorts-1:0]                expected_ports_i,
+    output logic     [NumTorusPorts-1:0]                resend_ports_o,
+    // notices recorded in this cycle, which may go out at once
+    input  logic     [       NumNew-1:0]                new_valid_i,
+    input  notice_t  [       NumNew-1:0]                new_notice_i,
+    input  logic     [       NumNew-1:0][NumTorusPorts-1:0] new_ports_i,
+    output logic     [       NumNew-1:0][NumTorusPorts-1:0] new_taken_o,
+    // input 7 of the switch
+    output req_t                                        alloc_req_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // a multicast grant names no single output, only its valid bit is used
+    input  grant_t                                      grant_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output xbar_in_t                                    xbar_o,
+    output logic     [NumTorusPorts-1:0]                sent_ports_o
+);
+
+  localparam int unsigned AckPtrWidth = $clog2(AckDepth);
+  localparam int unsigned AckCountWidth = $clog2(AckDepth + 1);
+
+  function automatic agr_control_flit_t control_flit(notice_t notice, agr_control_kind_e kind);
+    agr_control_flit_t flit;
+    flit = '0;
+    flit.kind = kind;
+    flit.epoch = notice.epoch;
+    flit.origin = notice.origin;
+    flit.origin_port = notice.origin_port;
+    flit.fault = notice.fault;
+    flit.last_seq = notice.last_seq;
+    return flit;
+  endfunction
+
+  // acknowledgments owed, one queue per port
+  notice_t [NumTorusPorts-1:0][AckDepth-1:0] ack_queue_q;
+  logic [NumTorusPorts-1:0][AckPtrWidth-1:0] ack_head_q;
+  logic [NumTorusPorts-1:0][AckPtrWidth-1:0] ack_tail_q;
+  logic [NumTorusPorts-1:0][AckCountWidth-1:0] ack_count_q;
+  logic [NumTorusPorts-1:0] ack_accepted;
+  logic [NumTorusPorts-1:0] ack_push;
+  logic [NumTorusPorts-1:0] ack_pop;
+  logic [NumTorusPorts-1:0] ack_waiting;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      ack_accepted[p] = ack_owed_i[p] && ack_count_q[p] != AckCountWidth'(AckDepth);
+      ack_push[p] = ack_accepted[p] && !declare_now_i[p];
+      ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_head_q  <= '0;
+      ack_tail_q  <= '0;
+      ack_count_q <= '0;
+    end else begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (declare_now_i[p]) begin
+          ack_head_q[p]  <= '0;
+          ack_tail_q[p]  <= '0;
+          ack_count_q[p] <= '0;
+        end else begin
+          if (ack_push[p]) begin
+            ack_tail_q[p] <= ack_tail_q[p] + AckPtrWidth'(1);
+          end
+          if (ack_pop[p]) begin
+            ack_head_q[p] <= ack_head_q[p] + AckPtrWidth'(1);
+          end
+          ack_count_q[p] <= ack_count_q[p] + AckCountWidth'(ack_push[p]) -
+              AckCountWidth'(ack_pop[p]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (ack_push[p]) begin
+        ack_queue_q[p][ack_tail_q[p]] <= ack_notice_i[p];
+      end
+    end
+  end
+
+  // round robin over ports with an acknowledgment to send
+  logic [NumTorusPorts-1:0] ack_mask_q;
+  logic [NumTorusPorts-1:0] ack_pick;
+
+  agr_rr_arbiter #(
+      .NumReq(NumTorusPorts)
+  ) u_ack_arbiter (
+      .req_i  (ack_waiting),
+      .mask_i (ack_mask_q),
+      .grant_o(ack_pick)
+  );
+
+  // first notice recorded in this cycle that can go out
+  logic [NumNew-1:0] new_ready;
+  logic [NumNew-1:0] new_pick;
+
+  always_comb begin
+    for (int k = 0; k < NumNew; k++) begin
+      new_ready[k] = new_valid_i[k] && |(new_ports_i[k] & ready_ports_i);
+    end
+    new_pick = new_ready & (~new_ready + NumNew'(1));
+  end
+
+  // request register, stage 2
+  logic req_valid_q;
+  logic req_notice_q;
+  agr_control_flit_t req_flit_q;
+  logic [NumTorusPorts-1:0] req_ports_q;
+  logic [NumTorusPorts-1:0] req_ports;
+  logic req_done;
+  logic load;
+  logic choose_record, choose_new, choose_ack;
+  logic [NumTorusPorts-1:0] new_ports_taken;
+
+  assign req_ports = req_ports_q & ~closed_ports_i & live_ports_i;
+  assign req_done = grant_i.valid || req_ports == '0;
+  assign load = !req_valid_q || req_done;
+
+  assign choose_record = record_valid_i;
+  assign choose_new = !record_valid_i && |new_ready;
+  assign choose_ack = !record_valid_i && !(|new_ready) && |ack_waiting;
+  assign record_take_o = load && choose_record;
+
+  always_comb begin
+    for (int k = 0; k < NumNew; k++) begin
+      new_taken_o[k] = (load && choose_new && new_pick[k]) ? new_ports_i[k] & ready_ports_i : '0;
+    end
+    new_ports_taken = '0;
+    for (int k = 0; k < NumNew; k++) begin
+      new_ports_taken |= new_taken_o[k];
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      ack_pop[p] = load && choose_ack && ack_pick[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_notice_q <= 1'b0;
+      req_ports_q <= '0;
+      ack_mask_q <= '1;
+    end else if (load) begin
+      req_valid_q <= choose_record || choose_new || choose_ack;
+      req_notice_q <= !choose_ack;
+      req_ports_q <= '0;
+      if (choose_record) begin
+        req_ports_q <= record_ports_i;
+      end else if (choose_new) begin
+        req_ports_q <= new_ports_taken;
+      end else if (choose_ack) begin
+        req_ports_q <= ack_pick;
+        ack_mask_q  <= ~((ack_pick << 1) - NumTorusPorts'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      if (choose_record) begin
+        req_flit_q <= control_flit(record_notice_i, ControlNotice);
+      end else if (choose_new) begin
+        for (int k = 0; k < NumNew; k++) begin
+          if (new_pick[k]) begin
+            req_flit_q <= control_flit(new_notice_i[k], ControlNotice);
+          end
+        end
+      end else begin
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (ack_pick[p]) begin
+            req_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_req_o = '0;
+    alloc_req_o.valid = req_valid_q && req_ports != '0;
+    alloc_req_o.head = 1'b1;
+    alloc_req_o.tail = 1'b1;
+    alloc_req_o.route.min_ports = req_ports;
+  end
+
+  assign sent_ports_o = grant_i.valid ? req_ports : '0;
+
+  // crossbar, stage 3
+  logic xbar_valid_q;
+  agr_control_flit_t xbar_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xbar_valid_q <= 1'b0;
+    end else begin
+      xbar_valid_q <= grant_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_i.valid) begin
+      xbar_flit_q <= req_flit_q;
+    end
+  end
+
+  always_comb begin
+    xbar_o = '0;
+    xbar_o.valid = xbar_valid_q;
+    xbar_o.flit.ftype = FlitHeadTail;
+    xbar_o.flit.vc = VcControl;
+    xbar_o.flit.data = xbar_flit_q;
+  end
+
+  // resend timers, restarted by every notice sent and acknowledgment received on the port
+  logic [NumTorusPorts-1:0][TimeoutWidth-1:0] timer_q;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      resend_ports_o[p] = expected_ports_i[p] && live_ports_i[p] && !closed_ports_i[p] &&
+          resend_timeout_i != '0 && timer_q[p] >= resend_timeout_i - TimeoutWidth'(1) &&
+          !(req_notice_q && sent_ports_o[p]) && !ack_seen_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (!expected_ports_i[p] || !live_ports_i[p] || closed_ports_i[p] || resend_ports_o[p] ||
+            (req_notice_q && sent_ports_o[p]) || ack_seen_i[p]) begin
+          timer_q[p] <= '0;
+        end else if (timer_q[p] != '1) begin
+          timer_q[p] <= timer_q[p] + TimeoutWidth'(1);
+        end
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property ($onehot0({choose_record, choose_new, choose_ack}))
+  else $error("agr_reconfig_send: more than one source chosen");
+
+  assert property (grant_i.valid |-> alloc_req_o.valid)
+  else $error("agr_reconfig_send: grant without a request");
+
+  assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit_q))
+  else $error("agr_reconfig_send: request changed before its grant");
+
+  assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
+  else $error("agr_reconfig_send: notice taken for a port that cannot send");
+
+  assert property ((sent_ports_o & ~ready_ports_i) == '0)
+  else $error("agr_reconfig_send: control flit sent without channel-0 credit");
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port_checks
+    assert property (ack_count_q[p] <= AckCountWidth'(AckDepth))
+    else $error("agr_reconfig_send: acknowledgment queue overrun");
+    assert property (ack_pop[p] |-> ack_count_q[p] != '0)
+    else $error("agr_reconfig_send: pop of an empty acknowledgment queue");
+  end
+
+  assert property ($onehot0(new_pick))
+  else $error("agr_reconfig_send: two new notices picked");
+`endif
+
+endmodule
