@@ -162,6 +162,8 @@ module agr_tb_single;
     word.phase_down = phase_down;
     word.epoch = EpochWidth'(active_epoch);
     packet.beats[0][RouteWordWidth-1:0] = word;
+    // a control flit of kind zero is taken and ignored by the controller
+    if (vc == VcControl) packet.beats[0][1:0] = ControlNone;
     for (int i = 0; i < packet.length; i++) begin
       flit.poison = 1'b0;
       flit.vc = VcWidth'(vc);
@@ -305,7 +307,8 @@ module agr_tb_single;
     while (bfm[port].received.size() != 0) begin
       flit = bfm[port].received.pop_front();
       vc   = flit.vc;
-      if (vc >= NumVcs) continue;
+      // control flits of the router's own controller carry no packet of the scoreboard
+      if (vc >= NumVcs || vc == VcControl) continue;
       if (flit.poison) begin
         open_frame[port][vc] = null;
         continue;
