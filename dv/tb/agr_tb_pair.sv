@@ -874,6 +874,224 @@ module agr_tb_pair;
     $display("MEASURED body_flits_per_cycle=1 (%0d body flits)", body);
   endfunction
 
+  // reconfiguration
+
+  function automatic int unsigned count_control(int unsigned node, int unsigned port,
+                                                agr_control_kind_e kind, int unsigned origin,
+                                                int unsigned origin_port, int unsigned epoch);
+    int unsigned count = 0;
+    foreach (monitor[node][port].tx_heads[i]) begin
+      agr_tb_flit_record_t flit = monitor[node][port].tx_heads[i];
+      agr_control_flit_t control = agr_control_flit_t'(flit.data);
+      if (flit.vc == VcControl && control.kind == kind && control.origin == NodeWidth'(origin) &&
+          control.origin_port == PortWidth'(origin_port) && control.epoch == agr_epoch_t'(epoch))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned count_all_control(int unsigned node, int unsigned port);
+    int unsigned count = 0;
+    foreach (monitor[node][port].tx_heads[i])
+    if (monitor[node][port].tx_heads[i].vc == VcControl) count++;
+    return count;
+  endfunction
+
+  function automatic longint unsigned first_notice_cycle(int unsigned node, int unsigned port);
+    foreach (monitor[node][port].tx_heads[i]) begin
+      agr_tb_flit_record_t flit = monitor[node][port].tx_heads[i];
+      agr_control_flit_t control = agr_control_flit_t'(flit.data);
+      if (flit.vc == VcControl && control.kind == ControlNotice) return flit.cycle;
+    end
+    return 0;
+  endfunction
+
+  task automatic expect_control(int unsigned node, int unsigned port, agr_control_kind_e kind,
+                                int unsigned origin, int unsigned origin_port, int unsigned epoch,
+                                int unsigned low, int unsigned high = 1);
+    int unsigned count = count_control(node, port, kind, origin, origin_port, epoch);
+    if (count < low || count > high)
+      fail_at_cycle($sformatf(
+                    "node %0d port %0d sent %0d %s flits of (epoch %0d, origin %03h, port %0d), expected %0d to %0d",
+                    node, port, count, kind.name(), epoch, origin, origin_port, low, high));
+  endtask
+
+  task automatic expect_window(int unsigned node, bit open, int unsigned pending);
+    host[node].apb.read_expect(RegWindow, (32'(pending) << 8) | 32'(open), 32'h0000_ff01);
+  endtask
+
+  task automatic control_events(int unsigned node, ref agr_tb_event_t events[$]);
+    agr_tb_event_t all[$];
+    host[node].read_events(all);
+    events.delete();
+    foreach (all[i]) begin
+      if (all[i].source != EventSrcControl) continue;
+      $display("node %0d controller event %s port %0d epoch %0d info %0d", node,
+               all[i].kind.name(), all[i].port, all[i].epoch, all[i].info);
+      events.push_back(all[i]);
+    end
+  endtask
+
+  function automatic int unsigned count_events(ref agr_tb_event_t events[$],
+                                               input agr_event_kind_e kind, input int info = -1,
+                                               input int port = -1, input int epoch = -1);
+    int unsigned count = 0;
+    foreach (events[i]) begin
+      if (events[i].kind != kind) continue;
+      if (info >= 0 && events[i].info != 7'(info)) continue;
+      if (port >= 0 && events[i].port != PortWidth'(port)) continue;
+      if (epoch >= 0 && events[i].epoch != EpochWidth'(epoch)) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  task automatic expect_events(int unsigned node, ref agr_tb_event_t events[$],
+                               input agr_event_kind_e kind, input int info, input int port,
+                               input int epoch, input int unsigned low, input int unsigned high = 1);
+    int unsigned count = count_events(events, kind, info, port, epoch);
+    if (count < low || count > high)
+      fail_at_cycle($sformatf(
+                    "node %0d: %0d %s events (info %0d, port %0d, epoch %0d), expected %0d to %0d",
+                    node, count, kind.name(), info, port, epoch, low, high));
+  endtask
+
+  // node 0 declares X+ by software; both nodes end with one notice each of epoch 1, each
+  // acknowledged once, and an open window
+  task automatic declare_node0();
+    bring_up();
+    load_tables(0);
+    commit_tables(0);
+    expect_window(0, 0, 0);
+    expect_window(1, 0, 0);
+    host[0].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
+    repeat (400) @(posedge clock_if.clk);
+  endtask
+
+  task automatic test_fault_declare();
+    agr_tb_event_t events[$];
+    declare_node0();
+    expect_control(0, PortXMinus, ControlNotice, coord[0], PortXPlus, 1, 1);
+    expect_control(1, PortXPlus, ControlAck, coord[0], PortXPlus, 1, 1);
+    expect_control(1, PortXPlus, ControlNotice, coord[1], PortXMinus, 1, 1);
+    expect_control(0, PortXMinus, ControlAck, coord[1], PortXMinus, 1, 1);
+    if (count_all_control(0, PortXPlus) != 0 || count_all_control(1, PortXMinus) != 0)
+      fail_at_cycle("control flit sent on the declared link");
+    if (count_all_control(0, PortXMinus) != 2 || count_all_control(1, PortXPlus) != 2)
+      fail_at_cycle("control flits beyond one notice and one acknowledgment per node");
+    expect_window(0, 1, 1);
+    expect_window(1, 1, 1);
+    host[1].apb.read_expect(RegWindow, 32'(ProtocolUdSel) << 4, 32'h0000_0030);
+
+    control_events(0, events);
+    expect_events(0, events, EventNotice, 0, PortXPlus, 1, 1);
+    expect_events(0, events, EventNotice, 1, PortXMinus, 1, 1);
+    expect_events(0, events, EventWindowOpen, -1, -1, 1, 1);
+    expect_events(0, events, EventNotice, 2, -1, -1, 0, 0);
+    control_events(1, events);
+    expect_events(1, events, EventNotice, 1, PortXPlus, 1, 1);
+    expect_events(1, events, EventNotice, 0, PortXMinus, 1, 1);
+    expect_events(1, events, EventWindowOpen, -1, -1, 1, 1);
+    expect_events(1, events, EventMerge, -1, -1, -1, 0, 0);
+  endtask
+
+  // the window closes when the pending epoch is committed, and the next fault opens epoch 2
+  task automatic test_window_close();
+    agr_tb_event_t events[$];
+    declare_node0();
+    load_tables(1);
+    commit_tables(1);
+    expect_window(0, 0, 1);
+    expect_window(1, 0, 1);
+    control_events(0, events);
+    expect_events(0, events, EventWindowClose, -1, -1, 1, 1);
+    control_events(1, events);
+    expect_events(1, events, EventWindowClose, -1, -1, 1, 1);
+
+    host[1].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
+    repeat (100) @(posedge clock_if.clk);
+    expect_window(1, 1, 2);
+    expect_window(0, 0, 1);
+    control_events(1, events);
+    expect_events(1, events, EventNotice, 0, PortXPlus, 2, 1);
+    expect_events(1, events, EventWindowOpen, -1, -1, 2, 1);
+  endtask
+
+  // a cut seen at both ends of link A costs one epoch; the origin's notice leaves 4 cycles
+  // after its link went down
+  task automatic test_cut_epoch();
+    agr_tb_event_t events[$];
+    agr_tb_phy_channel::cut_e cut_kind = agr_tb_phy_channel::CutLossOfSignal;
+    longint unsigned down_cycle[NumNodes];
+    if ($test$plusargs("silent")) cut_kind = agr_tb_phy_channel::CutSilent;
+    bring_up();
+    load_tables(0);
+    commit_tables(0);
+    fork
+      forever begin
+        @(posedge clock_if.clk);
+        if (g_node[0].router.link_down[PortXPlus] === 1'b1) down_cycle[0] = current_cycle - 1;
+        if (g_node[1].router.link_down[PortXMinus] === 1'b1) down_cycle[1] = current_cycle - 1;
+      end
+    join_none
+    channel[0].cut(cut_kind);
+    if (!$test$plusargs("one_way")) channel[1].cut(cut_kind);
+    repeat (cut_kind == agr_tb_phy_channel::CutLossOfSignal ? 200 : 1500) @(posedge clock_if.clk);
+
+    expect_control(0, PortXMinus, ControlNotice, coord[0], PortXPlus, 1, 1);
+    expect_control(1, PortXPlus, ControlNotice, coord[1], PortXMinus, 1, 1);
+    expect_control(0, PortXMinus, ControlAck, coord[1], PortXMinus, 1, 1);
+    expect_control(1, PortXPlus, ControlAck, coord[0], PortXPlus, 1, 1);
+    expect_window(0, 1, 1);
+    expect_window(1, 1, 1);
+    control_events(0, events);
+    expect_events(0, events, EventNotice, 0, PortXPlus, 1, 1);
+    expect_events(0, events, EventNotice, 1, PortXMinus, 1, 1);
+    control_events(1, events);
+    expect_events(1, events, EventNotice, 0, PortXMinus, 1, 1);
+    expect_events(1, events, EventNotice, 1, PortXPlus, 1, 1);
+
+    for (int n = 0; n < NumNodes; n++) begin
+      longint unsigned sent = first_notice_cycle(n, n == 0 ? PortXMinus : PortXPlus);
+      if (down_cycle[n] == 0 || sent <= down_cycle[n]) continue;
+      $display("MEASURED node%0d_down_to_notice_transmit=%0d", n, sent - down_cycle[n]);
+      if (cut_kind == agr_tb_phy_channel::CutLossOfSignal && n == 0 && sent - down_cycle[n] != 4)
+        fail_at_cycle("origin notice not on the transmit interface 4 cycles after the link went down");
+    end
+  endtask
+
+  // node 1's acknowledgments are lost on the wire, so node 0 sends its notice again every
+  // resend time-out until its X- link goes down
+  task automatic test_resend();
+    agr_tb_event_t events[$];
+    int unsigned resends;
+    int unsigned copies;
+    bring_up();
+    load_tables(0);
+    commit_tables(0);
+    host[0].apb.write(RegResendTimeout, 32'd100);
+    channel[3].cut(agr_tb_phy_channel::CutSilent);
+    host[0].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
+    repeat (1500) @(posedge clock_if.clk);
+
+    copies = count_control(0, PortXMinus, ControlNotice, coord[0], PortXPlus, 1);
+    $display("node 0 sent its notice %0d times", copies);
+    if (copies < 3) fail_at_cycle($sformatf("notice sent %0d times without acknowledgment", copies));
+    expect_control(1, PortXPlus, ControlAck, coord[0], PortXPlus, 1, copies, copies);
+    control_events(0, events);
+    resends = count_events(events, EventNotice, 2, PortXMinus);
+    if (resends + 1 != copies)
+      fail_at_cycle($sformatf("%0d resend events for %0d copies", resends, copies));
+    control_events(1, events);
+    expect_events(1, events, EventNotice, 1, PortXPlus, 1, 1);
+
+    // the link went down and the resends stopped
+    host[0].apb.read_expect(RegLinkStatus + 16'(4 * PortXMinus), 32'h0, 32'h1);
+    repeat (500) @(posedge clock_if.clk);
+    if (count_control(0, PortXMinus, ControlNotice, coord[0], PortXPlus, 1) != copies)
+      fail_at_cycle("notice sent again after its port went down");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "lengths";
@@ -899,6 +1117,10 @@ module agr_tb_pair;
       "retrain": test_retrain();
       "link_cut": test_link_cut();
       "latency": test_latency();
+      "fault_declare": test_fault_declare();
+      "window_close": test_window_close();
+      "cut_epoch": test_cut_epoch();
+      "resend": test_resend();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -255,8 +255,8 @@ module agr_reconfig
     for (int p = NumTorusPorts - 1; p >= 0; p--) begin
       if (declare_pick[p]) begin
         port = PortWidth'(p);
-        fault = waiting_q[p] ? fault_q[p] : link_status_i[p].cause;
-        fixed = waiting_q[p] && fixed_q[p];
+        fault = declare_link[p] ? link_status_i[p].cause : fault_q[p];
+        fixed = !declare_link[p] && fixed_q[p];
         fixed_epoch = fixed_epoch_q[p];
       end
     end
