@@ -1203,6 +1203,69 @@ module agr_tb_single;
     end
   endtask
 
+  // a new notice from a distant node leaves on every other live port 5 cycles after it was
+  // received, and is acknowledged on its arrival port
+  task automatic test_notice_forward();
+    localparam int unsigned InPort = PortXMinus;
+    agr_control_flit_t notice;
+    agr_control_flit_t ack;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    longint unsigned rx_cycle = 0;
+    cycles(100);
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    notice.last_seq = 8'h5a;
+    ack = notice;
+    ack.kind = ControlAck;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[InPort].push_packet(flits);
+    cycles(200);
+
+    foreach (monitor[InPort].rx_heads[i])
+    if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+      rx_cycle = monitor[InPort].rx_heads[i].cycle;
+    if (rx_cycle == 0) fail("notice never reached the router");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned copies = 0;
+      int unsigned acks = 0;
+      longint unsigned tx_cycle = 0;
+      foreach (monitor[p].tx_heads[i]) begin
+        if (monitor[p].tx_heads[i].vc != VcControl) continue;
+        if (monitor[p].tx_heads[i].data == notice) begin
+          copies++;
+          if (tx_cycle == 0) tx_cycle = monitor[p].tx_heads[i].cycle;
+        end
+        if (monitor[p].tx_heads[i].data == ack) acks++;
+      end
+      if (p == InPort) begin
+        if (copies != 0 || acks != 1)
+          fail($sformatf("arrival port sent %0d copies and %0d acknowledgments", copies, acks));
+      end else if (live_mask() & (1 << p)) begin
+        if (copies != 1 || acks != 0)
+          fail($sformatf("port %0d sent %0d copies and %0d acknowledgments", p, copies, acks));
+        else begin
+          $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
+          if (tx_cycle - rx_cycle != ZeroLoadTarget)
+            fail($sformatf("notice left port %0d %0d cycles after it arrived", p,
+                           tx_cycle - rx_cycle));
+        end
+      end
+    end
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1220,6 +1283,7 @@ module agr_tb_single;
       "reset_traffic": test_reset_traffic();
       "escape_turn": test_escape_turn();
       "reset_state": test_reset_state();
+      "notice_forward": test_notice_forward();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
