@@ -10,9 +10,8 @@ interrupt. It implements the Detour-UD scheme of "Performance Evaluation of
 Dynamic Network Reconfiguration using Detour-UD Routing" (sections 2 and 3).
 
 Internal structure is described in ``doc/architecture.rst``. Rules that are
-decided but not built in this release are kept apart in
-`Reconfiguration (not implemented in this release)`_, and no other rule
-depends on them.
+decided but not built in this release are kept in `Reconfiguration`_, which
+says which parts are built, and no other rule depends on them.
 
 Ports
 -----
@@ -1159,6 +1158,11 @@ Register map
      - RO
      - 0x00000000
      - 8-bit epoch numbers of both banks
+   * - 0x011C
+     - ``WINDOW``
+     - RO
+     - 0x00000000
+     - reconfiguration window state
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1281,9 +1285,10 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
-``THROTTLE`` are read by units that are not built in this release and have no
-effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``BLOCKED_TIMEOUT``, ``RECOVERY_TIMEOUT`` and ``THROTTLE`` are read by units
+that are not built in this release and have no effect. ``PROTOCOL`` is latched
+by the reconfiguration controller when a window opens and takes effect at the
+next window. ``RESEND_TIMEOUT`` is the controller's resend time-out.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1291,8 +1296,8 @@ Link control and status
 ``LINK_RETRAIN`` and ``FAULT_DECLARE`` have one bit per torus port in bits
 5:0. Writing a one sends a one-cycle pulse to the port's link layer (retrain)
 or to the reconfiguration controller (fault declaration) in the cycle after the
-access phase, and writing zero does nothing. ``FAULT_DECLARE`` has no effect in
-this release.
+access phase, and writing zero does nothing. A fault declaration takes effect
+as described in `Notices and declaration`_.
 
 .. list-table:: ``LINK_STATUS``\ p
    :header-rows: 1
@@ -1361,6 +1366,18 @@ Table registers
      - 15:8
      - ``OTHER_EPOCH``
      - epoch number of the other bank
+   * - ``WINDOW``
+     - 0
+     - ``OPEN``
+     - 1 while a reconfiguration window is open
+   * - ``WINDOW``
+     - 5:4
+     - ``PROTOCOL``
+     - protocol latched when the window opened
+   * - ``WINDOW``
+     - 15:8
+     - ``PENDING_EPOCH``
+     - newest pending epoch number, the active epoch while no window is open
 
 ``TABLE_DIRS`` reads the up directions of the bank that is not active.
 
@@ -1756,9 +1773,37 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - named epoch
      - bits 1:0 the active epoch
      - zero
+   * - 2
+     - ``NOTICE``
+     - controller
+     - declared, arrival or resending port
+     - epoch of the notice, the pending epoch for a resend
+     - 0 declaration, 1 new notice received, 2 resend, 3 notice or
+       declaration not recorded because the record is full
+     - bits 63:0 of the notice, zero for a resend
+   * - 3
+     - ``WINDOW_OPEN``
+     - controller
+     - 0
+     - pending epoch
+     - latched protocol
+     - zero
+   * - 4
+     - ``WINDOW_CLOSE``
+     - controller
+     - 0
+     - active epoch
+     - 0
+     - zero
+   * - 9
+     - ``MERGE``
+     - controller
+     - declared port
+     - the pending epoch the fault joins
+     - 0
+     - bits 63:0 of the notice
 
-Kinds 2 ``NOTICE``, 3 ``WINDOW_OPEN``, 4 ``WINDOW_CLOSE``, 9 ``MERGE`` and 10
-``AXI_ERROR`` belong to units not built in this release and are never
+Kind 10 ``AXI_ERROR`` belongs to a unit not built in this release and is never
 reported. A drained or unreachable packet is logged and counted when its head
 leaves towards output 7. When a departure event and cut events of one input
 fall due together, the departure is logged first and the cuts follow one per
@@ -1768,8 +1813,11 @@ departure entry first, and loses none.
 An event is lost when it arrives while its source's holding register is still
 occupied. This happens when one source reports faster than the log drains, or
 when the log is full, because a holding register is not emptied until software
-pops an entry. Every lost event increments ``EVENT_LOST`` (bits 15:0), which
-saturates at 0xFFFF.
+pops an entry. The reconfiguration controller can raise several events in one
+cycle and keeps them in a queue of 8, in the order arrivals by port, resends
+by port, declaration, merge, window open, window close. An event that finds
+that queue full is lost as well. Every lost event increments ``EVENT_LOST``
+(bits 15:0), which saturates at 0xFFFF.
 
 Interrupts
 ~~~~~~~~~~
@@ -1941,20 +1989,23 @@ next chapter.
    * - pulses of several units on one node counter in one cycle
      - each counts once
 
-Reconfiguration (not implemented in this release)
--------------------------------------------------
+Reconfiguration
+---------------
 
-The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the deadlock detector, the recovery of a failed
-link's retry store, the drain buffer, the token-bucket throttle and the
-reinjection of drained packets are absent. Input 7 never requests, no escape
-entry is made, new injection is never gated and the ``reinjected`` bit of a new
-packet is zero.
+The reconfiguration controller is built. It declares faults, floods and
+acknowledges fault notices, keeps the window state and the pending epoch, and
+tells the links when the far end's notice of a failed link has arrived. The
+deadlock detector, the recovery of a failed link's retry store, the drain
+buffer, the token-bucket throttle and the reinjection of drained packets are
+absent in this release. No escape entry is made, new injection is never gated
+and the ``reinjected`` bit of a new packet is zero.
 
 Control packets
 ~~~~~~~~~~~~~~~
 
 Control packets are single flits on channel 0, a notice or an acknowledgment.
+An acknowledgment repeats every field of the notice it acknowledges with
+``kind`` 2. A control flit of any other kind is taken and ignored.
 
 .. list-table:: Control flit (``agr_control_flit_t``)
    :header-rows: 1
@@ -1990,9 +2041,27 @@ Control packets are single flits on channel 0, a notice or an acknowledgment.
 Windows and protocols
 ~~~~~~~~~~~~~~~~~~~~~
 
-A window opens at a node when a fault is declared there or when it first
-receives a notice of a newer epoch, and closes at the commit of its newest
-pending epoch.
+Epoch numbers are 8 bits wide and compared modulo 256. An epoch e is ahead of
+the active epoch a when (e - a) mod 256 lies between 1 and 127. The pending
+epoch is the newest epoch the node has recorded while it is ahead of the
+active epoch, and the active epoch otherwise. A window is open while the
+pending epoch is ahead of the active epoch. It opens in the cycle after the
+first declaration or new notice of a newer epoch is recorded, and it closes in
+the cycle after the commit that makes the active epoch equal to the pending
+epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
+window opens.
+
+.. list-table:: Window output of the controller (``agr_window_t``), also read in ``WINDOW``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``open``
+     - a window is open
+   * - ``protocol``
+     - protocol latched at the opening of the window
+   * - ``pending``
+     - the pending epoch
 
 .. list-table:: Protocols
    :header-rows: 1
@@ -2044,65 +2113,112 @@ Notices and declaration
 
 A notice is identified by its key, the epoch, origin node and origin port. Two
 notices with the same epoch and different origins are different notices, and
-both are flooded to every node. A node keeps the keys of every notice whose
-epoch is one or two ahead of its active epoch (modulo 4), so each node forwards
-a notice at most once.
+both are flooded to every node. The controller keeps the notices it has taken
+in a record of 32 entries, with one queued and one expected bit per torus port.
+An entry is dropped when its epoch is no longer ahead of the active epoch, so
+the record holds the keys of every notice ahead of the active epoch and a node
+forwards a notice at most once. A notice of the active epoch or behind is only
+acknowledged.
 
-A node declares a port down when its link goes down or when software writes
-``FAULT_DECLARE``. It then stops that port's transmitter, drops every open
-send and every expected or owed acknowledgment of that port, records a new
-notice with its own node and port as seen, and queues it for every other live
-torus port. The epoch of the notice is the pending epoch plus one, the pending
-epoch being the newest epoch the node has seen, or its active epoch when no
-window is open. When that would put the pending epoch three ahead of the active
-one, the notice takes the pending epoch and ``MERGE`` is logged.
+A node declares a port down when its link reports down (``LINK_DOWN``), when
+software writes ``FAULT_DECLARE`` for a port whose link is up, or by the
+far-end rule below. A port that is already declared is not declared again
+until its link has come up after training. At the declaration the controller
+drops every queued and expected notice and every owed acknowledgment of that
+port, and from then on sends nothing on it. A software or far-end declaration
+pulses ``link_declare`` for the port in the next cycle, which takes the link
+down with cause software.
 
-A node that receives a new notice naming the far end of one of its own live
-links (the origin is the neighbour on port p and the origin port is the
-opposite of p) declares port p down at once. Its own notice takes the epoch of
-the notice it received, also when its pending epoch is already newer, because
-that epoch's table already excludes the link. A link fault therefore costs one
+The declaration records a new notice with the node's own identifier and port
+as origin, the link's last accepted sequence number and the link's cause (3
+for a software or far-end declaration), and queues it for every other live
+port that is not declared. Its epoch is the pending epoch plus one. When the
+pending epoch is already two or more ahead of the active epoch, the notice
+takes the pending epoch instead and ``MERGE`` is logged. A link-down
+declaration is recorded in the cycle of the link's down pulse. A software or
+far-end declaration is recorded two cycles after it was made, once the link
+has stopped accepting flits, so that the sequence number in the notice is
+final. One declaration is recorded per cycle, those waiting first and then the
+lowest port. A declaration that finds the record full waits for a free entry,
+and the first cycle it waits logs ``NOTICE`` with ``INFO`` 3.
+
+A node that records a new notice naming the far end of one of its own live,
+undeclared ports declares that port down at once. The far end of port p is the
+neighbour on p, worked out from ``NODE`` and ``TORUS_SIZE`` with wraparound,
+and its port opposite to p. The notice of this declaration takes the epoch of
+the notice received, also when the pending epoch is newer, because that
+epoch's table already excludes the link. A link fault therefore costs one
 epoch, whichever end detects it first and whether one or both directions were
 cut.
+
+When a notice that is new or already recorded names the far end of a declared
+port, the controller pulses ``far_notice`` for that port with ``far_seq``
+equal to the notice's ``last_seq``, once per down episode and not before the
+port's link reports that it is down.
 
 Receiving and sending
 ~~~~~~~~~~~~~~~~~~~~~
 
-The controller takes every control flit of every torus input in the cycle it
-arrives and frees its slot at once, so receiving never waits for sending.
+The controller takes every control flit of every torus input in stage 1, in
+the cycle it arrives, and the input frees its slot at once, so receiving never
+waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
 
 .. list-table:: Control flits at a torus input
    :header-rows: 1
 
    * - Flit
      - Action
-   * - acknowledgment of a notice sent on this port
-     - the notice is no longer expected on this port
-   * - acknowledgment on a port this node has declared down
+   * - acknowledgment on a live port
+     - the notice with that key is no longer expected on the port; an
+       acknowledgment that matches no expected notice is discarded
+   * - acknowledgment on a declared port
      - discarded
-   * - acknowledgment of a notice not expected on a live port
-     - discarded, which cannot happen while the resend time-out exceeds the
-       round trip
-   * - notice already seen, or whose epoch equals the active epoch or is one
-       behind it (modulo 4)
+   * - notice already recorded, or whose epoch is not ahead of the active
+       epoch
      - an acknowledgment is owed on the arrival port
    * - new notice
-     - recorded as seen, the pending epoch is raised to its epoch (a window
-       opens), an acknowledgment is owed on the arrival port and the notice is
-       queued for every other live torus port
+     - recorded, the pending epoch is raised to its epoch, an acknowledgment
+       is owed on the arrival port and the notice is queued for every other
+       live port that is not declared, and ``NOTICE`` is logged with
+       ``INFO`` 1
+   * - new notice while the record is full
+     - not recorded and not acknowledged, so that the sender resends it,
+       and ``NOTICE`` is logged with ``INFO`` 3
 
-Control flits already buffered on channel 0 of a port when it is declared down
-are taken in the same way, except that no acknowledgment is owed on that port.
-Two copies of one new notice that arrive in the same cycle are taken as one new
-notice and one copy already seen.
+No acknowledgment is owed on a declared port. An acknowledgment that finds its
+port's queue full is not sent, and the sender's resend brings the notice
+again. Two copies of one new notice that arrive in the same cycle are taken as
+one new notice, on the lower port, and one copy already recorded.
 
-Each torus port sends at most one control flit per cycle from the record, when
-its channel 0 has a credit. A queued notice goes before an owed
-acknowledgment, and among notices the one queued first goes first. A notice
-expected on a live port and not acknowledged within ``RESEND_TIMEOUT`` cycles
-is queued again for that port. ``RESEND_TIMEOUT`` must exceed the longest round
-trip of a notice and its acknowledgment over one link, so a port resends only
-while its link is failing and stops when the link is declared down.
+The controller sends through input 7 of the switch, one control flit per
+cycle, which the crossbar copies to every port the request names. A port can
+send when it is live, not declared and channel 0 of its output has a credit.
+Each cycle the controller chooses, in this order:
+
+1. the oldest recorded notice queued for a port that can send, for every such
+   port;
+2. a notice recorded in this cycle, for every other live port that can send;
+3. an owed acknowledgment, round robin over the ports that can send.
+
+A chosen flit stays in allocation until every port it names has a credit and
+is granted then, and no other control flit is chosen in the meantime. A port
+that is declared while a flit waits is removed from the flit. So every port
+sends at most one control flit per cycle, only with a credit, a queued notice
+before an owed acknowledgment and older notices first.
+
+Each port has a resend timer, which runs while a notice is expected on the port
+and restarts at every notice sent on the port and every acknowledgment received
+on it. When it reaches ``RESEND_TIMEOUT``, every notice expected on the port
+is queued again and ``NOTICE`` is logged with ``INFO`` 2. ``RESEND_TIMEOUT``
+of 0 disables resends. ``RESEND_TIMEOUT`` must exceed the longest round trip
+of a notice and its acknowledgment over one link, so a port resends only while
+its link is failing and stops when the link is declared down.
+
+On an idle path a forwarded notice is on the transmit interface 5 cycles after
+it was on the receive interface. The origin's notice is on the transmit
+interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
+strobe, ``link_declare`` follows in the next cycle and the notice is on the
+transmit interface 6 cycles after the strobe.
 
 When the far end's notice arrives, every packet in the failed port's retry
 store whose tail the far end accepted is freed, and every other stored packet
@@ -2119,12 +2235,13 @@ was never sent is looped back.
      - Outcome
    * - both ends of a link declare in the same cycle
      - two notices of the same epoch, both flooded, each end taking the
-       other's as new
+       other's as new and passing it to its link as the far end's notice
    * - two distant faults declared before either notice arrives
      - both notices take the same epoch, both reach every node, and one table
        covers both faults
    * - a second fault at a node that has seen epoch e
-     - its notice takes epoch e + 1
+     - its notice takes epoch e + 1, or e when e is already two ahead of the
+       active epoch
    * - a notice naming the far end of a live link arrives
      - the link is declared here too, with that notice's epoch, before the
        local time-out
@@ -2134,6 +2251,11 @@ was never sent is looped back.
        over other links
    * - an acknowledgment meets the declaration of its port
      - the acknowledgment is discarded
+   * - a notice arrives in the cycle its entry is dropped by a commit
+     - it is acknowledged, as a recorded notice or as an old one, and is not
+       forwarded again
+   * - a far-end declaration names a key the record already holds
+     - nothing new is recorded
 
 Flood model
 ~~~~~~~~~~~
