@@ -225,6 +225,18 @@ the failed link) and an acknowledgment. Every distinct notice is flooded to
 every node and acknowledged hop by hop, and the controller resends to a port
 that has not acknowledged within the resend time-out.
 
+The controller takes the control flits of the six torus inputs in stage 1 and
+deduplicates notices against a 32-entry record of keys (epoch, origin node,
+origin port) with one queued and one expected bit per port. A new notice is
+written into the record in stage 1, and the controller registers its request
+to input 7 for stage 2, so a forwarded notice leaves in the same 5 cycles as a
+data head and the crossbar multicasts it to every port it is queued for. A
+request waits in allocation until every port it names has channel-0 credit.
+Acknowledgments owed wait in a short queue per port and go after every queued
+notice. The module is split into the window and declaration logic
+(``agr_reconfig``), the record (``agr_reconfig_record``) and the sending side
+with the acknowledgment queues and resend timers (``agr_reconfig_send``).
+
 When a link goes down, the input unit at each end closes every open worm of
 that port with a poisoned tail. The transmitter keeps its retry store. When the
 far end's notice arrives, stored packets whose tail the far end accepted are

@@ -27,6 +27,7 @@
 #define AGR_REG_COMMIT             0x0110u
 #define AGR_REG_TABLE_EPOCH        0x0118u
 #define AGR_REG_TABLE_STATUS       0x0114u
+#define AGR_REG_WINDOW             0x011Cu
 #define AGR_REG_EVENT_COUNT        0x0200u
 #define AGR_REG_EVENT_POP          0x0204u
 #define AGR_REG_EVENT_LOST         0x0208u
@@ -169,6 +170,14 @@
 #define AGR_TABLE_EPOCH_OTHER_SHIFT     8u
 #define AGR_TABLE_EPOCH_OTHER_MASK      0x0000FF00u
 
+/* WINDOW, reconfiguration window state */
+#define AGR_WINDOW_OPEN_SHIFT           0u
+#define AGR_WINDOW_OPEN_MASK            0x00000001u
+#define AGR_WINDOW_PROTOCOL_SHIFT       4u
+#define AGR_WINDOW_PROTOCOL_MASK        0x00000030u
+#define AGR_WINDOW_PENDING_SHIFT        8u
+#define AGR_WINDOW_PENDING_MASK         0x0000FF00u
+
 /* COMMIT */
 #define AGR_COMMIT_EPOCH_SHIFT          0u
 #define AGR_COMMIT_EPOCH_MASK           0x000000FFu
@@ -232,6 +241,12 @@
 #define AGR_EVENT_COMMIT_REFUSED        13u
 #define AGR_EVENT_LINK_UP               14u
 #define AGR_EVENT_BEGIN_REFUSED         15u
+
+/* INFO of a NOTICE event */
+#define AGR_NOTICE_DECLARED             0u
+#define AGR_NOTICE_RECEIVED             1u
+#define AGR_NOTICE_RESENT               2u
+#define AGR_NOTICE_RECORD_FULL          3u
 
 /* event sources */
 #define AGR_EVENT_SRC_LINK(port)        (0u + (port))
