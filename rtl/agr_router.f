@@ -8,6 +8,7 @@ link/agr_crc32.sv
 link/agr_retry_store.sv
 link/agr_link_tx.sv
 link/agr_link_rx.sv
+link/agr_link_recovery.sv
 link/agr_link.sv
 route/agr_route_compute.sv
 input/agr_input_buffer.sv

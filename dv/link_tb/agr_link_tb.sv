@@ -17,6 +17,9 @@ module agr_link_tb;
   agr_csr_cfg_t cfg;
   logic enable;
   logic retrain;
+  logic declare;
+  logic far_notice;
+  logic [SeqWidth-1:0] far_seq;
   logic rx_valid;
   agr_flit_t rx_flit;
   agr_table_read_t lookahead;
@@ -44,6 +47,9 @@ module agr_link_tb;
       .cfg_i          (cfg),
       .enable_i       (enable),
       .retrain_i      (retrain),
+      .declare_i      (declare),
+      .far_notice_i   (far_notice),
+      .far_seq_i      (far_seq),
       .rx_valid_o     (rx_valid),
       .rx_flit_o      (rx_flit),
       .lookahead_o    (lookahead),
@@ -1293,6 +1299,9 @@ module agr_link_tb;
     bfm.free_one_in = 2;
     enable = 1'b1;
     retrain = 1'b0;
+    declare = 1'b0;
+    far_notice = 1'b0;
+    far_seq = '0;
     phy_rx = '0;
     tx_valid = 1'b0;
     tx_flit = '0;

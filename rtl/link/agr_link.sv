@@ -16,6 +16,9 @@ module agr_link
     input  agr_csr_cfg_t                                           cfg_i,
     input  logic                                                   enable_i,
     input  logic                                                   retrain_i,
+    input  logic                                                   declare_i,
+    input  logic                                                   far_notice_i,
+    input  logic             [       SeqWidth-1:0]                 far_seq_i,
     output logic                                                   rx_valid_o,
     output agr_flit_t                                              rx_flit_o,
     output agr_table_read_t                                        lookahead_o,
@@ -80,6 +83,8 @@ module agr_link
   logic [SeqWidth-1:0] last_seq;
   logic request_pending;
   logic request_sent;
+  logic loop_valid;
+  agr_flit_t loop_flit;
 
   agr_link_rx #(
       .phy_rsp_t(phy_rsp_t)
@@ -91,6 +96,8 @@ module agr_link
       .train_ready_i    (train_ready),
       .take_old_ack_i   (link_down || (state_q == LinkTrainReset)),
       .request_sent_i   (request_sent),
+      .loop_valid_i     (loop_valid),
+      .loop_flit_i      (loop_flit),
       .lookahead_o      (lookahead_o),
       .rx_valid_o       (rx_valid_o),
       .rx_flit_o        (rx_flit_o),
@@ -131,6 +138,31 @@ module agr_link
   logic replay;
   logic replay_limit;
   logic flit_out;
+  logic recovering;
+  logic ack_force;
+  logic ack_hold;
+  logic tx_ack_valid;
+  logic [SeqWidth-1:0] tx_ack;
+  logic arriving;
+  logic store_empty;
+  logic [NumVcs-1:0] store_open;
+  logic [SeqWidth-1:0] next_seq;
+  logic walk_idle;
+  logic scan_start;
+  logic scan_take;
+  logic scan_finish;
+  logic scan_valid;
+  logic scan_stored;
+  logic [SeqWidth-1:0] scan_seq;
+  logic [VcWidth-1:0] scan_vc;
+  agr_flit_type_e scan_ftype;
+  logic scan_read;
+  agr_flit_t scan_flit;
+  agr_event_t recovery_event;
+
+  // the far end's last accepted number acts as a final acknowledgment
+  assign tx_ack_valid = ack_force || (ack_valid && !train_ready && !ack_hold);
+  assign tx_ack = ack_force ? far_seq_i : ack;
 
   agr_link_tx #(
       .Cfg      (Cfg),
@@ -142,14 +174,15 @@ module agr_link
       .enable_i         (enable_i),
       .link_up_i        (link_up),
       .link_down_i      (link_down),
+      .hold_i           (link_down || recovering),
       .train_i          (train),
       .clear_i          (clear),
       .tx_valid_i       (tx_valid_i),
       .tx_flit_i        (tx_flit_i),
       .tx_ready_o       (tx_ready_o),
       .tx_store_ok_o    (tx_store_ok_o),
-      .ack_valid_i      (ack_valid && !train_ready),
-      .ack_i            (ack),
+      .ack_valid_i      (tx_ack_valid),
+      .ack_i            (tx_ack),
       .replay_req_i     (replay_req),
       .last_seq_i       (last_seq),
       .request_pending_i(request_pending),
@@ -159,7 +192,58 @@ module agr_link
       .replay_o         (replay),
       .replay_limit_o   (replay_limit),
       .flit_out_o       (flit_out),
-      .phy_tx_o         (phy_tx_o)
+      .phy_tx_o         (phy_tx_o),
+      .arriving_o       (arriving),
+      .store_empty_o    (store_empty),
+      .open_o           (store_open),
+      .next_seq_o       (next_seq),
+      .walk_idle_o      (walk_idle),
+      .scan_start_i     (scan_start),
+      .scan_take_i      (scan_take),
+      .scan_finish_i    (scan_finish),
+      .scan_valid_o     (scan_valid),
+      .scan_stored_o    (scan_stored),
+      .scan_seq_o       (scan_seq),
+      .scan_vc_o        (scan_vc),
+      .scan_ftype_o     (scan_ftype),
+      .scan_read_o      (scan_read),
+      .scan_flit_o      (scan_flit)
+  );
+
+  // loop-back and discard of the stored packets once the link has left the up state
+  agr_link_recovery #(
+      .Cfg (Cfg),
+      .Port(Port)
+  ) u_recovery (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timeout_i    (cfg_i.recovery_timeout),
+      .start_i      (go_down),
+      .notice_i     (far_notice_i),
+      .active_o     (recovering),
+      .ack_force_o  (ack_force),
+      .ack_hold_o   (ack_hold),
+      .store_empty_i(store_empty),
+      .arriving_i   (arriving),
+      .open_i       (store_open),
+      .next_seq_i   (next_seq),
+      .walk_idle_i  (walk_idle),
+      .scan_start_o (scan_start),
+      .scan_take_o  (scan_take),
+      .scan_finish_o(scan_finish),
+      .scan_valid_i (scan_valid),
+      .scan_stored_i(scan_stored),
+      .scan_seq_i   (scan_seq),
+      .scan_vc_i    (scan_vc),
+      .scan_ftype_i (scan_ftype),
+      .scan_read_i  (scan_read),
+      .scan_flit_i  (scan_flit),
+      .rx_valid_i   (rx_valid_o),
+      .rx_vc_i      (rx_flit_o.vc),
+      .rx_freed_i   (rx_freed_i),
+      .loop_valid_o (loop_valid),
+      .loop_flit_o  (loop_flit),
+      .event_o      (recovery_event)
   );
 
   // no good word within the link-down time-out
@@ -220,6 +304,8 @@ module agr_link
             cause_next = FaultTimeout;
           end else if (replay_limit) begin
             cause_next = FaultReplayLimit;
+          end else if (declare_i) begin
+            cause_next = FaultSoftware;
           end else if (retrain_i) begin
             cause_next = FaultSoftware;
             state_next = LinkTrainReset;
@@ -235,7 +321,7 @@ module agr_link
           end
         end
         LinkTrainReset: begin
-          if (tx_empty && rx_empty_i && !rx_valid_o && far_left_q) begin
+          if (tx_empty && !recovering && rx_empty_i && !rx_valid_o && far_left_q) begin
             state_next = LinkTrainReady;
             clear = 1'b1;
           end
@@ -280,7 +366,7 @@ module agr_link
     end else begin
       down_o <= go_down;
       credit_reset_o <= up_event;
-      event_o <= '0;
+      event_o <= recovery_event;
       if (go_down || up_event) begin
         event_o.valid  <= 1'b1;
         event_o.kind   <= go_down ? EventLinkDown : EventLinkUp;
@@ -319,6 +405,12 @@ module agr_link
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_up_q == link_up)
   else $error("agr_link: status up flag disagrees with the link state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recovery_event.valid |-> !(go_down || up_event))
+  else $error("agr_link: recovery entry meets a link entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !link_up)
+  else $error("agr_link: loop-back while the link is up");
 
 `endif
 

@@ -13,6 +13,8 @@ module agr_link_rx
     input  logic                                           train_ready_i,
     input  logic                                           take_old_ack_i,
     input  logic                                           request_sent_i,
+    input  logic                                           loop_valid_i,
+    input  agr_flit_t                                      loop_flit_i,
     output agr_table_read_t                                lookahead_o,
     output logic                                           rx_valid_o,
     output agr_flit_t                                      rx_flit_o,
@@ -53,20 +55,22 @@ module agr_link_rx
   agr_route_word_t route_word;
   /* verilator lint_on UNUSEDSIGNAL */
   assign route_word = agr_route_word_t'(word.data[RouteWordWidth-1:0]);
-  assign lookahead_o = '{
-          valid:
-          word_valid
-          &&
-          word.ctrl.is_data
-          &&
-          is_head
-          (
-              word.ctrl.ftype
-          ) && (
-          word.ctrl.vc != VcControl
-          ),
-          index: route_word.dst
-      };
+  // a looped-back head reads its table entry exactly as a received one
+  /* verilator lint_off UNUSEDSIGNAL */
+  agr_route_word_t loop_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign loop_word = agr_route_word_t'(loop_flit_i.data[RouteWordWidth-1:0]);
+
+  always_comb begin
+    if (loop_valid_i) begin
+      lookahead_o.valid = is_head(loop_flit_i.ftype) && (loop_flit_i.vc != VcControl);
+      lookahead_o.index = loop_word.dst;
+    end else begin
+      lookahead_o.valid = word_valid && word.ctrl.is_data && is_head(word.ctrl.ftype)
+                        && (word.ctrl.vc != VcControl);
+      lookahead_o.index = route_word.dst;
+    end
+  end
 
   // sequence check
   logic [SeqWidth-1:0] expected_q;
@@ -136,14 +140,16 @@ module agr_link_rx
     if (!rst_ni) begin
       rx_valid_o <= 1'b0;
     end else begin
-      rx_valid_o <= accept;
+      rx_valid_o <= accept || loop_valid_i;
     end
   end
 
   // every data word is captured, before its check, so that the late accept drives only
   // rx_valid_o and the sequence state; rx_flit_o is valid only with rx_valid_o
   always_ff @(posedge clk_i) begin
-    if (word_valid && word.ctrl.is_data) begin
+    if (loop_valid_i) begin
+      rx_flit_o <= loop_flit_i;
+    end else if (word_valid && word.ctrl.is_data) begin
       rx_flit_o <= '{
           poison: word.ctrl.poison,
           ftype: word.ctrl.ftype,
@@ -206,6 +212,9 @@ module agr_link_rx
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> good)
   else $error("agr_link_rx: flit accepted from a bad word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(accept && loop_valid_i))
+  else $error("agr_link_rx: received and looped-back flit in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid_o |-> !$isunknown(rx_flit_o))
   else $error("agr_link_rx: accepted flit unknown");

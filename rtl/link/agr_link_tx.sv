@@ -16,6 +16,7 @@ module agr_link_tx
     input  logic                                        enable_i,
     input  logic                                        link_up_i,
     input  logic                                        link_down_i,
+    input  logic                                        hold_i,
     input  agr_train_e                                  train_i,
     input  logic                                        clear_i,
     input  logic                                        tx_valid_i,
@@ -33,7 +34,22 @@ module agr_link_tx
     output logic                                        replay_o,
     output logic                                        replay_limit_o,
     output logic                                        flit_out_o,
-    output phy_req_t                                    phy_tx_o
+    output phy_req_t                                    phy_tx_o,
+    output logic                                        arriving_o,
+    output logic                                        store_empty_o,
+    output logic         [  NumVcs-1:0]                 open_o,
+    output logic         [SeqWidth-1:0]                 next_seq_o,
+    output logic                                        walk_idle_o,
+    input  logic                                        scan_start_i,
+    input  logic                                        scan_take_i,
+    input  logic                                        scan_finish_i,
+    output logic                                        scan_valid_o,
+    output logic                                        scan_stored_o,
+    output logic         [SeqWidth-1:0]                 scan_seq_o,
+    output logic         [ VcWidth-1:0]                 scan_vc_o,
+    output agr_flit_type_e                              scan_ftype_o,
+    output logic                                        scan_read_o,
+    output agr_flit_t                                   scan_flit_o
 );
 
   localparam int unsigned SkidCountWidth = $clog2(Cfg.SkidDepth + 1);
@@ -76,9 +92,9 @@ module agr_link_tx
   assign send_replay = link_up_i && replay_valid;
   assign send_new = link_up_i && !replaying && ((skid_count_q != '0) || tx_valid_i);
 
-  // a down link still takes the rest of every packet that holds one of its
-  // channels and keeps it in the store, unsent, for recovery
-  assign park = link_down_i && ((skid_count_q != '0) || tx_valid_i);
+  // a down or recovering link still takes the rest of every packet that holds
+  // one of its channels and keeps it in the store, unsent, for recovery
+  assign park = hold_i && ((skid_count_q != '0) || tx_valid_i);
 
   assign store_push = send_new || park;
   assign store_flit = new_flit;
@@ -171,8 +187,24 @@ module agr_link_tx
       .replay_seq_o   (replay_seq),
       .replay_flit_o  (replay_flit),
       .unacked_o      (unacked),
-      .empty_o        (store_empty)
+      .empty_o        (store_empty),
+      .open_o         (open_o),
+      .walk_idle_o    (walk_idle_o),
+      .scan_start_i   (scan_start_i),
+      .scan_take_i    (scan_take_i),
+      .scan_finish_i  (scan_finish_i),
+      .scan_valid_o   (scan_valid_o),
+      .scan_stored_o  (scan_stored_o),
+      .scan_seq_o     (scan_seq_o),
+      .scan_vc_o      (scan_vc_o),
+      .scan_ftype_o   (scan_ftype_o),
+      .scan_read_o    (scan_read_o),
+      .scan_flit_o    (scan_flit_o)
   );
+
+  assign arriving_o = tx_valid_i || (skid_count_q != '0);
+  assign store_empty_o = store_empty;
+  assign next_seq_o = next_seq;
 
   // idle words on change, request and heartbeat
   logic [SeqWidth-1:0] sent_ack_q;
@@ -268,7 +300,7 @@ module agr_link_tx
       up_q <= 1'b0;
       quiet_q <= '0;
     end else begin
-      ready_q <= ((link_up_i && !replaying && !replay_start) || link_down_i)
+      ready_q <= ((link_up_i && !replaying && !replay_start) || hold_i)
                && (skid_count_next <= SkidCountWidth'(Cfg.SkidDepth - ReadyMargin));
       up_q <= link_up_i;
       if (ready_q) begin
@@ -310,6 +342,9 @@ module agr_link_tx
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |-> !send_new)
   else $error("agr_link_tx: new flit sent while the link is not up");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_up_i |-> !hold_i)
+  else $error("agr_link_tx: flits parked while the link is up");
 `endif
 
 endmodule

@@ -28,7 +28,19 @@ module agr_retry_store
     output logic           [SeqWidth-1:0] replay_seq_o,
     output agr_flit_t                     replay_flit_o,
     output logic                          unacked_o,
-    output logic                          empty_o
+    output logic                          empty_o,
+    output logic           [  NumVcs-1:0] open_o,
+    output logic                          walk_idle_o,
+    input  logic                          scan_start_i,
+    input  logic                          scan_take_i,
+    input  logic                          scan_finish_i,
+    output logic                          scan_valid_o,
+    output logic                          scan_stored_o,
+    output logic           [SeqWidth-1:0] scan_seq_o,
+    output logic           [ VcWidth-1:0] scan_vc_o,
+    output agr_flit_type_e                scan_ftype_o,
+    output logic                          scan_read_o,
+    output agr_flit_t                     scan_flit_o
 );
 
   localparam int unsigned Depth = Cfg.RetryDepth;
@@ -136,6 +148,8 @@ module agr_retry_store
   entry_t walk_entry_q;
   logic [VcWidth-1:0] walk_vc_q;
   logic walk_tail_q;
+  logic [SeqWidth-1:0] walk_seq_q;
+  logic [NumVcs-1:0][SeqWidth-1:0] walk_head_q;
   // the poison bit of the walked flit is not needed to free it
   /* verilator lint_off UNUSEDSIGNAL */
   side_t walk_side;
@@ -152,13 +166,20 @@ module agr_retry_store
       walk_entry_q <= '0;
       walk_vc_q <= '0;
       walk_tail_q <= 1'b0;
+      walk_seq_q <= '0;
     end else begin
       walk_valid_q <= walk_step && !clear_i;
       walk_entry_q <= map_q[walk_q[MapIndexWidth-1:0]];
       walk_vc_q <= walk_side.vc;
       walk_tail_q <= is_tail(walk_side.ftype);
+      walk_seq_q <= walk_q;
     end
   end
+
+  // recovery scan, declared here because it frees entries beside the walk
+  logic scan_read;
+  entry_t scan_entry;
+  side_t scan_side;
 
   always_comb begin
     free_mask   = '0;
@@ -168,6 +189,14 @@ module agr_retry_store
         free_mask = walked_q[vc];
         free_mask[walk_entry_q] = 1'b1;
         freed_count[vc] = (CountWidth + 1)'(walked_count_q[vc]) + 1'b1;
+      end
+    end
+    if (scan_read) begin
+      free_mask[scan_entry] = 1'b1;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        if (scan_side.vc == VcWidth'(vc)) begin
+          freed_count[vc] = freed_count[vc] + 1'b1;
+        end
       end
     end
   end
@@ -225,6 +254,11 @@ module agr_retry_store
       walk_q <= '0;
       replay_q <= '0;
       read_valid_q <= 1'b0;
+    end else if (scan_finish_i) begin
+      ack_q <= next_seq_q - SeqWidth'(1);
+      walk_q <= next_seq_q;
+      replay_q <= next_seq_q;
+      read_valid_q <= 1'b0;
     end else begin
       if (push_i) begin
         next_seq_q <= next_seq_q + SeqWidth'(1);
@@ -252,7 +286,10 @@ module agr_retry_store
     end else begin
       used_q <= (used_q & ~free_mask) | ((push_i ? Depth'(1) : Depth'(0)) << free_entry);
       for (int vc = 0; vc < NumVcs; vc++) begin
-        if (walk_valid_q && walk_vc_q == VcWidth'(vc)) begin
+        if (scan_start_i) begin
+          walked_q[vc] <= '0;
+          walked_count_q[vc] <= '0;
+        end else if (walk_valid_q && walk_vc_q == VcWidth'(vc)) begin
           if (walk_tail_q) begin
             walked_q[vc] <= '0;
             walked_count_q[vc] <= '0;
@@ -264,6 +301,86 @@ module agr_retry_store
       end
     end
   end
+
+  // head of the packet each channel has walked but not freed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_head_q <= '0;
+    end else begin
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        if (walk_valid_q && walk_vc_q == VcWidth'(vc) && walked_count_q[vc] == '0) begin
+          walk_head_q[vc] <= walk_seq_q;
+        end
+      end
+    end
+  end
+
+  // recovery scan over the stored sequence numbers, oldest first; below the walk
+  // mark only the walked fronts of unfinished packets are still stored
+  logic [SeqWidth-1:0] scan_q;
+  logic [SeqWidth-1:0] scan_base_q;
+  logic [SeqWidth-1:0] scan_mark_q;
+  logic [NumVcs-1:0] scan_open_q;
+  logic [SeqWidth-1:0] scan_base;
+  logic [SeqWidth-1:0] scan_reach;
+  logic scan_step;
+
+  always_comb begin
+    scan_reach = '0;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      if (walked_count_q[vc] != '0 && (walk_q - walk_head_q[vc]) > scan_reach) begin
+        scan_reach = walk_q - walk_head_q[vc];
+      end
+    end
+    scan_base = walk_q - scan_reach;
+  end
+
+  assign scan_side = side_q[scan_q[MapIndexWidth-1:0]];
+  assign scan_entry = map_q[scan_q[MapIndexWidth-1:0]];
+  assign scan_valid_o = scan_q != next_seq_q;
+
+  always_comb begin
+    logic                open;
+    logic [SeqWidth-1:0] head;
+    open = 1'b0;
+    head = '0;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      if (scan_side.vc == VcWidth'(vc)) begin
+        open = scan_open_q[vc];
+        head = walk_head_q[vc];
+      end
+    end
+    scan_stored_o = 1'b1;
+    if ((scan_q - scan_base_q) < (scan_mark_q - scan_base_q)) begin
+      scan_stored_o = open && ((scan_q - scan_base_q) >= (head - scan_base_q));
+    end
+  end
+
+  assign scan_step = scan_take_i && scan_valid_o && !push_i;
+  assign scan_read = scan_step && scan_stored_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q <= '0;
+      scan_base_q <= '0;
+      scan_mark_q <= '0;
+      scan_open_q <= '0;
+    end else if (scan_start_i) begin
+      scan_q <= scan_base;
+      scan_base_q <= scan_base;
+      scan_mark_q <= walk_q;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        scan_open_q[vc] <= walked_count_q[vc] != '0;
+      end
+    end else if (scan_step) begin
+      scan_q <= scan_q + SeqWidth'(1);
+    end
+  end
+
+  assign scan_seq_o = scan_q;
+  assign scan_vc_o = scan_side.vc;
+  assign scan_ftype_o = scan_side.ftype;
+  assign scan_read_o = scan_read;
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
@@ -283,11 +400,21 @@ module agr_retry_store
   logic bank_write;
 
   assign bank_write = push_i;
-  assign bank_addr  = push_i ? free_entry[BankAddrWidth-1:0] : read_entry[BankAddrWidth-1:0];
+
+  always_comb begin
+    if (push_i) begin
+      bank_addr = free_entry[BankAddrWidth-1:0];
+    end else if (scan_read) begin
+      bank_addr = scan_entry[BankAddrWidth-1:0];
+    end else begin
+      bank_addr = read_entry[BankAddrWidth-1:0];
+    end
+  end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign bank_req[bank] = push_i ? (free_entry[EntryWidth-1] == 1'(bank))
-                                   : (read_issue && read_entry[EntryWidth-1] == 1'(bank));
+                          : scan_read ? (scan_entry[EntryWidth-1] == 1'(bank))
+                          : (read_issue && read_entry[EntryWidth-1] == 1'(bank));
 
     agr_ram_1p #(
         .Depth(BankDepth),
@@ -311,6 +438,27 @@ module agr_retry_store
           ftype: read_side_q.ftype,
           vc: read_side_q.vc,
           data: bank_rdata[read_bank_q]
+      };
+
+  // scanned flit, one cycle after its read
+  side_t scan_side_q;
+  logic  scan_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_side_q <= '0;
+      scan_bank_q <= 1'b0;
+    end else if (scan_read) begin
+      scan_side_q <= scan_side;
+      scan_bank_q <= scan_entry[EntryWidth-1];
+    end
+  end
+
+  assign scan_flit_o = '{
+          poison: scan_side_q.poison,
+          ftype: scan_side_q.ftype,
+          vc: scan_side_q.vc,
+          data: bank_rdata[scan_bank_q]
       };
 
   // space accounting per channel: stored flits plus the rest of an open packet;
@@ -395,6 +543,14 @@ module agr_retry_store
   assign store_ok_o = store_ok_q;
   assign next_seq_o = next_seq_q;
   assign unacked_o = (ack_q + SeqWidth'(1) != next_seq_q);
+  assign walk_idle_o = (walk_q == ack_q + SeqWidth'(1)) && !walk_valid_q;
+
+  always_comb begin
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      open_o[vc] = open_length_q[vc] != '0;
+    end
+  end
+
   assign empty_o = (used_q == '0) && (walk_q == ack_q + SeqWidth'(1)) && !walk_valid_q
                  && (charge_q == '0) && (freed_count_q == '0);
 
@@ -421,6 +577,24 @@ module agr_retry_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> empty_o)
   else $error("agr_retry_store: numbering cleared with flits stored");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read |-> used_q[scan_entry])
+  else $error("agr_retry_store: recovery read of an entry not in use");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(scan_read && read_issue))
+  else $error("agr_retry_store: recovery read and resend read in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read |-> !walk_valid_q)
+  else $error("agr_retry_store: recovery and free walk release entries together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_start_i |-> walk_idle_o)
+  else $error("agr_retry_store: recovery scan started while the free walk runs");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_finish_i |-> used_q == '0 && !push_i)
+  else $error("agr_retry_store: recovery finished with entries in use");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !used_q[free_entry])
+  else $error("agr_retry_store: push into an entry in use");
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_charge_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
