@@ -233,7 +233,9 @@ module agr_link_recovery
 
   // recovery state
   assign scan_done = !scan_valid_i && quiet && !loop_pending_q;
-  assign ack_force_o = notice_i && (state_q == RecoverWait || start_i);
+  // The controller passes the far notice on only once the link is down, so it never meets
+  // start_i, and leaving start_i out keeps the forced acknowledgment off the go-down path.
+  assign ack_force_o = notice_i && state_q == RecoverWait;
 
   always_comb begin
     state_d = state_q;
