@@ -1008,10 +1008,11 @@ module agr_tb_pair;
     control_events(1, events);
     expect_events(1, events, EventWindowClose, -1, -1, 1, 1);
 
+    // link B then fails at both ends, which both announce with epoch 2
     host[1].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
     repeat (100) @(posedge clock_if.clk);
     expect_window(1, 1, 2);
-    expect_window(0, 0, 1);
+    expect_window(0, 1, 2);
     control_events(1, events);
     expect_events(1, events, EventNotice, 0, PortXPlus, 2, 1);
     expect_events(1, events, EventWindowOpen, -1, -1, 2, 1);

@@ -39,6 +39,7 @@ module agr_csr
     // verilator lint_on UNUSEDSIGNAL
     input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
     input  logic             [                 4:0]                      event_dropped_i,
+    output logic             [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                  window_i,
     input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
     input  logic             [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
@@ -535,6 +536,7 @@ module agr_csr
       .rst_ni      (rst_ni),
       .event_i     (event_i),
       .dropped_i   (event_dropped_i),
+      .free_o      (event_free_o),
       .read_i      (apb_req_i.psel),
       .pop_i       (log_pop),
       .lost_clear_i(lost_clear),

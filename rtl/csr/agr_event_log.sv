@@ -11,6 +11,8 @@ module agr_event_log
     input  agr_event_t [ NumEventSrcs-1:0]                   event_i,
     // events a source dropped before they reached the log
     input  logic       [              4:0]                   dropped_i,
+    // holding registers that can take an event now
+    output logic       [ NumEventSrcs-1:0]                   free_o,
     input  logic                                             read_i,
     input  logic                                             pop_i,
     input  logic                                             lost_clear_i,
@@ -216,6 +218,7 @@ module agr_event_log
     entry_o[3] = log_out.event_data.time_stamp;
   end
 
+  assign free_o = ~hold_valid_q;
   assign count_o = log_count_q;
   assign lost_count_o = lost_count_q;
   assign lost_o = |lost_q || dropped_q != '0;

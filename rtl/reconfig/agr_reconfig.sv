@@ -38,6 +38,7 @@ module agr_reconfig
     // window, events
     output agr_window_t                                         window_o,
     output agr_event_t                                          event_o,
+    input  logic                                                event_ready_i,
     output logic             [LostWidth-1:0]                    event_lost_o
 );
 
@@ -535,7 +536,8 @@ module agr_reconfig
   logic [SlotWidth-1:0] lost;
   logic queue_pop;
 
-  assign queue_pop = queue_count_q != '0;
+  // the log's holding register for this source must be free, or the event would be lost there
+  assign queue_pop = queue_count_q != '0 && event_ready_i;
 
   always_comb begin
     logic [SlotWidth-1:0] space;
@@ -555,14 +557,19 @@ module agr_reconfig
       queue_head_q <= '0;
       queue_tail_q <= '0;
       queue_count_q <= '0;
-      event_o <= '0;
       event_lost_o <= '0;
     end else begin
       queue_tail_q <= queue_tail_q + QueuePtrWidth'(pushed);
       queue_head_q <= queue_head_q + QueuePtrWidth'(queue_pop);
       queue_count_q <= queue_count_q + QueueCountWidth'(pushed) - QueueCountWidth'(queue_pop);
-      event_o <= queue_pop ? queue_q[queue_head_q] : '0;
       event_lost_o <= lost;
+    end
+  end
+
+  always_comb begin
+    event_o = '0;
+    if (queue_pop) begin
+      event_o = queue_q[queue_head_q];
     end
   end
 

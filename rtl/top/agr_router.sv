@@ -240,6 +240,7 @@ module agr_router
 
   // service port, the reconfiguration controller on input 7
   logic [4:0] control_events_dropped;
+  logic [NumEventSrcs-1:0] event_free;
 
   agr_reconfig #(
       .Cfg(Cfg)
@@ -264,6 +265,7 @@ module agr_router
       .xbar_o         (xbar_in[PortService]),
       .window_o       (window),
       .event_o        (events[EventSrcControl]),
+      .event_ready_i  (event_free[EventSrcControl]),
       .event_lost_o   (control_events_dropped)
   );
 
@@ -382,6 +384,7 @@ module agr_router
       .table_state_i         (table_state),
       .event_i               (events),
       .event_dropped_i       (control_events_dropped),
+      .event_free_o          (event_free),
       .window_i              (window),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
