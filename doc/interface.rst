@@ -1814,9 +1814,10 @@ An event is lost when it arrives while its source's holding register is still
 occupied. This happens when one source reports faster than the log drains, or
 when the log is full, because a holding register is not emptied until software
 pops an entry. The reconfiguration controller can raise several events in one
-cycle and keeps them in a queue of 8, in the order arrivals by port, resends
-by port, declaration, merge, window open, window close. An event that finds
-that queue full is lost as well. Every lost event increments ``EVENT_LOST``
+cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
+by port, declaration, merge, window open, window close, and hands the oldest to
+the log whenever its holding register is empty. An event that finds that queue
+full is lost as well. Every lost event increments ``EVENT_LOST``
 (bits 15:0), which saturates at 0xFFFF.
 
 Interrupts
