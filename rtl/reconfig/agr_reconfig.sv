@@ -8,38 +8,38 @@ module agr_reconfig
     parameter type flit_t = agr_flit_t,
     localparam int unsigned LostWidth = 5
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // only the coordinates, torus size, protocol and resend time-out are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  agr_csr_cfg_t                                        cfg_i,
+    input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // verilator lint_off UNUSEDSIGNAL
     // the swap pulse is for the input units only
-    input  agr_table_state_t                                    table_state_i,
+    input  agr_table_state_t                                   table_state_i,
     // verilator lint_on UNUSEDSIGNAL
     // links
-    input  logic             [NumTorusPorts-1:0]                live_ports_i,
-    input  agr_link_status_t [NumTorusPorts-1:0]                link_status_i,
-    input  logic             [NumTorusPorts-1:0]                link_down_i,
-    input  logic             [NumTorusPorts-1:0][ SeqWidth-1:0] last_rx_seq_i,
-    input  logic             [NumTorusPorts-1:0]                fault_declare_i,
-    output logic             [NumTorusPorts-1:0]                link_declare_o,
-    output logic             [NumTorusPorts-1:0]                far_notice_o,
-    output logic             [NumTorusPorts-1:0][ SeqWidth-1:0] far_seq_o,
+    input  logic             [NumTorusPorts-1:0]               live_ports_i,
+    input  agr_link_status_t [NumTorusPorts-1:0]               link_status_i,
+    input  logic             [NumTorusPorts-1:0]               link_down_i,
+    input  logic             [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq_i,
+    input  logic             [NumTorusPorts-1:0]               fault_declare_i,
+    output logic             [NumTorusPorts-1:0]               link_declare_o,
+    output logic             [NumTorusPorts-1:0]               far_notice_o,
+    output logic             [NumTorusPorts-1:0][SeqWidth-1:0] far_seq_o,
     // control flits of the torus inputs, stage 1
-    input  logic             [NumTorusPorts-1:0]                control_valid_i,
-    input  flit_t            [NumTorusPorts-1:0]                control_flit_i,
+    input  logic             [NumTorusPorts-1:0]               control_valid_i,
+    input  flit_t            [NumTorusPorts-1:0]               control_flit_i,
     // input 7 of the switch
-    input  logic             [NumTorusPorts-1:0]                control_avail_i,
-    output req_t                                                alloc_req_o,
-    input  grant_t                                              grant_i,
-    output xbar_in_t                                            xbar_o,
+    input  logic             [NumTorusPorts-1:0]               control_avail_i,
+    output req_t                                               alloc_req_o,
+    input  grant_t                                             grant_i,
+    output xbar_in_t                                           xbar_o,
     // window, events
-    output agr_window_t                                         window_o,
-    output agr_event_t                                          event_o,
-    input  logic                                                event_ready_i,
-    output logic             [LostWidth-1:0]                    event_lost_o
+    output agr_window_t                                        window_o,
+    output agr_event_t                                         event_o,
+    input  logic                                               event_ready_i,
+    output logic             [    LostWidth-1:0]               event_lost_o
 );
 
   localparam int unsigned NumNew = NumTorusPorts + 1;
@@ -47,10 +47,10 @@ module agr_reconfig
   localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
 
   typedef enum logic [6:0] {
-    InfoDeclare     = 7'd0,
-    InfoNewNotice   = 7'd1,
-    InfoResend      = 7'd2,
-    InfoRecordFull  = 7'd3
+    InfoDeclare    = 7'd0,
+    InfoNewNotice  = 7'd1,
+    InfoResend     = 7'd2,
+    InfoRecordFull = 7'd3
   } info_e;
 
   // helpers, each reads only some bits of its argument
@@ -155,9 +155,9 @@ module agr_reconfig
     end
   end
 
-  assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
+  assign arrival_new  = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
   assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
-  assign arrival_old = arrival_notice & ~arrival_ahead;
+  assign arrival_old  = arrival_notice & ~arrival_ahead;
 
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
@@ -227,7 +227,7 @@ module agr_reconfig
   logic full_logged_q;
 
   assign declare_ready = waiting_q | settle_q | declare_link;
-  assign declare_pick = declare_ready & (~declare_ready + NumTorusPorts'(1));
+  assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;
 
   // pending epoch after this cycle's new notices
@@ -327,7 +327,7 @@ module agr_reconfig
   // gone down, because a far-end declaration reaches the link a cycle later.
   always_comb begin
     for (int l = 0; l < NumTorusPorts; l++) begin
-      far_capture[l] = far_seen[l] && closed[l] && !far_done_q[l] && !far_pending_q[l];
+      far_capture[l]  = far_seen[l] && closed[l] && !far_done_q[l] && !far_pending_q[l];
       far_notice_o[l] = far_pending_q[l] && !link_status_i[l].up && !link_declare_q[l];
     end
   end
@@ -356,13 +356,13 @@ module agr_reconfig
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
-      alloc_valid[p] = arrival_new[p];
+      alloc_valid[p]  = arrival_new[p];
       alloc_notice[p] = arrival[p];
-      alloc_ports[p] = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
+      alloc_ports[p]  = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
     end
-    alloc_valid[DeclareSlot] = declare_valid && !declare_held;
+    alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
-    alloc_ports[DeclareSlot] = declare_ports;
+    alloc_ports[DeclareSlot]  = declare_ports;
     for (int k = 0; k < NumNew; k++) begin
       alloc_queued[k] = alloc_ports[k] & ~alloc_taken[k];
     end
@@ -541,11 +541,11 @@ module agr_reconfig
 
   always_comb begin
     logic [SlotWidth-1:0] space;
-    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
+    space  = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
     pushed = '0;
-    lost = '0;
+    lost   = '0;
     for (int c = 0; c < NumCandidates; c++) begin
-      slot[c] = pushed;
+      slot[c]   = pushed;
       stored[c] = candidate[c].valid && pushed < space;
       pushed += SlotWidth'(stored[c]);
       lost += SlotWidth'(candidate[c].valid && !stored[c]);
@@ -554,15 +554,15 @@ module agr_reconfig
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_head_q <= '0;
-      queue_tail_q <= '0;
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
       queue_count_q <= '0;
-      event_lost_o <= '0;
+      event_lost_o  <= '0;
     end else begin
-      queue_tail_q <= queue_tail_q + QueuePtrWidth'(pushed);
-      queue_head_q <= queue_head_q + QueuePtrWidth'(queue_pop);
+      queue_tail_q  <= queue_tail_q + QueuePtrWidth'(pushed);
+      queue_head_q  <= queue_head_q + QueuePtrWidth'(queue_pop);
       queue_count_q <= queue_count_q + QueueCountWidth'(pushed) - QueueCountWidth'(queue_pop);
-      event_lost_o <= lost;
+      event_lost_o  <= lost;
     end
   end
 
@@ -617,9 +617,12 @@ module agr_reconfig
     assert property (control_valid_i[p] |-> !$isunknown(arrival_flit[p].kind))
     else $error("agr_reconfig: control flit of unknown kind");
     assert property (control_valid_i[p] |-> $onehot0(
-        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}))
+        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}
+    ))
     else $error("agr_reconfig: control flit taken in two ways");
-    assert property (arrival_notice[p] |-> $onehot({arrival_new[p], arrival_seen[p], arrival_old[p]}))
+    assert property (arrival_notice[p] |-> $onehot(
+        {arrival_new[p], arrival_seen[p], arrival_old[p]}
+    ))
     else $error("agr_reconfig: notice neither new, seen nor old");
     assert property (far_notice_o[p] |=> !far_notice_o[p])
     else $error("agr_reconfig: far notice longer than one cycle");

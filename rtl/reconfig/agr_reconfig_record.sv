@@ -8,32 +8,32 @@ module agr_reconfig_record
     localparam int unsigned IndexWidth = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  agr_epoch_t                             active_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  agr_epoch_t                                        active_i,
     // arriving and declared notices
-    input  notice_t    [     NumAlloc-1:0]                     lookup_i,
-    output logic       [     NumAlloc-1:0]                     lookup_hit_o,
+    input  notice_t    [     NumAlloc-1:0]                    lookup_i,
+    output logic       [     NumAlloc-1:0]                    lookup_hit_o,
     // arriving acknowledgments
-    input  logic       [NumTorusPorts-1:0]                     ack_valid_i,
-    input  notice_t    [NumTorusPorts-1:0]                     ack_i,
+    input  logic       [NumTorusPorts-1:0]                    ack_valid_i,
+    input  notice_t    [NumTorusPorts-1:0]                    ack_i,
     // new entries, in order of age
-    input  logic       [     NumAlloc-1:0]                     alloc_valid_i,
-    input  notice_t    [     NumAlloc-1:0]                     alloc_notice_i,
-    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0]  alloc_queued_i,
-    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0]  alloc_expected_i,
-    output logic       [     NumAlloc-1:0]                     alloc_ok_o,
+    input  logic       [     NumAlloc-1:0]                    alloc_valid_i,
+    input  notice_t    [     NumAlloc-1:0]                    alloc_notice_i,
+    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
+    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_expected_i,
+    output logic       [     NumAlloc-1:0]                    alloc_ok_o,
     // oldest entry queued on a port that can send
-    input  logic       [NumTorusPorts-1:0]                     ready_ports_i,
-    output logic                                               select_valid_o,
-    output notice_t                                            select_notice_o,
-    output logic       [NumTorusPorts-1:0]                     select_ports_o,
-    input  logic                                               take_i,
+    input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
+    output logic                                              select_valid_o,
+    output notice_t                                           select_notice_o,
+    output logic       [NumTorusPorts-1:0]                    select_ports_o,
+    input  logic                                              take_i,
     // port state
-    input  logic       [NumTorusPorts-1:0]                     drop_ports_i,
-    input  logic       [NumTorusPorts-1:0]                     resend_ports_i,
-    output logic       [NumTorusPorts-1:0]                     expected_ports_o,
-    output logic       [   CountWidth-1:0]                     used_o
+    input  logic       [NumTorusPorts-1:0]                    drop_ports_i,
+    input  logic       [NumTorusPorts-1:0]                    resend_ports_i,
+    output logic       [NumTorusPorts-1:0]                    expected_ports_o,
+    output logic       [   CountWidth-1:0]                    used_o
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -94,7 +94,9 @@ module agr_reconfig_record
       alloc_slot[k] = '0;
       alloc_ok_o[k] = 1'b0;
       for (int r = 0; r < NumAlloc; r++) begin
-        if (alloc_valid_i[k] && alloc_rank[k] == $clog2(NumAlloc + 1)'(r) && free_slot_valid[r]) begin
+        if (alloc_valid_i[k] && alloc_rank[k] == $clog2(
+                NumAlloc + 1
+            )'(r) && free_slot_valid[r]) begin
           alloc_slot[k] = free_slot[r];
           alloc_ok_o[k] = 1'b1;
         end
@@ -124,7 +126,7 @@ module agr_reconfig_record
     for (int i = 0; i < Depth; i++) begin
       if (pick[i]) begin
         select_notice_o |= notice_q[i];
-        select_ports_o  |= queued_q[i] & ready_ports_i;
+        select_ports_o |= queued_q[i] & ready_ports_i;
       end
     end
   end
@@ -150,7 +152,7 @@ module agr_reconfig_record
       for (int p = 0; p < NumTorusPorts; p++) begin
         acked[p] = ack_valid_i[p] && same_key(notice_q[i], ack_i[p]);
       end
-      queued_d[i] = queued_q[i] | (expected_q[i] & resend_ports_i);
+      queued_d[i]   = queued_q[i] | (expected_q[i] & resend_ports_i);
       expected_d[i] = expected_q[i] & ~acked;
       if (take_i && pick[i]) begin
         queued_d[i] &= ~ready_ports_i;
@@ -167,7 +169,7 @@ module agr_reconfig_record
       queued_d[i] &= ~drop_ports_i;
       expected_d[i] &= ~drop_ports_i;
       if (!valid_d[i]) begin
-        queued_d[i] = '0;
+        queued_d[i]   = '0;
         expected_d[i] = '0;
       end
     end
