@@ -1816,7 +1816,7 @@ when the log is full, because a holding register is not emptied until software
 pops an entry. The reconfiguration controller can raise several events in one
 cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
 by port, declaration, merge, window open, window close, and hands the oldest to
-the log whenever its holding register is empty. An event that finds that queue
+the log in every cycle in which its holding register can take it. An event that finds that queue
 full is lost as well. Every lost event increments ``EVENT_LOST``
 (bits 15:0), which saturates at 0xFFFF.
 

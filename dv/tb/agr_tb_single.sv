@@ -1266,6 +1266,87 @@ module agr_tb_single;
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask
 
+  // a notice from neighbour InPort with a distant origin that names no link of this node
+  function automatic agr_control_flit_t push_notice(int unsigned in_port, int unsigned index,
+                                                    int unsigned epoch);
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    origin.y = CoordWidth'(index % 4);
+    origin.z = CoordWidth'(index / 4 % 4);
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(epoch);
+    notice.origin = origin;
+    notice.origin_port = PortWidth'(index / 16);
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[in_port].push_packet(flits);
+    return notice;
+  endfunction
+
+  function automatic int unsigned count_acks(int unsigned port);
+    int unsigned count = 0;
+    foreach (monitor[port].tx_heads[i]) begin
+      agr_control_flit_t control = agr_control_flit_t'(monitor[port].tx_heads[i].data);
+      if (monitor[port].tx_heads[i].vc == VcControl && control.kind == ControlAck) count++;
+    end
+    return count;
+  endfunction
+
+  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
+  // frees the entries of its epoch
+  task automatic test_record_full();
+    localparam int unsigned InPort = PortXMinus;
+    agr_tb_event_t events[$];
+    int unsigned received;
+    int unsigned full;
+    bit accepted;
+    host.apb.write(RegResendTimeout, 32'd0);
+    cycles(100);
+    host.read_events(events);
+    // paced so that every recorded notice is forwarded and acknowledged before the next
+    for (int i = 0; i <= Cfg.RecordDepth; i++) begin
+      void'(push_notice(InPort, i, active_epoch + 1));
+      cycles(20);
+    end
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth)
+      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d", count_acks(InPort
+           ), Cfg.RecordDepth + 1, Cfg.RecordDepth));
+    events.delete();
+    host.read_events(events);
+    received = 0;
+    full = 0;
+    foreach (events[i]) begin
+      if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
+      if (events[i].info == 1) received++;
+      if (events[i].info == 3) full++;
+    end
+    if (received != Cfg.RecordDepth || full != 1)
+      fail($sformatf("%0d notices recorded and %0d refused", received, full));
+
+    // after the commit a notice of the next epoch finds room
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
+    void'(push_notice(InPort, 0, active_epoch + 1));
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+      fail("notice of the next epoch not acknowledged after the commit");
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1284,6 +1365,7 @@ module agr_tb_single;
       "escape_turn": test_escape_turn();
       "reset_state": test_reset_state();
       "notice_forward": test_notice_forward();
+      "record_full": test_record_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -218,7 +218,7 @@ module agr_event_log
     entry_o[3] = log_out.event_data.time_stamp;
   end
 
-  assign free_o = ~hold_valid_q;
+  assign free_o = ~hold_valid_q | grant;
   assign count_o = log_count_q;
   assign lost_count_o = lost_count_q;
   assign lost_o = |lost_q || dropped_q != '0;

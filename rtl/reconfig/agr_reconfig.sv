@@ -624,6 +624,8 @@ module agr_reconfig
         {arrival_new[p], arrival_seen[p], arrival_old[p]}
     ))
     else $error("agr_reconfig: notice neither new, seen nor old");
+    assert property (far_notice_o[p] |-> !far_done_q[p])
+    else $error("agr_reconfig: second far notice in one down episode");
     assert property (far_notice_o[p] |=> !far_notice_o[p])
     else $error("agr_reconfig: far notice longer than one cycle");
   end
