@@ -76,7 +76,7 @@ Injection                   2      drawn, all caught
 Ejection and drain          3      1 drawn and caught, 2 to be drawn with the
                                    drain buffer
 Deadlock detector           2      to be drawn when the unit is built
-Reconfiguration controller  4      to be drawn when the unit is built
+Reconfiguration controller  4      drawn, all caught
 ==========================  =====  ===========================================
 
 Not yet run
