@@ -2133,9 +2133,11 @@ down with cause software.
 The declaration records a new notice with the node's own identifier and port
 as origin, the link's last accepted sequence number and the link's cause (3
 for a software or far-end declaration), and queues it for every other live
-port that is not declared. Its epoch is the pending epoch plus one. When the
-pending epoch is already two or more ahead of the active epoch, the notice
-takes the pending epoch instead and ``MERGE`` is logged. A link-down
+port that is not declared. Its epoch is the pending epoch plus one, taken as
+the pending epoch stood at the start of the cycle, so a notice recorded in the
+same cycle does not raise it. When the pending epoch is already two or more
+ahead of the active epoch, the notice takes the pending epoch instead and
+``MERGE`` is logged. A link-down
 declaration is recorded in the cycle of the link's down pulse. A software or
 far-end declaration is recorded two cycles after it was made, once the link
 has stopped accepting flits, so that the sequence number in the notice is
@@ -2243,6 +2245,10 @@ was never sent is looped back.
    * - a second fault at a node that has seen epoch e
      - its notice takes epoch e + 1, or e when e is already two ahead of the
        active epoch
+   * - a declaration is recorded in the cycle a new notice of epoch e + 1
+       arrives at a node whose pending epoch was e
+     - both take epoch e + 1, as two faults declared before either notice
+       arrived
    * - a notice naming the far end of a live link arrives
      - the link is declared here too, with that notice's epoch, before the
        local time-out

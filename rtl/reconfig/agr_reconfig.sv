@@ -261,9 +261,11 @@ module agr_reconfig
         fixed_epoch = fixed_epoch_q[p];
       end
     end
-    declare_merge = !fixed && pending_mid - active >= EpochNumWidth'(2);
+    // the epoch comes from the registered pending epoch, which keeps the record lookup of the
+    // declared key off the path through this cycle's arrivals
+    declare_merge = !fixed && pending - active >= EpochNumWidth'(2);
     declare_notice.epoch = fixed ? fixed_epoch :
-        declare_merge ? pending_mid : pending_mid + EpochNumWidth'(1);
+        declare_merge ? pending : pending + EpochNumWidth'(1);
     declare_notice.origin = cfg_i.node;
     declare_notice.origin_port = port;
     declare_notice.fault = fault;
@@ -470,63 +472,100 @@ module agr_reconfig
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned SlotWidth = $clog2(NumCandidates + 1);
 
-  agr_event_t [NumCandidates-1:0] candidate;
+  // a notice is kept instead of its header, and candidates are registered once so that the
+  // queue's slot count starts at a clock edge and not behind the record lookup
+  typedef struct packed {
+    agr_event_kind_e      kind;
+    logic [PortWidth-1:0] port;
+    agr_epoch_t           epoch;
+    info_e                info;
+    logic                 has_notice;
+    agr_notice_t          notice;
+  } entry_t;
+
+  logic   [NumCandidates-1:0] candidate_valid;
+  logic   [NumCandidates-1:0] staged_valid_q;
+  entry_t [NumCandidates-1:0] candidate;
+  entry_t [NumCandidates-1:0] staged_q;
 
   always_comb begin
     candidate = '0;
+    candidate_valid = '0;
     for (int p = 0; p < NumTorusPorts; p++) begin
+      candidate_valid[p] = arrival_new[p];
       candidate[p] = '{
-          valid: arrival_new[p],
           kind: EventNotice,
           port: PortWidth'(p),
           epoch: arrival[p].epoch,
           info: arrival_full[p] ? InfoRecordFull : InfoNewNotice,
-          header: notice_word(arrival[p])
+          has_notice: 1'b1,
+          notice: arrival[p]
       };
+      candidate_valid[NumTorusPorts+p] = resend_ports[p];
       candidate[NumTorusPorts+p] = '{
-          valid: resend_ports[p],
           kind: EventNotice,
           port: PortWidth'(p),
           epoch: pending,
           info: InfoResend,
-          header: '0
+          has_notice: 1'b0,
+          notice: '0
       };
     end
+    candidate_valid[2*NumTorusPorts] = declare_valid && !declare_held && (alloc_ok[DeclareSlot] || !full_logged_q);
     candidate[2*NumTorusPorts] = '{
-        valid: declare_valid && !declare_held && (alloc_ok[DeclareSlot] || !full_logged_q),
         kind: EventNotice,
         port: declare_notice.origin_port,
         epoch: declare_notice.epoch,
         info: alloc_ok[DeclareSlot] ? InfoDeclare : InfoRecordFull,
-        header: notice_word(declare_notice)
+        has_notice: 1'b1,
+        notice: declare_notice
     };
+    candidate_valid[2*NumTorusPorts+1] = alloc_ok[DeclareSlot] && declare_merge;
     candidate[2*NumTorusPorts+1] = '{
-        valid: alloc_ok[DeclareSlot] && declare_merge,
         kind: EventMerge,
         port: declare_notice.origin_port,
         epoch: declare_notice.epoch,
-        info: '0,
-        header: notice_word(declare_notice)
+        info: InfoDeclare,
+        has_notice: 1'b1,
+        notice: declare_notice
     };
+    candidate_valid[2*NumTorusPorts+2] = window_open && !open_q;
     candidate[2*NumTorusPorts+2] = '{
-        valid: window_open && !open_q,
         kind: EventWindowOpen,
         port: '0,
         epoch: pending,
-        info: 7'(protocol_q),
-        header: '0
+        info: info_e'(protocol_q),
+        has_notice: 1'b0,
+        notice: '0
     };
+    candidate_valid[2*NumTorusPorts+3] = !window_open && open_q;
     candidate[2*NumTorusPorts+3] = '{
-        valid: !window_open && open_q,
         kind: EventWindowClose,
         port: '0,
         epoch: active,
-        info: '0,
-        header: '0
+        info: InfoDeclare,
+        has_notice: 1'b0,
+        notice: '0
     };
   end
 
-  agr_event_t [QueueDepth-1:0] queue_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_valid_q <= '0;
+    end else begin
+      staged_valid_q <= candidate_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCandidates; c++) begin
+      if (candidate_valid[c]) begin
+        staged_q[c] <= candidate[c];
+      end
+    end
+  end
+
+  entry_t [QueueDepth-1:0] queue_q;
   logic [QueuePtrWidth-1:0] queue_head_q;
   logic [QueuePtrWidth-1:0] queue_tail_q;
   logic [QueueCountWidth-1:0] queue_count_q;
@@ -546,9 +585,9 @@ module agr_reconfig
     lost   = '0;
     for (int c = 0; c < NumCandidates; c++) begin
       slot[c]   = pushed;
-      stored[c] = candidate[c].valid && pushed < space;
+      stored[c] = staged_valid_q[c] && pushed < space;
       pushed += SlotWidth'(stored[c]);
-      lost += SlotWidth'(candidate[c].valid && !stored[c]);
+      lost += SlotWidth'(staged_valid_q[c] && !stored[c]);
     end
   end
 
@@ -567,16 +606,25 @@ module agr_reconfig
   end
 
   always_comb begin
+    entry_t head;
+    head = queue_q[queue_head_q];
     event_o = '0;
     if (queue_pop) begin
-      event_o = queue_q[queue_head_q];
+      event_o = '{
+          valid: 1'b1,
+          kind: head.kind,
+          port: head.port,
+          epoch: head.epoch,
+          info: head.info,
+          header: head.has_notice ? notice_word(head.notice) : '0
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCandidates; c++) begin
       if (stored[c]) begin
-        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= candidate[c];
+        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= staged_q[c];
       end
     end
   end
