@@ -23,4 +23,7 @@ csr/agr_event_log.sv
 csr/agr_csr.sv
 inject/agr_inject.sv
 eject/agr_eject.sv
+drain/agr_drain_buffer.sv
+drain/agr_drain_ring.sv
+drain/agr_drain.sv
 top/agr_router.sv

@@ -44,6 +44,7 @@ module agr_csr
     output logic             [    RingPtrWidth-1:0]                      ring_slots_o,
     input  logic             [    RingPtrWidth-1:0]                      ring_write_ptr_i,
     input  logic             [    RingPtrWidth-1:0]                      ring_read_ptr_i,
+    input  logic             [     ApbDataWidth-1:0]                      drain_status_i,
     output logic                                                         irq_o
 );
 
@@ -97,7 +98,9 @@ module agr_csr
     SelRingBaseHi,
     SelRingSize,
     SelRingWrite,
-    SelRingRead
+    SelRingRead,
+    SelDrainHighWater,
+    SelDrainStatus
   } sel_e;
 
   typedef struct packed {
@@ -151,6 +154,8 @@ module agr_csr
       RegRing + 16'h8:    result.sel = SelRingSize;
       RegRing + 16'hC:    result.sel = SelRingWrite;
       RegRing + 16'h10:   result.sel = SelRingRead;
+      RegDrainHighWater:  result.sel = SelDrainHighWater;
+      RegDrainStatus:     result.sel = SelDrainStatus;
       default:            result.sel = SelNone;
     endcase
 
@@ -221,6 +226,7 @@ module agr_csr
   logic [NumTorusPorts-1:0] link_enable_q;
   logic [AxiAddrWidth-1:RingBaseLow] ring_base_q;
   logic [RingPtrWidth-1:0] ring_slots_q;
+  logic [TimeoutWidth-1:0] drain_high_water_q;
 
   // table strobes
   logic [PairWidth-1:0] table_addr_q;
@@ -354,6 +360,7 @@ module agr_csr
       link_enable_q <= '1;
       ring_base_q <= '0;
       ring_slots_q <= '0;
+      drain_high_water_q <= TimeoutWidth'(2048);
       irq_enable_q <= '0;
     end else if (write_done) begin
       unique case (decode_q.sel)
@@ -373,6 +380,7 @@ module agr_csr
         SelRingBaseLo: ring_base_q[31:RingBaseLow] <= wdata[31:RingBaseLow];
         SelRingBaseHi: ring_base_q[AxiAddrWidth-1:32] <= wdata[AxiAddrWidth-33:0];
         SelRingSize:   ring_slots_q <= wdata[RingPtrWidth-1:0];
+        SelDrainHighWater: drain_high_water_q <= wdata[TimeoutWidth-1:0];
         SelThrottle: begin
           throttle_rate_q  <= wdata[TimeoutWidth-1:0];
           throttle_burst_q <= wdata[16+:TimeoutWidth];
@@ -503,6 +511,7 @@ module agr_csr
     cfg_o.throttle_rate = throttle_rate_q;
     cfg_o.throttle_burst = throttle_burst_q;
     cfg_o.link_enable = link_enable_q;
+    cfg_o.drain_high_water = drain_high_water_q;
   end
 
   assign ring_base_o  = {ring_base_q, RingBaseLow'(0)};
@@ -645,6 +654,8 @@ module agr_csr
       SelRingSize:   rdata = data_t'(ring_slots_q);
       SelRingWrite:  rdata = data_t'(ring_write_ptr_i);
       SelRingRead:   rdata = data_t'(ring_read_ptr_i);
+      SelDrainHighWater: rdata = data_t'(drain_high_water_q);
+      SelDrainStatus: rdata = drain_status_i;
       default:       rdata = '0;
     endcase
   end

@@ -335,7 +335,8 @@ package agr_pkg;
   localparam int unsigned NodeCountRangeDrop = 3;
   localparam int unsigned NodeCountUnreachable = 4;
   localparam int unsigned NodeCountDrained = 5;
-  localparam int unsigned NumNodeCounters = 6;
+  localparam int unsigned NodeCountRingLost = 6;
+  localparam int unsigned NumNodeCounters = 7;
 
   typedef struct packed {
     logic            up;
@@ -489,6 +490,8 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegPortCounters = 16'h0400;
   localparam logic [ApbAddrWidth-1:0] RegNodeCounters = 16'h0500;
   localparam logic [ApbAddrWidth-1:0] RegRing = 16'h0600;
+  localparam logic [ApbAddrWidth-1:0] RegDrainHighWater = 16'h0614;
+  localparam logic [ApbAddrWidth-1:0] RegDrainStatus = 16'h0618;
 
   localparam logic [ApbDataWidth-1:0] AgrIdValue = 32'h4147_5231;
   localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0000;

@@ -20,10 +20,7 @@ module agr_router
     output axis_req_t                     eject_req_o,
     input  axis_rsp_t                     eject_rsp_i,
     output axi_req_t                      ring_req_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // the drain unit that uses the ring port is not built yet
     input  axi_rsp_t                      ring_rsp_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  apb_req_t                      apb_req_i,
     output apb_rsp_t                      apb_rsp_o,
     output logic                          irq_o
@@ -106,10 +103,12 @@ module agr_router
   logic eject_credit;
   logic drain_valid;
 
-  // grant 7 belongs to the reconfiguration controller and the drain channel carries no data yet
+  logic drain_credit;
+  agr_flit_t drain_flit;
+
+  // grant 7 belongs to the reconfiguration controller
   // verilator lint_off UNUSEDSIGNAL
   agr_grant_t [NumPorts-1:0] grant;
-  agr_flit_t drain_flit;
   // verilator lint_on UNUSEDSIGNAL
 
   // events and counters
@@ -239,11 +238,42 @@ module agr_router
   assign alloc_req[PortNode][0] = inject_alloc_req;
   assign alloc_req[PortNode][NumVcs-1:1] = '0;
 
-  // service port, with no reconfiguration controller or drain buffer behind it yet
+  // service port, with no reconfiguration controller behind it yet
   assign alloc_req[PortService] = '0;
 
   assign xbar_in[PortService] = '0;
-  assign ring_req_o = '0;
+
+  // drain unit
+  logic [AxiAddrWidth-1:0] ring_base;
+  logic [RingPtrWidth-1:0] ring_slots;
+  logic [RingPtrWidth-1:0] ring_write_ptr;
+  logic [RingPtrWidth-1:0] ring_read_ptr;
+  logic [ApbDataWidth-1:0] drain_status;
+
+  agr_drain #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .valid_i         (drain_valid),
+      .flit_i          (drain_flit),
+      .credit_o        (drain_credit),
+      .ring_base_i     (ring_base),
+      .ring_slots_i    (ring_slots),
+      .ring_write_ptr_o(ring_write_ptr),
+      .ring_read_ptr_o (ring_read_ptr),
+      .reinject_valid_o(reinject_valid),
+      .reinject_flit_o (reinject_flit),
+      .reinject_ready_i(reinject_ready),
+      .status_o        (drain_status),
+      .req_o           (ring_req_o),
+      .rsp_i           (ring_rsp_i),
+      .event_o         (events[EventSrcDrain]),
+      .count_o         (node_count[NodeCountSrcDrain])
+  );
 
   // drained and discarded packets are counted where they leave their input, so the
   // service port only counts their flits
@@ -263,12 +293,8 @@ module agr_router
   assign link_declare = '0;
   assign far_notice = '0;
   assign far_seq = '0;
-  assign reinject_valid = 1'b0;
-  assign reinject_flit = '0;
   assign reinject_ready = 1'b0;
 
-  assign node_count[NodeCountSrcDrain] = '0;
-  assign events[EventSrcDrain] = '0;
   assign events[EventSrcControl] = '0;
 
   // switch
@@ -293,7 +319,7 @@ module agr_router
       .eject_credit_i (eject_credit),
       .drain_valid_o  (drain_valid),
       .drain_flit_o   (drain_flit),
-      .drain_credit_i (drain_valid)
+      .drain_credit_i (drain_credit)
   );
 
   // table manager
@@ -324,12 +350,6 @@ module agr_router
   );
 
   // registers
-  // verilator lint_off UNUSEDSIGNAL
-  // the ring registers are for the drain unit, which is not built yet
-  logic [AxiAddrWidth-1:0] ring_base;
-  logic [RingPtrWidth-1:0] ring_slots;
-  // verilator lint_on UNUSEDSIGNAL
-
   agr_csr #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
@@ -364,8 +384,9 @@ module agr_router
       .node_count_i          (node_count),
       .ring_base_o           (ring_base),
       .ring_slots_o          (ring_slots),
-      .ring_write_ptr_i      ('0),
-      .ring_read_ptr_i       ('0),
+      .ring_write_ptr_i      (ring_write_ptr),
+      .ring_read_ptr_i       (ring_read_ptr),
+      .drain_status_i        (drain_status),
       .irq_o                 (irq_o)
   );
 

@@ -43,6 +43,8 @@
 #define AGR_REG_RING_SIZE          0x0608u
 #define AGR_REG_RING_WRITE_PTR     0x060Cu
 #define AGR_REG_RING_READ_PTR      0x0610u
+#define AGR_REG_DRAIN_HIGH_WATER   0x0614u
+#define AGR_REG_DRAIN_STATUS       0x0618u
 
 /* indexed registers */
 #define AGR_REG_LINK_STATUS(port)  (AGR_REG_LINK_STATUS_BASE + 4u * (port))
@@ -264,7 +266,8 @@
 #define AGR_NODE_COUNT_RANGE_DROP       3u
 #define AGR_NODE_COUNT_UNREACHABLE      4u
 #define AGR_NODE_COUNT_DRAINED          5u
-#define AGR_NUM_NODE_COUNTERS           6u
+#define AGR_NODE_COUNT_RING_LOST        6u
+#define AGR_NUM_NODE_COUNTERS           7u
 
 /* drain ring */
 #define AGR_RING_BASE_LO_SHIFT          9u
@@ -276,6 +279,29 @@
 #define AGR_RING_PTR_SHIFT              0u
 #define AGR_RING_PTR_MASK               0x0000FFFFu
 #define AGR_RING_SLOT_BYTES             512u
+
+/* drain buffer */
+#define AGR_DRAIN_HIGH_WATER_SHIFT      0u
+#define AGR_DRAIN_HIGH_WATER_MASK       0x0000FFFFu
+#define AGR_DRAIN_HIGH_WATER_RESET      2048u
+#define AGR_DRAIN_STATUS_FLITS_SHIFT    0u
+#define AGR_DRAIN_STATUS_FLITS_MASK     0x00000FFFu
+#define AGR_DRAIN_STATUS_PACKETS_SHIFT  12u
+#define AGR_DRAIN_STATUS_PACKETS_MASK   0x003FF000u
+#define AGR_DRAIN_STATUS_RING_FULL_SHIFT 30u
+#define AGR_DRAIN_STATUS_RING_FULL_MASK 0x40000000u
+#define AGR_DRAIN_STATUS_SPILL_SHIFT    31u
+#define AGR_DRAIN_STATUS_SPILL_MASK     0x80000000u
+#define AGR_DRAIN_FLITS                 3072u
+
+/* INFO of DRAIN events from the drain unit */
+#define AGR_DRAIN_INFO_SPILL            1u
+#define AGR_DRAIN_INFO_NO_CREDIT        2u
+
+/* INFO of AXI_ERROR events */
+#define AGR_AXI_ERROR_RESP_MASK         0x03u
+#define AGR_AXI_ERROR_READ              0x04u
+#define AGR_AXI_ERROR_BAD_LENGTH        0x08u
 
 /* field helpers */
 #define AGR_FIELD_GET(value, name)      (((value) & name##_MASK) >> name##_SHIFT)

@@ -1,0 +1,800 @@
+module agr_drain
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter type axi_req_t = agr_axi_req_t,
+    parameter type axi_rsp_t = agr_axi_rsp_t,
+    localparam int unsigned RingPtrWidth = 16
+) (
+    input  logic                                    clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the reset also disables the assertions, which Verilator counts as a synchronous use
+    input  logic                                    rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // only the high-water mark is used here
+    input  agr_csr_cfg_t                            cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                    valid_i,
+    input  agr_flit_t                               flit_i,
+    output logic                                    credit_o,
+    input  logic            [     AxiAddrWidth-1:0] ring_base_i,
+    input  logic            [     RingPtrWidth-1:0] ring_slots_i,
+    output logic            [     RingPtrWidth-1:0] ring_write_ptr_o,
+    output logic            [     RingPtrWidth-1:0] ring_read_ptr_o,
+    output logic                                    reinject_valid_o,
+    output agr_flit_t                               reinject_flit_o,
+    input  logic                                    reinject_ready_i,
+    output logic            [     ApbDataWidth-1:0] status_o,
+    output axi_req_t                                req_o,
+    input  axi_rsp_t                                rsp_i,
+    output agr_event_t                              event_o,
+    output logic            [  NumNodeCounters-1:0] count_o
+);
+
+  localparam int unsigned StageDepth = Cfg.EjectDepth;
+  localparam int unsigned StageAddrWidth = $clog2(StageDepth);
+  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  localparam int unsigned BufFlits = Cfg.DrainFlits;
+  localparam int unsigned BufAddrWidth = $clog2(BufFlits);
+  localparam int unsigned BufCountWidth = $clog2(BufFlits + 1);
+  localparam int unsigned DescDepth = Cfg.DrainDepth;
+  localparam int unsigned DescAddrWidth = $clog2(DescDepth);
+  localparam int unsigned DescCountWidth = $clog2(DescDepth + 1);
+  localparam int unsigned WindowDepth = 4;
+  localparam int unsigned WindowAddrWidth = $clog2(WindowDepth);
+  localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1);
+  localparam int unsigned ReinjectDepth = 12;
+  localparam int unsigned ReinjectAddrWidth = $clog2(ReinjectDepth);
+  localparam int unsigned ReinjectCountWidth = $clog2(ReinjectDepth + 1);
+  localparam int unsigned BeatWidth = $clog2(MaxPacketFlits + 1);
+  localparam logic [VcWidth-1:0] DrainedVc = 3'd0;
+
+  typedef struct packed {
+    logic                 poison;
+    agr_flit_type_e       ftype;
+    logic [FlitWidth-1:0] data;
+  } stage_entry_t;
+
+  typedef enum logic [1:0] {
+    SlotSpill,
+    SlotReinject,
+    SlotKeep,
+    SlotDone
+  } slot_state_e;
+
+  typedef struct packed {
+    logic [BufAddrWidth-1:0] addr;
+    logic [LengthWidth-1:0]  length;
+    slot_state_e             state;
+  } slot_t;
+
+  typedef struct packed {
+    agr_flit_type_e       ftype;
+    logic [FlitWidth-1:0] data;
+  } reinject_entry_t;
+
+  function automatic logic [BufAddrWidth-1:0] buf_next(logic [BufAddrWidth-1:0] addr);
+    return (addr == BufAddrWidth'(BufFlits - 1)) ? '0 : addr + 1'b1;
+  endfunction
+
+  function automatic logic [BufAddrWidth-1:0] buf_advance(logic [BufAddrWidth-1:0] addr,
+                                                          logic [LengthWidth-1:0] length);
+    logic [BufAddrWidth:0] sum;
+    sum = {1'b0, addr} + (BufAddrWidth + 1)'(length);
+    return (sum >= (BufAddrWidth + 1)'(BufFlits)) ?
+        BufAddrWidth'(sum - (BufAddrWidth + 1)'(BufFlits)) : BufAddrWidth'(sum);
+  endfunction
+
+  function automatic logic [ReinjectAddrWidth-1:0] reinject_next(
+      logic [ReinjectAddrWidth-1:0] addr);
+    return (addr == ReinjectAddrWidth'(ReinjectDepth - 1)) ? '0 : addr + 1'b1;
+  endfunction
+
+  // input staging, whose freed slots are the credit of output 7
+  logic stage_push;
+  logic stage_pop;
+  logic [StageAddrWidth-1:0] stage_write_q;
+  logic [StageAddrWidth-1:0] stage_read_q;
+  logic [StageCountWidth-1:0] stage_ram_q;
+  logic [StageCountWidth-1:0] stage_total_q;
+  logic stage_fetch;
+  logic stage_fetch_q;
+  stage_entry_t stage_rdata;
+  stage_entry_t [1:0] stage_out_q;
+  logic [1:0] stage_out_count_q;
+  logic [1:0] stage_out_after_pop;
+
+  // discarded packets pass without a slot or a credit
+  assign stage_push = valid_i && flit_i.vc == DrainedVc;
+
+  agr_ram_1r1w #(
+      .Depth(StageDepth),
+      .Width($bits(stage_entry_t))
+  ) u_stage (
+      .clk_i  (clk_i),
+      .we_i   (stage_push),
+      .waddr_i(stage_write_q),
+      .wdata_i({flit_i.poison, flit_i.ftype, flit_i.data}),
+      .re_i   (stage_fetch),
+      .raddr_i(stage_read_q),
+      .rdata_o(stage_rdata)
+  );
+
+  assign stage_out_after_pop = stage_out_count_q - 2'(stage_pop);
+  assign stage_fetch = stage_ram_q != '0 && (stage_out_after_pop + 2'(stage_fetch_q)) < 2'd2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= '0;
+      stage_read_q <= '0;
+      stage_ram_q <= '0;
+      stage_total_q <= '0;
+      stage_fetch_q <= 1'b0;
+      stage_out_count_q <= '0;
+    end else begin
+      if (stage_push) begin
+        stage_write_q <= stage_write_q + 1'b1;
+      end
+      if (stage_fetch) begin
+        stage_read_q <= stage_read_q + 1'b1;
+      end
+      stage_ram_q <= stage_ram_q + StageCountWidth'(stage_push) - StageCountWidth'(stage_fetch);
+      stage_total_q <= stage_total_q + StageCountWidth'(stage_push) - StageCountWidth'(stage_pop);
+      stage_fetch_q <= stage_fetch;
+      stage_out_count_q <= stage_out_after_pop + 2'(stage_fetch_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_pop) begin
+      stage_out_q[0] <= stage_out_q[1];
+    end
+    if (stage_fetch_q) begin
+      stage_out_q[stage_out_after_pop[0]] <= stage_rdata;
+    end
+  end
+
+  assign credit_o = stage_pop;
+
+  // capture into the buffer
+  stage_entry_t head;
+  logic head_is_head;
+  logic head_is_tail;
+  logic poisoned_q;
+  logic poisoned_now;
+  logic drop;
+  agr_route_word_t header_q;
+  agr_route_word_t header_now;
+  logic [BufAddrWidth-1:0] write_ptr_q;
+  logic [BufAddrWidth-1:0] packet_start_q;
+  logic [BufCountWidth-1:0] packet_flits_q;
+  logic [BufCountWidth-1:0] flits_q;
+  logic [DescCountWidth-1:0] desc_count_q;
+  logic buffer_ready;
+  logic buffer_room;
+  logic written_tail;
+  logic buffer_write;
+
+  assign head = stage_out_q[0];
+  assign head_is_head = is_head(head.ftype);
+  assign head_is_tail = is_tail(head.ftype);
+  assign poisoned_now = head.poison || (!head_is_head && poisoned_q);
+  assign header_now = head_is_head ? head.data[RouteWordWidth-1:0] : header_q;
+  assign drop = head_is_tail && poisoned_now;
+  assign buffer_room = flits_q < BufCountWidth'(BufFlits) &&
+      (!head_is_tail || desc_count_q < DescCountWidth'(DescDepth));
+  assign stage_pop = stage_out_count_q != '0 && (drop || (buffer_ready && buffer_room));
+  assign buffer_write = stage_pop && !drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_q <= 1'b0;
+      header_q <= '0;
+      write_ptr_q <= '0;
+      packet_start_q <= '0;
+      packet_flits_q <= '0;
+    end else if (stage_pop) begin
+      header_q <= header_now;
+      if (drop) begin
+        poisoned_q <= 1'b0;
+        write_ptr_q <= packet_start_q;
+        packet_flits_q <= '0;
+      end else if (head_is_tail) begin
+        poisoned_q <= 1'b0;
+        write_ptr_q <= buf_next(write_ptr_q);
+        packet_start_q <= buf_next(write_ptr_q);
+        packet_flits_q <= '0;
+      end else begin
+        poisoned_q <= poisoned_now;
+        write_ptr_q <= buf_next(write_ptr_q);
+        packet_flits_q <= packet_flits_q + 1'b1;
+      end
+    end
+  end
+
+  // read slot, shared by spill and reinjection
+  logic read;
+  logic [BufAddrWidth-1:0] read_addr;
+  logic [FlitWidth-1:0] read_data;
+
+  agr_drain_buffer #(
+      .Cfg(Cfg)
+  ) u_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_valid_i (buffer_write),
+      .write_ready_o (buffer_ready),
+      .write_addr_i  (write_ptr_q),
+      .write_data_i  (head.data),
+      .write_tail_i  (head_is_tail),
+      .written_tail_o(written_tail),
+      .read_i        (read),
+      .read_addr_i   (read_addr),
+      .read_data_o   (read_data)
+  );
+
+  // descriptor queue of whole packets not yet started
+  logic [DescDepth-1:0][LengthWidth-1:0] desc_length_q;
+  logic [DescAddrWidth-1:0] desc_write_q;
+  logic [DescAddrWidth-1:0] desc_read_q;
+  logic [DescCountWidth-1:0] ready_count_q;
+  logic [LengthWidth-1:0] desc_head_length;
+  logic [BufAddrWidth-1:0] next_start_q;
+  logic desc_push;
+  logic desc_pop;
+
+  assign desc_push = buffer_write && head_is_tail;
+  assign desc_head_length = desc_length_q[desc_read_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_write_q <= '0;
+      desc_read_q <= '0;
+      desc_count_q <= '0;
+      ready_count_q <= '0;
+      next_start_q <= '0;
+    end else begin
+      if (desc_push) begin
+        desc_write_q <= desc_write_q + 1'b1;
+      end
+      if (desc_pop) begin
+        desc_read_q <= desc_read_q + 1'b1;
+        next_start_q <= buf_advance(next_start_q, desc_head_length);
+      end
+      desc_count_q <= desc_count_q + DescCountWidth'(desc_push) - DescCountWidth'(desc_pop);
+      // a packet is ready once its tail is in a bank, not while it waits in the skid
+      ready_count_q <= ready_count_q + DescCountWidth'(written_tail) - DescCountWidth'(desc_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_push) begin
+      desc_length_q[desc_write_q] <= LengthWidth'(packet_flits_q + 1'b1);
+    end
+  end
+
+  // started packets, freed in buffer order
+  slot_t [WindowDepth-1:0] window_q;
+  logic [WindowAddrWidth-1:0] window_head_q;
+  logic [WindowAddrWidth-1:0] window_tail_q;
+  logic [WindowCountWidth-1:0] window_count_q;
+  logic window_free;
+  logic [LengthWidth-1:0] freed_length;
+  logic start_spill;
+  logic start_buffer;
+  logic keep_found;
+  logic [WindowAddrWidth-1:0] keep_slot;
+
+  assign desc_pop = start_spill || start_buffer;
+  assign window_free = window_count_q != '0 && window_q[window_head_q].state == SlotDone;
+  assign freed_length = window_free ? window_q[window_head_q].length : '0;
+
+  // oldest packet kept after a write error
+  always_comb begin
+    keep_found = 1'b0;
+    keep_slot  = '0;
+    for (int unsigned k = 0; k < WindowDepth; k++) begin
+      logic [WindowAddrWidth-1:0] slot;
+      slot = window_head_q + WindowAddrWidth'(k);
+      if (!keep_found && WindowCountWidth'(k) < window_count_q && window_q[slot].state == SlotKeep) begin
+        keep_found = 1'b1;
+        keep_slot  = slot;
+      end
+    end
+  end
+
+  // occupancy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flits_q <= '0;
+    end else begin
+      flits_q <= flits_q + BufCountWidth'(buffer_write) - BufCountWidth'(freed_length) -
+          (stage_pop && drop ? packet_flits_q : '0);
+    end
+  end
+
+  // spill stream
+  logic ring_spill_ready;
+  logic spill_done;
+  logic [1:0] spill_resp;
+  logic spill_active;
+  logic [BufAddrWidth-1:0] spill_addr_q;
+  logic [LengthWidth-1:0] spill_left_q;
+  logic [WindowAddrWidth-1:0] spill_slot_q;
+  agr_route_word_t spill_header_q;
+  logic spill_want;
+  logic above_high_water;
+  logic spill_episode_q;
+
+  assign above_high_water = TimeoutWidth'(flits_q) > cfg_i.drain_high_water;
+  assign spill_active = spill_left_q != '0;
+  assign spill_want = above_high_water && ring_spill_ready && ready_count_q != '0 &&
+      window_count_q < WindowCountWidth'(WindowDepth);
+
+  // reinjection stream
+  logic ring_fetch_ready;
+  logic fetch_beat;
+  logic [FlitWidth-1:0] fetch_data;
+  logic [1:0] fetch_resp;
+  logic fetch_last;
+  logic fetch_active_q;
+  logic start_keep;
+  logic start_fetch;
+  logic rein_idle;
+  logic rein_claim;
+  logic buffer_want;
+  logic queue_turn_q;
+  logic [BufAddrWidth-1:0] rein_addr_q;
+  logic [LengthWidth-1:0] rein_left_q;
+  logic [LengthWidth-1:0] rein_length_q;
+  logic [WindowAddrWidth-1:0] rein_slot_q;
+  logic read_spill_q;
+  logic read_spill_head_q;
+  logic read_rein_q;
+  agr_flit_type_e read_ftype_q;
+  logic [ReinjectCountWidth-1:0] rein_total_q;
+  logic [ReinjectCountWidth-1:0] rein_pending_q;
+
+  assign rein_idle = rein_left_q == '0 && !read_rein_q && !fetch_active_q;
+  assign rein_claim = rein_idle && reinject_ready_i &&
+      rein_total_q <= ReinjectCountWidth'(ReinjectDepth - MaxPacketFlits);
+  assign buffer_want = rein_claim && !keep_found && ready_count_q != '0 &&
+      window_count_q < WindowCountWidth'(WindowDepth);
+  assign start_keep = rein_claim && keep_found;
+
+  // spill and reinjection take turns at the queue front
+  always_comb begin
+    start_spill  = 1'b0;
+    start_buffer = 1'b0;
+    if (spill_want && buffer_want) begin
+      start_spill  = !queue_turn_q;
+      start_buffer = queue_turn_q;
+    end else begin
+      start_spill  = spill_want;
+      start_buffer = buffer_want;
+    end
+  end
+
+  assign start_fetch = rein_claim && !keep_found && !buffer_want && ring_fetch_ready;
+
+  // read arbitration, round robin per flit
+  logic read_turn_q;
+  logic read_spill;
+  logic read_rein;
+
+  assign read_spill = spill_active && (rein_left_q == '0 || !read_turn_q);
+  assign read_rein = rein_left_q != '0 && !read_spill;
+  assign read = read_spill || read_rein;
+  assign read_addr = read_spill ? spill_addr_q : rein_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_turn_q <= 1'b0;
+      read_turn_q <= 1'b0;
+      spill_addr_q <= '0;
+      spill_left_q <= '0;
+      spill_slot_q <= '0;
+      rein_addr_q <= '0;
+      rein_left_q <= '0;
+      rein_length_q <= '0;
+      rein_slot_q <= '0;
+      read_spill_q <= 1'b0;
+      read_spill_head_q <= 1'b0;
+      read_rein_q <= 1'b0;
+      read_ftype_q <= FlitBody;
+      spill_episode_q <= 1'b0;
+    end else begin
+      if (spill_want && buffer_want) begin
+        queue_turn_q <= !queue_turn_q;
+      end
+      if (spill_active && rein_left_q != '0) begin
+        read_turn_q <= !read_turn_q;
+      end
+
+      if (start_spill) begin
+        spill_addr_q <= next_start_q;
+        spill_left_q <= desc_head_length;
+        spill_slot_q <= window_tail_q;
+      end else if (read_spill) begin
+        spill_addr_q <= buf_next(spill_addr_q);
+        spill_left_q <= spill_left_q - 1'b1;
+      end
+
+      if (start_buffer || start_keep) begin
+        rein_addr_q <= start_keep ? window_q[keep_slot].addr : next_start_q;
+        rein_left_q <= start_keep ? window_q[keep_slot].length : desc_head_length;
+        rein_length_q <= start_keep ? window_q[keep_slot].length : desc_head_length;
+        rein_slot_q <= start_keep ? keep_slot : window_tail_q;
+      end else if (read_rein) begin
+        rein_addr_q <= buf_next(rein_addr_q);
+        rein_left_q <= rein_left_q - 1'b1;
+      end
+
+      read_spill_q <= read_spill;
+      read_spill_head_q <= read_spill && spill_left_q == window_q[spill_slot_q].length;
+      read_rein_q <= read_rein;
+      read_ftype_q <= agr_flit_type_e'({rein_left_q == 4'd1, rein_left_q == rein_length_q});
+
+      if (!above_high_water) begin
+        spill_episode_q <= 1'b0;
+      end else if (start_spill) begin
+        spill_episode_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_spill_head_q) begin
+      spill_header_q <= read_data[RouteWordWidth-1:0];
+    end
+  end
+
+  // window updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+      window_head_q <= '0;
+      window_tail_q <= '0;
+      window_count_q <= '0;
+    end else begin
+      if (desc_pop) begin
+        window_q[window_tail_q] <= '{
+            addr: next_start_q,
+            length: desc_head_length,
+            state: start_spill ? SlotSpill : SlotReinject
+        };
+        window_tail_q <= window_tail_q + 1'b1;
+      end
+      if (start_keep) begin
+        window_q[keep_slot].state <= SlotReinject;
+      end
+      if (read_rein && rein_left_q == 4'd1) begin
+        window_q[rein_slot_q].state <= SlotDone;
+      end
+      if (spill_done) begin
+        window_q[spill_slot_q].state <= (spill_resp == 2'b00) ? SlotDone : SlotKeep;
+      end
+      if (window_free) begin
+        window_head_q <= window_head_q + 1'b1;
+      end
+      window_count_q <= window_count_q + WindowCountWidth'(desc_pop) - WindowCountWidth'(window_free);
+    end
+  end
+
+  // ring
+  logic ring_full;
+
+  agr_drain_ring #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ring_base_i   (ring_base_i),
+      .ring_slots_i  (ring_slots_i),
+      .write_ptr_o   (ring_write_ptr_o),
+      .read_ptr_o    (ring_read_ptr_o),
+      .full_o        (ring_full),
+      .spill_ready_o (ring_spill_ready),
+      .spill_start_i (start_spill),
+      .spill_length_i(desc_head_length),
+      .spill_beat_i  (read_spill_q),
+      .spill_data_i  (read_data),
+      .spill_done_o  (spill_done),
+      .spill_resp_o  (spill_resp),
+      .fetch_ready_o (ring_fetch_ready),
+      .fetch_start_i (start_fetch),
+      .fetch_beat_o  (fetch_beat),
+      .fetch_data_o  (fetch_data),
+      .fetch_resp_o  (fetch_resp),
+      .fetch_last_o  (fetch_last),
+      .req_o         (req_o),
+      .rsp_i         (rsp_i)
+  );
+
+  // read-back of one slot, shown only once every beat arrived without error
+  logic [BeatWidth-1:0] fetch_index_q;
+  logic [LengthWidth-1:0] fetch_length_q;
+  logic [1:0] fetch_error_q;
+  logic fetch_bad_length_q;
+  logic [1:0] fetch_error;
+  logic fetch_bad_length;
+  logic [LengthWidth-1:0] fetch_length;
+  logic fetch_bad;
+  logic fetch_push;
+  logic fetch_commit;
+  logic fetch_lost;
+  agr_route_word_t fetch_header_q;
+  agr_route_word_t fetch_word;
+
+  assign fetch_word = fetch_data[RouteWordWidth-1:0];
+  assign fetch_length = (fetch_index_q == '0) ? fetch_word.length : fetch_length_q;
+  assign fetch_error = (fetch_error_q != 2'b00) ? fetch_error_q : fetch_resp;
+  assign fetch_bad_length = fetch_bad_length_q || (fetch_index_q == '0 &&
+      (fetch_length == '0 || fetch_length > LengthWidth'(MaxPacketFlits)));
+  assign fetch_bad = fetch_error != 2'b00 || fetch_bad_length;
+  assign fetch_push = fetch_beat && !fetch_bad && fetch_length > fetch_index_q;
+  assign fetch_commit = fetch_beat && fetch_last && !fetch_bad;
+  assign fetch_lost = fetch_beat && fetch_last && fetch_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_active_q <= 1'b0;
+      fetch_index_q <= '0;
+      fetch_length_q <= '0;
+      fetch_error_q <= '0;
+      fetch_bad_length_q <= 1'b0;
+      fetch_header_q <= '0;
+    end else begin
+      if (start_fetch) begin
+        fetch_active_q <= 1'b1;
+        fetch_index_q <= '0;
+        fetch_error_q <= '0;
+        fetch_bad_length_q <= 1'b0;
+      end else if (fetch_beat) begin
+        fetch_index_q <= fetch_index_q + 1'b1;
+        fetch_length_q <= fetch_length;
+        fetch_error_q <= fetch_error;
+        fetch_bad_length_q <= fetch_bad_length;
+        if (fetch_index_q == '0) begin
+          fetch_header_q <= fetch_word;
+        end
+        if (fetch_last) begin
+          fetch_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // reinjection queue, ring beats stay hidden until their burst ends well
+  reinject_entry_t [ReinjectDepth-1:0] rein_q;
+  logic [ReinjectAddrWidth-1:0] rein_write_q;
+  logic [ReinjectAddrWidth-1:0] rein_commit_q;
+  logic [ReinjectAddrWidth-1:0] rein_read_q;
+  logic rein_push;
+  reinject_entry_t rein_entry;
+  logic rein_take;
+  logic [ReinjectCountWidth-1:0] rein_visible;
+
+  assign rein_push = read_rein_q || fetch_push;
+  assign rein_entry = read_rein_q ? '{ftype: read_ftype_q, data: read_data} : '{
+      ftype: agr_flit_type_e'({
+        fetch_length == fetch_index_q + 1'b1, fetch_index_q == '0
+      }),
+      data: fetch_data
+  };
+  assign rein_visible = rein_total_q - rein_pending_q;
+  assign rein_take = reinject_valid_o && reinject_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rein_write_q <= '0;
+      rein_commit_q <= '0;
+      rein_read_q <= '0;
+      rein_total_q <= '0;
+      rein_pending_q <= '0;
+    end else begin
+      if (fetch_lost) begin
+        rein_write_q   <= rein_commit_q;
+        rein_pending_q <= '0;
+        rein_total_q   <= rein_total_q - rein_pending_q - ReinjectCountWidth'(rein_take);
+      end else begin
+        if (rein_push) begin
+          rein_write_q <= reinject_next(rein_write_q);
+        end
+        if (read_rein_q) begin
+          rein_commit_q <= reinject_next(rein_write_q);
+        end else if (fetch_commit) begin
+          rein_commit_q  <= fetch_push ? reinject_next(rein_write_q) : rein_write_q;
+          rein_pending_q <= '0;
+        end else if (fetch_push) begin
+          rein_pending_q <= rein_pending_q + 1'b1;
+        end
+        rein_total_q <= rein_total_q + ReinjectCountWidth'(rein_push) -
+            ReinjectCountWidth'(rein_take);
+      end
+      if (rein_take) begin
+        rein_read_q <= reinject_next(rein_read_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rein_push) begin
+      rein_q[rein_write_q] <= rein_entry;
+    end
+  end
+
+  assign reinject_valid_o = rein_visible != '0;
+  assign reinject_flit_o = '{
+      poison: 1'b0,
+      ftype: rein_q[rein_read_q].ftype,
+      vc: '0,
+      data: rein_q[rein_read_q].data
+  };
+
+  // status
+  always_comb begin
+    status_o = '0;
+    status_o[11:0] = flits_q;
+    status_o[21:12] = desc_count_q + DescCountWidth'(window_count_q);
+    status_o[30] = ring_full;
+    status_o[31] = above_high_water;
+  end
+
+  // events, rare kinds ahead of poison drops
+  logic out_of_credit;
+  logic out_of_credit_q;
+  logic log_spill;
+  logic log_full;
+  logic log_write_error;
+  logic spill_pending_q;
+  logic full_pending_q;
+  logic write_error_pending_q;
+  logic read_error_pending_q;
+  logic poison_pending_q;
+  agr_event_t write_error_event_q;
+  agr_event_t read_error_event_q;
+  agr_event_t poison_event_q;
+  logic emit_full;
+  logic emit_spill;
+  logic emit_write_error;
+  logic emit_read_error;
+  logic emit_poison;
+
+  assign out_of_credit = stage_total_q == StageCountWidth'(StageDepth) && !buffer_room;
+  assign log_full = out_of_credit && !out_of_credit_q;
+  assign log_spill = start_spill && !spill_episode_q;
+  assign log_write_error = spill_done && spill_resp != 2'b00;
+
+  assign emit_full = full_pending_q;
+  assign emit_spill = spill_pending_q && !emit_full;
+  assign emit_write_error = write_error_pending_q && !emit_full && !emit_spill;
+  assign emit_read_error = read_error_pending_q && !emit_full && !emit_spill && !emit_write_error;
+  assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write_error &&
+      !emit_read_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_credit_q <= 1'b0;
+      spill_pending_q <= 1'b0;
+      full_pending_q <= 1'b0;
+      write_error_pending_q <= 1'b0;
+      read_error_pending_q <= 1'b0;
+      poison_pending_q <= 1'b0;
+      write_error_event_q <= '0;
+      read_error_event_q <= '0;
+      poison_event_q <= '0;
+      event_o <= '0;
+      count_o <= '0;
+    end else begin
+      out_of_credit_q <= out_of_credit;
+      full_pending_q <= (full_pending_q && !emit_full) || log_full;
+      spill_pending_q <= (spill_pending_q && !emit_spill) || log_spill;
+      write_error_pending_q <= (write_error_pending_q && !emit_write_error) || log_write_error;
+      read_error_pending_q <= (read_error_pending_q && !emit_read_error) || fetch_lost;
+      poison_pending_q <= (poison_pending_q && !emit_poison) || (stage_pop && drop);
+
+      if (log_write_error) begin
+        write_error_event_q <= '{
+            valid: 1'b1,
+            kind: EventAxiError,
+            port: PortService,
+            epoch: agr_epoch_t'(spill_header_q.epoch),
+            info: {5'd0, spill_resp},
+            header: spill_header_q
+        };
+      end
+      if (fetch_lost) begin
+        read_error_event_q <= '{
+            valid: 1'b1,
+            kind: EventAxiError,
+            port: PortService,
+            epoch: '0,
+            info: {3'd0, fetch_bad_length, 1'b1, fetch_error},
+            header: fetch_header_q
+        };
+      end
+      if (stage_pop && drop) begin
+        poison_event_q <= '{
+            valid: 1'b1,
+            kind: EventPoisonDrop,
+            port: PortService,
+            epoch: agr_epoch_t'(header_now.epoch),
+            info: 7'(packet_flits_q) + 7'd1,
+            header: header_now
+        };
+      end
+
+      event_o <= '0;
+      if (emit_full) begin
+        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: 7'd2,
+                     header: '0};
+      end else if (emit_spill) begin
+        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: 7'd1,
+                     header: '0};
+      end else if (emit_write_error) begin
+        event_o <= write_error_event_q;
+      end else if (emit_read_error) begin
+        event_o <= read_error_event_q;
+      end else if (emit_poison) begin
+        event_o <= poison_event_q;
+      end
+
+      count_o <= '0;
+      count_o[NodeCountPoisonDrop] <= stage_pop && drop;
+      count_o[NodeCountRingLost] <= fetch_lost;
+    end
+  end
+
+  // assertions
+  initial begin
+    assert (BufFlits <= (1 << 12) && DescDepth < (1 << 10))
+    else $fatal(1, "agr_drain: the status register fields are too narrow for this size");
+    assert (ReinjectDepth >= MaxPacketFlits && StageDepth >= 2)
+    else $fatal(1, "agr_drain: queues too small for a whole packet");
+    assert (StageDepth == (1 << StageAddrWidth) && DescDepth == (1 << DescAddrWidth))
+    else $fatal(1, "agr_drain: staging and descriptor depths must be powers of two");
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (valid_i |-> flit_i.vc <= 3'd1)
+  else $error("agr_drain: drain channel flit on a channel other than 0 or 1");
+
+  assert property (stage_push |-> stage_total_q < StageCountWidth'(StageDepth) || stage_pop)
+  else $error("agr_drain: drained flit arrived without credit");
+
+  assert property (flits_q <= BufCountWidth'(BufFlits))
+  else $error("agr_drain: buffer holds more flits than it has");
+
+  assert property (ready_count_q <= desc_count_q)
+  else $error("agr_drain: more ready packets than descriptors");
+
+  assert property (window_count_q <= WindowCountWidth'(WindowDepth))
+  else $error("agr_drain: started-packet window overflow");
+
+  assert property (rein_total_q <= ReinjectCountWidth'(ReinjectDepth))
+  else $error("agr_drain: reinjection queue overflow");
+
+  assert property (stage_pop && head_is_tail && !drop |->
+                   header_now.length == LengthWidth'(packet_flits_q + 1'b1))
+  else $error("agr_drain: packet length differs from its routing word");
+
+  assert property (!(start_spill && start_buffer))
+  else $error("agr_drain: two packets started from the queue in one cycle");
+
+  assert property (reinject_valid_o && !reinject_ready_i |=> reinject_valid_o &&
+                   $stable(reinject_flit_o))
+  else $error("agr_drain: reinjected flit changed before it was taken");
+
+  assert property (spill_done |-> window_q[spill_slot_q].state == SlotSpill)
+  else $error("agr_drain: write response for a packet that was not spilled");
+`endif
+
+endmodule
