@@ -2,7 +2,8 @@
 
 SIM := poppy sim
 # every test starts the design from a random two-state value in each register
-SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link
+SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link \
+	--two-state-module agr_drain
 SIM_ELAB := poppy elab
 
 SYNTH := gatesyn
