@@ -656,6 +656,79 @@ module agr_tb_single;
     $display("escape packets: %0d hops checked, %0d drained", 200 - drains, drains);
   endtask
 
+  // drained escape packets land in the drain buffer, then spill to the ring
+  task automatic test_drain_ring();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0001_2340_0000;
+    localparam int unsigned RingSlots = 16;
+    int unsigned decision;
+    int unsigned dst;
+    int unsigned drains;
+    int unsigned flits;
+    int unsigned length;
+    logic [31:0] status;
+    logic [31:0] write_ptr;
+    logic [31:0] read_ptr;
+    logic [31:0] value;
+    agr_tb_event_t events[$];
+    int unsigned spill_events;
+
+    host.apb.write(RegRing, RingBase[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    host.apb.read(RegRing, value);
+    if (value != RingBase[31:0]) fail($sformatf("RING_BASE_LO reads %h", value));
+    host.apb.read(RegRing + 16'h8, value);
+    if (value != 32'(RingSlots)) fail($sformatf("RING_SIZE reads %0d", value));
+    host.apb.read(RegDrainHighWater, value);
+    if (value != 32'd2048) fail($sformatf("DRAIN_HIGH_WATER resets to %0d", value));
+
+    // escape packets whose table entry drains them at this node
+    drains = 0;
+    flits = 0;
+    for (int i = 0; i < 400 && drains < RingSlots - 4; i++) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] == 0) continue;
+      length = random.range(1, MaxPacketFlits);
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1,
+                             1'b1, 1'b0));
+      drains++;
+      flits += length;
+    end
+    if (drains == 0) $fatal(1, "no escape packet is drained in this table");
+    wait_delivered();
+    cycles(100);
+
+    // below the high-water mark they stay in the buffer
+    host.apb.read(RegDrainStatus, status);
+    if (status[11:0] != 12'(flits) || status[21:12] != 10'(drains)) begin
+      fail($sformatf("DRAIN_STATUS %h, expected %0d flits in %0d packets", status, flits, drains));
+    end
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    if (write_ptr != 0 || host.memory.write_bursts != 0) fail("spill below the high-water mark");
+
+    // with the mark at zero every packet goes to the ring, one burst each
+    host.apb.write(RegDrainHighWater, 32'd0);
+    cycles(2000);
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    if (status[21:0] != '0) fail($sformatf("DRAIN_STATUS %h after the spill", status));
+    if (write_ptr != 32'(drains) || read_ptr != 0) begin
+      fail($sformatf("ring pointers %0d and %0d after %0d spills", write_ptr, read_ptr, drains));
+    end
+    if (host.memory.write_bursts != drains) begin
+      fail($sformatf("%0d write bursts for %0d drained packets", host.memory.write_bursts, drains));
+    end
+    host.read_events(events);
+    spill_events = 0;
+    foreach (events[i]) if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
+    if (spill_events != 1) fail($sformatf("%0d spill events logged", spill_events));
+    $display("drain ring: %0d packets of %0d flits drained and spilled", drains, flits);
+  endtask
+
   // heads wait for x+, then its link is cut
   task automatic test_cut_waiting();
     agr_tb_packet adaptive;
@@ -1207,6 +1280,7 @@ module agr_tb_single;
       "queued_channels": test_queued_channels();
       "misroute_dateline": test_misroute_dateline();
       "escape_table": test_escape_table();
+      "drain_ring": test_drain_ring();
       "cut_waiting": test_cut_waiting();
       "cut_waiting_log": test_cut_waiting_log();
       "escape_swap": test_escape_swap();
