@@ -514,11 +514,25 @@ module agr_drain_tb;
     if (aw_count != 0) fail_at_cycle("spill with the high-water mark at the top");
     $display("MEASURED drain_buffer_capacity_bytes=%0d", 32'(status[11:0]) * BeatBytes);
 
-    // the channel runs out of credit and nothing is dropped
-    for (int unsigned i = 0; i < 5; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
-    wait_cycles(300);
+    // the staging fills to the last credit, and discarded packets still pass
+    for (int unsigned i = 0; i < Credits / MaxPacketFlits; i++) begin
+      send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    end
+    if (Credits % MaxPacketFlits != 0) begin
+      send_queue.push_back(make_packet(KindDrained, Credits % MaxPacketFlits));
+    end
+    wait_sent(1_000);
+    wait_cycles(50);
     if (credits != 0) fail_at_cycle($sformatf("%0d credits left with the buffer full", credits));
     if (count_events(EventDrain, 2) != 1) fail_at_cycle("running out of drain credit not logged once");
+    for (int unsigned i = 0; i < 10; i++) send_queue.push_back(make_packet(KindDiscarded, random.range(1, 9)));
+    wait_sent(1_000);
+    if (credits != 0) fail_at_cycle("discarded packets changed the drain credit");
+
+    // drained flits wait for credit and are never dropped
+    for (int unsigned i = 0; i < 2; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    wait_cycles(300);
+    if (send_queue.size() == 0 && sending == null) fail_at_cycle("drained flit sent without credit");
     if (aw_count != 0) fail_at_cycle("spill with the high-water mark at the top");
 
     cfg.drain_high_water = 16'd2048;

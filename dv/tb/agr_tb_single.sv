@@ -671,6 +671,7 @@ module agr_tb_single;
     logic [31:0] value;
     agr_tb_event_t events[$];
     int unsigned spill_events;
+    int unsigned error_events;
 
     host.apb.write(RegRing, RingBase[31:0]);
     host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
@@ -726,6 +727,34 @@ module agr_tb_single;
     spill_events = 0;
     foreach (events[i]) if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
     if (spill_events != 1) fail($sformatf("%0d spill events logged", spill_events));
+
+    // a write error on the next slot keeps the packets in the buffer, logged with an interrupt
+    host.memory.error_addresses.push_back(RingBase + AxiAddrWidth'(drains) * 512);
+    for (int i = 0, sent = 0; i < 400 && sent < 2; i++) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] == 0) continue;
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1,
+                             1'b0));
+      sent++;
+    end
+    wait_delivered();
+    cycles(1000);
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    if (status[11:0] != 12'd6 || status[21:12] != 10'd2) begin
+      fail($sformatf("DRAIN_STATUS %h after two write errors, expected both packets kept", status));
+    end
+    if (write_ptr != 32'(drains)) fail("ring write pointer moved on a write error");
+    events.delete();
+    host.read_events(events);
+    error_events = 0;
+    foreach (events[i]) if (events[i].kind == EventAxiError) error_events++;
+    if (error_events != 2) fail($sformatf("%0d write errors logged, expected 2", error_events));
+    host.apb.read(RegIrqStatus, value);
+    if (!value[EventAxiError]) fail("no interrupt cause for the write error");
     $display("drain ring: %0d packets of %0d flits drained and spilled", drains, flits);
   endtask
 
