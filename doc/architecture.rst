@@ -241,8 +241,22 @@ packet before its head is offered to the allocator, drops frames longer than
 epoch. It has its own table copy and route compute. The ejection unit presents
 packets on AXI4-Stream out through a FIFO whose space is the eject channel's
 credit, and holds each packet until its tail has arrived so that a poisoned
-packet is discarded whole. The drain unit captures drained packets in a 16 KB
-buffer that spills to a ring in node memory over a 256-bit AXI4 manager.
+packet is discarded whole.
+
+The drain unit (``rtl/drain``) takes output 7. Flits of discarded packets are
+dropped as they arrive. Drained flits pass a 32-flit staging queue, whose free
+slots are the drain channel's credit, into a 96 KB buffer of twelve 256x256
+one-port macros in two banks interleaved by flit. A descriptor queue keeps the
+length of every whole packet in arrival order. A read and a write that meet on
+one bank are resolved by a one-flit skid register on the write side, after
+which the two streams alternate banks. Spill and reinjection share the read
+port round robin, flit by flit. Above the high-water mark the oldest packets
+are written one burst at a time to 512-byte slots of a ring in node memory
+through the 256-bit AXI4 manager (``agr_drain_ring``). Buffer space is freed
+in start order, and a spilled packet's space only at an OKAY write response,
+so a write error leaves the packet in the buffer for reinjection. Reinjection
+serves kept packets first, then the buffer, then the ring. A read-back lands in
+the reinjection queue and is shown only once every beat arrived without error.
 
 Registers
 ---------

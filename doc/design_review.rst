@@ -111,7 +111,8 @@ First review
      - low
      - On a conflict the read wins and the write waits one cycle in a skid,
        after which the two streams alternate banks.
-     - No test yet. The drain buffer is not built.
+     - ``agr_drain_tb spill_backpressure`` (drain channel at one flit per cycle
+       during the spill, with the write channels stalled) and ``random``.
 
 Second review
 -------------
@@ -171,3 +172,44 @@ Second review
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
      - Rule in the interface specification, ``make model`` (flood model). The controller is not built.
+
+Third review
+------------
+
+The reconfiguration, recovery and drain plan was read again by one reader with
+the requirements, the plan and the interface specification. The drain cases
+are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C3
+     - Drain buffer and ring full. The injection input's front packet is routed
+       to output 7 and waits for drain credit, while the only way to free drain
+       space is reinjection through that same input. The node hangs.
+     - high
+     - Discarded packets pass output 7 without buffer space or credit, and the
+       injection input never sends a packet to output 7 for draining.
+     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left).
+       The injection side awaits the injection unit's reinjection arbiter.
+   * - C4
+     - A spilled packet's write burst gets SLVERR and the packet was dropped,
+       which breaks exactly-once delivery on an error the block can absorb.
+     - medium
+     - Buffer space is freed only at an OKAY write response. On a write error
+       the packet stays in the buffer and is reinjected from there, logged with
+       an interrupt. A read-back error is logged, counted and interrupts.
+     - ``agr_drain_tb write_error``, ``read_error`` and ``errors``,
+       ``agr_tb_single drain_ring`` (write error and interrupt).
+   * - C5
+     - The requirements give 16 KB of drain buffer per torus input, and the
+       plan had 16 KB for the whole node.
+     - medium
+     - 96 KB in one pool, twelve 256x256 macros in two interleaved banks.
+     - ``agr_drain_tb capacity`` (96 KB held without a spill).

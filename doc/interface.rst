@@ -126,7 +126,10 @@ configuration ``AgrDefaultCfg``.
      - flits of the ejection buffer, and credits of outputs 6 and 7
    * - ``DrainDepth``
      - 512
-     - flits of the drain buffer
+     - whole packets the drain buffer can hold
+   * - ``DrainFlits``
+     - 3072
+     - flits of the drain buffer (96 KB)
    * - ``EventDepth``
      - 64
      - entries of the event log
@@ -979,16 +982,127 @@ time, and packets for the node then wait in the network. A head routed to
 ejection never times out, but a node that never takes its frames stops every
 packet routed through the ports that feed it.
 
-Drain ring port
----------------
+Drain unit
+----------
 
-The 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``) belongs to the drain
-unit, which is not built in this release. Every signal of ``ring_req_o`` is
-held at zero, so it issues no request and accepts no response, and
-``ring_rsp_i`` is ignored. Packets sent to output 7 are discarded as they
-leave the crossbar, and output 7 returns their credit at once. The ring
-registers are kept for software but have no effect, and both ring pointers read
-zero.
+Output 7, the drain channel, carries two kinds of packet. A flit on channel 0
+belongs to a drained packet, which is kept and later reinjected. A flit on
+channel 1 belongs to a discarded packet (unreachable or bad table parity),
+which the drain unit takes and throws away in the cycle it arrives, without
+buffer space or credit. Both kinds are logged and counted where they leave
+their input.
+
+Note that in this release the allocator sends both kinds on channel 0, so a
+discarded packet is kept and reinjected like a drained one.
+
+Drain channel and buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Drained flits enter an input staging queue of 32 flits (``EjectDepth``), whose
+free slots are the credit of output 7. The unit returns one credit for every
+flit that leaves the staging queue, at most one per cycle. From the staging
+queue the flits are written in arrival order into the drain buffer of 3,072
+flits (``DrainFlits``), which holds up to 512 whole packets (``DrainDepth``).
+The buffer is two one-port banks, even flit addresses in one and odd in the
+other. When a read and the waiting write need the same bank, the read is
+performed and the write waits one cycle in a skid register, so a write stream
+and a read stream each keep one flit per cycle.
+
+A packet becomes available for spill or reinjection once its tail is written.
+A drained packet of which any flit is poisoned is discarded whole when its tail
+leaves the staging queue. Its space is freed at once, ``POISON_DROP`` (node
+counter 2) is incremented and a ``POISON_DROP`` event is logged with its
+header.
+
+A flit leaves the staging queue only while the buffer has a free flit and, for
+a tail, room for one more packet. When the buffer stays full, the staging queue
+fills, output 7 runs out of credit and a ``DRAIN`` event with ``INFO`` = 2 is
+logged, once each time the queue becomes full. With the spill on, this happens
+when the ring is full as well or the spill falls behind the drain channel. No
+flit is ever dropped.
+
+Space is freed in the order packets were started for spill or reinjection. A
+packet kept after a write error therefore holds back the space of younger
+packets until it has been reinjected. At most four packets can be started and
+not yet freed, and no further packet is started for spill or reinjection while
+four are.
+
+Ring spill
+~~~~~~~~~~
+
+The ring is ``RING_SIZE`` slots of 512 bytes at ``RING_BASE`` in node memory,
+reached through the 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``).
+While the buffer holds more flits than ``DRAIN_HIGH_WATER`` and the ring has a
+free slot, the oldest whole packet that is not yet started is written to the
+slot at ``RING_WRITE_PTR``. The first spill after the occupancy rose above the
+mark logs a ``DRAIN`` event with ``INFO`` = 1.
+
+.. list-table:: Ring bursts
+   :header-rows: 1
+
+   * - Field
+     - Write (spill)
+     - Read (read-back)
+   * - address
+     - ``RING_BASE`` + 512 x ``RING_WRITE_PTR``
+     - ``RING_BASE`` + 512 x ``RING_READ_PTR``
+   * - ``LEN``
+     - flits of the packet minus 1
+     - 8 (nine beats)
+   * - ``SIZE``, ``BURST``
+     - 5 (32 bytes), INCR
+     - 5 (32 bytes), INCR
+   * - ``ID``, ``CACHE``, ``PROT``
+     - 0
+     - 0
+   * - ``WSTRB``
+     - all ones
+     -
+   * - outstanding
+     - one burst
+     - one burst
+
+A write burst and a read burst can be outstanding at the same time. Write data
+may be offered before its address is taken. ``BREADY`` is high while a write
+is outstanding and ``RREADY`` while a read is outstanding. Every request
+channel holds ``VALID`` and its payload until ``READY``.
+
+A packet's buffer space is freed only when its write response is OKAY.
+``RING_WRITE_PTR`` then advances by one slot, wrapping at ``RING_SIZE``, and
+the slot may be read back. A write response of SLVERR or DECERR leaves
+``RING_WRITE_PTR`` unchanged, so the next spill writes the same slot. The
+packet stays in the buffer and is reinjected from there, and an ``AXI_ERROR``
+event is logged with its header.
+
+Reinjection
+~~~~~~~~~~~
+
+Drained packets leave towards the injection unit on ``reinject_valid``,
+``reinject_flit`` and ``reinject_ready``. A flit moves in a cycle in which
+valid and ready are both high. Packets are whole and head first, with
+``ftype`` marking head and tail, ``vc`` 0 and ``poison`` 0. The unit takes a
+new packet for reinjection only in a cycle in which ``reinject_ready`` is high
+and no packet is being read for reinjection. It takes, in this order:
+
+#. the oldest packet kept in the buffer after a write error
+#. the oldest packet in the buffer that is not started
+#. the packet in the ring slot at ``RING_READ_PTR``.
+
+A read-back fetches nine beats and uses the length in the routing word of the
+first beat. ``RING_READ_PTR`` advances when the last beat arrives. The packet
+is offered only after every beat arrived with an OKAY response and the length
+is 1 to 9. Otherwise the packet is lost, ``RING_LOST`` (node counter 6) is
+incremented and an ``AXI_ERROR`` event is logged. This is the only case in
+which the block loses a packet without a link or node fault.
+
+Events of the drain unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drain unit reports to the log as source 14 with ``PORT`` = 7, at most one
+event per cycle. When several fall due together, a ``DRAIN`` event goes first,
+then a write error, a read error and a poison drop. While an event of one kind
+waits, a second of the same kind replaces it, so only the log entry is lost
+and the counters still count both.
 
 Registers
 ---------
@@ -1198,7 +1312,7 @@ Register map
      - ``NODE_COUNTER``
      - RO
      - 0x00000000
-     - node counter i, i = 0 to 5
+     - node counter i, i = 0 to 6
    * - 0x0600
      - ``RING_BASE_LO``
      - RW
@@ -1224,6 +1338,16 @@ Register map
      - RO
      - 0x00000000
      - next slot the drain unit reads back
+   * - 0x0614
+     - ``DRAIN_HIGH_WATER``
+     - RW
+     - 0x00000800
+     - drain buffer occupancy above which packets spill
+   * - 0x0618
+     - ``DRAIN_STATUS``
+     - RO
+     - 0x00000000
+     - drain buffer occupancy and state
 
 The ``LINK_STATUS`` reset value is what it reads in the first cycle after
 reset, with the link training. ``TORUS_SIZE`` holds each size minus one, so the
@@ -1452,7 +1576,7 @@ counts. Leaving reset is not counted.
      - ``CRC_ERROR``
      - words with ``valid`` = 1 and a bad CRC, in every link state
      - ``POISON_DROP``
-     - poisoned packets discarded at ejection
+     - poisoned packets discarded at ejection or in the drain unit
    * - 3
      - ``REPLAY``
      - replays started
@@ -1468,6 +1592,11 @@ counts. Leaving reset is not counted.
      -
      - ``DRAINED``
      - packets drained, when the head leaves its input
+   * - 6
+     -
+     -
+     - ``RING_LOST``
+     - drained packets lost at a ring read-back error
 
 On port 6 ``FLIT_IN`` counts flits leaving the injection unit into the crossbar
 and ``FLIT_OUT`` flits entering the ejection buffer, poisoned ones included.
@@ -1477,9 +1606,12 @@ The other counters of ports 6 and 7 stay at zero.
 Drain ring registers
 ~~~~~~~~~~~~~~~~~~~~
 
-These registers describe a ring of 512-byte slots in node memory. Software must
-program them before the first fault and not change them while the ring holds
-packets.
+These registers describe the ring of 512-byte slots in node memory and the
+drain buffer (see `Drain unit`_). Software must program the ring before the
+first fault and not change it while the ring holds packets. A ``RING_SIZE`` of
+0 disables the spill. The ring holds ``RING_SIZE`` packets when full, and
+``RING_WRITE_PTR`` equals ``RING_READ_PTR`` both when it is full and when it
+is empty (``DRAIN_STATUS.RING_FULL`` tells them apart).
 
 .. list-table:: Drain ring fields
    :header-rows: 1
@@ -1508,6 +1640,27 @@ packets.
      - 15:0
      - ``SLOT``
      - slot index read back next
+   * - ``DRAIN_HIGH_WATER``
+     - 15:0
+     - ``FLITS``
+     - packets spill while the buffer holds more flits than this. A value of
+       3072 or more turns the spill off.
+   * - ``DRAIN_STATUS``
+     - 11:0
+     - ``FLITS``
+     - flits held in the drain buffer, including packets being received
+   * -
+     - 21:12
+     - ``PACKETS``
+     - whole packets held in the drain buffer
+   * -
+     - 30
+     - ``RING_FULL``
+     - every ring slot holds a packet
+   * -
+     - 31
+     - ``SPILL``
+     - the buffer holds more flits than ``DRAIN_HIGH_WATER``
 
 Table programming and commit
 ----------------------------
@@ -1706,6 +1859,14 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
        clear when the escape port was down
      - routing word as received
+   * - 6
+     - ``DRAIN``
+     - drain unit
+     - 7
+     - 0
+     - 1 spill started above ``DRAIN_HIGH_WATER``, 2 drain channel out of
+       credit because the buffer is full
+     - zero
    * - 7
      - ``CUT``
      - input
@@ -1720,10 +1881,18 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - header epoch
      - bits 2:0 input channel, 0 for injection
      - routing word as received, or as written by the injection unit
+   * - 10
+     - ``AXI_ERROR``
+     - drain unit
+     - 7
+     - header epoch for a write, 0 for a read
+     - bits 1:0 the error response, bit 2 set for a read-back, bit 3 set when
+       a read-back gave a length outside 1 to 9
+     - routing word of the spilled packet, or of the first beat read back
    * - 11
      - ``POISON_DROP``
-     - ejection
-     - 6
+     - ejection, drain unit
+     - 6 for ejection, 7 for the drain unit
      - header epoch
      - flits received of the packet
      - routing word of the head flit
@@ -1757,9 +1926,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - bits 1:0 the active epoch
      - zero
 
-Kinds 2 ``NOTICE``, 3 ``WINDOW_OPEN``, 4 ``WINDOW_CLOSE``, 9 ``MERGE`` and 10
-``AXI_ERROR`` belong to units not built in this release and are never
-reported. A drained or unreachable packet is logged and counted when its head
+Kinds 2 ``NOTICE``, 3 ``WINDOW_OPEN``, 4 ``WINDOW_CLOSE`` and 9 ``MERGE``
+belong to units not built in this release and are never reported. A drained or unreachable packet is logged and counted when its head
 leaves towards output 7. When a departure event and cut events of one input
 fall due together, the departure is logged first and the cuts follow one per
 cycle. The injection unit hands the log at most one entry per cycle, a

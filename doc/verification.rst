@@ -20,6 +20,10 @@ agr_link_tb     One link layer against an independent link protocol model, throu
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
+agr_drain_tb    The drain unit alone, with a drain channel source that keeps the
+                credit of output 7, a reinjection sink with random demand and a
+                node memory model with random readiness on all five AXI channels,
+                response delays and injected write and read errors
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
@@ -27,6 +31,43 @@ from a random two-state value, runs with assertions on, and ends with a cycle
 watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
 A test that fails against the design stays in the list marked ``known``, and
 the README gives the reason.
+
+The drain unit bench checks against a scoreboard written from the drain unit
+chapter of ``doc/interface.rst``. Every drained packet that is not poisoned
+must be reinjected exactly once, intact and head first, unless its ring slot
+returned a read error. Discarded and poisoned packets are never reinjected.
+Ring writes must go to consecutive slots, advancing only on OKAY, and reads
+must follow the writes slot by slot and never touch a slot before its good
+write. Poison drops, write errors and read errors must be logged with the
+right header and info and counted. Its tests are listed below.
+
+====================  ===========================================================
+Test                  Contents
+====================  ===========================================================
+random                900 packets (15% discarded, 10% poisoned), random ring size
+                      and high-water mark, demand switched off and on in phases
+errors                as random, with 10% of write and read bursts failing
+reset                 as errors, with five resets in mid-traffic, each followed by
+                      a drained flit in the first cycle after reset
+capacity              96 KB held without a spill with the mark at the top, the
+                      staging filled to the last credit, discarded packets passing
+                      without credit, drained flits waiting, then a spill below
+                      the mark
+spill_backpressure    spill while ``AWREADY`` and ``WREADY`` are held low for 50
+                      to 400 cycles at a time and the drain channel runs at one
+                      flit per cycle, which it must keep without a credit stall
+write_error           a write error, the packet kept and reinjected from the
+                      buffer, the next spill to the same slot
+read_error            a read-back error, that packet lost and counted, the others
+                      reinjected and the ring pointers equal at the end
+====================  ===========================================================
+
+``agr_tb_single drain_ring`` checks at the router level that drained escape
+packets land in the buffer, spill to the ring below the mark, that the ring
+registers and ``DRAIN_STATUS`` read back as expected, and that a write error
+keeps the packets and raises the interrupt cause. Reinjection is not tested at
+the router level, because the injection unit does not yet take reinjected
+packets.
 
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
@@ -73,8 +114,7 @@ Crossbar and output units   2      drawn, all caught (one row replaced after
                                    its line was rewritten)
 CSR block                   2      drawn, all caught
 Injection                   2      drawn, all caught
-Ejection and drain          3      1 drawn and caught, 2 to be drawn with the
-                                   drain buffer
+Ejection and drain          3      drawn, all caught
 Deadlock detector           2      to be drawn when the unit is built
 Reconfiguration controller  4      to be drawn when the unit is built
 ==========================  =====  ===========================================
