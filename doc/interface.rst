@@ -1032,10 +1032,11 @@ Ring spill
 
 The ring is ``RING_SIZE`` slots of 512 bytes at ``RING_BASE`` in node memory,
 reached through the 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``).
-While the buffer holds more flits than ``DRAIN_HIGH_WATER`` and the ring has a
-free slot, the oldest whole packet that is not yet started is written to the
-slot at ``RING_WRITE_PTR``. The first spill after the occupancy rose above the
-mark logs a ``DRAIN`` event with ``INFO`` = 1.
+The spill is on while the buffer holds more flits than ``DRAIN_HIGH_WATER`` or
+holds 512 packets. While it is on and the ring has a free slot, the oldest
+whole packet that is not yet started is written to the slot at
+``RING_WRITE_PTR``. The first spill after the spill turned on logs a ``DRAIN``
+event with ``INFO`` = 1.
 
 .. list-table:: Ring bursts
    :header-rows: 1
@@ -1644,7 +1645,7 @@ is empty (``DRAIN_STATUS.RING_FULL`` tells them apart).
      - 15:0
      - ``FLITS``
      - packets spill while the buffer holds more flits than this. A value of
-       3072 or more turns the spill off.
+       3072 or more turns the spill off, except when 512 packets are held.
    * - ``DRAIN_STATUS``
      - 11:0
      - ``FLITS``
@@ -1660,7 +1661,7 @@ is empty (``DRAIN_STATUS.RING_FULL`` tells them apart).
    * -
      - 31
      - ``SPILL``
-     - the buffer holds more flits than ``DRAIN_HIGH_WATER``
+     - the spill is on (more flits than ``DRAIN_HIGH_WATER``, or 512 packets)
 
 Table programming and commit
 ----------------------------
@@ -1864,8 +1865,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - drain unit
      - 7
      - 0
-     - 1 spill started above ``DRAIN_HIGH_WATER``, 2 drain channel out of
-       credit because the buffer is full
+     - 1 spill started, 2 drain channel out of credit because the buffer is
+       full
      - zero
    * - 7
      - ``CUT``

@@ -56,6 +56,8 @@ capacity              96 KB held without a spill with the mark at the top, the
 spill_backpressure    spill while ``AWREADY`` and ``WREADY`` are held low for 50
                       to 400 cycles at a time and the drain channel runs at one
                       flit per cycle, which it must keep without a credit stall
+short_packets         612 single-flit packets, which fill the 512-entry descriptor
+                      queue far below the mark and must spill
 write_error           a write error, the packet kept and reinjected from the
                       buffer, the next spill to the same slot
 read_error            a read-back error, that packet lost and counted, the others

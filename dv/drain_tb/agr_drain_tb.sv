@@ -572,6 +572,21 @@ module agr_drain_tb;
     check_logs();
   endtask
 
+  // single-flit packets fill the descriptor queue far below the mark, which spills
+  task automatic test_short_packets();
+    set_ring(128);
+    cfg.drain_high_water = 16'd2048;
+    demand_percent = 0;
+    send_gap_percent = 0;
+    for (int unsigned i = 0; i < Cfg.DrainDepth + 100; i++) send_queue.push_back(make_packet(KindDrained, 1));
+    wait_sent(20_000);
+    wait_cycles(500);
+    if (aw_count < 100) fail_at_cycle($sformatf("%0d spills with the packet count at its limit", aw_count));
+    if (32'(status[21:12]) > Cfg.DrainDepth) fail_at_cycle("more packets held than the buffer can describe");
+    wait_quiet(100_000);
+    check_logs();
+  endtask
+
   // a spilled packet with a write error stays in the buffer and is reinjected from there
   task automatic test_write_error();
     set_ring(8);
@@ -643,6 +658,7 @@ module agr_drain_tb;
           "capacity": test_capacity();
           "spill_backpressure": test_spill_backpressure();
           "write_error": test_write_error();
+          "short_packets": test_short_packets();
           "read_error": test_read_error();
           default: fail($sformatf("unknown test %s", test_name));
         endcase

@@ -325,11 +325,14 @@ module agr_drain
   agr_route_word_t spill_header_q;
   logic spill_want;
   logic above_high_water;
+  logic spill_on;
   logic spill_episode_q;
 
   assign above_high_water = TimeoutWidth'(flits_q) > cfg_i.drain_high_water;
+  // a full descriptor queue also spills, or short packets could fill it far below the mark
+  assign spill_on = above_high_water || desc_count_q == DescCountWidth'(DescDepth);
   assign spill_active = spill_left_q != '0;
-  assign spill_want = above_high_water && ring_spill_ready && ready_count_q != '0 &&
+  assign spill_want = spill_on && ring_spill_ready && ready_count_q != '0 &&
       window_count_q < WindowCountWidth'(WindowDepth);
 
   // reinjection stream
@@ -436,7 +439,7 @@ module agr_drain
       read_rein_q <= read_rein;
       read_ftype_q <= agr_flit_type_e'({rein_left_q == 4'd1, rein_left_q == rein_length_q});
 
-      if (!above_high_water) begin
+      if (!spill_on) begin
         spill_episode_q <= 1'b0;
       end else if (start_spill) begin
         spill_episode_q <= 1'b1;
@@ -640,7 +643,7 @@ module agr_drain
     status_o[11:0] = flits_q;
     status_o[21:12] = desc_count_q + DescCountWidth'(window_count_q);
     status_o[30] = ring_full;
-    status_o[31] = above_high_water;
+    status_o[31] = spill_on;
   end
 
   // events, rare kinds ahead of poison drops
