@@ -1082,8 +1082,10 @@ Drained packets leave towards the injection unit on ``reinject_valid``,
 ``reinject_flit`` and ``reinject_ready``. A flit moves in a cycle in which
 valid and ready are both high. Packets are whole and head first, with
 ``ftype`` marking head and tail, ``vc`` 0 and ``poison`` 0. The unit takes a
-new packet for reinjection only in a cycle in which ``reinject_ready`` is high
-and no packet is being read for reinjection. It takes, in this order:
+new packet for reinjection only in a cycle in which ``reinject_ready`` is high,
+no packet is being read for reinjection and its 12-flit reinjection queue has
+room for a whole packet. The injection unit keeps ``reinject_ready`` low while
+a reconfiguration window is open. The unit takes, in this order:
 
 #. the oldest packet kept in the buffer after a write error
 #. the oldest packet in the buffer that is not started
@@ -1095,6 +1097,10 @@ is offered only after every beat arrived with an OKAY response and the length
 is 1 to 9. Otherwise the packet is lost, ``RING_LOST`` (node counter 6) is
 incremented and an ``AXI_ERROR`` event is logged. This is the only case in
 which the block loses a packet without a link or node fault.
+
+A reset empties the staging queue, the buffer and the reinjection queue and
+sets both ring pointers to 0, so packets left in the ring are abandoned. A
+burst outstanding on the AXI4 port at the reset is not completed.
 
 Events of the drain unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
