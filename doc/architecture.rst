@@ -251,8 +251,8 @@ length of every whole packet in arrival order. A read and a write that meet on
 one bank are resolved by a one-flit skid register on the write side, after
 which the two streams alternate banks. Spill and reinjection share the read
 port round robin, flit by flit. Above the high-water mark the oldest packets
-are written one burst at a time to 512-byte slots of a ring in node memory
-through the 256-bit AXI4 manager (``agr_drain_ring``). Buffer space is freed
+are written to 512-byte slots of a ring in node memory through the 256-bit
+AXI4 manager (``agr_drain_ring``), up to four bursts at a time. Buffer space is freed
 in start order, and a spilled packet's space only at an OKAY write response,
 so a write error leaves the packet in the buffer for reinjection. Reinjection
 serves kept packets first, then the buffer, then the ring. A read-back lands in

@@ -1023,9 +1023,9 @@ flit is ever dropped.
 
 Space is freed in the order packets were started for spill or reinjection. A
 packet kept after a write error therefore holds back the space of younger
-packets until it has been reinjected. At most four packets can be started and
+packets until it has been reinjected. At most eight packets can be started and
 not yet freed, and no further packet is started for spill or reinjection while
-four are.
+eight are.
 
 Ring spill
 ~~~~~~~~~~
@@ -1060,20 +1060,26 @@ event with ``INFO`` = 1.
      - all ones
      -
    * - outstanding
-     - one burst
+     - up to four bursts
      - one burst
 
-A write burst and a read burst can be outstanding at the same time. Write data
-may be offered before its address is taken. ``BREADY`` is high while a write
-is outstanding and ``RREADY`` while a read is outstanding. Every request
-channel holds ``VALID`` and its payload until ``READY``.
+Write bursts go to consecutive slots, and their responses are taken in order.
+Write and read bursts can be outstanding at the same time, and write data may
+be offered before its address is taken. ``BREADY`` is high while a write is
+outstanding and ``RREADY`` while a read is outstanding. No spill starts in a
+cycle in which ``BVALID`` is high. Every request channel holds ``VALID`` and
+its payload until ``READY``. Together the outstanding writes and the packets
+in the ring never exceed ``RING_SIZE``.
 
 A packet's buffer space is freed only when its write response is OKAY.
 ``RING_WRITE_PTR`` then advances by one slot, wrapping at ``RING_SIZE``, and
 the slot may be read back. A write response of SLVERR or DECERR leaves
-``RING_WRITE_PTR`` unchanged, so the next spill writes the same slot. The
-packet stays in the buffer and is reinjected from there, and an ``AXI_ERROR``
-event is logged with its header.
+``RING_WRITE_PTR`` unchanged. The packet stays in the buffer and is reinjected
+from there, and an ``AXI_ERROR`` event is logged with its header. Every write
+burst whose ``AWVALID`` rose before that response was taken is given up too,
+whatever its own response. Its packet stays in the buffer without a log entry,
+and no spill starts until all of their responses are in. The next spill then
+writes the slot at ``RING_WRITE_PTR`` again.
 
 Reinjection
 ~~~~~~~~~~~

@@ -56,10 +56,13 @@ capacity              96 KB held without a spill with the mark at the top, the
 spill_backpressure    spill while ``AWREADY`` and ``WREADY`` are held low for 50
                       to 400 cycles at a time and the drain channel runs at one
                       flit per cycle, which it must keep without a credit stall
+rates                 drain writes at one flit per cycle beside a spill, then
+                      beside reinjection, each stream measured over 2,000 cycles
+                      and required to reach 0.95 flit per cycle
 short_packets         612 single-flit packets, which fill the 512-entry descriptor
                       queue far below the mark and must spill
-write_error           a write error, the packet kept and reinjected from the
-                      buffer, the next spill to the same slot
+write_error           a write error, the packet and any burst in flight kept and
+                      reinjected from the buffer, the next spill to the same slot
 read_error            a read-back error, that packet lost and counted, the others
                       reinjected and the ring pointers equal at the end
 ====================  ===========================================================

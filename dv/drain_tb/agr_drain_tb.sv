@@ -167,6 +167,8 @@ module agr_drain_tb;
   int signed read_error_beat;
   longint unsigned read_due;
   int unsigned aw_count;
+  longint unsigned w_beat_count;
+  bit aw_announced;
   int unsigned ar_count;
   agr_axi_rsp_t rsp;
 
@@ -191,16 +193,23 @@ module agr_drain_tb;
       b_queue.delete();
       b_due.delete();
       reading = 1'b0;
+      aw_announced = 1'b0;
       rsp = '0;
       ring_if.rsp <= '0;
     end else begin
-      // handshakes of the cycle that just ended
+      // handshakes of the cycle that just ended, a new write address first
+      if (ring_if.req.aw_valid && !aw_announced) begin
+        scoreboard.ring_issue(slot_of(ring_if.req.aw));
+        aw_announced = 1'b1;
+      end
       if (ring_if.req.aw_valid && rsp.aw_ready) begin
         aw_queue.push_back(ring_if.req.aw);
+        aw_announced = 1'b0;
         aw_count++;
       end
       if (ring_if.req.w_valid && rsp.w_ready) begin
         agr_flit_t beat;
+        w_beat_count++;
         beat = '0;
         beat.data = ring_if.req.w.data;
         if (ring_if.req.w.strb != '1) fail_at_cycle("ring write with a partial strobe");
@@ -228,11 +237,12 @@ module agr_drain_tb;
           fail_at_cycle($sformatf("ring write of %0d beats with len %0d", beats.size(), burst.len));
         end
         foreach (beats[i]) memory[slot][i] = beats[i].data;
-        scoreboard.ring_write(slot, beats, error);
+        scoreboard.ring_data(slot, beats);
         b_queue.push_back(error ? (random.chance(1, 2) ? 2'b10 : 2'b11) : 2'b00);
         b_due.push_back(current_cycle + 64'(random.range(0, response_delay)));
       end
       if (rsp.b_valid && ring_if.req.b_ready) begin
+        scoreboard.ring_response(b_queue[0] != 2'b00);
         void'(b_queue.pop_front());
         void'(b_due.pop_front());
       end
@@ -572,6 +582,59 @@ module agr_drain_tb;
     check_logs();
   endtask
 
+  // a drain write stream at one flit per cycle beside a spill stream, then beside reinjection
+  task automatic test_rates();
+    longint unsigned start;
+    longint unsigned sent_before;
+    longint unsigned spilled_before;
+    longint unsigned reinjected_before;
+    real drain_rate;
+    real spill_rate;
+    real reinject_rate;
+    set_ring(1024);
+    ready_percent = 100;
+    response_delay = 8;
+    send_gap_percent = 0;
+    demand_percent = 0;
+
+    cfg.drain_high_water = 16'd0;
+    for (int unsigned i = 0; i < 300; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    wait_cycles(200);
+    start = current_cycle;
+    sent_before = flits_sent;
+    spilled_before = w_beat_count;
+    wait_cycles(2000);
+    drain_rate = real'(flits_sent - sent_before) / 2000.0;
+    spill_rate = real'(w_beat_count - spilled_before) / 2000.0;
+    $display("MEASURED drain_write_rate_with_spill=%0.3f spill_rate=%0.3f flits/cycle", drain_rate,
+             spill_rate);
+    // one flit per cycle each, less the edges of the window
+    if (drain_rate < 0.95 || spill_rate < 0.95) fail("drain write and spill below one flit per cycle");
+    wait_sent(20_000);
+    wait_quiet(100_000);
+
+    cfg.drain_high_water = 16'hFFFF;
+    demand_percent = 0;
+    for (int unsigned i = 0; i < 200; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    wait_sent(20_000);
+    for (int unsigned i = 0; i < 300; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    demand_percent = 100;
+    wait_cycles(200);
+    sent_before = flits_sent;
+    reinjected_before = scoreboard.flits_reinjected;
+    wait_cycles(2000);
+    drain_rate = real'(flits_sent - sent_before) / 2000.0;
+    reinject_rate = real'(scoreboard.flits_reinjected - reinjected_before) / 2000.0;
+    $display("MEASURED drain_write_rate_with_reinjection=%0.3f reinjection_rate=%0.3f flits/cycle",
+             drain_rate, reinject_rate);
+    if (drain_rate < 0.95 || reinject_rate < 0.95) begin
+      fail("drain write and reinjection below one flit per cycle");
+    end
+    wait_sent(20_000);
+    wait_quiet(100_000);
+    check_logs();
+  endtask
+
   // single-flit packets fill the descriptor queue far below the mark, which spills
   task automatic test_short_packets();
     set_ring(128);
@@ -598,14 +661,17 @@ module agr_drain_tb;
     for (int unsigned i = 0; i < 4; i++) send_queue.push_back(make_packet(KindDrained, random.range(1, 9)));
     wait_sent(10_000);
     wait_cycles(500);
-    if (scoreboard.write_errors != 1 || scoreboard.ring_count != 3) begin
-      fail_at_cycle($sformatf("%0d write errors and %0d packets in the ring",
-                              scoreboard.write_errors, scoreboard.ring_count));
+    if (scoreboard.write_errors != 1 || scoreboard.ring_count + scoreboard.kept.size() != 4) begin
+      fail_at_cycle($sformatf("%0d write errors, %0d packets in the ring and %0d kept",
+                              scoreboard.write_errors, scoreboard.ring_count,
+                              scoreboard.kept.size()));
     end
     if (status[11:0] == 0) fail_at_cycle("packet with a write error left the buffer");
     if (count_events(EventAxiError) != 1) fail_at_cycle("write error not logged");
     wait_quiet(100_000);
-    if (ar_count != 3) fail_at_cycle($sformatf("%0d ring reads, expected 3", ar_count));
+    if (ar_count != scoreboard.ring_commits) begin
+      fail_at_cycle($sformatf("%0d ring reads for %0d good writes", ar_count, scoreboard.ring_commits));
+    end
     check_logs();
   endtask
 
@@ -659,6 +725,7 @@ module agr_drain_tb;
           "spill_backpressure": test_spill_backpressure();
           "write_error": test_write_error();
           "short_packets": test_short_packets();
+          "rates": test_rates();
           "read_error": test_read_error();
           default: fail($sformatf("unknown test %s", test_name));
         endcase

@@ -64,6 +64,10 @@ package agr_drain_tb_pkg;
     int unsigned read_errors;
     int unsigned ring_reads;
     int unsigned ring_writes;
+    int unsigned ring_commits;
+    int unsigned issued[$];
+    int unsigned issued_id[int unsigned];
+    bit flushing;
     int unsigned reinjected;
     int unsigned flits_reinjected;
     agr_route_word_t poison_headers[$];
@@ -80,6 +84,9 @@ package agr_drain_tb_pkg;
       slot_ok.delete();
       next_write_slot = 0;
       next_read_slot = 0;
+      issued.delete();
+      issued_id.delete();
+      flushing = 1'b0;
       ring_count = 0;
       poison_headers.delete();
       write_error_headers.delete();
@@ -123,35 +130,57 @@ package agr_drain_tb_pkg;
       flits_reinjected += flits.size();
     endfunction
 
-    // one write burst of a whole packet, into the slot after the last good one
-    function void ring_write(int unsigned slot, agr_flit_t flits[$], bit error);
-      int unsigned id = flits[0].data[IdBit+:32];
+    // a write burst raises AWVALID, into the slot after the last good one and those in flight
+    function void ring_issue(int unsigned slot);
+      int unsigned expected = (next_write_slot + issued.size()) % slots;
+      if (flushing) fail_at_cycle("ring write started while earlier bursts are being given up");
+      if (slot != expected) fail_at_cycle($sformatf("ring write to slot %0d, expected %0d", slot, expected));
+      if (ring_count + issued.size() >= slots) fail_at_cycle("ring write while every slot is taken");
+      issued.push_back(slot);
       ring_writes++;
-      if (slot != next_write_slot) begin
-        fail_at_cycle($sformatf("ring write to slot %0d, expected %0d", slot, next_write_slot));
-      end
-      if (ring_count >= slots) fail_at_cycle("ring write while every slot is full");
+    endfunction
+
+    // the data of a burst, a whole drained packet
+    function void ring_data(int unsigned slot, agr_flit_t flits[$]);
+      int unsigned id = flits[0].data[IdBit+:32];
+      issued_id[slot] = id;
       if (!sent.exists(id) || sent[id].kind != KindDrained) begin
         fail_at_cycle($sformatf("packet %0d spilled though it is not a drained packet", id));
-      end else begin
-        if (flits.size() != sent[id].flits.size()) begin
-          fail_at_cycle($sformatf("packet %0d spilled with %0d beats", id, flits.size()));
-        end
-        foreach (flits[i]) begin
-          if (i < sent[id].flits.size() && flits[i].data != sent[id].flits[i].data) begin
-            fail_at_cycle($sformatf("packet %0d beat %0d spilled changed", id, i));
-          end
+        return;
+      end
+      if (flits.size() != sent[id].flits.size()) begin
+        fail_at_cycle($sformatf("packet %0d spilled with %0d beats", id, flits.size()));
+      end
+      foreach (flits[i]) begin
+        if (i < sent[id].flits.size() && flits[i].data != sent[id].flits[i].data) begin
+          fail_at_cycle($sformatf("packet %0d beat %0d spilled changed", id, i));
         end
       end
-      if (error) begin
-        write_errors++;
+    endfunction
+
+    // responses come in order; after an error every burst still in flight is given up
+    function void ring_response(bit error);
+      int unsigned slot;
+      int unsigned id;
+      if (issued.size() == 0) begin
+        fail_at_cycle("write response with no burst outstanding");
+        return;
+      end
+      slot = issued.pop_front();
+      id = issued_id[slot];
+      if (error || flushing) begin
         kept[id] = 1'b1;
-        if (sent.exists(id)) write_error_headers.push_back(sent[id].header());
+        if (error && !flushing) begin
+          write_errors++;
+          if (sent.exists(id)) write_error_headers.push_back(sent[id].header());
+        end
+        flushing = issued.size() > 0;
       end else begin
         slot_id[slot] = id;
         slot_ok[slot] = 1;
         next_write_slot = (slot + 1) % slots;
         ring_count++;
+        ring_commits++;
       end
     endfunction
 

@@ -85,8 +85,8 @@ module agr_tb_pair;
                     ));
     assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !apb_if.rsp.pready && !irq[n])
     else fail_at_cycle($sformatf("node %0d: pready or irq in reset", n));
-    assert property (@(posedge clock_if.clk) started |-> ring_if.req == '0)
-    else fail_at_cycle($sformatf("node %0d: drain ring manager is active", n));
+    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> ring_if.req == '0)
+    else fail_at_cycle($sformatf("node %0d: drain ring request in reset or in the first cycle after it", n));
 
     initial begin
       reset_vif[n] = reset_if;

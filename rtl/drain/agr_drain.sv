@@ -41,7 +41,11 @@ module agr_drain
   localparam int unsigned DescDepth = Cfg.DrainDepth;
   localparam int unsigned DescAddrWidth = $clog2(DescDepth);
   localparam int unsigned DescCountWidth = $clog2(DescDepth + 1);
-  localparam int unsigned WindowDepth = 4;
+  localparam int unsigned WindowDepth = 8;
+  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned WriteAddrWidth = $clog2(WriteDepth);
+  localparam int unsigned SpillDepth = 16;
+  localparam int unsigned SpillCountWidth = $clog2(SpillDepth + 1);
   localparam int unsigned WindowAddrWidth = $clog2(WindowDepth);
   localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1);
   localparam int unsigned ReinjectDepth = 12;
@@ -285,6 +289,9 @@ module agr_drain
   logic start_buffer;
   logic keep_found;
   logic [WindowAddrWidth-1:0] keep_slot;
+  logic keep_found_q;
+  logic [WindowAddrWidth-1:0] keep_slot_q;
+  logic keep_ready;
 
   assign desc_pop = start_spill || start_buffer;
   assign window_free = window_count_q != '0 && window_q[window_head_q].state == SlotDone;
@@ -304,6 +311,19 @@ module agr_drain
     end
   end
 
+  // the search is registered for timing, and the state read again in case the slot was taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_found_q <= 1'b0;
+      keep_slot_q  <= '0;
+    end else begin
+      keep_found_q <= keep_found;
+      keep_slot_q  <= keep_slot;
+    end
+  end
+
+  assign keep_ready = keep_found_q && window_q[keep_slot_q].state == SlotKeep;
+
   // occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,14 +335,26 @@ module agr_drain
   end
 
   // spill stream
+  logic read_turn_q;
+  logic read_spill;
+  logic read_rein;
   logic ring_spill_ready;
   logic spill_done;
+  logic spill_ok;
+  logic spill_error;
   logic [1:0] spill_resp;
+  logic [SpillCountWidth-1:0] spill_space;
   logic spill_active;
+  logic spill_next;
   logic [BufAddrWidth-1:0] spill_addr_q;
   logic [LengthWidth-1:0] spill_left_q;
   logic [WindowAddrWidth-1:0] spill_slot_q;
-  agr_route_word_t spill_header_q;
+  logic [WindowAddrWidth-1:0] read_spill_slot_q;
+  agr_route_word_t [WindowDepth-1:0] spill_header_q;
+  logic [WriteDepth-1:0][WindowAddrWidth-1:0] response_slot_q;
+  logic [WriteAddrWidth-1:0] response_head_q;
+  logic [WriteAddrWidth-1:0] response_tail_q;
+  logic [WindowAddrWidth-1:0] response_slot;
   logic spill_want;
   logic above_high_water;
   logic spill_on;
@@ -332,8 +364,10 @@ module agr_drain
   // a full descriptor queue also spills, or short packets could fill it far below the mark
   assign spill_on = above_high_water || desc_count_q == DescCountWidth'(DescDepth);
   assign spill_active = spill_left_q != '0;
-  assign spill_want = spill_on && ring_spill_ready && ready_count_q != '0 &&
+  assign spill_next = !spill_active || (spill_left_q == 4'd1 && read_spill);
+  assign spill_want = spill_on && spill_next && ring_spill_ready && ready_count_q != '0 &&
       window_count_q < WindowCountWidth'(WindowDepth);
+  assign response_slot = response_slot_q[response_head_q];
 
   // reinjection stream
   logic ring_fetch_ready;
@@ -344,8 +378,8 @@ module agr_drain
   logic fetch_active_q;
   logic start_keep;
   logic start_fetch;
-  logic rein_idle;
   logic rein_claim;
+  logic [ReinjectCountWidth:0] rein_future;
   logic buffer_want;
   logic queue_turn_q;
   logic [BufAddrWidth-1:0] rein_addr_q;
@@ -353,18 +387,22 @@ module agr_drain
   logic [LengthWidth-1:0] rein_length_q;
   logic [WindowAddrWidth-1:0] rein_slot_q;
   logic read_spill_q;
+  logic read_spill_last_q;
   logic read_spill_head_q;
   logic read_rein_q;
   agr_flit_type_e read_ftype_q;
   logic [ReinjectCountWidth-1:0] rein_total_q;
   logic [ReinjectCountWidth-1:0] rein_pending_q;
 
-  assign rein_idle = rein_left_q == '0 && !read_rein_q && !fetch_active_q;
-  assign rein_claim = rein_idle && reinject_ready_i &&
-      rein_total_q <= ReinjectCountWidth'(ReinjectDepth - MaxPacketFlits);
-  assign buffer_want = rein_claim && !keep_found && ready_count_q != '0 &&
+  // the next packet is taken in the cycle of the last read, so packets follow without a gap
+  assign rein_future = (ReinjectCountWidth + 1)'(rein_total_q) +
+      (ReinjectCountWidth + 1)'(read_rein_q) + (ReinjectCountWidth + 1)'(rein_left_q);
+  assign rein_claim = (rein_left_q == '0 || (rein_left_q == 4'd1 && read_rein)) &&
+      !fetch_active_q && reinject_ready_i &&
+      rein_future <= (ReinjectCountWidth + 1)'(ReinjectDepth - MaxPacketFlits);
+  assign buffer_want = rein_claim && !keep_ready && ready_count_q != '0 &&
       window_count_q < WindowCountWidth'(WindowDepth);
-  assign start_keep = rein_claim && keep_found;
+  assign start_keep = rein_claim && keep_ready;
 
   // spill and reinjection take turns at the queue front
   always_comb begin
@@ -379,14 +417,12 @@ module agr_drain
     end
   end
 
-  assign start_fetch = rein_claim && !keep_found && !buffer_want && ring_fetch_ready;
+  assign start_fetch = rein_claim && !keep_ready && !buffer_want && ring_fetch_ready;
 
   // read arbitration, round robin per flit
-  logic read_turn_q;
-  logic read_spill;
-  logic read_rein;
 
-  assign read_spill = spill_active && (rein_left_q == '0 || !read_turn_q);
+  assign read_spill = spill_active && (rein_left_q == '0 || !read_turn_q) &&
+      spill_space > SpillCountWidth'(read_spill_q);
   assign read_rein = rein_left_q != '0 && !read_spill;
   assign read = read_spill || read_rein;
   assign read_addr = read_spill ? spill_addr_q : rein_addr_q;
@@ -403,7 +439,11 @@ module agr_drain
       rein_length_q <= '0;
       rein_slot_q <= '0;
       read_spill_q <= 1'b0;
+      read_spill_last_q <= 1'b0;
+      read_spill_slot_q <= '0;
       read_spill_head_q <= 1'b0;
+      response_head_q <= '0;
+      response_tail_q <= '0;
       read_rein_q <= 1'b0;
       read_ftype_q <= FlitBody;
       spill_episode_q <= 1'b0;
@@ -425,16 +465,24 @@ module agr_drain
       end
 
       if (start_buffer || start_keep) begin
-        rein_addr_q <= start_keep ? window_q[keep_slot].addr : next_start_q;
-        rein_left_q <= start_keep ? window_q[keep_slot].length : desc_head_length;
-        rein_length_q <= start_keep ? window_q[keep_slot].length : desc_head_length;
-        rein_slot_q <= start_keep ? keep_slot : window_tail_q;
+        rein_addr_q <= start_keep ? window_q[keep_slot_q].addr : next_start_q;
+        rein_left_q <= start_keep ? window_q[keep_slot_q].length : desc_head_length;
+        rein_length_q <= start_keep ? window_q[keep_slot_q].length : desc_head_length;
+        rein_slot_q <= start_keep ? keep_slot_q : window_tail_q;
       end else if (read_rein) begin
         rein_addr_q <= buf_next(rein_addr_q);
         rein_left_q <= rein_left_q - 1'b1;
       end
 
       read_spill_q <= read_spill;
+      read_spill_last_q <= read_spill && spill_left_q == 4'd1;
+      read_spill_slot_q <= spill_slot_q;
+      if (start_spill) begin
+        response_tail_q <= response_tail_q + 1'b1;
+      end
+      if (spill_done) begin
+        response_head_q <= response_head_q + 1'b1;
+      end
       read_spill_head_q <= read_spill && spill_left_q == window_q[spill_slot_q].length;
       read_rein_q <= read_rein;
       read_ftype_q <= agr_flit_type_e'({rein_left_q == 4'd1, rein_left_q == rein_length_q});
@@ -449,7 +497,10 @@ module agr_drain
 
   always_ff @(posedge clk_i) begin
     if (read_spill_head_q) begin
-      spill_header_q <= read_data[RouteWordWidth-1:0];
+      spill_header_q[read_spill_slot_q] <= read_data[RouteWordWidth-1:0];
+    end
+    if (start_spill) begin
+      response_slot_q[response_tail_q] <= window_tail_q;
     end
   end
 
@@ -470,13 +521,13 @@ module agr_drain
         window_tail_q <= window_tail_q + 1'b1;
       end
       if (start_keep) begin
-        window_q[keep_slot].state <= SlotReinject;
+        window_q[keep_slot_q].state <= SlotReinject;
       end
       if (read_rein && rein_left_q == 4'd1) begin
         window_q[rein_slot_q].state <= SlotDone;
       end
       if (spill_done) begin
-        window_q[spill_slot_q].state <= (spill_resp == 2'b00) ? SlotDone : SlotKeep;
+        window_q[response_slot].state <= spill_ok ? SlotDone : SlotKeep;
       end
       if (window_free) begin
         window_head_q <= window_head_q + 1'b1;
@@ -489,8 +540,10 @@ module agr_drain
   logic ring_full;
 
   agr_drain_ring #(
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .WriteDepth(WriteDepth),
+      .DataDepth (SpillDepth)
   ) u_ring (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -502,9 +555,13 @@ module agr_drain
       .spill_ready_o (ring_spill_ready),
       .spill_start_i (start_spill),
       .spill_length_i(desc_head_length),
+      .spill_space_o (spill_space),
       .spill_beat_i  (read_spill_q),
+      .spill_last_i  (read_spill_last_q),
       .spill_data_i  (read_data),
       .spill_done_o  (spill_done),
+      .spill_ok_o    (spill_ok),
+      .spill_error_o (spill_error),
       .spill_resp_o  (spill_resp),
       .fetch_ready_o (ring_fetch_ready),
       .fetch_start_i (start_fetch),
@@ -669,7 +726,7 @@ module agr_drain
   assign out_of_credit = stage_total_q == StageCountWidth'(StageDepth) && !buffer_room;
   assign log_full = out_of_credit && !out_of_credit_q;
   assign log_spill = start_spill && !spill_episode_q;
-  assign log_write_error = spill_done && spill_resp != 2'b00;
+  assign log_write_error = spill_error;
 
   assign emit_full = full_pending_q;
   assign emit_spill = spill_pending_q && !emit_full;
@@ -704,9 +761,9 @@ module agr_drain
             valid: 1'b1,
             kind: EventAxiError,
             port: PortService,
-            epoch: agr_epoch_t'(spill_header_q.epoch),
+            epoch: agr_epoch_t'(spill_header_q[response_slot].epoch),
             info: {5'd0, spill_resp},
-            header: spill_header_q
+            header: spill_header_q[response_slot]
         };
       end
       if (fetch_lost) begin
@@ -796,7 +853,7 @@ module agr_drain
                    $stable(reinject_flit_o))
   else $error("agr_drain: reinjected flit changed before it was taken");
 
-  assert property (spill_done |-> window_q[spill_slot_q].state == SlotSpill)
+  assert property (spill_done |-> window_q[response_slot].state == SlotSpill)
   else $error("agr_drain: write response for a packet that was not spilled");
 `endif
 

@@ -3,8 +3,10 @@ module agr_drain_ring
 #(
     parameter type axi_req_t = agr_axi_req_t,
     parameter type axi_rsp_t = agr_axi_rsp_t,
+    parameter int unsigned WriteDepth = 4,
+    parameter int unsigned DataDepth = 16,
     localparam int unsigned RingPtrWidth = 16,
-    localparam int unsigned BeatWidth = $clog2(MaxPacketFlits)
+    localparam int unsigned DataCountWidth = $clog2(DataDepth + 1)
 ) (
     input  logic                         clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -16,13 +18,17 @@ module agr_drain_ring
     output logic [     RingPtrWidth-1:0] write_ptr_o,
     output logic [     RingPtrWidth-1:0] read_ptr_o,
     output logic                         full_o,
-    // spill, one burst at a time
+    // spill, up to WriteDepth bursts outstanding
     output logic                         spill_ready_o,
     input  logic                         spill_start_i,
     input  logic [      LengthWidth-1:0] spill_length_i,
+    output logic [      DataCountWidth-1:0] spill_space_o,
     input  logic                         spill_beat_i,
+    input  logic                         spill_last_i,
     input  logic [        FlitWidth-1:0] spill_data_i,
     output logic                         spill_done_o,
+    output logic                         spill_ok_o,
+    output logic                         spill_error_o,
     output logic [                  1:0] spill_resp_o,
     // read-back, one burst at a time
     output logic                         fetch_ready_o,
@@ -38,12 +44,19 @@ module agr_drain_ring
 
   localparam int unsigned SlotShift = 9;
   localparam int unsigned CountWidth = RingPtrWidth + 1;
+  localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned DataAddrWidth = $clog2(DataDepth);
   localparam logic [2:0] BeatSize = 3'($clog2(AxiDataWidth / 8));
   localparam logic [1:0] BurstIncr = 2'b01;
 
   function automatic logic [RingPtrWidth-1:0] next_slot(logic [RingPtrWidth-1:0] slot,
                                                        logic [RingPtrWidth-1:0] slots);
     return (slot + 1'b1 == slots) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [RingPtrWidth-1:0] prev_slot(logic [RingPtrWidth-1:0] slot,
+                                                       logic [RingPtrWidth-1:0] slots);
+    return (slot == '0) ? slots - 1'b1 : slot - 1'b1;
   endfunction
 
   function automatic logic [AxiAddrWidth-1:0] slot_addr(logic [AxiAddrWidth-1:0] base,
@@ -78,67 +91,86 @@ module agr_drain_ring
   assign read_ptr_o = read_ptr_q;
   assign full_o = count_q >= CountWidth'(ring_slots_i);
 
-  // write address and response
-  logic spill_busy_q;
+  // write address and response, in order on one id
+  logic [RingPtrWidth-1:0] alloc_ptr_q;
+  logic [WriteCountWidth-1:0] writes_q;
+  logic flush_q;
   logic aw_valid_q;
   agr_axi_addr_t aw_q;
-  logic [BeatWidth-1:0] w_last_beat_q;
   logic b_take;
+  logic b_error;
+  logic b_kept;
+  logic [WriteCountWidth-1:0] writes_after;
+  logic room_q;
 
-  assign spill_ready_o = !spill_busy_q && !full_o;
-  assign b_take = spill_busy_q && rsp_i.b_valid;
+  // no burst starts in a cycle with a write response, so every burst that an error gives up
+  // has raised AWVALID before the response was taken
+  assign spill_ready_o = !aw_valid_q && !flush_q && !rsp_i.b_valid &&
+      writes_q < WriteCountWidth'(WriteDepth) && room_q;
+  assign b_take = writes_q != '0 && rsp_i.b_valid;
+  assign b_error = rsp_i.b.resp != 2'b00;
+  // after an error every younger burst in flight is given up too, so the slots stay in order
+  assign b_kept = b_take && (b_error || flush_q);
+  assign spill_ok = b_take && !b_kept;
   assign spill_done_o = b_take;
+  assign spill_ok_o = spill_ok;
+  assign spill_error_o = b_take && b_error && !flush_q;
   assign spill_resp_o = rsp_i.b.resp;
-  assign spill_ok = b_take && rsp_i.b.resp == 2'b00;
+  assign writes_after = writes_q + WriteCountWidth'(spill_start_i) - WriteCountWidth'(b_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spill_busy_q <= 1'b0;
+      alloc_ptr_q <= '0;
+      writes_q <= '0;
+      flush_q <= 1'b0;
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-      w_last_beat_q <= '0;
+      room_q <= 1'b0;
     end else begin
+      // one cycle late, which is safe because a start holds AWVALID for at least a cycle
+      room_q <= count_q + CountWidth'(writes_q) < CountWidth'(ring_slots_i);
+      writes_q <= writes_after;
+      flush_q  <= (flush_q || (b_take && b_error)) && writes_after != '0;
       if (spill_start_i) begin
-        spill_busy_q <= 1'b1;
+        alloc_ptr_q <= next_slot(alloc_ptr_q, ring_slots_i);
+      end else if (b_kept) begin
+        alloc_ptr_q <= prev_slot(alloc_ptr_q, ring_slots_i);
+      end
+      if (spill_start_i) begin
         aw_valid_q <= 1'b1;
         aw_q <= '{
             id: '0,
-            addr: slot_addr(ring_base_i, write_ptr_q),
+            addr: slot_addr(ring_base_i, alloc_ptr_q),
             len: 8'(spill_length_i) - 8'd1,
             size: BeatSize,
             burst: BurstIncr,
             cache: '0,
             prot: '0
         };
-        w_last_beat_q <= spill_length_i - 1'b1;
-      end else begin
-        if (aw_valid_q && rsp_i.aw_ready) begin
-          aw_valid_q <= 1'b0;
-        end
-        if (b_take) begin
-          spill_busy_q <= 1'b0;
-        end
+      end else if (aw_valid_q && rsp_i.aw_ready) begin
+        aw_valid_q <= 1'b0;
       end
     end
   end
 
-  // write data, the whole packet fits so reads of it never wait
-  logic [MaxPacketFlits-1:0][FlitWidth-1:0] w_data_q;
-  logic [BeatWidth-1:0] w_fill_q;
-  logic [BeatWidth-1:0] w_sent_q;
+  // write data queue
+  logic [DataDepth-1:0][FlitWidth-1:0] w_data_q;
+  logic [DataDepth-1:0] w_last_q;
+  logic [DataAddrWidth-1:0] w_fill_q;
+  logic [DataAddrWidth-1:0] w_sent_q;
+  logic [DataCountWidth-1:0] w_count_q;
   logic w_take;
   logic w_pending;
 
-  assign w_pending = w_sent_q != w_fill_q;
+  assign w_pending = w_count_q != '0;
   assign w_take = w_pending && rsp_i.w_ready;
+  assign spill_space_o = DataCountWidth'(DataDepth) - w_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_fill_q <= '0;
       w_sent_q <= '0;
-    end else if (spill_start_i) begin
-      w_fill_q <= '0;
-      w_sent_q <= '0;
+      w_count_q <= '0;
     end else begin
       if (spill_beat_i) begin
         w_fill_q <= w_fill_q + 1'b1;
@@ -146,12 +178,14 @@ module agr_drain_ring
       if (w_take) begin
         w_sent_q <= w_sent_q + 1'b1;
       end
+      w_count_q <= w_count_q + DataCountWidth'(spill_beat_i) - DataCountWidth'(w_take);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (spill_beat_i) begin
       w_data_q[w_fill_q] <= spill_data_i;
+      w_last_q[w_fill_q] <= spill_last_i;
     end
   end
 
@@ -202,10 +236,12 @@ module agr_drain_ring
     req_o.aw_valid = aw_valid_q;
     req_o.aw = aw_q;
     req_o.w_valid = w_pending;
-    req_o.w.data = w_data_q[w_sent_q];
-    req_o.w.strb = '1;
-    req_o.w.last = w_sent_q == w_last_beat_q;
-    req_o.b_ready = spill_busy_q;
+    if (w_pending) begin
+      req_o.w.data = w_data_q[w_sent_q];
+      req_o.w.strb = '1;
+      req_o.w.last = w_last_q[w_sent_q];
+    end
+    req_o.b_ready = writes_q != '0;
     req_o.ar_valid = ar_valid_q;
     req_o.ar = ar_q;
     req_o.r_ready = fetch_busy_q;
@@ -231,15 +267,17 @@ module agr_drain_ring
                    spill_length_i <= LengthWidth'(MaxPacketFlits))
   else $error("agr_drain_ring: spill started while busy or with a bad length");
 
+  assert property (spill_beat_i |-> w_count_q < DataCountWidth'(DataDepth))
+  else $error("agr_drain_ring: write data queue overflow");
+
+  assert property (rsp_i.b_valid |-> writes_q != '0)
+  else $error("agr_drain_ring: write response with no burst outstanding");
+
+  assert property (!(spill_start_i && b_take))
+  else $error("agr_drain_ring: burst started in the cycle of a write response");
+
   assert property (fetch_start_i |-> fetch_ready_o)
   else $error("agr_drain_ring: read-back started while busy or empty");
-
-  assert property (spill_beat_i |-> spill_busy_q && !spill_start_i &&
-                   w_fill_q <= w_last_beat_q)
-  else $error("agr_drain_ring: more write data than the burst holds");
-
-  assert property (b_take |-> !w_pending && !aw_valid_q)
-  else $error("agr_drain_ring: write response before the burst was sent");
 
   assert property (count_q <= CountWidth'(ring_slots_i) || $changed(ring_slots_i))
   else $error("agr_drain_ring: more packets than slots");
