@@ -49,9 +49,7 @@ module agr_drain
   localparam int unsigned WindowAddrWidth = $clog2(WindowDepth);
   localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1);
   localparam int unsigned ReinjectDepth = 12;
-  localparam int unsigned ReinjectAddrWidth = $clog2(ReinjectDepth);
   localparam int unsigned ReinjectCountWidth = $clog2(ReinjectDepth + 1);
-  localparam int unsigned BeatWidth = $clog2(MaxPacketFlits + 1);
   localparam logic [VcWidth-1:0] DrainedVc = 3'd0;
 
   typedef struct packed {
@@ -73,11 +71,6 @@ module agr_drain
     slot_state_e             state;
   } slot_t;
 
-  typedef struct packed {
-    agr_flit_type_e       ftype;
-    logic [FlitWidth-1:0] data;
-  } reinject_entry_t;
-
   function automatic logic [BufAddrWidth-1:0] buf_next(logic [BufAddrWidth-1:0] addr);
     return (addr == BufAddrWidth'(BufFlits - 1)) ? '0 : addr + 1'b1;
   endfunction
@@ -88,11 +81,6 @@ module agr_drain
     sum = {1'b0, addr} + (BufAddrWidth + 1)'(length);
     return (sum >= (BufAddrWidth + 1)'(BufFlits)) ?
         BufAddrWidth'(sum - (BufAddrWidth + 1)'(BufFlits)) : BufAddrWidth'(sum);
-  endfunction
-
-  function automatic logic [ReinjectAddrWidth-1:0] reinject_next(
-      logic [ReinjectAddrWidth-1:0] addr);
-    return (addr == ReinjectAddrWidth'(ReinjectDepth - 1)) ? '0 : addr + 1'b1;
   endfunction
 
   // input staging, whose freed slots are the credit of output 7
@@ -375,7 +363,7 @@ module agr_drain
   logic [FlitWidth-1:0] fetch_data;
   logic [1:0] fetch_resp;
   logic fetch_last;
-  logic fetch_active_q;
+  logic fetch_active;
   logic start_keep;
   logic start_fetch;
   logic rein_claim;
@@ -392,13 +380,12 @@ module agr_drain
   logic read_rein_q;
   agr_flit_type_e read_ftype_q;
   logic [ReinjectCountWidth-1:0] rein_total_q;
-  logic [ReinjectCountWidth-1:0] rein_pending_q;
 
   // the next packet is taken in the cycle of the last read, so packets follow without a gap
   assign rein_future = (ReinjectCountWidth + 1)'(rein_total_q) +
       (ReinjectCountWidth + 1)'(read_rein_q) + (ReinjectCountWidth + 1)'(rein_left_q);
   assign rein_claim = (rein_left_q == '0 || (rein_left_q == 4'd1 && read_rein)) &&
-      !fetch_active_q && reinject_ready_i &&
+      !fetch_active && reinject_ready_i &&
       rein_future <= (ReinjectCountWidth + 1)'(ReinjectDepth - MaxPacketFlits);
   assign buffer_want = rein_claim && !keep_ready && ready_count_q != '0 &&
       window_count_q < WindowCountWidth'(WindowDepth);
@@ -573,126 +560,35 @@ module agr_drain
       .rsp_i         (rsp_i)
   );
 
-  // read-back of one slot, shown only once every beat arrived without error
-  logic [BeatWidth-1:0] fetch_index_q;
-  logic [LengthWidth-1:0] fetch_length_q;
-  logic [1:0] fetch_error_q;
-  logic fetch_bad_length_q;
+  // reinjection queue and read-back landing
+  logic fetch_lost;
   logic [1:0] fetch_error;
   logic fetch_bad_length;
-  logic [LengthWidth-1:0] fetch_length;
-  logic fetch_bad;
-  logic fetch_push;
-  logic fetch_commit;
-  logic fetch_lost;
-  agr_route_word_t fetch_header_q;
-  agr_route_word_t fetch_word;
+  agr_route_word_t fetch_header;
 
-  assign fetch_word = fetch_data[RouteWordWidth-1:0];
-  assign fetch_length = (fetch_index_q == '0) ? fetch_word.length : fetch_length_q;
-  assign fetch_error = (fetch_error_q != 2'b00) ? fetch_error_q : fetch_resp;
-  assign fetch_bad_length = fetch_bad_length_q || (fetch_index_q == '0 &&
-      (fetch_length == '0 || fetch_length > LengthWidth'(MaxPacketFlits)));
-  assign fetch_bad = fetch_error != 2'b00 || fetch_bad_length;
-  assign fetch_push = fetch_beat && !fetch_bad && fetch_length > fetch_index_q;
-  assign fetch_commit = fetch_beat && fetch_last && !fetch_bad;
-  assign fetch_lost = fetch_beat && fetch_last && fetch_bad;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_active_q <= 1'b0;
-      fetch_index_q <= '0;
-      fetch_length_q <= '0;
-      fetch_error_q <= '0;
-      fetch_bad_length_q <= 1'b0;
-      fetch_header_q <= '0;
-    end else begin
-      if (start_fetch) begin
-        fetch_active_q <= 1'b1;
-        fetch_index_q <= '0;
-        fetch_error_q <= '0;
-        fetch_bad_length_q <= 1'b0;
-      end else if (fetch_beat) begin
-        fetch_index_q <= fetch_index_q + 1'b1;
-        fetch_length_q <= fetch_length;
-        fetch_error_q <= fetch_error;
-        fetch_bad_length_q <= fetch_bad_length;
-        if (fetch_index_q == '0) begin
-          fetch_header_q <= fetch_word;
-        end
-        if (fetch_last) begin
-          fetch_active_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // reinjection queue, ring beats stay hidden until their burst ends well
-  reinject_entry_t [ReinjectDepth-1:0] rein_q;
-  logic [ReinjectAddrWidth-1:0] rein_write_q;
-  logic [ReinjectAddrWidth-1:0] rein_commit_q;
-  logic [ReinjectAddrWidth-1:0] rein_read_q;
-  logic rein_push;
-  reinject_entry_t rein_entry;
-  logic rein_take;
-  logic [ReinjectCountWidth-1:0] rein_visible;
-
-  assign rein_push = read_rein_q || fetch_push;
-  assign rein_entry = read_rein_q ? '{ftype: read_ftype_q, data: read_data} : '{
-      ftype: agr_flit_type_e'({
-        fetch_length == fetch_index_q + 1'b1, fetch_index_q == '0
-      }),
-      data: fetch_data
-  };
-  assign rein_visible = rein_total_q - rein_pending_q;
-  assign rein_take = reinject_valid_o && reinject_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rein_write_q <= '0;
-      rein_commit_q <= '0;
-      rein_read_q <= '0;
-      rein_total_q <= '0;
-      rein_pending_q <= '0;
-    end else begin
-      if (fetch_lost) begin
-        rein_write_q   <= rein_commit_q;
-        rein_pending_q <= '0;
-        rein_total_q   <= rein_total_q - rein_pending_q - ReinjectCountWidth'(rein_take);
-      end else begin
-        if (rein_push) begin
-          rein_write_q <= reinject_next(rein_write_q);
-        end
-        if (read_rein_q) begin
-          rein_commit_q <= reinject_next(rein_write_q);
-        end else if (fetch_commit) begin
-          rein_commit_q  <= fetch_push ? reinject_next(rein_write_q) : rein_write_q;
-          rein_pending_q <= '0;
-        end else if (fetch_push) begin
-          rein_pending_q <= rein_pending_q + 1'b1;
-        end
-        rein_total_q <= rein_total_q + ReinjectCountWidth'(rein_push) -
-            ReinjectCountWidth'(rein_take);
-      end
-      if (rein_take) begin
-        rein_read_q <= reinject_next(rein_read_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rein_push) begin
-      rein_q[rein_write_q] <= rein_entry;
-    end
-  end
-
-  assign reinject_valid_o = rein_visible != '0;
-  assign reinject_flit_o = '{
-      poison: 1'b0,
-      ftype: rein_q[rein_read_q].ftype,
-      vc: '0,
-      data: rein_q[rein_read_q].data
-  };
+  agr_drain_reinject #(
+      .Depth(ReinjectDepth)
+  ) u_reinject (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_valid_i      (read_rein_q),
+      .read_ftype_i      (read_ftype_q),
+      .read_data_i       (read_data),
+      .fetch_start_i     (start_fetch),
+      .fetch_beat_i      (fetch_beat),
+      .fetch_data_i      (fetch_data),
+      .fetch_resp_i      (fetch_resp),
+      .fetch_last_i      (fetch_last),
+      .fetch_active_o    (fetch_active),
+      .fetch_lost_o      (fetch_lost),
+      .fetch_error_o     (fetch_error),
+      .fetch_bad_length_o(fetch_bad_length),
+      .fetch_header_o    (fetch_header),
+      .total_o           (rein_total_q),
+      .valid_o           (reinject_valid_o),
+      .flit_o            (reinject_flit_o),
+      .ready_i           (reinject_ready_i)
+  );
 
   // status
   always_comb begin
@@ -773,7 +669,7 @@ module agr_drain
             port: PortService,
             epoch: '0,
             info: {3'd0, fetch_bad_length, 1'b1, fetch_error},
-            header: fetch_header_q
+            header: fetch_header
         };
       end
       if (stage_pop && drop) begin
@@ -812,8 +708,8 @@ module agr_drain
   initial begin
     assert (BufFlits <= (1 << 12) && DescDepth < (1 << 10))
     else $fatal(1, "agr_drain: the status register fields are too narrow for this size");
-    assert (ReinjectDepth >= MaxPacketFlits && StageDepth >= 2)
-    else $fatal(1, "agr_drain: queues too small for a whole packet");
+    assert (StageDepth >= 2)
+    else $fatal(1, "agr_drain: staging queue too small");
     assert (StageDepth == (1 << StageAddrWidth) && DescDepth == (1 << DescAddrWidth))
     else $fatal(1, "agr_drain: staging and descriptor depths must be powers of two");
   end
@@ -839,19 +735,12 @@ module agr_drain
   assert property (window_count_q <= WindowCountWidth'(WindowDepth))
   else $error("agr_drain: started-packet window overflow");
 
-  assert property (rein_total_q <= ReinjectCountWidth'(ReinjectDepth))
-  else $error("agr_drain: reinjection queue overflow");
-
   assert property (stage_pop && head_is_tail && !drop |->
                    header_now.length == LengthWidth'(packet_flits_q + 1'b1))
   else $error("agr_drain: packet length differs from its routing word");
 
   assert property (!(start_spill && start_buffer))
   else $error("agr_drain: two packets started from the queue in one cycle");
-
-  assert property (reinject_valid_o && !reinject_ready_i |=> reinject_valid_o &&
-                   $stable(reinject_flit_o))
-  else $error("agr_drain: reinjected flit changed before it was taken");
 
   assert property (spill_done |-> window_q[response_slot].state == SlotSpill)
   else $error("agr_drain: write response for a packet that was not spilled");
