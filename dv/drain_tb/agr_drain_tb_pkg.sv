@@ -90,6 +90,7 @@ package agr_drain_tb_pkg;
       ring_count = 0;
       poison_headers.delete();
       write_error_headers.delete();
+      read_errors = 0;
     endfunction
 
     function void packet_sent(agr_drain_packet packet);
