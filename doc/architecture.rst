@@ -256,7 +256,9 @@ AXI4 manager (``agr_drain_ring``), up to four bursts at a time. Buffer space is 
 in start order, and a spilled packet's space only at an OKAY write response,
 so a write error leaves the packet in the buffer for reinjection. Reinjection
 serves kept packets first, then the buffer, then the ring. A read-back lands in
-the reinjection queue and is shown only once every beat arrived without error.
+the reinjection queue (``agr_drain_reinject``) and is shown only once every
+beat arrived without error. The unit's events pass through ``agr_drain_log``,
+which holds one waiting event of each kind.
 
 Registers
 ---------

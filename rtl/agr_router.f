@@ -26,5 +26,6 @@ eject/agr_eject.sv
 drain/agr_drain_buffer.sv
 drain/agr_drain_ring.sv
 drain/agr_drain_reinject.sv
+drain/agr_drain_log.sv
 drain/agr_drain.sv
 top/agr_router.sv

@@ -599,107 +599,40 @@ module agr_drain
     status_o[31] = spill_on;
   end
 
-  // events, rare kinds ahead of poison drops
+  // events and counters
   logic out_of_credit;
   logic out_of_credit_q;
-  logic log_spill;
-  logic log_full;
-  logic log_write_error;
-  logic spill_pending_q;
-  logic full_pending_q;
-  logic write_error_pending_q;
-  logic read_error_pending_q;
-  logic poison_pending_q;
-  agr_event_t write_error_event_q;
-  agr_event_t read_error_event_q;
-  agr_event_t poison_event_q;
-  logic emit_full;
-  logic emit_spill;
-  logic emit_write_error;
-  logic emit_read_error;
-  logic emit_poison;
+  logic poison_drop;
 
   assign out_of_credit = stage_total_q == StageCountWidth'(StageDepth) && !buffer_room;
-  assign log_full = out_of_credit && !out_of_credit_q;
-  assign log_spill = start_spill && !spill_episode_q;
-  assign log_write_error = spill_error;
+  assign poison_drop = stage_pop && drop;
 
-  assign emit_full = full_pending_q;
-  assign emit_spill = spill_pending_q && !emit_full;
-  assign emit_write_error = write_error_pending_q && !emit_full && !emit_spill;
-  assign emit_read_error = read_error_pending_q && !emit_full && !emit_spill && !emit_write_error;
-  assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write_error &&
-      !emit_read_error;
+  agr_drain_log u_log (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .full_i           (out_of_credit && !out_of_credit_q),
+      .spill_i          (start_spill && !spill_episode_q),
+      .write_error_i    (spill_error),
+      .write_resp_i     (spill_resp),
+      .write_header_i   (spill_header_q[response_slot]),
+      .read_error_i     (fetch_lost),
+      .read_resp_i      (fetch_error),
+      .read_bad_length_i(fetch_bad_length),
+      .read_header_i    (fetch_header),
+      .poison_i         (poison_drop),
+      .poison_header_i  (header_now),
+      .poison_flits_i   (LengthWidth'(packet_flits_q + 1'b1)),
+      .event_o          (event_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_credit_q <= 1'b0;
-      spill_pending_q <= 1'b0;
-      full_pending_q <= 1'b0;
-      write_error_pending_q <= 1'b0;
-      read_error_pending_q <= 1'b0;
-      poison_pending_q <= 1'b0;
-      write_error_event_q <= '0;
-      read_error_event_q <= '0;
-      poison_event_q <= '0;
-      event_o <= '0;
       count_o <= '0;
     end else begin
       out_of_credit_q <= out_of_credit;
-      full_pending_q <= (full_pending_q && !emit_full) || log_full;
-      spill_pending_q <= (spill_pending_q && !emit_spill) || log_spill;
-      write_error_pending_q <= (write_error_pending_q && !emit_write_error) || log_write_error;
-      read_error_pending_q <= (read_error_pending_q && !emit_read_error) || fetch_lost;
-      poison_pending_q <= (poison_pending_q && !emit_poison) || (stage_pop && drop);
-
-      if (log_write_error) begin
-        write_error_event_q <= '{
-            valid: 1'b1,
-            kind: EventAxiError,
-            port: PortService,
-            epoch: agr_epoch_t'(spill_header_q[response_slot].epoch),
-            info: {5'd0, spill_resp},
-            header: spill_header_q[response_slot]
-        };
-      end
-      if (fetch_lost) begin
-        read_error_event_q <= '{
-            valid: 1'b1,
-            kind: EventAxiError,
-            port: PortService,
-            epoch: '0,
-            info: {3'd0, fetch_bad_length, 1'b1, fetch_error},
-            header: fetch_header
-        };
-      end
-      if (stage_pop && drop) begin
-        poison_event_q <= '{
-            valid: 1'b1,
-            kind: EventPoisonDrop,
-            port: PortService,
-            epoch: agr_epoch_t'(header_now.epoch),
-            info: 7'(packet_flits_q) + 7'd1,
-            header: header_now
-        };
-      end
-
-      event_o <= '0;
-      if (emit_full) begin
-        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: 7'd2,
-                     header: '0};
-      end else if (emit_spill) begin
-        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: 7'd1,
-                     header: '0};
-      end else if (emit_write_error) begin
-        event_o <= write_error_event_q;
-      end else if (emit_read_error) begin
-        event_o <= read_error_event_q;
-      end else if (emit_poison) begin
-        event_o <= poison_event_q;
-      end
-
       count_o <= '0;
-      count_o[NodeCountPoisonDrop] <= stage_pop && drop;
+      count_o[NodeCountPoisonDrop] <= poison_drop;
       count_o[NodeCountRingLost] <= fetch_lost;
     end
   end

@@ -1,0 +1,133 @@
+module agr_drain_log
+  import agr_pkg::*;
+(
+    input  logic                   clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the reset also disables the assertions, which Verilator counts as a synchronous use
+    input  logic                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                   full_i,
+    input  logic                   spill_i,
+    input  logic                   write_error_i,
+    input  logic [            1:0] write_resp_i,
+    input  agr_route_word_t        write_header_i,
+    input  logic                   read_error_i,
+    input  logic [            1:0] read_resp_i,
+    input  logic                   read_bad_length_i,
+    input  agr_route_word_t        read_header_i,
+    input  logic                   poison_i,
+    input  agr_route_word_t        poison_header_i,
+    input  logic [LengthWidth-1:0] poison_flits_i,
+    output agr_event_t             event_o
+);
+
+  localparam logic [6:0] InfoSpill = 7'd1;
+  localparam logic [6:0] InfoNoCredit = 7'd2;
+
+  // one waiting event per kind, rare kinds ahead of poison drops
+  logic full_pending_q;
+  logic spill_pending_q;
+  logic write_pending_q;
+  logic read_pending_q;
+  logic poison_pending_q;
+  agr_event_t write_event_q;
+  agr_event_t read_event_q;
+  agr_event_t poison_event_q;
+  logic emit_full;
+  logic emit_spill;
+  logic emit_write;
+  logic emit_read;
+  logic emit_poison;
+
+  assign emit_full = full_pending_q;
+  assign emit_spill = spill_pending_q && !emit_full;
+  assign emit_write = write_pending_q && !emit_full && !emit_spill;
+  assign emit_read = read_pending_q && !emit_full && !emit_spill && !emit_write;
+  assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write && !emit_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_pending_q <= 1'b0;
+      spill_pending_q <= 1'b0;
+      write_pending_q <= 1'b0;
+      read_pending_q <= 1'b0;
+      poison_pending_q <= 1'b0;
+      write_event_q <= '0;
+      read_event_q <= '0;
+      poison_event_q <= '0;
+      event_o <= '0;
+    end else begin
+      full_pending_q <= (full_pending_q && !emit_full) || full_i;
+      spill_pending_q <= (spill_pending_q && !emit_spill) || spill_i;
+      write_pending_q <= (write_pending_q && !emit_write) || write_error_i;
+      read_pending_q <= (read_pending_q && !emit_read) || read_error_i;
+      poison_pending_q <= (poison_pending_q && !emit_poison) || poison_i;
+
+      if (write_error_i) begin
+        write_event_q <= '{
+            valid: 1'b1,
+            kind: EventAxiError,
+            port: PortService,
+            epoch: agr_epoch_t'(write_header_i.epoch),
+            info: {5'd0, write_resp_i},
+            header: write_header_i
+        };
+      end
+      if (read_error_i) begin
+        read_event_q <= '{
+            valid: 1'b1,
+            kind: EventAxiError,
+            port: PortService,
+            epoch: '0,
+            info: {3'd0, read_bad_length_i, 1'b1, read_resp_i},
+            header: read_header_i
+        };
+      end
+      if (poison_i) begin
+        poison_event_q <= '{
+            valid: 1'b1,
+            kind: EventPoisonDrop,
+            port: PortService,
+            epoch: agr_epoch_t'(poison_header_i.epoch),
+            info: 7'(poison_flits_i),
+            header: poison_header_i
+        };
+      end
+
+      event_o <= '0;
+      if (emit_full) begin
+        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0,
+                     info: InfoNoCredit, header: '0};
+      end else if (emit_spill) begin
+        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: InfoSpill,
+                     header: '0};
+      end else if (emit_write) begin
+        event_o <= write_event_q;
+      end else if (emit_read) begin
+        event_o <= read_event_q;
+      end else if (emit_poison) begin
+        event_o <= poison_event_q;
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (write_error_i |-> write_resp_i[1])
+  else $error("agr_drain_log: write error logged with an okay response");
+
+  assert property (poison_i |-> poison_flits_i != '0 &&
+                   poison_flits_i <= LengthWidth'(MaxPacketFlits))
+  else $error("agr_drain_log: poison drop of an impossible length");
+
+  assert property (event_o.valid |-> $past(full_pending_q || spill_pending_q ||
+                   write_pending_q || read_pending_q || poison_pending_q))
+  else $error("agr_drain_log: event reported that was not waiting");
+`endif
+
+endmodule
