@@ -23,6 +23,9 @@ csr/agr_event_log.sv
 csr/agr_csr.sv
 inject/agr_inject.sv
 eject/agr_eject.sv
+reconfig/agr_reconfig_record.sv
+reconfig/agr_reconfig_send.sv
+reconfig/agr_reconfig.sv
 drain/agr_drain_buffer.sv
 drain/agr_drain_ring.sv
 drain/agr_drain_reinject.sv
