@@ -159,7 +159,7 @@ package agr_drain_tb_pkg;
       end
     endfunction
 
-    // responses come in order; after an error every burst still in flight is given up
+    // responses come in order, and after an error every burst still in flight is given up
     function void ring_response(bit error);
       int unsigned slot;
       int unsigned id;
