@@ -500,9 +500,9 @@ module agr_drain_tb;
     end
     wait_quiet(400_000);
     check_logs();
-    $display("random: %0d reinjected, %0d ring writes, %0d ring reads, %0d write errors, %0d read errors",
+    $display("random: %0d reinjected, %0d ring writes, %0d ring reads, %0d write errors (%0d bursts given up), %0d read errors",
              scoreboard.reinjected, scoreboard.ring_writes, scoreboard.ring_reads,
-             scoreboard.write_errors, scoreboard.read_errors);
+             scoreboard.write_errors, scoreboard.given_up, scoreboard.read_errors);
   endtask
 
   // the whole buffer held with no spill, then the credit runs out, then a spill below the mark

@@ -65,6 +65,7 @@ package agr_drain_tb_pkg;
     int unsigned ring_reads;
     int unsigned ring_writes;
     int unsigned ring_commits;
+    int unsigned given_up;
     int unsigned issued[$];
     int unsigned issued_id[int unsigned];
     bit flushing;
@@ -171,6 +172,7 @@ package agr_drain_tb_pkg;
       id = issued_id[slot];
       if (error || flushing) begin
         kept[id] = 1'b1;
+        if (flushing) given_up++;
         if (error && !flushing) begin
           write_errors++;
           if (sent.exists(id)) write_error_headers.push_back(sent[id].header());
