@@ -676,6 +676,9 @@ module agr_tb_single;
     int unsigned spill_events;
     int unsigned error_events;
 
+    // reinjection is held off for the whole test, so the drained packets stay in the buffer
+    // and the ring where the registers can see them
+    force dut.reinject_ready = 1'b0;
     host.apb.write(RegRing, RingBase[31:0]);
     host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
     host.apb.write(RegRing + 16'h8, 32'(RingSlots));
