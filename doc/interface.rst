@@ -1089,8 +1089,10 @@ Drained packets leave towards the injection unit on ``reinject_valid``,
 valid and ready are both high. Packets are whole and head first, with
 ``ftype`` marking head and tail, ``vc`` 0 and ``poison`` 0. The unit takes a
 new packet for reinjection only in a cycle in which ``reinject_ready`` is high,
-no packet is being read for reinjection and its 12-flit reinjection queue has
-room for a whole packet. The injection unit keeps ``reinject_ready`` low while
+the previous packet is read up to its last flit, no read-back is under way, and
+its 12-flit reinjection queue has room for a whole packet beside the flits it
+holds and is reading. The injection unit must therefore raise
+``reinject_ready`` without waiting for ``reinject_valid``. The injection unit keeps ``reinject_ready`` low while
 a reconfiguration window is open. The unit takes, in this order:
 
 #. the oldest packet kept in the buffer after a write error
