@@ -633,6 +633,8 @@ module agr_tb_single;
     logic [31:0] drained_before;
     logic [31:0] drained_after;
     int unsigned drains;
+    // drained packets stay in the drain buffer, because this test follows no reinjection
+    force dut.reinject_ready = 1'b0;
     read_node_counter(NodeCountDrained, drained_before);
     drains = 0;
     for (int i = 0; i < 200; i++) begin
@@ -891,6 +893,9 @@ module agr_tb_single;
     sent_record_t record;
     bit accepted;
     int unsigned commits;
+
+    // drained packets stay in the drain buffer, because this test follows no reinjection
+    force dut.reinject_ready = 1'b0;
 
     // the next table as the manager computes it after a fault of node 0, which moves the root
     for (int p = 0; p < NumTorusPorts; p++)
