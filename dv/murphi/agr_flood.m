@@ -6,6 +6,9 @@ const
   MAX_EPOCH: 2;
   MAX_RESENDS: 2;
 
+  -- epoch numbers are compared modulo EPOCH_MOD, 256 for the 8-bit numbers of the design
+  EPOCH_MOD: 256;
+
   -- design choices, the values below are the specified ones
   HOLD_IN_CHANNEL: false;
   DEDUP_BY_EPOCH: false;
@@ -17,6 +20,7 @@ const
   ONE_WAY_FAULTS: false;
   WIRE_LOSS: false;
   OTHER_PORT_FAULTS: false;
+  COMMITS: true;
 
 type
   node_t: 0..NUM_NODES-1;
@@ -25,6 +29,7 @@ type
   notice_t: 1..MAX_NOTICES;
   notice_count_t: 0..MAX_NOTICES;
   epoch_t: 0..MAX_EPOCH;
+  distance_t: 0..EPOCH_MOD-1;
   fill_t: 0..DEPTH;
   slot_t: 0..DEPTH-1;
   kind_t: enum { NOTICE, ACK };
@@ -47,6 +52,7 @@ type
   end;
 
   router_t: record
+    active: epoch_t;
     pending: epoch_t;
     declared: array [port_t] of boolean;
     other_declared: boolean;
@@ -64,6 +70,7 @@ var
   notices: array [notice_t] of notice_info_t;
   notice_count: notice_count_t;
   faults: 0..MAX_FAULTS;
+  sweep: epoch_t;
   finished: boolean;
 
 -- port 0 leads to node + 1, port 1 to node - 1
@@ -79,6 +86,79 @@ end;
 function far_port(p: port_t): port_t;
 begin
   return 1 - p;
+end;
+
+-- how far epoch e lies ahead of epoch a in the controller's modular arithmetic
+function ahead(e: epoch_t; a: epoch_t): distance_t;
+begin
+  return (e + EPOCH_MOD - a) % EPOCH_MOD;
+end;
+
+function active_or_behind(n: node_t; e: epoch_t): boolean;
+begin
+  return ahead(e, router[n].active) = 0 | ahead(e, router[n].active) = EPOCH_MOD - 1;
+end;
+
+procedure raise_pending(n: node_t; e: epoch_t);
+begin
+  if ahead(e, router[n].active) > ahead(router[n].pending, router[n].active) then
+    router[n].pending := e;
+  endif;
+end;
+
+-- the link from port 0 of node a to port 1 of node a + 1 carries messages both ways
+function link_intact(a: node_t): boolean;
+begin
+  return !cut[a][0] & !cut[neighbour(a, 0)][1] &
+    !router[a].declared[0] & !router[neighbour(a, 0)].declared[1];
+end;
+
+function reachable(o: node_t; n: node_t): boolean;
+var
+  found: boolean;
+  open: boolean;
+  m: node_t;
+begin
+  found := o = n;
+  open := true;
+  m := o;
+  for i: 1..NUM_NODES-1 do
+    open := open & link_intact(m);
+    m := neighbour(m, 0);
+    found := found | (open & m = n);
+  endfor;
+  open := true;
+  m := o;
+  for i: 1..NUM_NODES-1 do
+    m := neighbour(m, 1);
+    open := open & link_intact(m);
+    found := found | (open & m = n);
+  endfor;
+  return found;
+end;
+
+-- a notice can still reach a node from every node that has seen it or holds it in a buffer
+function can_reach(k: notice_t; n: node_t): boolean;
+begin
+  return exists m: node_t do
+    reachable(m, n) &
+    (router[m].seen[k] |
+     exists p: port_t do
+       exists i: slot_t do
+         i < inbox[m][p].count & inbox[m][p].slot[i].kind = NOTICE & inbox[m][p].slot[i].notice = k
+       endexists
+     endexists)
+  endexists;
+end;
+
+-- a node is ready for epoch c once it has declared its own cut ports and holds every notice of c
+-- or older that can still reach it
+function ready_to_commit(n: node_t; c: epoch_t): boolean;
+begin
+  return (forall p: port_t do cut[n][p] -> router[n].declared[p] endforall) &
+    forall k: notice_t do
+      k > notice_count | notices[k].epoch > c | router[n].seen[k] | !can_reach(k, n)
+    endforall;
 end;
 
 function known(n: node_t; k: notice_t): boolean;
@@ -158,9 +238,7 @@ begin
   notices[k].origin := n;
   notices[k].port := p;
   router[n].seen[k] := true;
-  if e > router[n].pending then
-    router[n].pending := e;
-  endif;
+  raise_pending(n, e);
   for q: port_t do
     if !router[n].declared[q] then
       router[n].send[k][q] := true;
@@ -177,12 +255,15 @@ begin
   announce(n, p, e);
 end;
 
+-- a fault that would put the pending epoch three ahead of the active one joins the pending epoch
 function next_epoch(n: node_t): epoch_t;
 begin
-  if router[n].pending < MAX_EPOCH then
-    return router[n].pending + 1;
-  else
+  if ahead(router[n].pending, router[n].active) + 1 >= 3 then
     return router[n].pending;
+  elsif router[n].pending = MAX_EPOCH then
+    error "epoch beyond the model";
+  else
+    return router[n].pending + 1;
   endif;
 end;
 
@@ -291,17 +372,21 @@ ruleset n: node_t; p: port_t do
       router[n].waiting[k][p] := false;
       dequeue(n, p);
 
-    elsif known(n, k) then
+    elsif active_or_behind(n, notices[k].epoch) | known(n, k) then
+      if active_or_behind(n, notices[k].epoch) & !known(n, k) & notices[k].epoch > router[n].active then
+        error "a newer notice taken for an old one";
+      endif;
       if ACKS & !router[n].declared[p] then
         router[n].ack_owed[p][k] := true;
       endif;
       dequeue(n, p);
 
     else
-      router[n].seen[k] := true;
-      if notices[k].epoch > router[n].pending then
-        router[n].pending := notices[k].epoch;
+      if notices[k].epoch <= router[n].active then
+        error "an old notice taken for a newer one";
       endif;
+      router[n].seen[k] := true;
+      raise_pending(n, notices[k].epoch);
       if ACKS & !router[n].declared[p] then
         router[n].ack_owed[p][k] := true;
       endif;
@@ -393,6 +478,30 @@ ruleset n: node_t; q: port_t; k: notice_t do
   end;
 endruleset;
 
+-- the manager commits epochs in order and every node commits one before any node begins the next.
+-- It begins only once the flood of the epoch and the far-end declarations it causes are over,
+-- because a commit that overtakes a far end's notice turns that notice into an old one.
+rule "begin commit sweep"
+  COMMITS & sweep < MAX_EPOCH &
+  (forall n: node_t do router[n].active = sweep & ready_to_commit(n, sweep + 1) endforall) &
+  (exists k: notice_t do k <= notice_count & notices[k].epoch = sweep + 1 endexists)
+==>
+begin
+  sweep := sweep + 1;
+end;
+
+ruleset n: node_t do
+  rule "commit"
+    COMMITS & router[n].active < sweep & ready_to_commit(n, sweep)
+  ==>
+  begin
+    router[n].active := sweep;
+    if router[n].pending < sweep then
+      router[n].pending := sweep;
+    endif;
+  end;
+endruleset;
+
 -- a finished flood toggles this bit, so that the deadlock check in either mode flags only
 -- states that still have work left
 rule "quiescent"
@@ -405,6 +514,7 @@ end;
 startstate
 begin
   for n: node_t do
+    router[n].active := 0;
     router[n].pending := 0;
     router[n].other_declared := false;
     for p: port_t do
@@ -426,6 +536,7 @@ begin
   undefine notices;
   notice_count := 0;
   faults := 0;
+  sweep := 0;
   finished := false;
 end;
 
@@ -455,4 +566,16 @@ invariant "resends only on a faulty link"
 invariant "one epoch per faulted link"
   forall n: node_t do
     router[n].pending <= links_faulted()
+  endforall;
+
+invariant "active epochs of two nodes at most one apart"
+  forall n: node_t do
+    forall m: node_t do
+      router[n].active <= router[m].active + 1
+    endforall
+  endforall;
+
+invariant "a pending epoch at most three ahead of its own active epoch"
+  forall n: node_t do
+    router[n].active <= router[n].pending & router[n].pending <= router[n].active + 3
   endforall;
