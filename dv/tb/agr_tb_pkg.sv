@@ -37,5 +37,6 @@ package agr_tb_pkg;
   `include "agr_tb_scoreboard.svh"
   `include "agr_tb_table_programmer.svh"
   `include "agr_tb_host.svh"
+  `include "agr_tb_ctrl_reference.svh"
 
 endpackage

@@ -1,0 +1,847 @@
+module agr_tb_ctrl;
+  timeunit 1ns; timeprecision 1ps;
+  import agr_pkg::*;
+  import agr_tb_pkg::*;
+  import agr_link_bfm_pkg::*;
+
+  localparam agr_cfg_t Cfg = AgrDefaultCfg;
+  localparam int unsigned Latency = 3;
+  localparam int unsigned SizeX = 4;
+  localparam int unsigned SizeY = 4;
+  localparam int unsigned SizeZ = 4;
+  localparam int unsigned HereX = 1;
+  localparam int unsigned HereY = 2;
+  localparam int unsigned HereZ = 1;
+  localparam int unsigned ForwardTarget = 5;
+  localparam int unsigned DeclareTarget = 4;
+  localparam int unsigned ResendTimeout = 100;
+  localparam int unsigned ResendSlack = 8;
+  localparam int unsigned Settle = 80;
+  localparam int unsigned CreditLoop = 2 * Latency + 9;
+
+  // clock, reset and buses
+  agr_tb_clock_if clock_if ();
+  agr_tb_reset_if reset_if (.clk(clock_if.clk));
+  agr_tb_apb_if apb_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axis_if inject_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axis_if eject_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+  agr_tb_axi_if ring_if (
+      .clk  (clock_if.clk),
+      .rst_n(reset_if.rst_n)
+  );
+
+  agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
+  agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
+  logic irq;
+
+  agr_router #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clock_if.clk),
+      .rst_ni      (reset_if.rst_n),
+      .phy_tx_o    (phy_tx),
+      .phy_rx_i    (phy_rx),
+      .inject_req_i(inject_if.req),
+      .inject_rsp_o(inject_if.rsp),
+      .eject_req_o (eject_if.req),
+      .eject_rsp_i (eject_if.rsp),
+      .ring_req_o  (ring_if.req),
+      .ring_rsp_i  (ring_if.rsp),
+      .apb_req_i   (apb_if.req),
+      .apb_rsp_o   (apb_if.rsp),
+      .irq_o       (irq)
+  );
+
+
+  // neighbours
+  virtual agr_tb_phy_if port_vif[NumTorusPorts];
+  virtual agr_tb_phy_if neighbour_vif[NumTorusPorts];
+  agr_link_bfm bfm[NumTorusPorts];
+  bit bfm_running;
+
+  typedef struct {
+    longint unsigned cycle;
+    agr_control_flit_t flit;
+  } control_record_t;
+  control_record_t control_log[NumTorusPorts][$];
+  bit auto_ack[NumTorusPorts];
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+    agr_tb_phy_if port_if (.clk(clock_if.clk));
+    agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
+
+    assign port_if.tx = phy_tx[p];
+    assign phy_rx[p]  = port_if.rx;
+
+    initial begin
+      port_vif[p] = port_if;
+      neighbour_vif[p] = neighbour_if;
+      neighbour_if.tx = '0;
+    end
+
+    always @(posedge clock_if.clk) begin
+      agr_phy_word_t word;
+      if (bfm_running) begin
+        bfm[p].step(neighbour_if.rx.word, 1'b0, neighbour_if.rx.los, word);
+        neighbour_if.tx.word <= word;
+      end
+    end
+  end
+
+  // declarations by software, seen at the register port
+  longint unsigned declare_cycle[NumTorusPorts];
+  always @(posedge clock_if.clk) begin
+    if (apb_if.req.psel && apb_if.req.penable && apb_if.rsp.pready && apb_if.req.pwrite &&
+        apb_if.req.paddr == RegFaultDeclare)
+      for (int p = 0; p < NumTorusPorts; p++)
+      if (apb_if.req.pwdata[p]) declare_cycle[p] = current_cycle;
+  end
+
+  // far notices towards the links
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned port;
+    logic [SeqWidth-1:0] seq;
+  } far_record_t;
+  far_record_t far_log[$];
+  always @(posedge clock_if.clk) begin
+    if (bfm_running)
+      for (int p = 0; p < NumTorusPorts; p++)
+      if (dut.far_notice[p] === 1'b1) far_log.push_back('{current_cycle - 1, p, dut.far_seq[p]});
+  end
+
+  // bench objects
+  agr_tb_clock clock;
+  agr_tb_reset reset;
+  agr_tb_watchdog watchdog;
+  agr_tb_scoreboard scoreboard;
+  agr_tb_host host;
+  agr_tb_phy_channel to_router[NumTorusPorts];
+  agr_tb_phy_channel to_neighbour[NumTorusPorts];
+  agr_tb_phy_monitor monitor[NumTorusPorts];
+  agr_tb_random random;
+  agr_tb_ctrl_reference reference;
+  string test_name;
+
+  agr_node_t here;
+  agr_node_t dim_last;
+  int unsigned here_id;
+  int unsigned next_origin;
+
+  function automatic void fail(string text);
+    agr_tb_pkg::fail($sformatf("[%0d] %s", current_cycle, text));
+  endfunction
+
+  function automatic int unsigned neighbour(int unsigned port);
+    return int'(agr_model_neighbor(int'(here_id), int'(port)));
+  endfunction
+
+  // control flits the neighbours accepted, answered with an acknowledgment where enabled
+  function automatic agr_flit_t control_flit(agr_control_flit_t control);
+    agr_flit_t flit;
+    flit.poison = 1'b0;
+    flit.vc = VcWidth'(VcControl);
+    flit.ftype = FlitHeadTail;
+    flit.data = control;
+    return flit;
+  endfunction
+
+  function automatic void take_controls(int unsigned port);
+    agr_flit_t flit;
+    agr_control_flit_t control;
+    agr_control_flit_t answer;
+    agr_flit_t flits[$];
+    while (bfm[port].received.size() != 0) begin
+      flit = bfm[port].received.pop_front();
+      if (flit.vc != VcControl) continue;
+      control = flit.data;
+      control_log[port].push_back('{current_cycle, control});
+      reference.sent(port, control, current_cycle);
+      if (control.kind == ControlNotice && auto_ack[port]) begin
+        answer = control;
+        answer.kind = ControlAck;
+        flits.delete();
+        flits.push_back(control_flit(answer));
+        bfm[port].push_packet(flits);
+        reference.receive(port, answer, NumTorusPorts);
+      end
+    end
+  endfunction
+
+  always @(posedge clock_if.clk) begin
+    if (bfm_running) for (int p = 0; p < NumTorusPorts; p++) take_controls(p);
+  end
+
+  // stimulus
+  function automatic agr_control_flit_t notice(agr_epoch_t epoch, int unsigned origin,
+                                               int unsigned origin_port,
+                                               agr_fault_kind_e fault = FaultTimeout,
+                                               int unsigned last_seq = 0);
+    agr_control_flit_t flit = '0;
+    flit.kind = ControlNotice;
+    flit.epoch = epoch;
+    flit.origin = NodeWidth'(origin);
+    flit.origin_port = PortWidth'(origin_port);
+    flit.fault = fault;
+    flit.last_seq = SeqWidth'(last_seq);
+    return flit;
+  endfunction
+
+  // nodes two hops away in x, so that no notice from them names a link of this node
+  function automatic int unsigned distant_origin();
+    agr_node_t node;
+    node.x = CoordWidth'((HereX + 2) % SizeX);
+    node.y = CoordWidth'(next_origin % SizeY);
+    node.z = CoordWidth'((next_origin / SizeY) % SizeZ);
+    next_origin++;
+    return int'(node);
+  endfunction
+
+  function automatic int unsigned far_port_of(agr_control_flit_t flit);
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (flit.origin == NodeWidth'(neighbour(p)) && flit.origin_port == PortWidth'(p ^ 1)) return p;
+    return NumTorusPorts;
+  endfunction
+
+  function automatic void send_control(int unsigned port, agr_control_flit_t flit);
+    agr_flit_t flits[$];
+    flits.push_back(control_flit(flit));
+    bfm[port].push_packet(flits);
+    reference.receive(port, flit, far_port_of(flit));
+  endfunction
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clock_if.clk);
+  endtask
+
+  task automatic settle(int unsigned extra = Settle);
+    int unsigned waited = 0;
+    bit busy;
+    do begin
+      busy = 1'b0;
+      for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].queued() != 0) busy = 1'b1;
+      cycles(1);
+      if (++waited > 20000) $fatal(1, "neighbours still sending after %0d cycles", waited);
+    end while (busy);
+    cycles(extra);
+  endtask
+
+  task automatic declare(int unsigned port);
+    void'(reference.declare_software(port));
+    host.apb.write(RegFaultDeclare, 32'(1 << port));
+  endtask
+
+  task automatic set_protocol(agr_protocol_e protocol);
+    reference.protocol_register = protocol;
+    host.apb.write(RegProtocol, 32'(protocol));
+  endtask
+
+  task automatic commit_epoch(agr_epoch_t epoch);
+    bit accepted;
+    void'(agr_model_build(int'(epoch)));
+    host.tables.load(int'(epoch));
+    host.tables.commit(int'(epoch), accepted);
+    if (!accepted) fail($sformatf("commit of epoch %0d refused", epoch));
+    reference.commit(epoch);
+  endtask
+
+  task automatic check_window(string when);
+    agr_window_t window = dut.window;
+    if (window.open !== reference.open)
+      fail($sformatf("%s: window open %0b, expected %0b", when, window.open, reference.open));
+    if (reference.open && window.pending !== reference.pending)
+      fail($sformatf("%s: pending epoch %0d, expected %0d", when, window.pending,
+                     reference.pending));
+    if (reference.open && window.protocol !== reference.protocol)
+      fail($sformatf("%s: window protocol %0d, expected %0d", when, window.protocol,
+                     reference.protocol));
+  endtask
+
+  task automatic check_link(int unsigned port, bit up);
+    logic [31:0] status;
+    host.apb.read(RegLinkStatus + 16'(4 * port), status);
+    if (status[0] !== up) fail($sformatf("port %0d link up %0b, expected %0b", port, status[0], up));
+  endtask
+
+  // events of the controller, with the 8-bit epoch
+  typedef struct {
+    agr_event_kind_e kind;
+    int unsigned port;
+    agr_epoch_t epoch;
+    int unsigned source;
+  } ctrl_event_t;
+
+  task automatic read_events(ref ctrl_event_t events[$]);
+    logic [31:0] count;
+    logic [31:0] word;
+    host.apb.read(RegEventCount, count);
+    for (int i = 0; i < int'(count[6:0]); i++) begin
+      host.apb.read(RegEventData, word);
+      events.push_back('{agr_event_kind_e'(word[3:0]), word[6:4], word[15:8], word[28:24]});
+      host.apb.write(RegEventPop, 32'h0);
+    end
+  endtask
+
+  function automatic int unsigned count_sent(int unsigned port, agr_control_kind_e kind,
+                                             agr_tb_key_t key);
+    int unsigned count = 0;
+    for (int i = 0; i < control_log[port].size(); i++)
+    if (control_log[port][i].flit.kind == kind && agr_tb_notice_key(control_log[port][i].flit) == key) count++;
+    return count;
+  endfunction
+
+  function automatic longint unsigned rx_cycle(int unsigned port, agr_control_flit_t flit);
+    for (int i = 0; i < monitor[port].rx_heads.size(); i++)
+    if (monitor[port].rx_heads[i].vc == VcControl &&
+        monitor[port].rx_heads[i].data == FlitWidth'(flit))
+      return monitor[port].rx_heads[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned tx_cycle(int unsigned port, agr_control_flit_t flit);
+    for (int i = 0; i < monitor[port].tx_heads.size(); i++)
+    if (monitor[port].tx_heads[i].vc == VcControl &&
+        monitor[port].tx_heads[i].data == FlitWidth'(flit))
+      return monitor[port].tx_heads[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic agr_control_flit_t own_notice(agr_epoch_t epoch, int unsigned port,
+                                                   agr_fault_kind_e fault);
+    return notice(epoch, here_id, port, fault);
+  endfunction
+
+  function automatic bit sent_key(int unsigned port, agr_tb_key_t key);
+    return count_sent(port, ControlNotice, key) != 0;
+  endfunction
+
+  function automatic agr_control_flit_t logged_notice(int unsigned port, agr_tb_key_t key);
+    for (int i = 0; i < control_log[port].size(); i++)
+    if (control_log[port][i].flit.kind == ControlNotice && agr_tb_notice_key(control_log[port][i].flit) == key)
+      return control_log[port][i].flit;
+    return '0;
+  endfunction
+
+  // tests
+  task automatic test_forward();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t flit = notice(1, distant_origin(), 2);
+    longint unsigned arrival;
+    longint unsigned departure;
+    send_control(in_port, flit);
+    settle();
+    check_window("after a new notice");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != (p == in_port ? 0 : 1))
+        fail($sformatf("port %0d sent the notice %0d times", p,
+                       count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
+      if (count_sent(p, ControlAck, agr_tb_notice_key(flit)) != (p == in_port ? 1 : 0))
+        fail($sformatf("port %0d sent %0d acknowledgments", p,
+                       count_sent(p, ControlAck, agr_tb_notice_key(flit))));
+    end
+    arrival = rx_cycle(in_port, flit);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == in_port) continue;
+      departure = tx_cycle(p, flit);
+      if (arrival == 0 || departure == 0) continue;
+      $display("MEASURED ctrl forward port %0d to %0d: %0d cycles (target %0d)", in_port, p,
+               departure - arrival, ForwardTarget);
+      if (departure - arrival != ForwardTarget)
+        fail($sformatf("notice from port %0d left port %0d after %0d cycles", in_port, p,
+                       departure - arrival));
+    end
+  endtask
+
+  task automatic test_duplicate();
+    int unsigned first_port = random.range(0, NumTorusPorts - 1);
+    int unsigned other_port = (first_port + 3) % NumTorusPorts;
+    agr_control_flit_t flit = notice(1, distant_origin(), 4);
+    send_control(first_port, flit);
+    settle();
+    send_control(first_port, flit);
+    settle();
+    send_control(other_port, flit);
+    settle();
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) > 1)
+      fail($sformatf("port %0d sent the notice %0d times", p,
+                     count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
+    if (count_sent(first_port, ControlAck, agr_tb_notice_key(flit)) != 2)
+      fail("both copies on the first port must be acknowledged");
+    if (count_sent(other_port, ControlAck, agr_tb_notice_key(flit)) != 1)
+      fail("the copy on another port must be acknowledged");
+  endtask
+
+  // two copies in the same cycle are one new notice and one already seen, and which is which
+  // is not specified
+  task automatic test_same_cycle();
+    int unsigned first_port = random.range(0, NumTorusPorts - 1);
+    int unsigned second_port = (first_port + 1 + random.range(0, 4)) % NumTorusPorts;
+    agr_control_flit_t flit = notice(1, distant_origin(), 1);
+    agr_flit_t flits[$];
+    int unsigned copies;
+    reference.strict = 1'b0;
+    flits.push_back(control_flit(flit));
+    @(negedge clock_if.clk);
+    bfm[first_port].push_packet(flits);
+    bfm[second_port].push_packet(flits);
+    reference.receive(first_port, flit, NumTorusPorts);
+    settle();
+    if (rx_cycle(first_port, flit) != rx_cycle(second_port, flit))
+      fail($sformatf("copies arrived in cycles %0d and %0d, not together",
+                     rx_cycle(first_port, flit), rx_cycle(second_port, flit)));
+    copies = 0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == first_port || p == second_port) begin
+        copies += count_sent(p, ControlNotice, agr_tb_notice_key(flit));
+        if (count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 1)
+          fail($sformatf("port %0d sent %0d acknowledgments", p,
+                         count_sent(p, ControlAck, agr_tb_notice_key(flit))));
+      end else if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 1) begin
+        fail($sformatf("port %0d sent the notice %0d times", p,
+                       count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
+      end
+    end
+    if (copies != 1)
+      fail($sformatf("the two arrival ports were sent the notice %0d times together", copies));
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      reference.queued[p].delete();
+      reference.owed[p].delete();
+    end
+    reference.strict = 1'b1;
+    check_window("after two copies");
+  endtask
+
+  task automatic test_two_origins();
+    agr_control_flit_t first = notice(1, distant_origin(), 0);
+    agr_control_flit_t second = notice(1, distant_origin(), 0);
+    send_control(PortXPlus, first);
+    send_control(PortYMinus, second);
+    settle();
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p != PortXPlus && !sent_key(p, agr_tb_notice_key(first)))
+        fail($sformatf("port %0d never sent the first origin's notice", p));
+      if (p != PortYMinus && !sent_key(p, agr_tb_notice_key(second)))
+        fail($sformatf("port %0d never sent the second origin's notice", p));
+    end
+  endtask
+
+  task automatic test_old_epoch();
+    agr_control_flit_t current = notice(0, distant_origin(), 0);
+    agr_control_flit_t behind = notice(8'd255, distant_origin(), 3);
+    send_control(PortZPlus, current);
+    send_control(PortXMinus, behind);
+    settle();
+    check_window("after old notices");
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (sent_key(p, agr_tb_notice_key(current)) || sent_key(p, agr_tb_notice_key(behind)))
+      fail($sformatf("port %0d forwarded a notice of the active epoch or older", p));
+  endtask
+
+  task automatic test_record_full();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t flit;
+    ctrl_event_t events[$];
+        int unsigned after;
+    for (int i = 0; i < Cfg.RecordDepth; i++) send_control(in_port, notice(1, distant_origin(), i % 6));
+    settle(200);
+    read_events(events);
+    flit = notice(2, distant_origin(), 5);
+    send_control(in_port, flit);
+    settle(200);
+    events.delete();
+    read_events(events);
+    after = 0;
+    foreach (events[i]) if (events[i].source == EventSrcControl) after++;
+    if (reference.refused != 1) fail("the reference recorded the last notice");
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 0 || count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 0)
+      fail($sformatf("port %0d answered a notice that found the record full", p));
+    if (after == 0) fail("a notice refused by a full record was not logged");
+    check_window("with a full record");
+  endtask
+
+  task automatic test_resend();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent_port = (in_port + 2) % NumTorusPorts;
+    agr_control_flit_t flit = notice(1, distant_origin(), 2);
+    longint unsigned sends[$];
+    host.apb.write(RegResendTimeout, ResendTimeout);
+    auto_ack[silent_port] = 1'b0;
+    send_control(in_port, flit);
+    cycles(4 * ResendTimeout);
+    for (int i = 0; i < control_log[silent_port].size(); i++)
+    if (control_log[silent_port][i].flit.kind == ControlNotice &&
+        agr_tb_notice_key(control_log[silent_port][i].flit) == agr_tb_notice_key(flit))
+      sends.push_back(control_log[silent_port][i].cycle);
+    $display("port %0d got the notice %0d times", silent_port, sends.size());
+    if (sends.size() < 3) fail($sformatf("%0d sends to a silent neighbour in %0d cycles",
+                                         sends.size(), 4 * ResendTimeout));
+    for (int i = 1; i < sends.size(); i++) begin
+      $display("MEASURED ctrl resend interval %0d cycles (time-out %0d)", sends[i] - sends[i-1],
+               ResendTimeout);
+      if (sends[i] - sends[i-1] > ResendTimeout + ResendSlack)
+        fail($sformatf("resend %0d cycles after the previous send, time-out %0d",
+                       sends[i] - sends[i-1], ResendTimeout));
+    end
+
+    // an acknowledgment ends the resends
+    auto_ack[silent_port] = 1'b1;
+    cycles(ResendTimeout + 2 * ResendSlack);
+    sends.delete();
+    for (int i = 0; i < control_log[silent_port].size(); i++)
+    if (control_log[silent_port][i].flit.kind == ControlNotice &&
+        agr_tb_notice_key(control_log[silent_port][i].flit) == agr_tb_notice_key(flit))
+      sends.push_back(control_log[silent_port][i].cycle);
+    cycles(3 * ResendTimeout);
+    if (count_sent(silent_port, ControlNotice, agr_tb_notice_key(flit)) != sends.size())
+      fail("resends went on after the acknowledgment");
+  endtask
+
+  // the acknowledgment reaches the router around the cycle its port is declared, one offset per
+  // port
+  task automatic test_ack_declare();
+    agr_control_flit_t flit;
+    agr_control_flit_t answer;
+    agr_flit_t flits[$];
+    longint unsigned arrival;
+    host.apb.write(RegResendTimeout, ResendTimeout);
+    for (int round = 0; round < 4; round++) begin
+      int unsigned port = round;
+      int unsigned in_port = 5;
+      flit = notice(1, distant_origin(), round);
+      auto_ack[port] = 1'b0;
+      send_control(in_port, flit);
+      settle(20);
+      answer = flit;
+      answer.kind = ControlAck;
+      flits.delete();
+      flits.push_back(control_flit(answer));
+      bfm[port].push_packet(flits);
+      cycles(round);
+      declare(port);
+      settle(2 * ResendTimeout);
+      arrival = rx_cycle(port, answer);
+      $display("round %0d: acknowledgment on the receive interface in cycle %0d, declaration in %0d",
+               round, arrival, declare_cycle[port]);
+      if (count_sent(port, ControlNotice, agr_tb_notice_key(flit)) != 1)
+        fail($sformatf("port %0d sent the notice %0d times around its declaration", port,
+                       count_sent(port, ControlNotice, agr_tb_notice_key(flit))));
+      check_link(port, 1'b0);
+    end
+  endtask
+
+  task automatic test_declare();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t expected;
+    longint unsigned departure;
+    agr_tb_key_t key;
+    key = reference.declare_software(port);
+    host.apb.write(RegFaultDeclare, 32'(1 << port));
+    settle();
+    expected = own_notice(1, port, FaultSoftware);
+    check_window("after a declaration");
+    check_link(port, 1'b0);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == port) continue;
+      if (!sent_key(p, key)) begin
+        fail($sformatf("port %0d never sent the declared notice", p));
+        continue;
+      end
+      if (logged_notice(p, key).fault != FaultSoftware)
+        fail($sformatf("port %0d: notice with fault %0d", p, logged_notice(p, key).fault));
+      departure = 0;
+      for (int i = 0; i < monitor[p].tx_heads.size(); i++)
+      if (departure == 0 && monitor[p].tx_heads[i].vc == VcControl &&
+          agr_tb_notice_key(agr_control_flit_t'(monitor[p].tx_heads[i].data)) == key)
+        departure = monitor[p].tx_heads[i].cycle;
+      $display("MEASURED ctrl declare to transmit port %0d: %0d cycles (target %0d)", p,
+               departure - declare_cycle[port], DeclareTarget);
+      if (departure - declare_cycle[port] != DeclareTarget)
+        fail($sformatf("declared notice on port %0d after %0d cycles", p,
+                       departure - declare_cycle[port]));
+    end
+    if (expected.epoch != key[EpochNumWidth+NodeWidth+PortWidth-1-:EpochNumWidth])
+      fail("reference epoch of the first declaration");
+  endtask
+
+  task automatic test_merge();
+    ctrl_event_t events[$];
+    int unsigned merges = 0;
+    read_events(events);
+    events.delete();
+    declare(PortXPlus);
+    settle();
+    declare(PortYPlus);
+    settle();
+    declare(PortZPlus);
+    settle();
+    check_window("after three declarations");
+    if (reference.pending != 2 || reference.merges != 1) fail("reference merge");
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (reference.live[p] && !sent_key(p, {8'd2, NodeWidth'(here_id), PortWidth'(PortZPlus)}))
+      fail($sformatf("port %0d never sent the merged notice of epoch 2", p));
+    read_events(events);
+    foreach (events[i])
+    if (events[i].source == EventSrcControl && events[i].kind == EventMerge) begin
+      merges++;
+      if (events[i].epoch != 2) fail($sformatf("merge logged with epoch %0d", events[i].epoch));
+    end
+    if (merges != 1) fail($sformatf("%0d merge events", merges));
+  endtask
+
+  task automatic test_far_end();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    int unsigned in_port = (port + 2) % NumTorusPorts;
+    agr_control_flit_t flit = notice(1, neighbour(port), port ^ 1, FaultLossOfSignal, 8'h5a);
+    agr_tb_key_t own = {8'd1, NodeWidth'(here_id), PortWidth'(port)};
+    bit recovered = 1'b0;
+    send_control(in_port, flit);
+    settle();
+    check_window("after a far-end notice");
+    check_link(port, 1'b0);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == port) continue;
+      if (!sent_key(p, own)) fail($sformatf("port %0d never sent the far-end declaration", p));
+    end
+    foreach (far_log[i]) if (far_log[i].port == port && far_log[i].seq == 8'h5a) recovered = 1'b1;
+    if (!recovered) fail($sformatf("no far notice with sequence 0x5a on port %0d", port));
+  endtask
+
+  task automatic test_window();
+    agr_control_flit_t flit;
+    set_protocol(ProtocolFaSel);
+    check_window("before any notice");
+    send_control(PortXPlus, notice(1, distant_origin(), 0));
+    settle();
+    check_window("after the first notice");
+    set_protocol(ProtocolStatic);
+    send_control(PortYPlus, notice(2, distant_origin(), 1));
+    settle();
+    check_window("after a second epoch");
+    commit_epoch(1);
+    settle();
+    check_window("after the commit of the older epoch");
+    commit_epoch(2);
+    settle();
+    check_window("after the commit of the newest epoch");
+    send_control(PortZPlus, notice(3, distant_origin(), 2));
+    settle();
+    check_window("in the next window");
+
+    // a commit that has overtaken the far end's notice leaves it an old notice, only acknowledged
+    flit = notice(3, neighbour(PortXMinus), PortXMinus ^ 1);
+    commit_epoch(3);
+    send_control(PortYMinus, flit);
+    settle();
+    check_window("after an overtaken far-end notice");
+    check_link(PortXMinus, 1'b1);
+    if (count_sent(PortYMinus, ControlAck, agr_tb_notice_key(flit)) != 1)
+      fail("an overtaken far-end notice was not acknowledged");
+  endtask
+
+  // the input is full on every other channel while the neighbour sends notices back to back
+  task automatic test_channel_zero();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned out_port = (in_port + 2) % NumTorusPorts;
+    agr_control_flit_t flits[$];
+    longint unsigned arrivals[$];
+    agr_tb_packet packet;
+    agr_flit_t data[$];
+    agr_flit_t flit;
+    agr_route_word_t word;
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].hold_buffer = 1'b1;
+    for (int i = 0; i < Cfg.BufDepth + 8; i++) begin
+      int unsigned vc = VcEscape + i % (NumVcs - 1);
+      packet = agr_tb_packet::create(random, NodeWidth'(neighbour(in_port)),
+                                     NodeWidth'(neighbour(out_port)), MaxPacketFlits);
+      word = packet.beats[0][RouteWordWidth-1:0];
+      word.escape = vc == VcEscape;
+      packet.beats[0][RouteWordWidth-1:0] = word;
+      data.delete();
+      for (int b = 0; b < packet.length; b++) begin
+        flit.poison = 1'b0;
+        flit.vc = VcWidth'(vc);
+        flit.data = packet.beats[b];
+        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
+        data.push_back(flit);
+      end
+      bfm[in_port].push_packet(data);
+    end
+    cycles(300);
+    for (int v = VcEscape; v < NumVcs; v++)
+    $display("input %0d channel %0d holds %0d flits", in_port, v, bfm[in_port].far_occupancy[v]);
+
+    for (int i = 0; i < 12; i++) begin
+      flits.push_back(notice(1, distant_origin(), i % 6));
+      send_control(in_port, flits[i]);
+    end
+    cycles(100);
+    foreach (flits[i]) arrivals.push_back(rx_cycle(in_port, flits[i]));
+    // the reserved pair of slots comes back once per credit loop
+    foreach (arrivals[i]) if (arrivals[i] == 0) fail($sformatf("notice %0d never arrived", i));
+    for (int i = 2; i < arrivals.size(); i++)
+    if (arrivals[i] - arrivals[i-2] > CreditLoop)
+      fail($sformatf("notice %0d arrived in cycle %0d, two before it in %0d", i, arrivals[i],
+                     arrivals[i-2]));
+    $display("MEASURED ctrl back-to-back notices on a full input: %0d in %0d cycles", flits.size(),
+             arrivals[arrivals.size()-1] - arrivals[0] + 1);
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].hold_buffer = 1'b0;
+    settle(400);
+  endtask
+
+  // a commit sweep seen from node Z: active epoch 0, epochs 1 and 2 pending, and the
+  // neighbour Y on port p announces epoch 3 for the link between them
+  task automatic test_epoch_alias();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t flit = notice(3, neighbour(port), port ^ 1, FaultTimeout, 8'h21);
+    agr_tb_key_t own = {8'd3, NodeWidth'(here_id), PortWidth'(port)};
+    bit recovered = 1'b0;
+    send_control((port + 1) % NumTorusPorts, notice(1, distant_origin(), 0));
+    send_control((port + 2) % NumTorusPorts, notice(2, distant_origin(), 1));
+    settle();
+    send_control(port, flit);
+    settle();
+    check_window("with a notice three ahead");
+    check_link(port, 1'b0);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == port) continue;
+      if (!sent_key(p, agr_tb_notice_key(flit))) fail($sformatf("port %0d never sent the epoch-3 notice", p));
+      if (!sent_key(p, own)) fail($sformatf("port %0d never sent the far-end declaration", p));
+    end
+    foreach (far_log[i]) if (far_log[i].port == port && far_log[i].seq == 8'h21) recovered = 1'b1;
+    if (!recovered) fail($sformatf("no far notice with sequence 0x21 on port %0d", port));
+
+    // a local fault would now be four ahead and joins epoch 3
+    declare((port + 3) % NumTorusPorts);
+    settle();
+    check_window("after a merged declaration");
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "forward": test_forward();
+      "duplicate": test_duplicate();
+      "same_cycle": test_same_cycle();
+      "two_origins": test_two_origins();
+      "old_epoch": test_old_epoch();
+      "record_full": test_record_full();
+      "resend": test_resend();
+      "ack_declare": test_ack_declare();
+      "declare": test_declare();
+      "merge": test_merge();
+      "far_end": test_far_end();
+      "window": test_window();
+      "channel_zero": test_channel_zero();
+      "epoch_alias": test_epoch_alias();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  task automatic configure();
+    bit accepted;
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    void'(agr_model_build(0));
+    host.configure(2);
+    host.apb.write(RegHeartbeat, 32'd32);
+    host.apb.write(RegResendTimeout, 32'd256);
+    host.tables.load(0);
+    host.tables.commit(0, accepted);
+    if (!accepted) $fatal(1, "first commit refused");
+  endtask
+
+  task automatic wait_links_up(int unsigned limit = 5000);
+    int unsigned waited = 0;
+    bit all_up;
+    do begin
+      all_up = 1'b1;
+      for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].state != BfmUp) all_up = 1'b0;
+      if (!all_up) cycles(1);
+      if (++waited > limit) $fatal(1, "links not up after %0d cycles", limit);
+    end while (!all_up);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "forward";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    agr_tb_random::base_seed = seed;
+    random = new("ctrl");
+    next_origin = 0;
+
+    here = '{z: CoordWidth'(HereZ), y: CoordWidth'(HereY), x: CoordWidth'(HereX)};
+    dim_last = '{z: CoordWidth'(SizeZ - 1), y: CoordWidth'(SizeY - 1), x: CoordWidth'(SizeX - 1)};
+    here_id = int'(here);
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    reference = new(here_id, Cfg.RecordDepth);
+    reference.resend_timeout = ResendTimeout;
+    foreach (auto_ack[p]) auto_ack[p] = 1'b1;
+
+    clock = new(clock_if);
+    reset = new(reset_if, "ctrl");
+    watchdog = new("ctrl", 400_000);
+    scoreboard = new("ctrl", watchdog);
+    host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
+    host.idle();
+    #0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p] = new($sformatf("neighbour%0d", p), seed * 8 + p);
+      bfm[p].check_order = 1'b0;
+      bfm[p].keep_sent = 1'b0;
+      bfm[p].far_heartbeat = 32;
+      bfm[p].heartbeat = 32;
+      bfm[p].link_down_timeout = 1024;
+      bfm[p].ack_timeout = 64;
+      to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
+      to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
+      monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
+    end
+
+    clock.start();
+    fork
+      reset.apply(8);
+      watchdog.run(clock_if);
+    join_none
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      automatic int unsigned port = p;
+      fork
+        to_router[port].run();
+        to_neighbour[port].run();
+      join_none
+    end
+    reset.wait_released();
+
+    // transmit words are unknown until the reset reaches the links
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      automatic int unsigned port = p;
+      fork
+        monitor[port].run();
+      join_none
+    end
+    host.start();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].power_up();
+    bfm_running = 1'b1;
+    configure();
+    wait_links_up();
+
+    run_test();
+
+    settle();
+    reference.final_check();
+    for (int p = 0; p < NumTorusPorts; p++)
+    $display("port %0d: %0d control flits out", p, control_log[p].size());
+    if (agr_tb_pkg::failures != 0) $fatal(1, "%0d failures", agr_tb_pkg::failures);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
