@@ -13,7 +13,8 @@ module agr_tb_ctrl;
   localparam int unsigned HereY = 2;
   localparam int unsigned HereZ = 1;
   localparam int unsigned ForwardTarget = 5;
-  localparam int unsigned DeclareTarget = 4;
+  localparam int unsigned DeclareTarget = 6;
+  localparam int unsigned LinkDownTarget = 4;
   localparam int unsigned ResendTimeout = 100;
   localparam int unsigned ResendSlack = 8;
   localparam int unsigned Settle = 80;
@@ -256,6 +257,12 @@ module agr_tb_ctrl;
 
   task automatic check_window(string when);
     agr_window_t window = dut.window;
+    logic [31:0] value;
+    host.apb.read(RegWindow, value);
+    if (value[0] !== reference.open || value[15:8] !== reference.pending ||
+        (reference.open && value[5:4] !== reference.protocol))
+      fail($sformatf("%s: WINDOW reads 0x%08h, expected open %0b protocol %0d pending %0d", when,
+                     value, reference.open, reference.protocol, reference.pending));
     if (window.open !== reference.open)
       fail($sformatf("%s: window open %0b, expected %0b", when, window.open, reference.open));
     if (reference.open && window.pending !== reference.pending)
@@ -277,6 +284,7 @@ module agr_tb_ctrl;
     agr_event_kind_e kind;
     int unsigned port;
     agr_epoch_t epoch;
+    int unsigned info;
     int unsigned source;
   } ctrl_event_t;
 
@@ -286,7 +294,8 @@ module agr_tb_ctrl;
     host.apb.read(RegEventCount, count);
     for (int i = 0; i < int'(count[6:0]); i++) begin
       host.apb.read(RegEventData, word);
-      events.push_back('{agr_event_kind_e'(word[3:0]), word[6:4], word[15:8], word[28:24]});
+      events.push_back('{agr_event_kind_e'(word[3:0]), word[6:4], word[15:8], word[22:16],
+                         word[28:24]});
       host.apb.write(RegEventPop, 32'h0);
     end
   endtask
@@ -381,43 +390,31 @@ module agr_tb_ctrl;
       fail("the copy on another port must be acknowledged");
   endtask
 
-  // two copies in the same cycle are one new notice and one already seen, and which is which
-  // is not specified
+  // of two copies in the same cycle the one on the lower port is the new one
   task automatic test_same_cycle();
-    int unsigned first_port = random.range(0, NumTorusPorts - 1);
-    int unsigned second_port = (first_port + 1 + random.range(0, 4)) % NumTorusPorts;
+    int unsigned lower_port = random.range(0, NumTorusPorts - 2);
+    int unsigned upper_port = random.range(lower_port + 1, NumTorusPorts - 1);
     agr_control_flit_t flit = notice(1, distant_origin(), 1);
     agr_flit_t flits[$];
-    int unsigned copies;
-    reference.strict = 1'b0;
     flits.push_back(control_flit(flit));
     @(negedge clock_if.clk);
-    bfm[first_port].push_packet(flits);
-    bfm[second_port].push_packet(flits);
-    reference.receive(first_port, flit, NumTorusPorts);
+    bfm[lower_port].push_packet(flits);
+    bfm[upper_port].push_packet(flits);
+    reference.receive(lower_port, flit, NumTorusPorts);
+    reference.receive(upper_port, flit, NumTorusPorts);
     settle();
-    if (rx_cycle(first_port, flit) != rx_cycle(second_port, flit))
+    if (rx_cycle(lower_port, flit) != rx_cycle(upper_port, flit))
       fail($sformatf("copies arrived in cycles %0d and %0d, not together",
-                     rx_cycle(first_port, flit), rx_cycle(second_port, flit)));
-    copies = 0;
+                     rx_cycle(lower_port, flit), rx_cycle(upper_port, flit)));
     for (int p = 0; p < NumTorusPorts; p++) begin
-      if (p == first_port || p == second_port) begin
-        copies += count_sent(p, ControlNotice, agr_tb_notice_key(flit));
-        if (count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 1)
-          fail($sformatf("port %0d sent %0d acknowledgments", p,
-                         count_sent(p, ControlAck, agr_tb_notice_key(flit))));
-      end else if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 1) begin
+      if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != (p == lower_port ? 0 : 1))
         fail($sformatf("port %0d sent the notice %0d times", p,
                        count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
-      end
+      if (count_sent(p, ControlAck, agr_tb_notice_key(flit)) !=
+          (p == lower_port || p == upper_port ? 1 : 0))
+        fail($sformatf("port %0d sent %0d acknowledgments", p,
+                       count_sent(p, ControlAck, agr_tb_notice_key(flit))));
     end
-    if (copies != 1)
-      fail($sformatf("the two arrival ports were sent the notice %0d times together", copies));
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      reference.queued[p].delete();
-      reference.owed[p].delete();
-    end
-    reference.strict = 1'b1;
     check_window("after two copies");
   endtask
 
@@ -452,7 +449,11 @@ module agr_tb_ctrl;
     agr_control_flit_t flit;
     ctrl_event_t events[$];
         int unsigned after;
-    for (int i = 0; i < Cfg.RecordDepth; i++) send_control(in_port, notice(1, distant_origin(), i % 6));
+    // paced, so that the four owed acknowledgments of the port never overflow
+    for (int i = 0; i < Cfg.RecordDepth; i++) begin
+      send_control(in_port, notice(1, distant_origin(), i % 6));
+      cycles(8);
+    end
     settle(200);
     read_events(events);
     flit = notice(2, distant_origin(), 5);
@@ -461,7 +462,9 @@ module agr_tb_ctrl;
     events.delete();
     read_events(events);
     after = 0;
-    foreach (events[i]) if (events[i].source == EventSrcControl) after++;
+    foreach (events[i])
+    if (events[i].source == EventSrcControl && events[i].kind == EventNotice && events[i].info == 3)
+      after++;
     if (reference.refused != 1) fail("the reference recorded the last notice");
     for (int p = 0; p < NumTorusPorts; p++)
     if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 0 || count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 0)
@@ -572,6 +575,46 @@ module agr_tb_ctrl;
     end
     if (expected.epoch != key[EpochNumWidth+NodeWidth+PortWidth-1-:EpochNumWidth])
       fail("reference epoch of the first declaration");
+  endtask
+
+  // loss of signal on one port, the notice 4 cycles after the link goes down
+  task automatic test_link_down();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    agr_tb_key_t key;
+    agr_control_flit_t sent;
+    longint unsigned down;
+    longint unsigned departure;
+    logic [SeqWidth-1:0] last_seq;
+    send_control(port, notice(1, distant_origin(), 3));
+    settle();
+    last_seq = bfm[port].next_seq - 1'b1;
+    key = reference.declare_software(port);
+    to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    down = 0;
+    repeat (200) begin
+      cycles(1);
+      if (down == 0 && dut.link_down[port] === 1'b1) down = current_cycle - 1;
+    end
+    settle();
+    check_window("after a link went down");
+    check_link(port, 1'b0);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == port) continue;
+      if (!sent_key(p, key)) begin
+        fail($sformatf("port %0d never sent the notice of the failed link", p));
+        continue;
+      end
+      sent = logged_notice(p, key);
+      if (sent.fault != FaultLossOfSignal || sent.last_seq != last_seq)
+        fail($sformatf("port %0d: notice with fault %0d and sequence %0d, expected %0d and %0d", p,
+                       sent.fault, sent.last_seq, FaultLossOfSignal, last_seq));
+      departure = tx_cycle(p, sent);
+      $display("MEASURED ctrl link down to transmit port %0d: %0d cycles (target %0d)", p,
+               departure - down, LinkDownTarget);
+      if (departure - down != LinkDownTarget)
+        fail($sformatf("notice of the failed link on port %0d after %0d cycles", p,
+                       departure - down));
+    end
   endtask
 
   task automatic test_merge();
@@ -738,6 +781,7 @@ module agr_tb_ctrl;
       "resend": test_resend();
       "ack_declare": test_ack_declare();
       "declare": test_declare();
+      "link_down": test_link_down();
       "merge": test_merge();
       "far_end": test_far_end();
       "window": test_window();

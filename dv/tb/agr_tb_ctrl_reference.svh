@@ -33,7 +33,6 @@ class agr_tb_ctrl_reference;
   int unsigned merges;
   int unsigned refused;
   int unsigned far_declares[$];
-  bit strict = 1'b1;
 
   function new(int unsigned here, int unsigned record_depth);
     this.here = here;
@@ -99,7 +98,7 @@ class agr_tb_ctrl_reference;
       if (live[port]) sent_cycle[port].delete(key);
       return;
     end
-    if (recorded(key) || distance == 0 || distance == 255) begin
+    if (recorded(key) || distance == 0 || distance >= 128) begin
       if (live[port]) owed[port].push_back(key);
       return;
     end
@@ -134,7 +133,6 @@ class agr_tb_ctrl_reference;
   function void sent(int unsigned port, agr_control_flit_t flit, longint unsigned cycle);
     agr_tb_key_t key = agr_tb_notice_key(flit);
     int found = -1;
-    if (!strict) return;
     if (!live[port]) return;
     if (flit.kind == ControlAck) begin
       for (int i = 0; i < owed[port].size(); i++) if (found < 0 && owed[port][i] == key) found = i;
