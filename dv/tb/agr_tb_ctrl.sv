@@ -510,15 +510,17 @@ module agr_tb_ctrl;
       fail("resends went on after the acknowledgment");
   endtask
 
-  // the acknowledgment reaches the router around the cycle its port is declared, one offset per
-  // port
+  // the acknowledgment reaches the router from two cycles before to two cycles after its port is
+  // declared, one offset per port
   task automatic test_ack_declare();
     agr_control_flit_t flit;
     agr_control_flit_t answer;
     agr_flit_t flits[$];
     longint unsigned arrival;
+    int unsigned apb_idle = host.apb.max_idle;
     host.apb.write(RegResendTimeout, ResendTimeout);
-    for (int round = 0; round < 4; round++) begin
+    host.apb.max_idle = 0;
+    for (int round = 0; round < 5; round++) begin
       int unsigned port = round;
       int unsigned in_port = 5;
       flit = notice(1, distant_origin(), round);
@@ -529,18 +531,33 @@ module agr_tb_ctrl;
       answer.kind = ControlAck;
       flits.delete();
       flits.push_back(control_flit(answer));
-      bfm[port].push_packet(flits);
-      cycles(round);
-      declare(port);
+      if (round < 2) begin
+        automatic int unsigned declared = port;
+        automatic bit done = 1'b0;
+        fork
+          begin
+            declare(declared);
+            done = 1'b1;
+          end
+        join_none
+        cycles(2 - round);
+        bfm[port].push_packet(flits);
+        wait (done);
+      end else begin
+        bfm[port].push_packet(flits);
+        cycles(round - 2);
+        declare(port);
+      end
       settle(2 * ResendTimeout);
       arrival = rx_cycle(port, answer);
-      $display("round %0d: acknowledgment on the receive interface in cycle %0d, declaration in %0d",
-               round, arrival, declare_cycle[port]);
+      $display("round %0d: acknowledgment on the receive interface %0d cycles after the declaration",
+               round, longint'(arrival) - longint'(declare_cycle[port]));
       if (count_sent(port, ControlNotice, agr_tb_notice_key(flit)) != 1)
         fail($sformatf("port %0d sent the notice %0d times around its declaration", port,
                        count_sent(port, ControlNotice, agr_tb_notice_key(flit))));
       check_link(port, 1'b0);
     end
+    host.apb.max_idle = apb_idle;
   endtask
 
   task automatic test_declare();
@@ -702,6 +719,7 @@ module agr_tb_ctrl;
     agr_flit_t data[$];
     agr_flit_t flit;
     agr_route_word_t word;
+    int unsigned held;
     for (int p = 0; p < NumTorusPorts; p++) bfm[p].hold_buffer = 1'b1;
     for (int i = 0; i < Cfg.BufDepth + 8; i++) begin
       int unsigned vc = VcEscape + i % (NumVcs - 1);
@@ -721,8 +739,13 @@ module agr_tb_ctrl;
       bfm[in_port].push_packet(data);
     end
     cycles(300);
-    for (int v = VcEscape; v < NumVcs; v++)
-    $display("input %0d channel %0d holds %0d flits", in_port, v, bfm[in_port].far_occupancy[v]);
+    held = 0;
+    for (int v = VcEscape; v < NumVcs; v++) begin
+      $display("input %0d channel %0d holds %0d flits", in_port, v, bfm[in_port].far_occupancy[v]);
+      held += bfm[in_port].far_occupancy[v];
+    end
+    if (held != Cfg.BufDepth - Cfg.BufReserved)
+      fail($sformatf("the other channels hold %0d flits, not a full buffer", held));
 
     for (int i = 0; i < 12; i++) begin
       flits.push_back(notice(1, distant_origin(), i % 6));
