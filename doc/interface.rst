@@ -2265,46 +2265,16 @@ The flood and acknowledgment protocol was model-checked with rumur
 on a ring with two torus ports each, and on two routers joined by two links as
 in a dimension of size 2. Every input has a channel-0 buffer of two slots. A
 link fault cuts one or both directions and can lose the last message on the
-wire, time-outs are untimed, and each port resends at most twice. The model
-checks that every node still connected to an origin gets its notice, that no
-state is stuck with work left, that a node resends only on a link with a cut
-direction and that two resends per port suffice, that the pending epoch never
-exceeds the number of faulted links, and that no unexpected acknowledgment, flit
-without credit or notice beyond the model's table appears.
-
-.. list-table:: Flood model runs (8 threads)
-   :header-rows: 1
-
-   * - Run
-     - Faults
-     - States
-     - Time
-   * - one_fault
-     - one, of every kind, with acknowledgments and wire loss
-     - 6,199
-     - 1 s
-   * - two_faults_no_acks
-     - two, of every kind, with wire loss, without acknowledgments
-     - 27,095
-     - 1 s
-   * - two_faults_far
-     - two, both directions, the second on the opposite link
-     - 1,075,086
-     - 17 to 55 s
-   * - two_faults_near
-     - two, both directions, on neighbouring links (as in a node fault)
-     - 1,262,799
-     - 23 to 62 s
-   * - two_nodes
-     - two, of every kind including faults outside the pair
-     - 64,351
-     - 1 s
-
-The model leaves out retraining, commits (the active epoch stays 0), the
-multicast of one notice to several ports, a queue at input 7, time-out values
-and the flood-time target, the notice fields other than the key, and the
-data-path recovery. The runs with acknowledgments leave out one-direction cuts
-and wire loss combined with a second fault.
+wire, time-outs are untimed, and each port resends at most twice. A manager
+commits the epochs in order, at every node before the next epoch begins, and
+epoch numbers are compared modulo 256. The model checks that every node still
+connected to an origin gets its notice, that no state is stuck with work left,
+that no node takes a newer notice for an old one, that a node resends only on a
+link with a cut direction and that two resends per port suffice, that the
+pending epoch never exceeds the number of faulted links, and that no unexpected
+acknowledgment, flit without credit or notice beyond the model's table appears.
+Its scopes, their sizes and what they leave out are listed in
+``doc/verification.rst``.
 
 .. list-table:: Findings of the flood model
    :header-rows: 1
@@ -2331,6 +2301,15 @@ and wire loss combined with a second fault.
        scopes cannot show
      - receiving never waits for sending, and notices are sent from the
        controller's record
+   * - with 2-bit epoch numbers, a node still at the old active epoch during
+       a commit sweep read its neighbour's notice three epochs ahead as one
+       behind
+     - 8-bit epoch numbers compared modulo 256
+   * - a commit at a node that overtook the far end's notice of the same epoch
+       made that notice an old one, which is only acknowledged, so the node's
+       failed link never got the far end's sequence number
+     - the manager commits an epoch at any node only once the flood of its
+       notices and the far-end declarations they cause are over
 
 Link replay model
 ~~~~~~~~~~~~~~~~~

@@ -20,6 +20,8 @@ agr_link_tb     One link layer against an independent link protocol model, throu
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
+agr_tb_ctrl     One router with six emulated neighbours that speak the link protocol
+                and answer notices, checked against a reference of the controller
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
@@ -42,13 +44,159 @@ acknowledgments, one replay request per error episode, the acknowledgment
 time-out, cumulative credit counters and retry-store entries freed at tail
 acknowledgment. To finish within five minutes it keeps one word in flight each
 way, two channels, 2-flit packets and a 5-entry store, and leaves out link
-down, training, reset, the skid and the store's read pipeline. The flood model
-covers notices keyed by epoch, origin node and origin port, acknowledgments,
-resends, one-way and two-way cuts and two faults with one epoch on a 4-node
-ring and a 2-node pair, in five scopes. It leaves out retraining, commits and
-time-out values. Each counterexample the models found is a directed test
-(``agr_link_tb model_timeout_ack`` and ``model_cases``) or, for the flood, a
-rule in the reconfiguration chapter of the interface specification.
+down, training, reset, the skid and the store's read pipeline. The flood model is
+described below. Each counterexample the models found is a directed test
+(``agr_link_tb model_timeout_ack`` and ``model_cases``, and the controller
+tests named below) or a rule in the reconfiguration chapter of the interface
+specification.
+
+Flood model
+~~~~~~~~~~~
+
+The flood model (``dv/murphi/agr_flood.m``) holds routers on a ring of four
+nodes with two torus ports each, or two nodes joined by two links as in a
+dimension of size 2, with a channel-0 buffer of two slots per input. Notices
+are keyed by epoch, origin node and origin port, and every router keeps its
+active and pending epochs, a merge of a fault that would put the pending epoch
+three ahead, and the far-end rule. Epoch numbers are compared modulo 256 as the
+controller compares them. A manager commits the epochs in order, at every node
+before the next epoch begins, so active epochs differ by one across the nodes
+during a sweep. It begins a sweep only when every node has declared its own
+cut ports and holds every notice of the epoch that can still reach it.
+
+The model checks that every notice reaches both ends of every live link once
+the flood is over, that no state with work left is stuck, that no node takes a
+newer notice for an old one or an old notice for a newer one, that a pending
+epoch is never more than three ahead of its own active epoch, that active
+epochs of two nodes are never more than one apart, that a node resends only on
+a link with a cut direction, and that the pending epoch never exceeds the
+number of faulted links. ``dv/murphi/run_flood.sh`` runs seven scopes, each
+stopped after five minutes, on every hardware thread unless ``THREADS`` is set.
+The figures below were taken with two threads on a shared machine.
+
+=====================  ===========================================================  =========  =====
+Scope                  Faults                                                       States     Time
+=====================  ===========================================================  =========  =====
+one_fault              one, of every kind, with acknowledgments, wire loss and      29,559     6 s
+                       commits
+two_faults_no_acks     two, of every kind, with wire loss and commits, without      67,255     16 s
+                       acknowledgments
+two_faults_far         two, both directions, the second on the opposite link,       1,075,086  199 s
+                       without commits
+two_faults_near        two, both directions, on neighbouring links, without         1,262,799  299 s
+                       commits
+two_nodes              two, of every kind including faults outside the pair, with   364,639    37 s
+                       commits
+commit_sweep           three on a pair, including faults outside it, with commits   273,938    41 s
+                       and without acknowledgments
+commit_sweep_two_bit   as commit_sweep with a 2-bit comparison, which must fail     12,752     1 s
+=====================  ===========================================================  =========  =====
+
+With the 2-bit comparison the model finds the epoch alias of the design
+review. Node 0 announces a fault outside the pair with epoch 1, node 1 takes
+it and announces one of its own with epoch 2, the sweep of epoch 1 commits
+node 0, and node 0 then declares its link to node 1 with epoch 3. Node 1, still
+at epoch 0, reads epoch 3 as one behind. The scope keeps that trace and must
+fail. With 8-bit numbers no such state is reached. The trace is the
+directed test ``agr_tb_ctrl epoch_alias``.
+
+Without the condition on the start of a sweep the model finds two more cases.
+A commit at a node that overtakes the far end's notice of the same epoch turns
+that notice into an old one, which is only acknowledged, so the node never
+gets the far end's sequence number for its failed link and its retry store
+waits for the recovery time-out. A notice still in a channel-0 buffer while its
+node commits twice arrives two epochs behind. The flood-model findings of the
+interface specification hold the rule taken for the manager.
+``agr_tb_ctrl window`` checks that an overtaken far-end notice is only
+acknowledged and leaves the link up.
+
+The model leaves out retraining, time-out values and the flood-time target,
+the record's 32 entries and the removal of keys at a commit (a key once seen
+is kept), the queue of 4 owed acknowledgments per port, the multicast through
+input 7, the notice fields other than the key, and the data-path recovery. The
+two scopes on the ring with two faults leave out commits, with which they
+exceed five minutes, and ``commit_sweep`` leaves out acknowledgments. The runs
+with acknowledgments leave out one-direction cuts and wire loss combined with a
+second fault.
+
+Controller bench
+----------------
+
+``agr_tb_ctrl`` places the router at (1, 2, 1) of a 4x4x4 torus, brings up all
+six links with emulated neighbours at a PHY latency of 3 cycles, and sends and
+collects control flits on channel 0. A neighbour acknowledges every notice it
+receives unless the test turns that off. The reference
+(``agr_tb_ctrl_reference``) is written from the reconfiguration chapter. It
+keeps the record of keys, the active and pending epochs, the window and its
+latched protocol, the acknowledgments owed and the notices queued per port, and
+the last send of every notice per port, and it checks every control flit the
+router sends against them. Every test also compares the window with the
+``WINDOW`` register and with the controller's ``window`` output, and ends by
+checking that nothing owed or queued on a live port was left unsent.
+
+=============  ================================================================
+Test           Case
+=============  ================================================================
+forward        a new notice is acknowledged on its arrival port and sent once
+               on every other port, 5 cycles after the receive interface
+duplicate      the same notice again, on the same port and on another, is only
+               acknowledged
+same_cycle     two copies in one cycle, the lower port's copy taken as new
+two_origins    two notices of one epoch from two origins are both flooded
+old_epoch      notices of the active epoch and one behind are only acknowledged
+record_full    32 paced notices fill the record, and a 33rd is neither
+               recorded nor acknowledged and logs ``NOTICE`` with ``INFO`` 3
+resend         a neighbour that does not acknowledge gets the notice again
+               after ``RESEND_TIMEOUT``, the others never, and resends stop at
+               its acknowledgment
+ack_declare    an acknowledgment reaches the receive interface from two
+               cycles before to two cycles after its port is declared, and
+               is discarded
+declare        ``FAULT_DECLARE`` gives a notice of epoch pending + 1 with fault
+               3 on every other port, 6 cycles after the strobe
+link_down      loss of signal gives a notice with fault 0 and the link's last
+               sequence number, 4 cycles after the link goes down
+merge          a third declaration joins epoch 2 and logs ``MERGE``
+far_end        a notice naming the far end of a live link declares that port
+               with the notice's epoch and passes ``last_seq`` to the link
+window         the window opens with the latched protocol, stays open at the
+               commit of the older of two epochs and closes at the newer, and
+               an overtaken far-end notice is only acknowledged
+channel_zero   every other channel of an input is full and the neighbour sends
+               notices back to back, which arrive at the rate of the two
+               reserved slots and are all acknowledged
+epoch_alias    with epochs 1 and 2 pending at active epoch 0, a neighbour's
+               notice of epoch 3 for the link between them is taken as new and
+               declares the link
+=============  ================================================================
+
+.. list-table:: Controller figures (``make test``)
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - received notice to forwarded notice on an idle path
+     - 5 cycles
+     - 5 cycles
+   * - ``FAULT_DECLARE`` strobe to notice on the transmit interface
+     - 6 cycles
+     - 6 cycles
+   * - link down to notice on the transmit interface
+     - 4 cycles
+     - 4 cycles
+   * - resend interval at ``RESEND_TIMEOUT`` = 100
+     - 100 cycles and the sending delay
+     - 102 cycles
+   * - 12 notices on an input whose other channels are full
+     - two per credit loop of 15 cycles
+     - 12 in 52 cycles
+
+``record_full`` fails and is listed as known. After the record holds 32
+notices of epoch 1, the 33rd notice (epoch 2) is correctly neither forwarded
+nor acknowledged, but the pending epoch becomes 2 (``WINDOW`` reads
+0x00000211 at cycle 5648 with seed 1), where the specification raises it only
+for a recorded notice.
 
 Mutants
 -------
