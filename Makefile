@@ -43,7 +43,7 @@ model:
 	rumur dv/murphi/agr_link_replay.m -o $(BUILD)/murphi/agr_link_replay.c
 	$(CC) -O2 -mcx16 -o $(BUILD)/murphi/agr_link_replay $(BUILD)/murphi/agr_link_replay.c -lpthread
 	timeout 300 $(BUILD)/murphi/agr_link_replay
-	timeout 300 sh dv/murphi/run_flood.sh $(BUILD)/murphi/flood
+	sh dv/murphi/run_flood.sh $(BUILD)/murphi/flood
 
 synth:
 	$(synth_recipe)

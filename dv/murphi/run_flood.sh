@@ -10,7 +10,7 @@ check() {
   sed -e "" "$@" "$model" > "$build/$name.m"
   rumur --quiet --pack-state off --threads "${THREADS:-0}" "$build/$name.m" -o "$build/$name.c"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
-  if "$build/$name" > "$build/$name.log" 2>&1; then
+  if timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
     echo "$name: $(grep -a 'states,' "$build/$name.log")"
   else
     echo "$name: FAILED, see $build/$name.log"
@@ -26,7 +26,7 @@ check_fails() {
   sed -e "" "$@" "$model" > "$build/$name.m"
   rumur --quiet --pack-state off --threads "${THREADS:-0}" "$build/$name.m" -o "$build/$name.c"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
-  if "$build/$name" > "$build/$name.log" 2>&1; then
+  if timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
     echo "$name: passed, expected the error \"$message\""
     exit 1
   elif grep -q -a "$message" "$build/$name.log"; then
