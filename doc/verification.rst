@@ -142,7 +142,8 @@ forward        a new notice is acknowledged on its arrival port and sent once
 duplicate      the same notice again, on the same port and on another, is only
                acknowledged
 same_cycle     two copies in one cycle, the lower port's copy taken as new
-two_origins    two notices of one epoch from two origins are both flooded
+two_origins    notices whose keys differ in the origin, the origin port or the
+               epoch alone are all flooded
 old_epoch      notices of the active epoch and one behind are only acknowledged
 record_full    32 paced notices fill the record, and a 33rd is neither
                recorded nor acknowledged and logs ``NOTICE`` with ``INFO`` 3

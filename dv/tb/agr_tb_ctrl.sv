@@ -418,18 +418,22 @@ module agr_tb_ctrl;
     check_window("after two copies");
   endtask
 
+  // keys that differ in the origin, the origin port or the epoch alone are different notices
   task automatic test_two_origins();
-    agr_control_flit_t first = notice(1, distant_origin(), 0);
-    agr_control_flit_t second = notice(1, distant_origin(), 0);
-    send_control(PortXPlus, first);
-    send_control(PortYMinus, second);
+    agr_control_flit_t flits[4];
+    int unsigned ports[4] = '{PortXPlus, PortYMinus, PortZPlus, PortXMinus};
+    flits[0] = notice(1, distant_origin(), 0);
+    flits[1] = notice(1, distant_origin(), 0);
+    flits[2] = notice(1, flits[0].origin, 4);
+    flits[3] = notice(2, flits[0].origin, 0);
+    for (int i = 0; i < 4; i++) send_control(ports[i], flits[i]);
     settle();
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      if (p != PortXPlus && !sent_key(p, agr_tb_notice_key(first)))
-        fail($sformatf("port %0d never sent the first origin's notice", p));
-      if (p != PortYMinus && !sent_key(p, agr_tb_notice_key(second)))
-        fail($sformatf("port %0d never sent the second origin's notice", p));
-    end
+    for (int i = 0; i < 4; i++)
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (p != ports[i] && count_sent(p, ControlNotice, agr_tb_notice_key(flits[i])) != 1)
+      fail($sformatf("port %0d sent %s %0d times", p, agr_tb_key_text(agr_tb_notice_key(flits[i])),
+                     count_sent(p, ControlNotice, agr_tb_notice_key(flits[i]))));
+    check_window("after four keys");
   endtask
 
   task automatic test_old_epoch();
