@@ -82,7 +82,7 @@ First review
      - Notices are identified by epoch, origin node and origin port. Every
        distinct notice floods everywhere, and an epoch covers all faults
        announced with it.
-     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``). The controller is not built.
+     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``) and ``agr_tb_ctrl two_origins``.
    * - A9
      - Two copies of a notice arrived together and both went to output 7 with
        the forward, which cost a cycle per hop and missed the 40-cycle flood
@@ -91,7 +91,7 @@ First review
      - The controller takes control flits from stage 1, only first-seen notices
        are forwarded, and they win every output. Output 7 carries the drain
        channel.
-     - No test yet. The controller is not built and the flood time has not been measured.
+     - ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``forward`` (5 cycles through the router). The flood time has not been measured.
    * - A10
      - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
        the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
@@ -135,7 +135,7 @@ Second review
      - A node that receives a notice naming the far end of one of its own links
        declares its end down at once in the same epoch, sends its own notice,
        and recovers with the received sequence number.
-     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts). The controller is not built.
+     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts), ``agr_tb_ctrl far_end`` and ``epoch_alias``.
    * - B2
      - Escape heads waiting at a commit keep the route of the old table, skip
        the new drain flag, and with new escape traffic close a cycle of full
@@ -170,4 +170,4 @@ Second review
      - A new notice is copied into the controller's resend record on arrival
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
-     - Rule in the interface specification, ``make model`` (flood model). The controller is not built.
+     - Rule in the interface specification, ``make model`` (flood model) and ``agr_tb_ctrl channel_zero``.
