@@ -130,9 +130,10 @@ receives unless the test turns that off. The reference
 keeps the record of keys, the active and pending epochs, the window and its
 latched protocol, the acknowledgments owed and the notices queued per port, and
 the last send of every notice per port, and it checks every control flit the
-router sends against them. Every test also compares the window with the
-``WINDOW`` register and with the controller's ``window`` output, and ends by
-checking that nothing owed or queued on a live port was left unsent.
+router sends against them. Most tests also compare the window with the
+``WINDOW`` register and with the controller's ``window`` output, and every
+test ends by checking that nothing owed or queued on a live port was left
+unsent.
 
 =============  ================================================================
 Test           Case
@@ -194,8 +195,8 @@ epoch_alias    with epochs 1 and 2 pending at active epoch 0, a neighbour's
      - 12 in 52 cycles
 
 ``record_full`` fails and is listed as known. After the record holds 32
-notices of epoch 1, the 33rd notice (epoch 2) is correctly neither forwarded
-nor acknowledged, but the pending epoch becomes 2 (``WINDOW`` reads
+notices of epoch 1, the 33rd notice (epoch 2) is neither forwarded nor
+acknowledged, but the pending epoch becomes 2 (``WINDOW`` reads
 0x00000211 at cycle 5648 with seed 1), where the specification raises it only
 for a recorded notice.
 
