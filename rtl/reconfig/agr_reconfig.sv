@@ -237,7 +237,7 @@ module agr_reconfig
     newest = pending - active;
     for (int p = 0; p < NumTorusPorts; p++) begin
       distance = arrival[p].epoch - active;
-      if (arrival_new[p] && distance > newest) begin
+      if (arrival_recorded[p] && distance > newest) begin
         newest = distance;
       end
     end
