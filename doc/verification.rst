@@ -240,12 +240,6 @@ epoch_alias    with epochs 1 and 2 pending at active epoch 0, a neighbour's
      - two per credit loop of 15 cycles
      - 12 in 52 cycles
 
-``record_full`` fails and is listed as known. After the record holds 32
-notices of epoch 1, the 33rd notice (epoch 2) is neither forwarded nor
-acknowledged, but the pending epoch becomes 2 (``WINDOW`` reads
-0x00000211 at cycle 5648 with seed 1), where the specification raises it only
-for a recorded notice.
-
 Mutants
 -------
 
