@@ -115,6 +115,17 @@ module agr_link_tb;
   bit tx_any_data;
   int unsigned dut_replay_reqs;
 
+  // recovery model: every flit given to the link since it last came up, so index = sequence number
+  agr_flit_t given_log[$];
+  int unsigned sent_count;
+  bit loop_mode;
+  agr_flit_t loop_expect[NumVcs][$];
+  int unsigned loop_sequence[$];
+  agr_event_t cut_expect[$];
+  int unsigned loop_received;
+  int unsigned cut_events;
+  longint unsigned first_cut_cycle;
+
   int unsigned failures;
 
   function automatic void fail(string text);
@@ -199,6 +210,8 @@ module agr_link_tb;
       fail("credit returned later than the first cycle after leaving the up state");
     was_up = status.up;
     if (credit_reset) begin
+      given_log.delete();
+      sent_count = 0;
       credit_resets++;
       for (int v = 0; v < NumVcs; v++) out_occupancy[v] = 0;
     end
@@ -239,6 +252,7 @@ module agr_link_tb;
       out_sent++;
       given_cycle.push_back(cycle);
       given_data.push_back(flit.data);
+      given_log.push_back(flit);
     end
   endfunction
 
@@ -249,7 +263,21 @@ module agr_link_tb;
     agr_flit_t want;
     agr_route_word_t route;
     freed = '0;
-    if (rx_valid) begin
+    if (rx_valid && loop_mode) begin
+      vc = rx_flit.vc;
+      in_received++;
+      loop_received++;
+      if (loop_sequence.size() != 0 && loop_sequence.pop_front() != vc)
+        fail($sformatf("looped-back flit %s out of sequence order", agr_flit_text(rx_flit)));
+      if (vc >= NumVcs || loop_expect[vc].size() == 0) begin
+        fail($sformatf("looped-back flit %s not expected", agr_flit_text(rx_flit)));
+      end else begin
+        want = loop_expect[vc].pop_front();
+        if (rx_flit !== want)
+          fail($sformatf(
+               "looped-back flit %s, expected %s", agr_flit_text(rx_flit), agr_flit_text(want)));
+      end
+    end else if (rx_valid) begin
       vc = rx_flit.vc;
       in_received++;
       if (!previous_word_at_dut.valid || !agr_link_crc_good(
@@ -266,6 +294,9 @@ module agr_link_tb;
         if (rx_flit !== want)
           fail($sformatf("rx flit %s, expected %s", agr_flit_text(rx_flit), agr_flit_text(want)));
       end
+    end
+    if (rx_valid) begin
+      vc = rx_flit.vc;
       if (vc < NumVcs) begin
         shared = 0;
         for (int v = 0; v < NumVcs; v++)
@@ -328,6 +359,9 @@ module agr_link_tb;
             "verbose"
         ) && count[PortCountFlitOut] && !(phy_tx.word.valid && phy_tx.word.ctrl.is_data))
       $display("dut: cycle %0d: flit-out pulse without a data word", cycle);
+    if (phy_tx.word.valid && phy_tx.word.ctrl.is_data && phy_tx.word.ctrl.train == TrainUp &&
+        phy_tx.word.ctrl.seq == SeqWidth'(sent_count))
+      sent_count++;
     if (phy_tx.word.valid && phy_tx.word.ctrl.is_data) begin
       tx_data_words++;
       if ($test$plusargs("verbose"))
@@ -383,11 +417,27 @@ module agr_link_tb;
         link_down_info = link_event.info;
       end else if (link_event.kind == EventLinkUp) begin
         link_up_events++;
+      end else if (link_event.kind == EventCut) begin
+        cut_events++;
+        if (cut_events == 1) first_cut_cycle = cycle;
+        if (cut_expect.size() == 0) begin
+          fail($sformatf("recovery entry info %h header %h not expected", link_event.info,
+                         link_event.header));
+        end else if (link_event !== cut_expect[0]) begin
+          fail($sformatf(
+               "recovery entry port %0d epoch %0d info %h header %h, expected info %h header %h",
+               link_event.port, link_event.epoch, link_event.info, link_event.header,
+               cut_expect[0].info, cut_expect[0].header));
+          void'(cut_expect.pop_front());
+        end else begin
+          void'(cut_expect.pop_front());
+        end
       end else begin
         fail($sformatf("link event of kind %0d", link_event.kind));
       end
-      // the link layer knows no table, so its events carry epoch 0
-      if (link_event.port != 3'd0 || link_event.header != '0 || link_event.epoch != '0)
+      // the link layer knows no table, so its own events carry epoch 0
+      if (link_event.kind != EventCut &&
+          (link_event.port != 3'd0 || link_event.header != '0 || link_event.epoch != '0))
         fail($sformatf(
              "link event kind %0d with port %0d, epoch %0d, header %h",
              link_event.kind,
@@ -525,6 +575,8 @@ module agr_link_tb;
     rx_freed = freed;
     rx_empty = empty;
     retrain  = 1'b0;
+    declare = 1'b0;
+    far_notice = 1'b0;
   endtask
 
   event ticked;
@@ -1243,6 +1295,327 @@ module agr_link_tb;
     if (status.up != 1'b1) fail("link went down");
   endtask
 
+  // recovery
+
+  // index of the last flit of given_log that a sequence number names, counted back from last
+  function automatic int index_of(logic [SeqWidth-1:0] seq, int last);
+    return last - int'(SeqWidth'(SeqWidth'(last) - seq));
+  endfunction
+
+  // expected loop-back and log entries: packets whose tail is covered by an acknowledgment are
+  // gone, with a far notice every other one comes back whole, without one only those whose head
+  // never left; control packets are never looped back or logged
+  function automatic void model_recovery(bit far, int far_index, int ack_index);
+    int heads[$];
+    int tails[$];
+    int open_packet[NumVcs];
+    agr_flit_t flit;
+    agr_route_word_t route;
+    agr_event_t entry;
+    bit loop;
+    bit looped[int];
+    int open_head[NumVcs];
+    for (int v = 0; v < NumVcs; v++) begin
+      loop_expect[v].delete();
+      open_packet[v] = -1;
+    end
+    cut_expect.delete();
+    foreach (given_log[i]) begin
+      flit = given_log[i];
+      if (is_head(flit.ftype)) begin
+        open_packet[flit.vc] = heads.size();
+        heads.push_back(i);
+        tails.push_back(-1);
+      end
+      if (is_tail(flit.ftype)) tails[open_packet[flit.vc]] = i;
+    end
+    foreach (heads[p]) begin
+      flit = given_log[heads[p]];
+      if (flit.vc == VcControl) continue;
+      if (tails[p] < 0) $fatal(1, "model: packet at %0d still open", heads[p]);
+      if (tails[p] <= ack_index) continue;
+      if (far) begin
+        if (tails[p] <= far_index) continue;
+        loop = 1'b1;
+      end else begin
+        loop = heads[p] >= int'(sent_count);
+      end
+      route = flit.data[RouteWordWidth-1:0];
+      entry = '0;
+      entry.valid = 1'b1;
+      entry.kind = EventCut;
+      entry.epoch = agr_epoch_t'(route.epoch);
+      entry.info = {3'b000, loop, flit.vc};
+      entry.header = route;
+      cut_expect.push_back(entry);
+      if (loop) begin
+        for (int i = heads[p]; i <= tails[p]; i++)
+        if (given_log[i].vc == flit.vc) loop_expect[flit.vc].push_back(given_log[i]);
+        looped[heads[p]] = 1'b1;
+      end
+    end
+
+    // flits come back in sequence order across channels
+    loop_sequence.delete();
+    foreach (given_log[i]) begin
+      flit = given_log[i];
+      if (is_head(flit.ftype)) open_head[flit.vc] = i;
+      if (looped.exists(open_head[flit.vc])) loop_sequence.push_back(flit.vc);
+    end
+  endfunction
+
+  function automatic int unsigned loop_left();
+    int unsigned total = 0;
+    for (int v = 0; v < NumVcs; v++) total += loop_expect[v].size();
+    return total;
+  endfunction
+
+  // the link is declared down, and both wires cut in the same cycle, so that no acknowledgment
+  // arrives afterwards; with before_head the next flit the switch gives is a head, which is
+  // parked and never sent
+  task automatic declare_and_cut(bit before_head, output int ack_index);
+    logic [SeqWidth-1:0] ack_at_cut;
+    int unsigned waited = 0;
+    if (before_head) begin
+      while (!(grant_pipe_valid[0] && is_head(grant_pipe[0].ftype) &&
+               grant_pipe[0].vc != VcControl) && waited < 5000) begin
+        cycles(1);
+        waited++;
+      end
+      if (waited >= 5000) $fatal(1, "no head granted to declare in front of");
+    end
+    declare = 1'b1;
+    to_dut.los = 1'b1;
+    to_bfm.los = 1'b1;
+    ack_at_cut = dut_known_ack;
+    cycles(1);
+    while (out_open[0] || out_open[1] || out_open[2] || out_open[3] || out_open[4] ||
+           grant_pipe_valid[0] || grant_pipe_valid[1])
+      cycles(1);
+    cycles(4);
+    ack_index = index_of(ack_at_cut, int'(sent_count) - 1);
+    if (status.up) fail("link still up after its declaration");
+  endtask
+
+  task automatic wait_recovered(int unsigned limit = 20000);
+    longint unsigned start = cycle;
+    while (loop_left() != 0 || cut_expect.size() != 0) begin
+      if (cycle - start > limit)
+        $fatal(1, "recovery incomplete after %0d cycles: %0d flits and %0d entries missing", limit,
+               loop_left(), cut_expect.size());
+      cycles(1);
+    end
+    cycles(40);
+  endtask
+
+  // the far end forgets what it was sent, and both ends train again
+  task automatic restart_link();
+    loop_mode = 1'b0;
+    bfm.abandon();
+    to_dut.los = 1'b0;
+    to_bfm.los = 1'b0;
+    cycles(1);
+    retrain = 1'b1;
+    wait_up(5000);
+  endtask
+
+  task automatic traffic_for_recovery(int unsigned packets);
+    queue_random(packets / 4, packets);
+    repeat (4) queue_from_dut(VcControl, 1);
+    cycles(rng.range(20, 100));
+  endtask
+
+  // far notices naming none, some, all or part of the stored packets
+  task automatic test_recover_notice();
+    int ack_index;
+    int far_index;
+    int last_sent;
+    for (int round = 0; round < 8; round++) begin
+      traffic_for_recovery(80);
+      declare_and_cut(rng.one_in(2), ack_index);
+      last_sent = int'(sent_count) - 1;
+      unique case (round % 4)
+        0: far_index = ack_index;
+        1: far_index = index_of(bfm.rx_expected - 1'b1, last_sent);
+        2: far_index = last_sent;
+        default: begin
+          // inside an unacknowledged packet, whose front the far end accepted
+          far_index = ack_index;
+          for (int i = ack_index + 1; i <= last_sent; i++) begin
+            if (!is_tail(given_log[i].ftype)) begin
+              far_index = i;
+              break;
+            end
+          end
+        end
+      endcase
+      if (far_index < ack_index) far_index = ack_index;
+      model_recovery(1'b1, far_index, ack_index);
+      $display("round %0d: acknowledged %0d, far end %0d, last sent %0d, given %0d, %0d packets back",
+               round, ack_index, far_index, last_sent, given_log.size(), cut_expect.size());
+      loop_mode = 1'b1;
+      cycles(rng.range(1, 30));
+      far_notice = 1'b1;
+      far_seq = SeqWidth'(far_index);
+      wait_recovered();
+      restart_link();
+    end
+    queue_random(40, 40);
+    wait_settled();
+  endtask
+
+  // no far notice: packets whose head left are discarded, the others come back
+  task automatic test_recover_timeout();
+    int ack_index;
+    longint unsigned down_at;
+    cfg.recovery_timeout = 400;
+    for (int round = 0; round < 4; round++) begin
+      traffic_for_recovery(60);
+      declare_and_cut(1'b1, ack_index);
+      down_at = down_cycle;
+      model_recovery(1'b0, -1, ack_index);
+      $display("round %0d: acknowledged %0d, sent %0d, given %0d, %0d packets logged", round,
+               ack_index, sent_count, given_log.size(), cut_expect.size());
+      loop_mode = 1'b1;
+      cut_events = 0;
+      loop_received = 0;
+      while (cycle < down_at + cfg.recovery_timeout - 2) begin
+        if (loop_received != 0 || cut_events != 0) fail("recovery before the time-out");
+        cycles(1);
+      end
+      wait_recovered();
+      if (cut_events != 0 && first_cut_cycle < down_at + cfg.recovery_timeout)
+        fail($sformatf("first entry %0d cycles after the link went down",
+                       first_cut_cycle - down_at));
+      restart_link();
+    end
+    queue_random(40, 40);
+    wait_settled();
+  endtask
+
+  // the input holds flits of the far end, cut worms among them, and frees nothing for a while
+  task automatic test_recover_full_input();
+    int ack_index;
+    int unsigned looped;
+    cfg.ack_timeout = 4000;
+    for (int round = 0; round < 3; round++) begin
+      while (in_held() != 0 || bfm.queued() != 0) cycles(1);
+      in_hold = 1'b1;
+      bfm.frozen_ack = bfm.rx_expected - 1'b1;
+      bfm.freeze_ack = 1'b1;
+      queue_random(round == 0 ? 60 : 6 * round, 0);
+      repeat (6) queue_from_dut(VcAdaptive0 + rng.below(3), MaxPacketFlits);
+      queue_random(0, 10);
+      cycles(rng.range(200, 400));
+      bfm.freeze_ack = 1'b0;
+      declare_and_cut(1'b0, ack_index);
+      model_recovery(1'b1, ack_index, ack_index);
+      $display("round %0d: %0d flits held in the input, %0d flits to loop back", round, in_held(),
+               loop_left());
+      loop_mode = 1'b1;
+      loop_received = 0;
+      far_notice = 1'b1;
+      far_seq = SeqWidth'(ack_index);
+      cycles(300);
+      looped = loop_received;
+      $display("%0d flits looped back into the held input, %0d held", looped, in_held());
+      if (loop_left() == 0) fail("loop-back not held back by the full input");
+      // the loop-back stops only where the send rule stops its next flit
+      begin
+        int unsigned occupancy[NumVcs];
+        int unsigned v = loop_sequence[0];
+        for (int w = 0; w < NumVcs; w++) occupancy[w] = in_buffer[w].size();
+        if (occupancy[v] < Cfg.BufReserved ||
+            shared_in_use(occupancy) < Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+          fail($sformatf("loop-back on channel %0d stopped with space in the input", v));
+      end
+      in_hold = 1'b0;
+      wait_recovered();
+      restart_link();
+    end
+    queue_random(40, 40);
+    wait_settled();
+  endtask
+
+  // a retrain during recovery waits in the reset phase until the store is empty
+  task automatic test_recover_retrain();
+    int ack_index;
+    traffic_for_recovery(80);
+    declare_and_cut(1'b0, ack_index);
+    model_recovery(1'b1, ack_index, ack_index);
+    loop_mode = 1'b1;
+    cycles(1);
+    retrain = 1'b1;
+    for (int i = 0; i < 600; i++) begin
+      cycles(1);
+      if (status.up || bfm.far_train == TrainReady) fail("training completed during recovery");
+      if (i > 4 && !status.training) fail("retrain not taken during recovery");
+    end
+    if (loop_received != 0) fail("loop-back without a far notice");
+    far_notice = 1'b1;
+    far_seq = SeqWidth'(ack_index);
+    wait_recovered();
+    loop_mode = 1'b0;
+    bfm.abandon();
+    to_dut.los = 1'b0;
+    to_bfm.los = 1'b0;
+    wait_up(5000);
+    queue_random(40, 40);
+    wait_settled();
+  endtask
+
+  // a reset in mid-recovery, then a declaration and a far notice in the first cycle after reset
+  task automatic test_recover_reset();
+    int ack_index;
+    int unsigned downs;
+    traffic_for_recovery(100);
+    declare_and_cut(1'b0, ack_index);
+    model_recovery(1'b1, ack_index, ack_index);
+    loop_mode = 1'b1;
+    far_notice = 1'b1;
+    far_seq = SeqWidth'(ack_index);
+    while (loop_received == 0) cycles(1);
+    cycles(rng.range(0, 6));
+
+    for (int v = 0; v < NumVcs; v++) begin
+      in_buffer[v].delete();
+      loop_expect[v].delete();
+      out_occupancy[v] = 0;
+      out_queue[v].delete();
+      out_open[v] = 1'b0;
+    end
+    cut_expect.delete();
+    foreach (grant_pipe_valid[i]) grant_pipe_valid[i] = 1'b0;
+    rx_freed = '0;
+    tx_valid = 1'b0;
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      cycles(1);
+      if (phy_tx.word.valid || tx_ready || rx_valid || status.up || link_event.valid)
+        fail("outputs active in reset");
+    end
+    bfm.abandon();
+    loop_mode = 1'b0;
+    to_dut.los = 1'b0;
+    to_bfm.los = 1'b0;
+    rst_n = 1'b1;
+    was_reset = 1'b1;
+    downs = down_pulses;
+    declare = 1'b1;
+    far_notice = 1'b1;
+    far_seq = '0;
+    cycles(1);
+    for (int i = 0; i < 20; i++) begin
+      cycles(1);
+      if (rx_valid) fail("flit delivered after reset");
+      if (down_pulses != downs) fail("declaration taken in training");
+    end
+    wait_up(5000);
+    if (link_down_events != 0 && down_pulses != downs) fail("link went down after reset");
+    queue_random(40, 40);
+    wait_settled();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "in_order": test_in_order();
@@ -1265,6 +1638,11 @@ module agr_link_tb;
       "retrain_live": test_retrain_live();
       "retrain_unacked": test_retrain_unacked();
       "replay_timing": test_replay_timing();
+      "recover_notice": test_recover_notice();
+      "recover_timeout": test_recover_timeout();
+      "recover_full_input": test_recover_full_input();
+      "recover_retrain": test_recover_retrain();
+      "recover_reset": test_recover_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
