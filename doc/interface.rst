@@ -516,6 +516,10 @@ priority.
      - down
      - 2, replay limit
      - 0
+   * - a declaration from the reconfiguration controller
+     - down
+     - 3, software
+     - 0
    * - ``LINK_RETRAIN`` bit written
      - training, reset phase
      - 3, software
@@ -530,8 +534,82 @@ accepted.
 In the down state the transmitter still takes the flits of packets that already
 hold one of its output channels, writes them into the
 retry store with the next sequence numbers and does not send them. No new
-packet is granted on a port whose link is not up. The store is otherwise emptied
-only by recovery, which is not built in this release.
+packet is granted on a port whose link is not up. A declaration is ignored
+while the link is not up. The store is otherwise emptied by recovery.
+
+Recovery
+~~~~~~~~
+
+Recovery of the retry store starts in the cycle in which the link leaves the up
+state, whatever the cause. It waits for the far end's notice, which the
+reconfiguration controller passes to the link with the last sequence number the
+far end accepted (F), or for the recovery time-out. While it waits,
+acknowledgments still free packets as in `Acknowledgment`_. From the notice or
+the time-out on, no acknowledgment is taken, and every stored packet is either
+freed, looped back into the port's own input unit, or discarded.
+
+A far notice is taken when it arrives in the cycle in which the link leaves the
+up state or while recovery waits. Any other notice is ignored, and so is a
+second one. F is taken as a final acknowledgment under the rule of
+`Acknowledgment`_, so an F outside the window changes nothing.
+
+.. list-table:: Outcome of a stored packet
+   :header-rows: 1
+
+   * - Packet
+     - With the far notice
+     - At the time-out
+   * - tail acknowledged, or covered by F
+     - freed
+     - not stored
+   * - control packet (channel 0)
+     - freed
+     - freed
+   * - head sent on ``phy_tx_o`` before the link left the up state
+     - looped back
+     - discarded and logged
+   * - head never sent
+     - looped back
+     - looped back
+
+A looped-back packet keeps its channel and is delivered whole, head first, with
+the flits exactly as stored, including a header already rewritten for the hop.
+Looped-back flits are offered to the input unit in sequence order, at most one
+per cycle, in the same form as accepted flits: a head's table read is issued in
+the cycle before the flit (``lookahead_o``), and the flit is counted as
+``FLIT_IN``. The input unit then routes the packet again like an arriving one.
+
+The link keeps its own count of the input buffer's occupancy per channel,
+flits delivered less slots reported freed, including flits received from the
+far end before the fault and cut worms still in the buffer. A looped-back flit
+on channel v is delivered only under the send rule of `Credits and the send
+rule`_ applied to that count, so the loop-back never overruns the input. A flit
+that must wait holds back the flits behind it.
+
+Every looped-back or discarded packet is logged once as ``CUT`` by the link
+(see `Event log and interrupts`_) when its head leaves the store. Entries of
+the link are at least 18 cycles apart, a new packet waiting for that, so an
+entry is lost only when the log is full. Control packets are not
+logged, because the controller resends them.
+
+The recovery time-out counts from the first cycle after the link left the up
+state. A notice that arrives in the cycle in which the count reaches
+``RECOVERY_TIMEOUT`` is still taken, and without one the time-out acts in that
+cycle. ``RECOVERY_TIMEOUT`` = 0 disables the time-out, and the store is then
+emptied only by acknowledgments or a far notice.
+
+Recovery ends when the store is empty, no packet holds an output channel of
+the port and no flit has reached the transmitter for 3 cycles. While it waits
+this can happen before any notice, for example when acknowledgments free every
+stored packet, and a later notice is then ignored. Until recovery ends, the
+transmitter takes the flits of packets that hold its output channels in the
+training state too.
+
+A ``LINK_RETRAIN`` write during recovery starts training as usual, and
+recovery continues unchanged. Training cannot leave the reset phase before
+recovery has ended. A reset of the router ends recovery and clears the store,
+and a declaration or far notice in the first cycle after reset is ignored,
+because the link is training.
 
 Training
 ~~~~~~~~
@@ -540,8 +618,8 @@ A ``LINK_RETRAIN`` write in the down state and the end of reset start training
 in the reset phase. A retrain during training is ignored. The link moves to the
 ready phase when all of these hold:
 
-* the retry store and the skid are empty, no new flit has been granted for 3
-  cycles and none is arriving
+* recovery has ended, the retry store and the skid are empty, no new flit has
+  been granted for 3 cycles and none is arriving
 * this end's input buffer is empty and no accepted flit is pending
 * a good word with ``train`` other than 0 has arrived since training began,
   so the far end is known to have left the up state.
@@ -1281,9 +1359,8 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
-``THROTTLE`` are read by units that are not built in this release and have no
-effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT`` and ``THROTTLE`` are
+read by units that are not built in this release and have no effect. ``PROTOCOL`` is to be taken at the opening of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1713,6 +1790,14 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - header epoch
      - bits 2:0 input channel
      - routing word as received
+   * - 7
+     - ``CUT``
+     - link
+     - the port
+     - header epoch
+     - bits 2:0 channel of the stored packet, bit 3 set when the packet was
+       looped back and clear when it was discarded
+     - routing word as stored
    * - 8
      - ``UNREACHABLE``
      - input, injection
@@ -1861,9 +1946,16 @@ next chapter.
        own retrain
    * - retrain while this end holds unacknowledged flits, or a packet whose
        tail it never received
-     - training waits in the reset phase until acknowledgments empty the
-       store. Recovery is not built, so a retrain of a link cut under traffic,
-       or after the far router was reset, does not complete in this release.
+     - training waits in the reset phase until acknowledgments or recovery
+       empty the store
+   * - far notice in the cycle in which the recovery time-out is reached
+     - the notice is taken
+   * - declaration and ``LINK_RETRAIN`` in the same cycle
+     - the link goes down, and the retrain is ignored
+   * - far notice in the cycle in which the link leaves the up state
+     - the notice is taken
+   * - acknowledgment and far notice in the same cycle
+     - the notice's sequence number is taken, and the acknowledgment is not
    * - words of the old numbering still in the PHY when training completes
      - they precede the far end's first word with ``train`` other than 0 and
        are not taken
@@ -1945,8 +2037,7 @@ Reconfiguration (not implemented in this release)
 -------------------------------------------------
 
 The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the deadlock detector, the recovery of a failed
-link's retry store, the drain buffer, the token-bucket throttle and the
+reconfiguration controller, the deadlock detector, the drain buffer, the token-bucket throttle and the
 reinjection of drained packets are absent. Input 7 never requests, no escape
 entry is made, new injection is never gated and the ``reinjected`` bit of a new
 packet is zero.
@@ -2104,13 +2195,10 @@ is queued again for that port. ``RESEND_TIMEOUT`` must exceed the longest round
 trip of a notice and its acknowledgment over one link, so a port resends only
 while its link is failing and stops when the link is declared down.
 
-When the far end's notice arrives, every packet in the failed port's retry
-store whose tail the far end accepted is freed, and every other stored packet
-is looped back whole into the same port's input and routed again. Control flits
-are not looped back. When no notice from the far end arrives within
-``RECOVERY_TIMEOUT`` cycles, the far node is taken as failed, stored packets
-whose head was sent are discarded and logged, and a stored packet whose head
-was never sent is looped back.
+The controller declares a port down at the link and passes it the far end's
+notice with its sequence number. The link then frees, loops back or discards
+its stored packets as given in `Recovery`_, and without a notice the far node
+is taken as failed at the recovery time-out.
 
 .. list-table:: Where notices meet
    :header-rows: 1

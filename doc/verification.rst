@@ -16,7 +16,9 @@ Benches
 Bench           Contents
 ==============  ===================================================================
 agr_link_tb     One link layer against an independent link protocol model, through
-                a PHY channel with latency, bit errors and cuts
+                a PHY channel with latency, bit errors and cuts, and a recovery
+                model that predicts the looped-back flits and log entries from
+                the flits given to the link and those sent on its PHY
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
