@@ -2005,7 +2005,8 @@ next chapter.
    * - far notice in the cycle in which the link leaves the up state
      - the notice is taken
    * - acknowledgment and far notice in the same cycle
-     - the notice's sequence number is taken, and the acknowledgment is not
+     - both are taken, the notice's number one cycle later, so every packet
+       covered by either is freed
    * - words of the old numbering still in the PHY when training completes
      - they precede the far end's first word with ``train`` other than 0 and
        are not taken

@@ -140,6 +140,7 @@ module agr_link
   logic flit_out;
   logic recovering;
   logic ack_force;
+  logic [SeqWidth-1:0] far_ack;
   logic ack_hold;
   logic tx_ack_valid;
   logic [SeqWidth-1:0] tx_ack;
@@ -162,7 +163,7 @@ module agr_link
 
   // the far end's last accepted number acts as a final acknowledgment
   assign tx_ack_valid = ack_force || (ack_valid && !train_ready && !ack_hold);
-  assign tx_ack = ack_force ? far_seq_i : ack;
+  assign tx_ack = ack_force ? far_ack : ack;
 
   agr_link_tx #(
       .Cfg      (Cfg),
@@ -220,8 +221,10 @@ module agr_link
       .timeout_i    (cfg_i.recovery_timeout),
       .start_i      (go_down),
       .notice_i     (far_notice_i),
+      .notice_seq_i (far_seq_i),
       .active_o     (recovering),
       .ack_force_o  (ack_force),
+      .ack_seq_o    (far_ack),
       .ack_hold_o   (ack_hold),
       .store_empty_i(store_empty),
       .arriving_i   (arriving),

@@ -12,8 +12,10 @@ module agr_link_recovery
     input  logic           [  TimeoutWidth-1:0] timeout_i,
     input  logic                                start_i,
     input  logic                                notice_i,
+    input  logic           [      SeqWidth-1:0] notice_seq_i,
     output logic                                active_o,
     output logic                                ack_force_o,
+    output logic           [      SeqWidth-1:0] ack_seq_o,
     output logic                                ack_hold_o,
     input  logic                                store_empty_i,
     input  logic                                arriving_i,
@@ -233,9 +235,27 @@ module agr_link_recovery
 
   // recovery state
   assign scan_done = !scan_valid_i && quiet && !loop_pending_q;
-  // The controller passes the far notice on only once the link is down, so it never meets
-  // start_i, and leaving start_i out keeps the forced acknowledgment off the go-down path.
-  assign ack_force_o = notice_i && state_q == RecoverWait;
+  // the far end's number is applied one cycle after the notice is taken, because the
+  // acknowledgment path reaches the replay limit and so the go-down decision
+  logic notice_take;
+  logic apply_q;
+  logic [SeqWidth-1:0] apply_seq_q;
+
+  assign notice_take = notice_i && (state_q == RecoverWait || (state_q == RecoverIdle && start_i));
+  assign ack_force_o = apply_q;
+  assign ack_seq_o = apply_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q <= 1'b0;
+      apply_seq_q <= '0;
+    end else begin
+      apply_q <= notice_take;
+      if (notice_take) begin
+        apply_seq_q <= notice_seq_i;
+      end
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -261,7 +281,7 @@ module agr_link_recovery
         end
       end
       RecoverSettle: begin
-        if (walk_idle_i) begin
+        if (walk_idle_i && !apply_q) begin
           state_d = RecoverScan;
           scan_start_o = 1'b1;
         end
@@ -317,6 +337,9 @@ module agr_link_recovery
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecoverIdle)
   else $error("agr_link_recovery: link left the up state during recovery");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_q |-> state_q == RecoverSettle)
+  else $error("agr_link_recovery: far end's number applied outside the settle step");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read_i |-> state_q == RecoverScan)
   else $error("agr_link_recovery: store read outside the scan");
