@@ -59,14 +59,14 @@ First review
        end's notice carries its last accepted sequence number, and every packet
        the far end did not fully accept is looped back and routed again. On a
        node fault only packets whose head was never sent are looped back.
-     - Partly. ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. Intact delivery across a cut needs the reconfiguration controller's notice (``agr_tb_pair link_cut 1 +busy +recovery``).
+     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once.
    * - A6
      - Retrain after a cut reset the credits while the far input still held 30
        flits, and 22 flits overwrote others. The same after a router reset.
      - high
      - Retrain completes only when the receiving input and the retry store at
        each end are empty.
-     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic 2``. ``agr_tb_pair retrain`` and ``reset_traffic 1`` need the reconfiguration controller's notice.
+     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` fails as a known issue, because it never retrains the far end, which goes down.
    * - A7
      - With chained windows e1 then e2 in ud-sel, a head routed under e0 timed
        out and entered escape after e2's commit still carrying e0, which aliases

@@ -7,7 +7,10 @@ and the tests were written from ``doc/interface.rst``, not from the RTL. The
 model computes the BFS spanning tree, the up*/down* tables, port directions
 and drain flags, the adaptive candidate sets and the escape decision of every
 hop, and its scoreboard checks exactly-once delivery, escape hops under each
-hop's epoch and that flits of two packets never interleave on a channel.
+hop's epoch and that flits of two packets never interleave on a channel. A
+link whose sender leaves the up state ends every packet open on it, as the
+specification's poisoned tails do, so the interleaving check starts afresh
+there.
 
 Benches
 -------

@@ -806,6 +806,14 @@ int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id) {
   return AGR_SB_OK;
 }
 
+int agr_model_sb_restart(int node, int port) {
+  int index = index_of_id(node);
+  int vc;
+  if (index == NO_NODE || port < 0 || port >= AGR_NUM_TORUS_PORTS) return AGR_SB_BAD_ARGUMENT;
+  for (vc = 0; vc < NUM_VCS; vc++) channels[index][port][vc].open = 0;
+  return AGR_SB_OK;
+}
+
 int agr_model_sb_errors(void) { return error_count; }
 
 int agr_model_sb_drained(void) { return drain_count; }

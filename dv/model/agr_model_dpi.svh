@@ -136,6 +136,10 @@ import "DPI-C" function int agr_model_sb_flit(
   input int     ftype,
   input longint id
 );
+import "DPI-C" function int agr_model_sb_restart(
+  input int node,
+  input int port
+);
 import "DPI-C" function int agr_model_sb_errors();
 import "DPI-C" function int agr_model_sb_drained();
 import "DPI-C" function int agr_model_sb_final();

@@ -133,6 +133,7 @@ class agr_tb_phy_monitor;
       tx_synced = 1'b0;
       foreach (worm_open[v]) worm_open[v] = 1'b0;
       credit_restart();
+      foreach (listeners[i]) listeners[i].link_restarted(node, port);
     end
     if (!word.ctrl.is_data) begin
       tx_idle_words++;

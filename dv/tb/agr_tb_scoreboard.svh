@@ -90,6 +90,11 @@ class agr_tb_scoreboard extends agr_tb_flit_listener;
                "flit on node %03h port %0d channel %0d", flit.node, flit.port, flit.vc));
   endfunction
 
+  virtual function void link_restarted(int unsigned node, int unsigned port);
+    check_code(agr_model_sb_restart(int'(node), int'(port)), $sformatf(
+               "restart of node %03h port %0d", node, port));
+  endfunction
+
   function bit is_finished(int unsigned id);
     return finished.exists(id);
   endfunction
