@@ -564,7 +564,8 @@ second one. F is taken as a final acknowledgment under the rule of
    * - control packet (channel 0)
      - freed
      - freed
-   * - head sent on ``phy_tx_o`` before the link left the up state
+   * - head sent on ``phy_tx_o`` (the last new flit can be sent in the first
+       cycle after the link left the up state)
      - looped back
      - discarded and logged
    * - head never sent

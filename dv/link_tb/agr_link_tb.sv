@@ -1373,16 +1373,22 @@ module agr_link_tb;
   // the link is declared down, and both wires cut in the same cycle, so that no acknowledgment
   // arrives afterwards; with before_head the next flit the switch gives is a head, which is
   // parked and never sent
-  task automatic declare_and_cut(bit before_head, output int ack_index);
+  typedef enum int {
+    DeclareAnyTime,
+    DeclareBeforeHead,
+    DeclareWithHead
+  } declare_moment_e;
+
+  task automatic declare_and_cut(declare_moment_e moment, output int ack_index);
     logic [SeqWidth-1:0] ack_at_cut;
     int unsigned waited = 0;
-    if (before_head) begin
-      while (!(grant_pipe_valid[0] && is_head(grant_pipe[0].ftype) &&
-               grant_pipe[0].vc != VcControl) && waited < 5000) begin
-        cycles(1);
-        waited++;
-      end
-      if (waited >= 5000) $fatal(1, "no head granted to declare in front of");
+    // before a head, it is parked unsent; with a head, it is sent in the last cycle up
+    while (moment == DeclareBeforeHead && !(grant_pipe_valid[0] &&
+           is_head(grant_pipe[0].ftype) && grant_pipe[0].vc != VcControl) ||
+           moment == DeclareWithHead && !(tx_valid && is_head(tx_flit.ftype) &&
+           tx_flit.vc != VcControl)) begin
+      if (waited++ >= 5000) $fatal(1, "no head granted to declare at");
+      cycles(1);
     end
     declare = 1'b1;
     to_dut.los = 1'b1;
@@ -1432,7 +1438,7 @@ module agr_link_tb;
     int last_sent;
     for (int round = 0; round < 8; round++) begin
       traffic_for_recovery(80);
-      declare_and_cut(rng.one_in(2), ack_index);
+      declare_and_cut(rng.one_in(2) ? DeclareBeforeHead : DeclareAnyTime, ack_index);
       last_sent = int'(sent_count) - 1;
       unique case (round % 4)
         0: far_index = ack_index;
@@ -1471,7 +1477,7 @@ module agr_link_tb;
     cfg.recovery_timeout = 400;
     for (int round = 0; round < 4; round++) begin
       traffic_for_recovery(60);
-      declare_and_cut(1'b1, ack_index);
+      declare_and_cut(round % 2 ? DeclareWithHead : DeclareBeforeHead, ack_index);
       down_at = down_cycle;
       model_recovery(1'b0, -1, ack_index);
       $display("round %0d: acknowledged %0d, sent %0d, given %0d, %0d packets logged", round,
@@ -1508,7 +1514,7 @@ module agr_link_tb;
       queue_random(0, 10);
       cycles(rng.range(200, 400));
       bfm.freeze_ack = 1'b0;
-      declare_and_cut(1'b0, ack_index);
+      declare_and_cut(DeclareAnyTime, ack_index);
       model_recovery(1'b1, ack_index, ack_index);
       $display("round %0d: %0d flits held in the input, %0d flits to loop back", round, in_held(),
                loop_left());
@@ -1541,7 +1547,7 @@ module agr_link_tb;
   task automatic test_recover_retrain();
     int ack_index;
     traffic_for_recovery(80);
-    declare_and_cut(1'b0, ack_index);
+    declare_and_cut(DeclareAnyTime, ack_index);
     model_recovery(1'b1, ack_index, ack_index);
     loop_mode = 1'b1;
     cycles(1);
@@ -1569,7 +1575,7 @@ module agr_link_tb;
     int ack_index;
     int unsigned downs;
     traffic_for_recovery(100);
-    declare_and_cut(1'b0, ack_index);
+    declare_and_cut(DeclareAnyTime, ack_index);
     model_recovery(1'b1, ack_index, ack_index);
     loop_mode = 1'b1;
     far_notice = 1'b1;

@@ -69,6 +69,7 @@ module agr_link_recovery
   logic timed_out;
   logic scan_done;
   logic loop_pending_q;
+  logic start_q;
 
   // arrivals for packets that still hold this port's channels
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,11 +303,14 @@ module agr_link_recovery
       far_q <= 1'b0;
       sent_end_q <= '0;
       loop_pending_q <= 1'b0;
+      start_q <= 1'b0;
     end else begin
       state_q <= state_d;
       far_q <= far_d;
       loop_pending_q <= scan_read_i;
-      if (start_i) begin
+      start_q <= start_i;
+      // taken a cycle late, so that it counts the flit sent in the last cycle up
+      if (start_q) begin
         sent_end_q <= next_seq_i;
       end
     end
