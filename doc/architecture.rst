@@ -242,7 +242,18 @@ that port with a poisoned tail. The transmitter keeps its retry store. When the
 far end's notice arrives, stored packets whose tail the far end accepted are
 freed and the others are looped back whole into the same port's input unit and
 routed again, so a link fault under load delivers every packet intact exactly
-once.
+once. Without a notice within the recovery time-out, the far node is taken as
+failed, and stored packets whose head was sent are discarded and logged while
+the others are looped back.
+
+Recovery sits in the link layer (``agr_link_recovery``). Once the notice or
+the time-out has decided, it scans the store in sequence order from its oldest
+flit, reading each stored flit once through the store's RAM port and freeing
+its entry. A looped-back flit enters the receive path's output register and
+table lookahead in place of an accepted flit, which the link never has while
+recovering, so the input unit is unchanged. The link counts the input's
+occupancy from the flits it delivers and the slots the input reports freed,
+and holds the scan while the next flit would break the send rule.
 
 Injection, ejection and drain
 -----------------------------
