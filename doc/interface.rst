@@ -587,10 +587,10 @@ rule`_ applied to that count, so the loop-back never overruns the input. A flit
 that must wait holds back the flits behind it.
 
 Every looped-back or discarded packet is logged once as ``CUT`` by the link
-(see `Event log and interrupts`_) when its head leaves the store. Entries of
-the link are at least 18 cycles apart, a new packet waiting for that, so an
-entry is lost only when the log is full. Control packets are not
-logged, because the controller resends them.
+(see `Event log and interrupts`_) when its head leaves the store. The link
+holds back the next packet so that its entries are at least 18 cycles apart,
+and an entry is therefore lost only when the log is full. Control packets are
+not logged, because the controller resends them.
 
 The recovery time-out counts from the first cycle after the link left the up
 state. A notice that arrives in the cycle in which the count reaches
