@@ -7,7 +7,10 @@ and the tests were written from ``doc/interface.rst``, not from the RTL. The
 model computes the BFS spanning tree, the up*/down* tables, port directions
 and drain flags, the adaptive candidate sets and the escape decision of every
 hop, and its scoreboard checks exactly-once delivery, escape hops under each
-hop's epoch and that flits of two packets never interleave on a channel.
+hop's epoch and that flits of two packets never interleave on a channel. A
+link whose sender leaves the up state ends every packet open on it, as the
+specification's poisoned tails do, so the interleaving check starts afresh
+there.
 
 Benches
 -------
@@ -16,7 +19,9 @@ Benches
 Bench           Contents
 ==============  ===================================================================
 agr_link_tb     One link layer against an independent link protocol model, through
-                a PHY channel with latency, bit errors and cuts
+                a PHY channel with latency, bit errors and cuts, and a recovery
+                model that predicts the looped-back flits and log entries from
+                the flits given to the link and those sent on its PHY
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
