@@ -10,7 +10,10 @@ link/agr_link_tx.sv
 link/agr_link_rx.sv
 link/agr_link.sv
 route/agr_route_compute.sv
+deadlock/agr_deadlock_detector.sv
 input/agr_input_buffer.sv
+input/agr_input_depart.sv
+input/agr_input_route.sv
 input/agr_input_unit.sv
 table/agr_table_mgr.sv
 alloc/agr_vc_alloc.sv

@@ -126,6 +126,9 @@ module agr_tb_single;
   } sent_record_t;
   sent_record_t records[int unsigned];
 
+  // adaptive packets that left on channel 1, by id, with the cycle their head left
+  longint unsigned escape_entries[int unsigned];
+
   // packets that left on each port, being assembled per channel
   agr_tb_packet open_frame[NumTorusPorts][NumVcs];
   agr_route_word_t open_word[NumTorusPorts][NumVcs];
@@ -221,6 +224,13 @@ module agr_tb_single;
       fail($sformatf("%s: routing word %h left as %h", record.packet.describe(), record.word, word
            ));
 
+    // an adaptive packet that timed out enters escape on the active table's port
+    if (!record.word.escape && vc == VcEscape) begin
+      escape_entries[id] = current_cycle;
+      record.word.escape = 1'b1;
+      record.word.epoch  = EpochWidth'(active_epoch);
+    end
+
     if (record.word.escape) begin
       if (record.escape_decision >= 0) decision = record.escape_decision;
       else
@@ -286,7 +296,8 @@ module agr_tb_single;
              word.misroute,
              misroute
              ));
-      if (word.epoch != EpochWidth'(active_epoch))
+      // a packet routed before a commit keeps the epoch it was routed with
+      if (word.epoch != EpochWidth'(active_epoch) && word.epoch != record.word.epoch)
         fail($sformatf(
              "%s: epoch %0d after the hop, active %0d",
              record.packet.describe(),
@@ -331,6 +342,93 @@ module agr_tb_single;
   always @(posedge clock_if.clk) begin
     if (bfm_running) for (int p = 0; p < NumTorusPorts; p++) collect(p);
   end
+
+  // heads on the receive interfaces, escape channel state and heads crossing onto channel 1,
+  // all sampled at one edge so that their cycles compare
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     port;
+    int unsigned     id;
+  } probe_head_t;
+  bit probing;
+  longint unsigned probe_start;
+  bit escape_avail[NumTorusPorts][$];
+  probe_head_t probe_rx[$];
+  probe_head_t probe_cross[$];
+
+  always @(posedge clock_if.clk) begin
+    if (probing) begin
+      if (escape_avail[0].size() == 0) probe_start = current_cycle;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        escape_avail[p].push_back(dut.u_switch.avail[p][VcEscape]);
+        if (phy_rx[p].word.valid && phy_rx[p].word.ctrl.is_data &&
+            is_head(phy_rx[p].word.ctrl.ftype))
+          probe_rx.push_back('{current_cycle, p, agr_tb_packet::id_of(phy_rx[p].word.data)});
+      end
+      for (int i = 0; i < NumPorts; i++)
+        if (dut.xbar_in[i].valid && dut.xbar_in[i].flit.vc == VcEscape &&
+            dut.xbar_in[i].out_port < NumTorusPorts && is_head(dut.xbar_in[i].flit.ftype))
+          probe_cross.push_back('{current_cycle, dut.xbar_in[i].out_port,
+                                  agr_tb_packet::id_of(dut.xbar_in[i].flit.data)});
+    end
+  end
+
+  task automatic start_probes();
+    for (int p = 0; p < NumTorusPorts; p++) escape_avail[p].delete();
+    probe_rx.delete();
+    probe_cross.delete();
+    @(negedge clock_if.clk);
+    probing = 1'b1;
+  endtask
+
+  function automatic longint unsigned probe_arrival(int unsigned id);
+    foreach (probe_rx[i]) if (probe_rx[i].id == id) return probe_rx[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic int probe_crossing(int unsigned id);
+    foreach (probe_cross[i]) if (probe_cross[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // Cycles from the later of the time-out and channel 1 of the escape port being available to
+  // the head crossing the crossbar. The time-out falls timeout cycles after the head's first
+  // allocation, two cycles after it was on the receive interface, and the channel counts as
+  // available from the start of the run of available cycles that ends at the grant.
+  function automatic int entry_latency(int unsigned id, int unsigned timeout);
+    longint unsigned arrival;
+    longint unsigned timed_out;
+    longint unsigned free_from;
+    longint unsigned grant;
+    int crossing;
+    int unsigned port;
+    arrival  = probe_arrival(id);
+    crossing = probe_crossing(id);
+    if (arrival == 0 || crossing < 0) return -1;
+    port = probe_cross[crossing].port;
+    timed_out = arrival + 2 + timeout;
+    grant = probe_cross[crossing].cycle - 1;
+    free_from = grant;
+    while (free_from > probe_start && escape_avail[port][free_from-1-probe_start])
+      free_from--;
+    if (!escape_avail[port][grant-probe_start])
+      fail($sformatf("packet %0d crossed onto port %0d with channel 1 unavailable", id, port));
+    return int'(probe_cross[crossing].cycle - (timed_out > free_from ? timed_out : free_from));
+  endfunction
+
+  // a port p whose neighbour can be reached only through p, and the escape port towards it
+  task automatic find_escape_pair(output int unsigned blocked, output int unsigned escape);
+    int unsigned decision;
+    blocked = NumTorusPorts;
+    for (int p = NumTorusPorts - 1; p >= 0 && blocked == NumTorusPorts; p--) begin
+      if (agr_model_min_ports(int'(here_id), int'(neighbour(p)), -1) != (1 << p)) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(neighbour(p)), int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0) continue;
+      blocked = p;
+      escape  = decision[2:0];
+    end
+    if (blocked == NumTorusPorts) $fatal(1, "no port with a single minimal port");
+  endtask
 
   // helpers
   task automatic cycles(int unsigned n);
@@ -598,6 +696,8 @@ module agr_tb_single;
     if (agr_model_min_ports(int'(here_id), int'(target), -1) != (1 << PortXPlus))
       $fatal(1, "x+ is not the only minimal port to %03h", target);
 
+    // the packet at the limit must wait for x+ here, not time out into escape
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
     block_port(PortXPlus, VcAdaptive0, '{PortXMinus, PortYMinus, PortZMinus}, fillers);
     below = neighbour_packet(PortZPlus, target, VcAdaptive2, 2, misroute_limit - 1);
     at_limit = neighbour_packet(PortYPlus, target, VcAdaptive2, 2, misroute_limit);
@@ -668,6 +768,9 @@ module agr_tb_single;
     logic [31:0] drained_before;
     logic [31:0] drained_after;
     read_node_counter(NodeCountDrained, drained_before);
+
+    // the heads here must wait for their ports, not time out into escape
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
 
     // an adaptive head whose only minimal ports are x+ and y+, both full
     target = agr_model_node((HereX + 1) % SizeX, (HereY + 1) % SizeY, HereZ);
@@ -1200,6 +1303,372 @@ module agr_tb_single;
     end
   endtask
 
+  // adaptive heads wait for a full port until they time out and enter escape on another port
+  task automatic test_escape_entry();
+    localparam int unsigned Rounds = 6;
+    int unsigned timeout;
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned inputs[3];
+    int unsigned tracked[$];
+    int unsigned in_count;
+    int latency;
+    int worst;
+    agr_tb_packet fillers[$];
+    agr_tb_packet packet;
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+    host.apb.write(RegBlockedTimeout, 32'(timeout));
+    find_escape_pair(blocked, escape);
+    in_count = 0;
+    for (int p = 0; p < NumTorusPorts && in_count < 3; p++)
+      if (p != blocked && p != escape) inputs[in_count++] = p;
+    $display("blocked port %0d, escape port %0d, time-out %0d", blocked, escape, timeout);
+
+    start_probes();
+    for (int round = 0; round < Rounds; round++) begin
+      block_port(blocked, VcAdaptive0, inputs, fillers);
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q == blocked) continue;
+        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++) begin
+          if (vc == VcAdaptive0 && (q == inputs[0] || q == inputs[1] || q == inputs[2])) continue;
+          packet = neighbour_packet(q, neighbour(blocked), vc, random.range(1, MaxPacketFlits),
+                                    misroute_limit);
+          tracked.push_back(packet.id);
+        end
+      end
+      cycles(timeout + 150 + 9 * tracked.size() / (round + 1));
+      bfm[blocked].hold_buffer = 1'b0;
+      wait_delivered();
+    end
+    probing = 1'b0;
+
+    worst = 0;
+    foreach (tracked[i]) begin
+      if (!escape_entries.exists(tracked[i])) begin
+        fail($sformatf("packet %0d did not enter escape", tracked[i]));
+        continue;
+      end
+      latency = entry_latency(tracked[i], timeout);
+      if (latency < 0) fail($sformatf("packet %0d not seen at the probes", tracked[i]));
+      if (latency > worst) worst = latency;
+    end
+    $display("MEASURED escape_entry timeout=%0d packets=%0d worst=%0d", timeout, tracked.size(),
+             worst);
+    if (worst > 4) fail($sformatf("escape entry took %0d cycles, bound 4", worst));
+  endtask
+
+  // an escape packet arrives while timed-out heads of other inputs crowd its escape port; the
+  // turn lets it out before a second entry packet starts on that channel
+  task automatic test_escape_turn_entry();
+    localparam int unsigned Rounds = 4;
+    localparam int unsigned EntryBound = 2;
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned escape_input;
+    int unsigned inputs[3];
+    int unsigned in_count;
+    int unsigned entries[int unsigned];
+    int unsigned overtaking;
+    int crossing;
+    longint unsigned arrival;
+    agr_tb_packet fillers[$];
+    agr_tb_packet packet;
+    agr_tb_packet escape_packet;
+    find_escape_pair(blocked, escape);
+    in_count = 0;
+    escape_input = NumTorusPorts;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == blocked || p == escape) continue;
+      if (in_count < 3) inputs[in_count++] = p;
+      else escape_input = p;
+    end
+    bfm[escape].free_one_in = 2;
+
+    for (int round = 0; round < Rounds; round++) begin
+      start_probes();
+      block_port(blocked, VcAdaptive0, inputs, fillers);
+      entries.delete();
+      for (int i = 0; i < 3; i++)
+        for (int vc = VcAdaptive1; vc <= VcAdaptive2; vc++) begin
+          packet = neighbour_packet(inputs[i], neighbour(blocked), vc, MaxPacketFlits,
+                                    misroute_limit);
+          entries[packet.id] = 1;
+        end
+      foreach (fillers[i]) entries[fillers[i].id] = 1;
+
+      // the escape packet arrives once the entries stream out
+      cycles(60);
+      escape_packet = neighbour_packet(escape_input, neighbour(blocked), VcEscape,
+                                       MaxPacketFlits, 0, 1'b1);
+      cycles(300);
+      bfm[blocked].hold_buffer = 1'b0;
+      wait_delivered();
+      probing = 1'b0;
+
+      arrival  = probe_arrival(escape_packet.id);
+      crossing = probe_crossing(escape_packet.id);
+      if (arrival == 0 || crossing < 0) $fatal(1, "escape packet not seen at the probes");
+      overtaking = 0;
+      foreach (probe_cross[i])
+        if (entries.exists(probe_cross[i].id) && probe_cross[i].port == escape &&
+            probe_cross[i].cycle > arrival && i < crossing)
+          overtaking++;
+      $display("round %0d: %0d entry packets started on port %0d while the escape head waited",
+               round, overtaking, escape);
+      if (overtaking > EntryBound)
+        fail($sformatf("%0d entry packets overtook a waiting escape head, bound %0d", overtaking,
+                       EntryBound));
+    end
+  endtask
+
+  // the node holds ejection back for longer than the time-out; heads for this node wait and are
+  // ejected, never sent into escape or drained
+  task automatic test_eject_backpressure();
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    agr_tb_packet packets[$];
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    read_node_counter(NodeCountDrained, drained_before);
+    for (int round = 0; round < 3; round++) begin
+      host.sink.max_stall = 1_000_000;
+      host.sink.ready_percent = 0;
+      for (int q = 0; q < NumTorusPorts; q++)
+        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+          packets.push_back(neighbour_packet(q, here_id, vc, random.range(1, MaxPacketFlits)));
+      cycles(200 + 100 * round);
+      foreach (packets[i])
+        if (scoreboard.is_finished(packets[i].id))
+          fail($sformatf("%s delivered while ejection was held", packets[i].describe()));
+      host.sink.ready_percent = 100;
+      host.sink.max_stall = 12;
+      wait_delivered();
+      packets.delete();
+    end
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before)
+      fail($sformatf("%0d packets drained", drained_after - drained_before));
+    if (escape_entries.size() != 0)
+      fail($sformatf("%0d packets entered escape", escape_entries.size()));
+  endtask
+
+  // at the dateline of x the only minimal port is x+, and a head at the misroute limit cannot
+  // misroute around it; it times out and enters escape
+  task automatic test_dateline_escape();
+    agr_tb_packet fillers[$];
+    agr_tb_packet at_limit[$];
+    int unsigned target;
+    int latency;
+    target = neighbour(PortXPlus);
+    if (agr_model_min_ports(int'(here_id), int'(target), -1) != (1 << PortXPlus))
+      $fatal(1, "x+ is not the only minimal port to %03h", target);
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    start_probes();
+    block_port(PortXPlus, VcAdaptive0, '{PortXMinus, PortYMinus, PortZMinus}, fillers);
+    at_limit.push_back(neighbour_packet(PortYPlus, target, VcAdaptive2, 2, misroute_limit));
+    at_limit.push_back(neighbour_packet(PortZPlus, target, VcAdaptive1, 5, misroute_limit));
+    cycles(300);
+    bfm[PortXPlus].hold_buffer = 1'b0;
+    wait_delivered();
+    probing = 1'b0;
+    foreach (at_limit[i]) begin
+      if (!escape_entries.exists(at_limit[i].id)) begin
+        fail($sformatf("%s did not enter escape", at_limit[i].describe()));
+        continue;
+      end
+      latency = entry_latency(at_limit[i].id, 32);
+      if (latency < 0 || latency > 4)
+        fail($sformatf("%s entered escape %0d cycles late", at_limit[i].describe(), latency));
+    end
+  endtask
+
+  // the commit lands in the cycle a blocked timer expires, while single-flit packets arrive back
+  // to back on the same input; the head enters escape under the new table within the bound
+  task automatic test_swap_on_timeout();
+    localparam int unsigned Timeout = 48;
+    localparam int unsigned MaxRounds = 6;
+    localparam int unsigned InPort = PortZPlus;
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned inputs[3];
+    int unsigned in_count;
+    int unsigned entry;
+    int unsigned epoch;
+    int unsigned offset;
+    int latency;
+    bit coincided;
+    bit accepted;
+    int unsigned deferred;
+    longint unsigned expire_cycle;
+    longint unsigned swap_cycle;
+    longint unsigned issue_cycle;
+    agr_tb_packet fillers[$];
+    agr_tb_packet head;
+
+    // a fault of node 0 moves the root, so the next table differs from the first
+    for (int p = 0; p < NumTorusPorts; p++)
+      void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    host.apb.write(RegBlockedTimeout, 32'(Timeout));
+    find_escape_pair(blocked, escape);
+    if (blocked == InPort || escape == InPort) $fatal(1, "input port is the blocked or escape port");
+    in_count = 0;
+    for (int p = 0; p < NumTorusPorts && in_count < 3; p++)
+      if (p != blocked && p != InPort) inputs[in_count++] = p;
+
+    offset = 8;
+    coincided = 1'b0;
+    for (int round = 0; round < MaxRounds && !coincided; round++) begin
+      epoch = active_epoch + 1;
+      void'(agr_model_build(epoch));
+      entry = agr_model_entry(epoch, int'(here_id), int'(neighbour(blocked)), int'(active_epoch));
+      if (entry[8] || !entry[7]) $fatal(1, "entry of %03h in epoch %0d is 0x%03h", neighbour(blocked),
+                                        epoch, entry);
+      host.tables.load(epoch);
+
+      start_probes();
+      block_port(blocked, VcAdaptive0, inputs, fillers);
+      head = neighbour_packet(InPort, neighbour(blocked), VcAdaptive2, 3, misroute_limit);
+
+      // single-flit packets for this node arrive back to back on channel 3 of the same input
+      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+            Timeout - 30);
+      for (int i = 0; i < 40; i++) void'(neighbour_packet(InPort, here_id, VcAdaptive1, 1));
+
+      // the commit is issued so that the swap falls on the expiry cycle
+      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+            Timeout - offset);
+      @(negedge clock_if.clk);
+      issue_cycle = current_cycle;
+      deferred = 0;
+      fork
+        begin
+          host.tables.commit(epoch, accepted);
+          if (!accepted) $fatal(1, "commit of epoch %0d refused", epoch);
+          active_epoch = epoch;
+        end
+        begin
+          wait (dut.table_state.swap);
+          swap_cycle = current_cycle;
+        end
+        begin
+          wait (dut.g_port[InPort].u_input.enter_escape[VcAdaptive2]);
+          expire_cycle = current_cycle;
+        end
+        // arriving heads that lose the table port to the read of the timed-out head
+        repeat (offset + 12) begin
+          @(posedge clock_if.clk);
+          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+        end
+      join
+      cycles(20);
+      bfm[blocked].hold_buffer = 1'b0;
+      wait_delivered();
+      probing = 1'b0;
+
+      latency = entry_latency(head.id, Timeout);
+      $display("round %0d: commit issued %0d, swap %0d, expiry %0d, entry latency %0d, %0d heads deferred",
+               round, issue_cycle, swap_cycle, expire_cycle, latency, deferred);
+      if (!escape_entries.exists(head.id)) fail("the timed-out head did not enter escape");
+      else if (latency < 0 || latency > 4)
+        fail($sformatf("escape entry at the commit took %0d cycles, bound 4", latency));
+      if (swap_cycle == expire_cycle) begin
+        coincided = 1'b1;
+        if (deferred == 0) fail("no arriving head met the table read at the commit");
+      end
+      else offset = offset + int'(swap_cycle) - int'(expire_cycle);
+    end
+    if (!coincided) fail("the swap never fell on the expiry cycle");
+    else $display("MEASURED escape_entry_at_commit=%0d", latency);
+  endtask
+
+  // a table word with bad parity, written into the memory model behind the design's back, makes
+  // its destination unreachable at that input only
+  task automatic test_parity();
+    localparam int unsigned InPort = PortYPlus;
+    int unsigned target;
+    int unsigned pair;
+    int unsigned half;
+    int unsigned bank;
+    logic [2*TableEntryWidth-1:0] saved;
+    logic [2*TableEntryWidth-1:0] corrupt;
+    logic [31:0] unreachable_before;
+    logic [31:0] unreachable_after;
+    agr_tb_packet lost[$];
+    agr_tb_event_t events[$];
+    int unsigned logged;
+
+    target = neighbour(PortXPlus);
+    pair = target >> 1;
+    half = target & 1;
+    bank = dut.table_state.active_bank;
+    if (bank == 0) saved = dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair];
+    else saved = dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair];
+    corrupt = saved;
+    corrupt[half*TableEntryWidth+TableEntryWidth-1] ^= 1'b1;
+    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = corrupt;
+    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = corrupt;
+    host.read_events(events);
+    events.delete();
+    read_node_counter(NodeCountUnreachable, unreachable_before);
+
+    lost.push_back(neighbour_packet(InPort, target, VcAdaptive0, 3, 0, 1'b0, 1'b0, 1'b0));
+    lost.push_back(neighbour_packet(InPort, target, VcEscape, 2, 0, 1'b1, 1'b0, 1'b0));
+    void'(neighbour_packet(PortZPlus, target, VcAdaptive0, 3));
+    void'(neighbour_packet(InPort, neighbour(PortXMinus), VcAdaptive1, 3));
+    wait_delivered();
+    cycles(50);
+    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = saved;
+    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = saved;
+
+    read_node_counter(NodeCountUnreachable, unreachable_after);
+    if (unreachable_after - unreachable_before != lost.size())
+      fail($sformatf("%0d packets discarded, expected %0d", unreachable_after - unreachable_before,
+                     lost.size()));
+    foreach (lost[i]) if (head_sent(lost[i].id)) fail($sformatf("%s was sent", lost[i].describe()));
+    host.read_events(events);
+    logged = 0;
+    foreach (events[i])
+      if (events[i].kind == EventUnreachable && events[i].port == InPort &&
+          events[i].header.dst == target)
+        logged++;
+    if (logged != lost.size()) fail($sformatf("%0d unreachable events, expected %0d", logged,
+                                              lost.size()));
+    void'(neighbour_packet(InPort, target, VcAdaptive0, 3));
+    wait_delivered();
+  endtask
+
+  // a worm holds x+ with the far buffer full when the x dimension is set to size one while the
+  // link stays up; the flits still wait for credit
+  task automatic test_send_rule();
+    localparam int unsigned Port = PortXPlus;
+    agr_tb_packet packets[$];
+    agr_node_t single;
+    int unsigned errors_before;
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    errors_before = bfm[Port].errors;
+    bfm[Port].hold_buffer = 1'b1;
+    packets.push_back(neighbour_packet(PortYPlus, neighbour(Port), VcAdaptive0, MaxPacketFlits,
+                                       misroute_limit));
+    packets.push_back(neighbour_packet(PortYMinus, neighbour(Port), VcAdaptive1, MaxPacketFlits,
+                                       misroute_limit));
+    packets.push_back(neighbour_packet(PortZPlus, neighbour(Port), VcAdaptive2, MaxPacketFlits,
+                                       misroute_limit));
+    for (int i = 0; i < 5; i++)
+      packets.push_back(neighbour_packet(PortZMinus, neighbour(Port), VcAdaptive0,
+                                         MaxPacketFlits, misroute_limit));
+    cycles(300);
+
+    single = dim_last;
+    single.x = '0;
+    host.apb.write(RegTorusSize, 32'(single));
+    cycles(400);
+    if (bfm[Port].errors != errors_before)
+      fail($sformatf("%0d errors at the neighbour while x had size one", bfm[Port].errors -
+                     errors_before));
+    host.apb.write(RegTorusSize, 32'(dim_last));
+    bfm[Port].hold_buffer = 1'b0;
+    wait_delivered();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1217,6 +1686,13 @@ module agr_tb_single;
       "reset_traffic": test_reset_traffic();
       "escape_turn": test_escape_turn();
       "reset_state": test_reset_state();
+      "escape_entry": test_escape_entry();
+      "escape_turn_entry": test_escape_turn_entry();
+      "eject_backpressure": test_eject_backpressure();
+      "dateline_escape": test_dateline_escape();
+      "swap_on_timeout": test_swap_on_timeout();
+      "parity": test_parity();
+      "send_rule": test_send_rule();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -14,6 +14,7 @@ module agr_switch
     // verilator lint_on SYNCASYNCNET
     input  agr_csr_cfg_t                                                 cfg_i,
     input  logic         [NumTorusPorts-1:0]                             live_ports_i,
+    input  logic         [NumTorusPorts-1:0]                             link_up_i,
     input  req_t         [     NumPorts-1:0][NumVcs-1:0]                 alloc_req_i,
     output grant_t       [     NumPorts-1:0]                             grant_o,
     input  xbar_in_t     [     NumPorts-1:0]                             xbar_i,
@@ -143,7 +144,7 @@ module agr_switch
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
     localparam bit Sink = o >= NumTorusPorts;
 
-    logic live;
+    logic link_up;
     logic tx_ready;
     logic [NumVcs-1:0] tx_store_ok;
     logic [NumVcs-1:0][FreedWidth-1:0] credit_return;
@@ -151,14 +152,14 @@ module agr_switch
     logic sink_credit;
 
     if (Sink) begin : g_sink_link
-      assign live = 1'b1;
+      assign link_up = 1'b1;
       assign tx_ready = 1'b1;
       assign tx_store_ok = '1;
       assign credit_return = '0;
       assign credit_reset = 1'b0;
       assign sink_credit = (o == PortNode) ? eject_credit_i : drain_credit_i;
     end else begin : g_torus_link
-      assign live = live_ports_i[o];
+      assign link_up = link_up_i[o];
       assign tx_ready = tx_ready_i[o];
       assign tx_store_ok = tx_store_ok_i[o];
       assign credit_return = credit_return_i[o];
@@ -168,12 +169,13 @@ module agr_switch
 
     agr_output_unit #(
         .Cfg   (Cfg),
-        .Sink  (Sink),
-        .flit_t(flit_t)
+        .Sink          (Sink),
+        .DiscardChannel(o == PortService),
+        .flit_t        (flit_t)
     ) u_output (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .live_i         (live),
+        .link_up_i      (link_up),
         .tx_ready_i     (tx_ready),
         .tx_store_ok_i  (tx_store_ok),
         .credit_return_i(credit_return),

@@ -128,7 +128,13 @@ module agr_vc_alloc
             eligible_o[i][v] = &(~control_ports | control_ok);
           end else if (req.head) begin
             class_o[i][v][req.esc_entry?ClassEscEntry : ClassSpeculative] = 1'b1;
-            if (req.route.drain || req.route.discard) begin
+            // output 7 takes drained packets on channel 0 and discarded ones on channel 1,
+            // which needs no drain credit
+            if (req.route.discard) begin
+              target_o[i][v][PortService] = 1'b1;
+              out_vc_o[i][v] = VcEscape;
+              eligible_o[i][v] = avail_i[PortService][VcEscape];
+            end else if (req.route.drain) begin
               target_o[i][v][PortService] = 1'b1;
               eligible_o[i][v] = avail_i[PortService][VcControl];
             end else if (req.route.eject) begin

@@ -17,6 +17,7 @@ module agr_input_unit
     output agr_table_read_t                        table_read_o,
     input  agr_table_entry_t [                1:0] table_entry_i,
     input  agr_table_state_t                       table_state_i,
+    input  agr_window_t                            window_i,
     output agr_alloc_req_t   [         NumVcs-1:0] alloc_req_o,
     input  agr_grant_t                             grant_i,
     output agr_xbar_in_t                           xbar_o,
@@ -44,10 +45,13 @@ module agr_input_unit
 
   // route record kept beside every head, with what a reroute needs
   typedef struct packed {
-    agr_route_t           route;
-    logic                 stale;
-    logic                 phase_down;
-    logic [NodeWidth-1:0] dst;
+    agr_route_t               route;
+    logic                     stale;
+    logic                     window_drain;
+    logic                     unrouted;
+    logic                     phase_down;
+    logic [MisrouteWidth-1:0] misroute;
+    logic [NodeWidth-1:0]     dst;
   } head_route_t;
 
   typedef struct packed {
@@ -61,6 +65,7 @@ module agr_input_unit
     logic head;
     logic tail;
     logic held;
+    logic esc_entry;
   } request_flags_t;
 
   // next state of one channel
@@ -73,6 +78,8 @@ module agr_input_unit
     logic                 front_tail;
     chan_state_e          state;
     head_route_t          head;
+    logic                 old_table;
+    logic                 entering;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   out_vc;
     logic                 poison;
@@ -83,26 +90,14 @@ module agr_input_unit
     request_flags_t       request;
   } channel_t;
 
-  // flit leaving in cycle 3
-  typedef struct packed {
-    logic                  valid;
-    logic                  synthetic;
-    logic [VcWidth-1:0]    vc;
-    logic [PortWidth-1:0]  out_port;
-    logic [VcWidth-1:0]    out_vc;
-    logic                  rewrite;
-    logic                  nonminimal;
-    logic                  phase_down;
-    logic [EpochWidth-1:0] epoch;
-    logic                  drained;
-    logic                  discarded;
-    logic                  stale;
-  } departure_t;
-
-  // reads two fields of the route
+  // each reads some fields of the route
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic escape_hop(agr_route_t route);
     return route.escape && route.esc_valid;
+  endfunction
+
+  function automatic logic adaptive_hop(agr_route_t route);
+    return !(route.escape || route.eject || route.drain || route.discard);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -117,9 +112,7 @@ module agr_input_unit
   // channel state
   logic            [    NumVcs-1:0]                  open_q;
   logic            [    NumVcs-1:0]                  open_d;
-  logic            [    NumVcs-1:0]                  cut_q;
-  logic            [    NumVcs-1:0]                  cut_d;
-  agr_route_word_t [    NumVcs-1:0]                  header_q;
+  logic            [    NumVcs-1:0]                  cut_start;
 
   channel_t        [    NumVcs-1:0]                  channel_q;
   logic                                              poisoned;
@@ -136,13 +129,18 @@ module agr_input_unit
   head_route_t                                       fetched;
   logic                                              fetched_reroute;
 
-  // reroute after a table swap
+  // table reads of heads already in the buffer
   logic                                              reread_q;
   logic            [   VcWidth-1:0]                  reread_vc_q;
-  logic                                              reread_issue;
-  logic            [   VcWidth-1:0]                  reread_vc;
   logic                                              swap;
   logic            [  NumPorts-1:0]                  live_wide;
+
+  // blocked timers and the window
+  logic            [    NumVcs-1:0]                  blocked;
+  logic            [    NumVcs-1:0]                  enter_escape;
+  logic            [    NumVcs-1:0]                  timeout_drain;
+  logic                                              table_active;
+  logic                                              static_window;
 
   // write side, cycle 1
   logic                                              rx_control;
@@ -154,36 +152,18 @@ module agr_input_unit
   logic                                              consumed;
 
   // route compute
-  logic                                              compute_arrival;
-  logic                                              compute_reroute;
   agr_route_word_t                                   arrival_word;
-  agr_route_word_t                                   compute_word;
-  agr_route_t                                        computed_route;
-  logic                                              computed_unreachable;
-  logic                                              computed_stale;
   head_route_t                                       computed_info;
   head_route_t                                       arrival_info;
 
   // grant side, cycle 2
   logic            [    NumVcs-1:0]                  grant_onehot;
-  logic            [    NumVcs-1:0]                  pop;
-  logic            [    NumVcs-1:0]                  synthetic;
   logic                                              read_valid;
   addr_t                                             read_addr;
-  departure_t                                        departure_q;
-  departure_t                                        departure_d;
 
   // departure side, cycle 3
   slot_t                                             read_slot;
   slot_t                                             write_slot;
-  agr_route_word_t                                   departure_word;
-  agr_route_word_t                                   out_word;
-
-  logic            [CountWidth-1:0]                  control_free_q;
-  logic            [CountWidth-1:0]                  control_free_d;
-  logic            [    NumVcs-1:0]                  freed_q;
-  logic            [    NumVcs-1:0]                  freed_d;
-  logic            [    NumVcs-1:0]                  cut_log;
 
   assign swap = table_state_i.swap;
   assign live_wide = {2'b00, live_ports_i};
@@ -200,71 +180,70 @@ module agr_input_unit
   assign write_tail = is_tail(rx_flit_i.ftype);
   assign arrival_word = rx_flit_i.data[RouteWordWidth-1:0];
 
-  // route compute, shared by arriving heads and reroutes
-  // a reread is issued only when no lookahead was, so it never meets an arriving data head
-  assign compute_arrival = rx_valid_i && write_head && !rx_control;
-  assign compute_reroute = reread_q;
+  // route compute and the table port
+  logic [NumVcs-1:0] reroute_waiting;
+  head_route_t [NumVcs-1:0] front_heads;
 
   always_comb begin
-    compute_word = arrival_word;
-    if (reread_q) begin
-      compute_word = '0;
-      compute_word.dst = channel_q[reread_vc_q].head.dst;
-      compute_word.epoch = channel_q[reread_vc_q].head.route.epoch;
-      compute_word.escape = 1'b1;
-      compute_word.phase_down = channel_q[reread_vc_q].head.phase_down;
+    for (int v = 0; v < NumVcs; v++) begin
+      reroute_waiting[v] = channel_q[v].state == ChanReroute;
+      front_heads[v] = channel_q[v].head;
     end
   end
 
-  agr_route_compute u_route_compute (
-      .cfg_i        (cfg_i),
-      .in_port_i    (PortWidth'(Port)),
-      .live_ports_i (live_ports_i),
-      .word_i       (compute_word),
-      .entry_i      (table_entry_i),
-      .table_state_i(table_state_i),
-      .route_o      (computed_route),
-      .unreachable_o(computed_unreachable),
-      .stale_o      (computed_stale)
+  agr_input_route #(
+      .Port  (Port),
+      .head_t(head_route_t)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .live_ports_i   (live_ports_i),
+      .lookahead_i    (lookahead_i),
+      .table_read_o   (table_read_o),
+      .table_entry_i  (table_entry_i),
+      .table_state_i  (table_state_i),
+      .data_head_i    (rx_valid_i && write_head && !rx_control),
+      .control_i      (rx_control),
+      .arrival_word_i (arrival_word),
+      .control_ports_i(control_ports_i),
+      .waiting_i      (reroute_waiting),
+      .heads_i        (front_heads),
+      .arrival_o      (arrival_info),
+      .computed_o     (computed_info),
+      .reread_o       (reread_q),
+      .reread_vc_o    (reread_vc_q)
   );
 
-  always_comb begin
-    computed_info.route = computed_route;
-    computed_info.stale = computed_stale;
-    computed_info.phase_down = compute_word.phase_down;
-    computed_info.dst = compute_word.dst;
+  // blocked timers
+  assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
 
-    arrival_info = computed_info;
-    if (rx_control) begin
-      arrival_info = '0;
-      arrival_info.route.min_ports = control_ports_i;
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      blocked[v] = channel_q[v].state == ChanRouted && !channel_q[v].entering &&
+          adaptive_hop(channel_q[v].head.route);
     end
   end
 
-  // table port, the lookahead always wins
-  always_comb begin
-    reread_issue = 1'b0;
-    reread_vc = '0;
-    for (int v = NumVcs - 1; v >= 0; v--) begin
-      if (channel_q[v].state == ChanReroute) begin
-        reread_issue = !reread_q;
-        reread_vc = VcWidth'(v);
-      end
-    end
+  agr_deadlock_detector u_deadlock_detector (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timeout_i     (cfg_i.blocked_timeout),
+      .window_i      (window_i),
+      .table_active_i(table_active),
+      .blocked_i     (blocked),
+      .granted_i     (grant_onehot),
+      .enter_o       (enter_escape),
+      .drain_o       (timeout_drain)
+  );
 
-    table_read_o = lookahead_i;
-    if (!lookahead_i.valid) begin
-      table_read_o.valid = reread_issue;
-      table_read_o.index = channel_q[reread_vc].head.dst;
-    end
-  end
+  // in a static window every packet older than the pending epoch is drained where its head is
+  assign static_window = window_i.open && window_i.protocol == ProtocolStatic;
 
   // grant decode
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       grant_onehot[v] = grant_i.valid && grant_i.vc == VcWidth'(v);
-      pop[v] = grant_onehot[v] && channel_q[v].nonempty;
-      synthetic[v] = grant_onehot[v] && !channel_q[v].nonempty;
     end
   end
 
@@ -295,12 +274,11 @@ module agr_input_unit
   // write side per channel
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      push[v]   = write_valid && write_vc == VcWidth'(v);
+      push[v] = write_valid && write_vc == VcWidth'(v);
       open_d[v] = push[v] ? !write_tail : open_q[v];
-      cut_d[v]  = cut_q[v] && !cut_log[v];
-      if (link_down_i && open_d[v]) begin
+      cut_start[v] = link_down_i && open_d[v];
+      if (cut_start[v]) begin
         open_d[v] = 1'b0;
-        cut_d[v]  = 1'b1;
       end
     end
   end
@@ -409,6 +387,8 @@ module agr_input_unit
           outcome.head = channel_q[v].head;
           outcome.out_port = channel_q[v].out_port;
           outcome.out_vc = channel_q[v].out_vc;
+          outcome.old_table = channel_q[v].old_table;
+          outcome.entering = channel_q[v].entering;
           packet_done = 1'b0;
 
           unique case (channel_q[v].state)
@@ -433,13 +413,30 @@ module agr_input_unit
                 outcome.head.route.drain = 1'b1;
                 outcome.head.route.esc_valid = 1'b0;
                 outcome.head.stale = 1'b0;
+              end else if (enter_escape[v]) begin
+                // a route read before the last swap has an old escape port, so it is read again
+                outcome.entering = 1'b1;
+                if (channel_q[v].old_table || swap) begin
+                  outcome.state = ChanReroute;
+                end else begin
+                  outcome.head.route.escape = 1'b1;
+                end
+              end else if (timeout_drain[v]) begin
+                outcome.head.route.drain = 1'b1;
+                outcome.head.route.esc_valid = 1'b0;
+                outcome.head.window_drain = 1'b1;
+              end else if (swap) begin
+                outcome.old_table = 1'b1;
               end
             end
             ChanReroute: begin
-              if (compute_reroute && reread_vc_q == VcWidth'(v)) begin
+              if (reread_q && reread_vc_q == VcWidth'(v)) begin
                 outcome.head = computed_info;
-                outcome.state = (swap && escape_hop(computed_info.route)) ? ChanReroute :
-                    ChanRouted;
+                if (channel_q[v].entering && adaptive_hop(computed_info.route)) begin
+                  outcome.head.route.escape = 1'b1;
+                end
+                outcome.old_table = swap;
+                outcome.state = (swap && escape_hop(outcome.head.route)) ? ChanReroute : ChanRouted;
               end
             end
             ChanActive: begin
@@ -452,13 +449,25 @@ module agr_input_unit
 
           // the next packet's head reaches the front
           if (packet_done) begin
+            outcome.entering = 1'b0;
+            outcome.old_table = front_reroute && !front_route.unrouted;
             if (front_head) begin
               outcome.head = front_route;
-              outcome.state = (front_reroute && escape_hop(front_route.route)) ? ChanReroute :
-                  ChanRouted;
+              outcome.state = (front_route.unrouted ||
+                  (front_reroute && escape_hop(front_route.route))) ? ChanReroute : ChanRouted;
             end else begin
               outcome.state = ChanIdle;
             end
+          end
+
+          // static window
+          if (v != int'(VcControl) && outcome.state == ChanRouted && static_window &&
+              !(outcome.head.route.eject || outcome.head.route.drain ||
+                outcome.head.route.discard) &&
+              outcome.head.route.epoch != window_i.pending[EpochWidth-1:0]) begin
+            outcome.head.route.drain = 1'b1;
+            outcome.head.route.esc_valid = 1'b0;
+            outcome.head.window_drain = 1'b1;
           end
 
           // worms still open when the link goes down get a poisoned tail
@@ -488,6 +497,7 @@ module agr_input_unit
           outcome.request.head = outcome.state == ChanRouted;
           outcome.request.tail = !outcome.nonempty || outcome.front_tail;
           outcome.request.held = outcome.state == ChanActive;
+          outcome.request.esc_entry = outcome.state == ChanRouted && outcome.entering;
           next_case[g][w][v] = outcome;
         end
       end
@@ -509,23 +519,13 @@ module agr_input_unit
     if (!rst_ni) begin
       channel_q <= '0;
       open_q <= '0;
-      cut_q <= '0;
-      header_q <= '0;
       fetch_q <= 1'b0;
       fetch_vc_q <= '0;
-      reread_q <= 1'b0;
-      reread_vc_q <= '0;
     end else begin
       channel_q <= channel_d;
       open_q <= open_d;
-      cut_q <= cut_d;
-      if (write_valid && write_head) begin
-        header_q[write_vc] <= arrival_word;
-      end
       fetch_q <= fetch_d;
       fetch_vc_q <= fetch_vc_d;
-      reread_q <= reread_issue && !lookahead_i.valid;
-      reread_vc_q <= reread_vc;
     end
   end
 
@@ -563,91 +563,47 @@ module agr_input_unit
       .release_o      (releasing)
   );
 
-  // departure record for cycle 3
+  // departure, header rewrite, credit return and the event log
+  logic [NumVcs-1:0] routed;
+  agr_route_t [NumVcs-1:0] head_routes;
+  logic [NumVcs-1:0] head_stale;
+  logic [NumVcs-1:0] head_window_drain;
+
   always_comb begin
-    departure_d = '0;
-    departure_d.valid = grant_i.valid;
-    departure_d.synthetic = |synthetic;
-    departure_d.vc = grant_i.vc;
-    departure_d.out_port = grant_i.out_port;
-    departure_d.out_vc = grant_i.out_vc;
-    departure_d.nonminimal = grant_i.nonminimal;
-    departure_d.phase_down = grant_i.phase_down;
     for (int v = 0; v < NumVcs; v++) begin
-      if (grant_onehot[v] && channel_q[v].state == ChanRouted) begin
-        departure_d.rewrite = v != int'(VcControl) && grant_i.out_port < PortWidth'(NumTorusPorts);
-        departure_d.epoch = channel_q[v].head.route.epoch;
-        // the allocator also drains an escape head whose port went down in this cycle
-        departure_d.drained = grant_i.out_port == PortService && !channel_q[v].head.route.discard;
-        departure_d.discarded = channel_q[v].head.route.discard;
-        departure_d.stale = channel_q[v].head.stale;
-      end
+      routed[v] = channel_q[v].state == ChanRouted;
+      head_routes[v] = channel_q[v].head.route;
+      head_stale[v] = channel_q[v].head.stale;
+      head_window_drain[v] = channel_q[v].head.window_drain;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      departure_q <= '0;
-    end else begin
-      departure_q <= departure_d;
-    end
-  end
+  agr_input_depart #(
+      .Port      (Port),
+      .CountWidth(CountWidth)
+  ) u_depart (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_i       (grant_i),
+      .routed_i      (routed),
+      .nonempty_i    (nonempty),
+      .route_i       (head_routes),
+      .stale_i       (head_stale),
+      .window_drain_i(head_window_drain),
+      .read_poison_i (read_slot.poison),
+      .read_ftype_i  (read_slot.ftype),
+      .read_data_i   (read_slot.data),
+      .head_write_i  (write_valid && write_head),
+      .write_vc_i    (write_vc),
+      .arrival_word_i(arrival_word),
+      .cut_start_i   (cut_start),
+      .consumed_i    (consumed),
+      .xbar_o        (xbar_o),
+      .rx_freed_o    (rx_freed_o),
+      .event_o       (event_o),
+      .count_o       (count_o)
+  );
 
-  // header rewrite
-  assign departure_word = read_slot.data[RouteWordWidth-1:0];
-
-  always_comb begin
-    out_word = departure_word;
-    if (departure_q.nonminimal && out_word.misroute != '1) begin
-      out_word.misroute = out_word.misroute + 1'b1;
-    end
-    if (departure_q.out_vc == VcEscape) begin
-      out_word.escape = 1'b1;
-    end
-    out_word.phase_down = out_word.phase_down || departure_q.phase_down;
-    out_word.epoch = departure_q.epoch;
-  end
-
-  always_comb begin
-    xbar_o = '0;
-    xbar_o.valid = departure_q.valid;
-    xbar_o.out_port = departure_q.out_port;
-    xbar_o.flit.vc = departure_q.out_vc;
-    if (departure_q.synthetic) begin
-      xbar_o.flit.ftype  = FlitTail;
-      xbar_o.flit.poison = 1'b1;
-    end else begin
-      xbar_o.flit.data = read_slot.data;
-      if (departure_q.rewrite) begin
-        xbar_o.flit.data[RouteWordWidth-1:0] = out_word;
-      end
-      if (departure_q.valid) begin
-        xbar_o.flit.ftype  = read_slot.ftype;
-        xbar_o.flit.poison = read_slot.poison;
-      end
-    end
-  end
-
-  // credit return, two frees of channel 0 in one cycle are spread out
-  always_comb begin
-    logic [CountWidth-1:0] control_total;
-    freed_d = pop;
-    control_total = control_free_q + CountWidth'(pop[VcControl]) + CountWidth'(consumed);
-    freed_d[VcControl] = control_total != '0;
-    control_free_d = control_total - CountWidth'(freed_d[VcControl]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freed_q <= '0;
-      control_free_q <= '0;
-    end else begin
-      freed_q <= freed_d;
-      control_free_q <= control_free_d;
-    end
-  end
-
-  assign rx_freed_o = freed_q;
   always_comb begin
     poisoned = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
@@ -665,52 +621,10 @@ module agr_input_unit
       alloc_req_o[v].head = channel_q[v].request.head;
       alloc_req_o[v].tail = channel_q[v].request.tail;
       alloc_req_o[v].held = channel_q[v].request.held;
+      alloc_req_o[v].esc_entry = channel_q[v].request.esc_entry;
       alloc_req_o[v].route = channel_q[v].head.route;
       alloc_req_o[v].out_port = channel_q[v].out_port;
       alloc_req_o[v].out_vc = channel_q[v].out_vc;
-    end
-  end
-
-  // event log and counters, departures first
-  always_comb begin
-    cut_log = '0;
-    if (!(departure_q.valid && (departure_q.drained || departure_q.discarded))) begin
-      for (int v = NumVcs - 1; v >= 0; v--) begin
-        if (cut_q[v]) begin
-          cut_log = NumVcs'(1) << v;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
-      count_o <= '0;
-    end else begin
-      event_o <= '0;
-      count_o <= '0;
-      if (departure_q.valid && (departure_q.drained || departure_q.discarded)) begin
-        event_o.valid <= 1'b1;
-        event_o.kind <= departure_q.discarded ? EventUnreachable : EventDrain;
-        event_o.port <= PortWidth'(Port);
-        event_o.epoch <= agr_epoch_t'(departure_word.epoch);
-        event_o.info <= {3'b000, departure_q.stale, departure_q.vc};
-        event_o.header <= departure_word;
-        count_o[NodeCountUnreachable] <= departure_q.discarded;
-        count_o[NodeCountDrained] <= departure_q.drained;
-      end else begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (cut_log[v]) begin
-            event_o.valid  <= 1'b1;
-            event_o.kind   <= EventCut;
-            event_o.port   <= PortWidth'(Port);
-            event_o.epoch  <= agr_epoch_t'(header_q[v].epoch);
-            event_o.info   <= 7'(v);
-            event_o.header <= header_q[v];
-          end
-        end
-      end
     end
   end
 
@@ -730,17 +644,9 @@ module agr_input_unit
                    grant_i.new_channel == (channel_q[grant_i.vc].state == ChanRouted))
   else $error("agr_input_unit: new_channel does not match the channel state");
 
-  assert property (compute_arrival |-> $past(lookahead_i.valid))
-  else $error("agr_input_unit: head arrived without a lookahead read");
-
-  assert property (reread_q |-> !compute_arrival)
-  else $error("agr_input_unit: reread result met an arriving head");
 
   assert property (write_valid && write_vc != VcControl |-> write_head == !open_q[write_vc])
   else $error("agr_input_unit: head inside a worm or body outside one");
-
-  assert property (computed_unreachable == computed_route.discard)
-  else $error("agr_input_unit: discard without an unreachable destination");
 
   assert property (rx_control |-> rx_flit_i.ftype == FlitHeadTail)
   else $error("agr_input_unit: control flit is not a single-flit packet");
@@ -785,6 +691,16 @@ module agr_input_unit
     assert property (channel.request.valid |->
                      channel.request.tail == (channel.count == '0 || channel.front_tail))
     else $error("agr_input_unit: registered tail flag disagrees with the queue");
+
+    assert property (channel.request.esc_entry |-> channel.head.route.escape ||
+                     channel.head.route.drain || channel.head.route.discard)
+    else $error("agr_input_unit: escape entry without the escape route");
+
+    assert property (reread_q && reread_vc_q == VcWidth'(v) |-> channel.state == ChanReroute)
+    else $error("agr_input_unit: table read for a channel that did not wait for one");
+
+    assert property (channel.state == ChanRouted |-> !channel.head.unrouted)
+    else $error("agr_input_unit: unrouted head offered to the allocator");
   end
 `endif
 

@@ -55,11 +55,10 @@ module agr_route_compute
   logic                                 own_bank;
   logic                                 older_epoch;
 
-  // routing does not check the parity bit
-  /* verilator lint_off UNUSEDSIGNAL */
   agr_table_entry_t                     entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 entry_bank;
+  logic                                 bad_parity;
+  logic                                 reachable;
   logic                                 use_down;
   logic             [    PortWidth-1:0] escape_port;
   logic                                 escape_down;
@@ -101,6 +100,11 @@ module agr_route_compute
   assign entry_bank = (word_i.escape && own_epoch) ? own_bank : active_bank;
   assign entry = entry_i[entry_bank];
 
+  // an entry with bad parity counts as unreachable, so the packet is discarded and logged
+  assign bad_parity = table_valid && !eject && (!word_i.escape || own_epoch || older_epoch) &&
+      entry.parity != entry_parity(entry);
+  assign reachable = entry.reachable && !bad_parity;
+
   assign use_down = word_i.escape && word_i.phase_down;
   assign escape_port = use_down ? entry.down_port : entry.up_port;
   // ports 6 and 7 never come from a good table, they read as down and are drained
@@ -126,7 +130,7 @@ module agr_route_compute
         route_o.epoch = active_epoch;
         route_o.esc_port = entry.up_port;
         route_o.esc_down = escape_down;
-        if (entry.reachable) begin
+        if (reachable) begin
           route_o.esc_valid = 1'b1;
         end else begin
           route_o.min_ports = '0;
@@ -136,7 +140,7 @@ module agr_route_compute
         end
       end
     end else if (own_epoch) begin
-      if (!entry.reachable) begin
+      if (!reachable) begin
         route_o.discard = 1'b1;
         unreachable_o   = 1'b1;
       end else if (use_down && !entry.down_valid) begin
@@ -151,10 +155,10 @@ module agr_route_compute
       end
     end else if (older_epoch) begin
       // the packet is drained before it adopts the active table, then checked under it
-      if (entry.drain || (use_down && !entry.down_valid)) begin
+      if (!bad_parity && (entry.drain || (use_down && !entry.down_valid))) begin
         route_o.drain = 1'b1;
         stale_o = 1'b1;
-      end else if (!entry.reachable) begin
+      end else if (!reachable) begin
         route_o.discard = 1'b1;
         unreachable_o   = 1'b1;
       end else if (!escape_port_live) begin

@@ -49,6 +49,7 @@ module agr_router
   logic [NumTorusPorts-1:0] retrain;
   agr_link_status_t [NumTorusPorts-1:0] link_status;
   logic [NumTorusPorts-1:0] live_ports;
+  logic [NumTorusPorts-1:0] link_up;
 
   // the fault declarations go to the reconfiguration controller, which is not built yet
   // verilator lint_off UNUSEDSIGNAL
@@ -57,6 +58,7 @@ module agr_router
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_live
     localparam int unsigned Dim = p / 2;
+    assign link_up[p] = link_status[p].up;
     assign live_ports[p] = link_status[p].up && cfg.link_enable[p] &&
         cfg.dim_last[CoordWidth*Dim+:CoordWidth] != '0;
   end
@@ -105,6 +107,7 @@ module agr_router
   agr_flit_t eject_flit;
   logic eject_credit;
   logic drain_valid;
+  logic drain_credit;
 
   // grant 7 belongs to the reconfiguration controller and the drain channel carries no data yet
   // verilator lint_off UNUSEDSIGNAL
@@ -183,6 +186,7 @@ module agr_router
         .table_read_o   (table_read[p]),
         .table_entry_i  (table_entry[p]),
         .table_state_i  (table_state),
+        .window_i       (window),
         .alloc_req_o    (alloc_req[p]),
         .grant_i        (grant[p]),
         .xbar_o         (xbar_in[p]),
@@ -245,6 +249,10 @@ module agr_router
   assign xbar_in[PortService] = '0;
   assign ring_req_o = '0;
 
+  // without the drain buffer a drained flit frees its slot as it leaves, and discarded flits on
+  // channel 1 never took one
+  assign drain_credit = drain_valid && drain_flit.vc == VcWidth'(VcControl);
+
   // drained and discarded packets are counted where they leave their input, so the
   // service port only counts their flits
   always_comb begin
@@ -279,6 +287,7 @@ module agr_router
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .live_ports_i   (live_ports),
+      .link_up_i      (link_up),
       .alloc_req_i    (alloc_req),
       .grant_o        (grant),
       .xbar_i         (xbar_in),
@@ -293,7 +302,7 @@ module agr_router
       .eject_credit_i (eject_credit),
       .drain_valid_o  (drain_valid),
       .drain_flit_o   (drain_flit),
-      .drain_credit_i (drain_valid)
+      .drain_credit_i (drain_credit)
   );
 
   // table manager

@@ -2,15 +2,17 @@ module agr_output_unit
   import agr_pkg::*;
 #(
     parameter agr_cfg_t Cfg = AgrDefaultCfg,
-    // eject and drain outputs have one channel and a plain credit counter
+    // eject and drain outputs have a plain credit counter on channel 0
     parameter bit Sink = 1'b0,
+    // the drain output also takes discarded packets on channel 1, which needs no credit
+    parameter bit DiscardChannel = 1'b0,
     parameter type flit_t = agr_flit_t,
     localparam int unsigned CreditWidth = $clog2(Cfg.BufDepth + 1)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     // link
-    input  logic                                    live_i,
+    input  logic                                    link_up_i,
     input  logic                                    tx_ready_i,
     input  logic  [     NumVcs-1:0]                 tx_store_ok_i,
     input  logic  [     NumVcs-1:0][FreedWidth-1:0] credit_return_i,
@@ -35,10 +37,11 @@ module agr_output_unit
   logic [NumVcs-1:0] sent_vc;
   logic [NumVcs-1:0] increment;
 
-  // flits sent while the port is down stay in the retry store and take no downstream slot
+  // flits sent while the link is down stay in the retry store and take no downstream slot, but
+  // a link that is up sends whatever the port's registers say, so its flits always count
   always_comb begin
     sent_vc   = NumVcs'((2 ** VcWidth)'(1) << send_vc_i);
-    increment = send_valid_i && live_i ? sent_vc : '0;
+    increment = send_valid_i && link_up_i ? sent_vc : '0;
   end
 
   if (!Sink) begin : g_torus
@@ -127,13 +130,13 @@ module agr_output_unit
         occupancy_q <= occupancy_d;
         free_q <= free_d;
         can_send_q <= can_send_d;
-        down_q <= !live_i;
+        down_q <= !link_up_i;
       end
     end
 
     assign avail_o   = free_q & tx_store_ok_i & can_send_q & {NumVcs{tx_ready_i}};
-    // a held packet on a down port goes into the retry store without downstream credit; the
-    // port state is taken a cycle late to keep it off the allocation path
+    // a held packet on a down link goes into the retry store without downstream credit; the
+    // link state is taken a cycle late to keep it off the allocation path
     assign send_ok_o = (can_send_q | {NumVcs{down_q}}) & {NumVcs{tx_ready_i}};
 
     // verilator lint_off UNUSED
@@ -160,28 +163,35 @@ module agr_output_unit
     localparam int unsigned SinkWidth = $clog2(Cfg.EjectDepth + 1);
 
     logic [SinkWidth-1:0] credit_q, credit_d, credit_pre;
-    logic free_q, free_d;
+    logic [1:0] free_q, free_d;
     logic can_send_q, can_send_d;
+    logic credit_send;
 
+    assign credit_send = send_valid_i && send_vc_i == VcControl;
     assign credit_pre = credit_q + SinkWidth'(sink_credit_i);
-    assign credit_d   = credit_pre - SinkWidth'(send_valid_i);
-    assign can_send_d = send_valid_i ? credit_pre > SinkWidth'(1) : credit_pre != '0;
+    assign credit_d = credit_pre - SinkWidth'(credit_send);
+    assign can_send_d = credit_send ? credit_pre > SinkWidth'(1) : credit_pre != '0;
 
     always_comb begin
       free_d = free_q;
-      if (send_valid_i) begin
-        if (send_tail_i) begin
-          free_d = 1'b1;
-        end else if (send_new_i) begin
-          free_d = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        if (send_valid_i && send_vc_i == VcWidth'(c)) begin
+          if (send_tail_i) begin
+            free_d[c] = 1'b1;
+          end else if (send_new_i) begin
+            free_d[c] = 1'b0;
+          end
         end
+      end
+      if (!DiscardChannel) begin
+        free_d[1] = 1'b1;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q <= SinkWidth'(Cfg.EjectDepth);
-        free_q <= 1'b1;
+        free_q <= '1;
         can_send_q <= Cfg.EjectDepth != 0;
       end else begin
         credit_q <= credit_d;
@@ -190,22 +200,31 @@ module agr_output_unit
       end
     end
 
-    assign avail_o = NumVcs'({free_q && can_send_q});
-    assign send_ok_o = NumVcs'(can_send_q);
+    always_comb begin
+      avail_o = '0;
+      send_ok_o = '0;
+      avail_o[VcControl] = free_q[0] && can_send_q;
+      send_ok_o[VcControl] = can_send_q;
+      avail_o[VcEscape] = DiscardChannel && free_q[1];
+      send_ok_o[VcEscape] = DiscardChannel;
+    end
+
     assign free_credits_o = '0;
 
     // verilator lint_off UNUSED
     // a sink has no link behind it
     logic unused_link;
-    assign unused_link = live_i ^ tx_ready_i ^ (^tx_store_ok_i) ^ (^credit_return_i)
+    assign unused_link = link_up_i ^ tx_ready_i ^ (^tx_store_ok_i) ^ (^credit_return_i)
         ^ credit_reset_i ^ (^increment) ^ (^sent_vc);
     // verilator lint_on UNUSED
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> can_send_q);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> send_vc_i == '0);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i && send_new_i |-> free_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_send |-> can_send_q);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send_valid_i && !send_new_i |-> !free_q);
+        send_valid_i |-> send_vc_i == VcControl || DiscardChannel && send_vc_i == VcEscape);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && send_new_i |-> free_q[send_vc_i[0]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && !send_new_i |-> !free_q[send_vc_i[0]]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= SinkWidth'(Cfg.EjectDepth));
   end
 
