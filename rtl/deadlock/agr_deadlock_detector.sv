@@ -69,6 +69,7 @@ module agr_deadlock_detector
     end
   end
 
+  // assertions
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
