@@ -34,7 +34,7 @@ First review
        destination, or was drained there.
      - high
      - The blocked timer runs only while the head is routed to torus ports.
-     - No test yet. The blocked timer belongs to the deadlock detector, which is not built.
+     - ``agr_tb_single eject_backpressure`` (torus inputs). The injection input's timer is not covered here.
    * - A3
      - Misroute limit 0 and the only minimal link of the source down. The
        injected head had no candidate, no timer and no escape port, and blocked
@@ -74,7 +74,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - No test yet. Escape entry is not built.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows need the controller, which is not built.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -104,7 +104,7 @@ First review
        body flit at the same input, so escape entry took 5 cycles or more.
      - medium
      - Escape-entry requests are not speculative and rank just below control.
-     - No test yet. Escape entry is not built.
+     - ``agr_tb_single escape_entry`` at time-outs 32 and 64, with escape packets streaming through the same inputs.
    * - A12
      - Drain writes and spill reads on one-port banks of the same parity
        collided every cycle. Writes won, so the spill starved.
@@ -152,7 +152,7 @@ Second review
      - medium
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
-     - Built in the switch allocator. No top-level test until escape entries exist (the deadlock detector is not built).
+     - ``agr_tb_single escape_turn_entry`` (entries from the timer) and ``escape_turn``.
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed
@@ -171,3 +171,40 @@ Second review
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
      - Rule in the interface specification, ``make model`` (flood model). The controller is not built.
+
+Third review
+------------
+
+The reconfiguration, recovery and drain plan was read once more before those
+units were built. The rows below are the cases of that reading whose fix is
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C2
+     - An adaptive head times out in the cycle of a commit. Its escape port
+       must be read from the new bank, but back-to-back arriving heads hold the
+       input's one-port table, so escape entry waits without bound or an
+       arriving head loses its read.
+     - high
+     - A table read of a buffered head takes the port ahead of the lookahead,
+       and the arriving head whose read lost is stored unrouted and read when
+       it reaches the front of its channel. The 4-cycle escape-entry bound
+       holds at a commit.
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input).
+   * - C3
+     - Drain buffer and ring full. A packet routed to output 7 as unreachable
+       waits for drain credit, while the only way to free drain space is
+       reinjection through the same input, and the node hangs.
+     - high
+     - Output 7 carries drained packets on channel 0 against drain credit and
+       discarded packets on channel 1, which needs no credit. The injection
+       input never sends a packet to output 7 for draining.
+     - Partly. ``agr_tb_single parity`` discards on channel 1. The full-buffer case needs the drain unit and the injection input, which are not built.

@@ -691,8 +691,12 @@ epoch, and the conditions of each row are checked in the order given.
 
 An escape packet whose next port is not live is drained, both when it is
 routed and later while its head waits at the front of its channel. A table
-entry that names port 6 or 7 counts as a port that is not live. Routing does
-not check the parity bit of an entry.
+entry that names port 6 or 7 counts as a port that is not live.
+
+Every routing read checks the parity of the entry it uses. An entry whose
+``PARITY`` bit does not make the entry's parity even counts as unreachable, so
+the packet is discarded on output 7 and logged as ``UNREACHABLE``, whatever
+its reachable, drain and port fields say.
 
 When the active bank changes, every escape head at the input that holds no
 output channel is routed again under the new table state before it is offered
@@ -700,6 +704,14 @@ to the allocator, including heads queued behind other packets. The new routing
 uses the epoch the head would have carried out (its own, or the active epoch
 it was restamped to), with the same destination and phase. Adaptive heads, and
 heads already routed to eject, drain or discard, keep their route.
+
+Each input has one table port. A head already in the buffer that needs a
+table read (an escape head after a swap, or a head entering escape) takes the
+port ahead of the lookahead of an arriving head, lower channel first. The
+arriving head whose read lost the port is written into the buffer unrouted,
+and it is routed by a read of its own once it is at the front of its channel.
+Such reads also go ahead of the lookahead but after the reads of the first
+kind. At zero load no head is deferred.
 
 Header rewrite
 ~~~~~~~~~~~~~~
@@ -780,8 +792,12 @@ Output channels
      - ejected packets
      - from head to tail
    * - 7
-     - one
-     - drained and discarded packets
+     - 0
+     - drained packets
+     - from head to tail
+   * - 7
+     - 1
+     - discarded packets (unreachable, including bad table parity)
      - from head to tail
 
 An output channel is free, or held by one packet from the cycle its head is
@@ -792,14 +808,19 @@ live, the retry store admits the packet, the send rule allows a flit on the
 channel and the transmitter takes new flits. Such a channel is called
 available. A body flit of a packet that holds a channel needs only the send
 rule and the transmitter, and is sent even when the port is no longer live. A
-flit sent on a port that is not live takes no downstream slot, because the
-transmitter keeps it in the retry store, and from the cycle after the port
-stops being live its flits no longer need the send rule. A worm cut at a full
-downstream buffer therefore still drains from its input.
+flit sent while the port's link is down takes no downstream slot, because the
+transmitter keeps it in the retry store, and from the cycle after the link
+leaves the up state its flits no longer need the send rule. A worm cut at a
+full downstream buffer therefore still drains from its input. A port that
+stops being live while its link stays up (its ``LINK_ENABLE`` bit cleared, or
+its dimension set to size 1) still puts flits on the wire, so they keep the
+send rule and count against the far buffer.
 
-Outputs 6 and 7 each start with 32 credits after reset. A flit sent uses one,
-and a freed slot returns one for the next cycle. A new packet needs the channel
-free and a credit, and a body flit needs a credit.
+Output 6 and channel 0 of output 7 each start with 32 credits after reset. A
+flit sent uses one, and a freed slot returns one for the next cycle. A new
+packet needs the channel free and a credit, and a body flit needs a credit.
+Channel 1 of output 7 has no credit, so a new discarded packet needs only the
+channel free, and a full drain buffer never holds a discard back.
 
 Choice of output
 ~~~~~~~~~~~~~~~~
@@ -809,7 +830,8 @@ The output of a head is chosen from its route in this order.
 #. A control flit goes on channel 0 to every live port it names, in one cycle,
    and only when channel 0 is available on all of them at once. A control flit
    none of whose ports is live is removed without being sent.
-#. A packet routed to drain or discard goes to output 7.
+#. A packet routed to drain goes to output 7 on channel 0, and a packet
+   routed to discard goes to output 7 on channel 1.
 #. A packet routed to eject goes to output 6.
 #. An escape packet, or a packet entering escape, goes to its escape port on
    channel 1. When that port is missing or not live, the packet is drained on
@@ -986,7 +1008,8 @@ The 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``) belongs to the drain
 unit, which is not built in this release. Every signal of ``ring_req_o`` is
 held at zero, so it issues no request and accepts no response, and
 ``ring_rsp_i`` is ignored. Packets sent to output 7 are discarded as they
-leave the crossbar, and output 7 returns their credit at once. The ring
+leave the crossbar, and channel 0 of output 7 returns the credit of every
+flit at once. The ring
 registers are kept for software but have no effect, and both ring pointers read
 zero.
 
@@ -1281,9 +1304,8 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
-``THROTTLE`` are read by units that are not built in this release and have no
-effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``PROTOCOL``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and ``THROTTLE`` are
+read by units that are not built in this release and have no effect. ``PROTOCOL`` is to be taken at the opening of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1704,7 +1726,9 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - arrival port, 6 for injection
      - header epoch
      - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
-       clear when the escape port was down
+       clear when the escape port was down, bit 4 set when drained by the
+       window protocol (a time-out in a static or ud-sel/fa-sel window, or
+       the static epoch rule)
      - routing word as received
    * - 7
      - ``CUT``
@@ -1920,8 +1944,12 @@ next chapter.
    * - commit in the cycle an escape head is granted an output channel
      - the head keeps its route
    * - commit in the cycle a blocked timer expires
-     - both are taken, and the head enters escape under the new table (once
-       the deadlock detector is built)
+     - both are taken, and the head's entry is read again under the new table
+       before it is offered, within the bound of `Escape entry`_
+   * - table read of a buffered head and the lookahead of an arriving head in
+       one cycle
+     - the buffered head reads, and the arriving head is stored unrouted and
+       read when it reaches the front of its channel
 
 .. list-table:: Registers and event log
    :header-rows: 1
@@ -1945,10 +1973,11 @@ Reconfiguration (not implemented in this release)
 -------------------------------------------------
 
 The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the deadlock detector, the recovery of a failed
+reconfiguration controller, the recovery of a failed
 link's retry store, the drain buffer, the token-bucket throttle and the
-reinjection of drained packets are absent. Input 7 never requests, no escape
-entry is made, new injection is never gated and the ``reinjected`` bit of a new
+reinjection of drained packets are absent, and no window ever opens. The
+blocked timers and escape entry outside a window are built. Input 7 never
+requests, new injection is never gated and the ``reinjected`` bit of a new
 packet is zero.
 
 Control packets
@@ -2019,25 +2048,59 @@ pending epoch.
      - drained
      - as ud-sel
 
-In static mode every user packet whose epoch is older than the pending one is
-drained where its head is, including heads already waiting in allocation when
-the window opens. Reinjection of drained packets waits for commit in every
-protocol.
+The torus inputs take the window from the reconfiguration controller as its
+open flag, the protocol latched when it opened and the pending epoch number. A
+head whose blocked timer expires while the window is open is drained in a
+static or ud-sel/fa-sel window. In a ud-sel or ud-sel/throttle window it keeps
+bidding for its adaptive ports with the timer expired, and it enters escape in
+the first cycle after the window closes unless it was granted an adaptive
+channel first.
+
+In a static window every head at the front of a torus input channel that is
+routed neither to eject nor to output 7 is drained when its epoch differs from
+the low 2 bits of the pending epoch. The epoch of an adaptive head is that of
+the table it was routed with, and the epoch of an escape head is its own or
+the restamped one. A packet's epoch lies within one of the active epoch and
+the pending epoch is at most two ahead of it, so every epoch other than the
+pending one is older. The rule reaches heads that were already waiting in
+allocation when the window opened, and heads that become the front later, but
+not packets that already hold an output channel. Every packet drained by the
+window is logged as ``DRAIN`` with bit 4 of ``INFO`` set.
+
+An escape packet whose next port is not live is drained in every protocol, as
+in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
+in every protocol.
 
 Escape entry
 ~~~~~~~~~~~~
 
-Every adaptive channel of a torus input and of the injection input has a
-blocked timer. It counts the cycles in which its head is routed to torus ports
-and gets no output channel, and clears when the packet advances. Heads routed
-to eject, drain or discard never time out, and escape packets have no timer.
-When the timer reaches ``BLOCKED_TIMEOUT`` outside a window, the packet enters
-escape. Its request changes to channel 1 of the active table's escape port,
-its ``escape`` bit is set and its epoch becomes the active epoch, and an entry
-read under an older epoch is read again first. The request is not speculative
-and ranks in class 3. The head must cross the crossbar within 4 cycles of the
-later of the time-out and channel 1 of that port being free with a credit.
-Inside a window the protocol table above decides instead.
+Every adaptive channel (2 to 4) of a torus input has a blocked timer. It
+counts the cycles in which the head at the front of the channel is routed to
+torus ports as an adaptive packet and is not granted, and it clears when the
+head is granted. Heads routed to eject, drain or discard never time out, and
+escape packets have no timer. A head times out in the cycle in which its count
+reaches ``BLOCKED_TIMEOUT`` (a value of 0 acts as 1). A head that is first
+offered to allocation in cycle c and never granted bids as an escape entry from
+cycle c + ``BLOCKED_TIMEOUT``. A head that arrives at an empty channel is first
+offered two cycles after it was on ``phy_rx_i``. The injection input keeps a
+timer of its own by the same rules.
+
+When a head times out outside a window and a table is active, the packet
+enters escape. Its request changes to channel 1 of the escape port, which is
+the ``UP_PORT`` of its destination in the active table, and its hop takes the
+active epoch and sets ``escape`` (and ``phase_down`` when that channel is a
+down channel). A head whose route was read before the last swap, including a
+swap in the cycle it times out, is read again under the active table before it
+bids, using the table port ahead of arriving heads as in `Escape hops and
+epochs`_. An entry that is unreachable discards the packet, and an escape port
+that is not live drains it. An escape entry is not speculative, ranks in class
+3 and takes its turn on channel 1 as in `Escape channel turns`_. Once entered,
+the packet stays on channel 1 at this node and every later one.
+
+The head crosses the crossbar within 4 cycles of the later of its time-out and
+channel 1 of its escape port being available, also when the table swaps in the
+cycle it times out while heads arrive back to back on its input. Inside a
+window the protocols above decide instead.
 
 Notices and declaration
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -413,6 +413,9 @@ module agr_tb_single;
       free_from--;
     if (!escape_avail[port][grant-probe_start])
       fail($sformatf("packet %0d crossed onto port %0d with channel 1 unavailable", id, port));
+    if (grant < timed_out)
+      fail($sformatf("packet %0d entered escape %0d cycles before its time-out", id,
+                     timed_out - grant));
     return int'(probe_cross[crossing].cycle - (timed_out > free_from ? timed_out : free_from));
   endfunction
 
@@ -507,6 +510,8 @@ module agr_tb_single;
   task automatic test_all_ports();
     int unsigned vc;
     int unsigned dst;
+    // held far buffers must spread heads over the adaptive channels, not time them out
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
     for (int round = 0; round < 3; round++) begin
       for (int q = 0; q < NumTorusPorts; q++) begin
         for (int p = 0; p < NumTorusPorts; p++) begin
@@ -1314,6 +1319,8 @@ module agr_tb_single;
     int unsigned in_count;
     int latency;
     int worst;
+    int unsigned stream_dst[NumTorusPorts];
+    int unsigned decision;
     agr_tb_packet fillers[$];
     agr_tb_packet packet;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
@@ -1323,6 +1330,15 @@ module agr_tb_single;
     for (int p = 0; p < NumTorusPorts && in_count < 3; p++)
       if (p != blocked && p != escape) inputs[in_count++] = p;
     $display("blocked port %0d, escape port %0d, time-out %0d", blocked, escape, timeout);
+
+    // escape packets that stream through every input while its heads time out
+    foreach (stream_dst[q]) stream_dst[q] = here_id;
+    for (int d = 0; d < 4096; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0 || decision[2:0] == blocked) continue;
+      foreach (stream_dst[q]) if (stream_dst[q] == here_id && decision[2:0] != q) stream_dst[q] = d;
+    end
 
     start_probes();
     for (int round = 0; round < Rounds; round++) begin
@@ -1336,7 +1352,12 @@ module agr_tb_single;
           tracked.push_back(packet.id);
         end
       end
-      cycles(timeout + 150 + 9 * tracked.size() / (round + 1));
+      cycles(timeout - 8);
+      for (int q = 0; q < NumTorusPorts; q++)
+        if (q != blocked && stream_dst[q] != here_id)
+          for (int i = 0; i < 3; i++)
+            void'(neighbour_packet(q, stream_dst[q], VcEscape, MaxPacketFlits, 0, 1'b1));
+      cycles(158 + 9 * tracked.size() / (round + 1));
       bfm[blocked].hold_buffer = 1'b0;
       wait_delivered();
     end
