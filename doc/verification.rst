@@ -75,7 +75,7 @@ CSR block                   2      drawn, all caught
 Injection                   2      drawn, all caught
 Ejection and drain          3      1 drawn and caught, 2 to be drawn with the
                                    drain buffer
-Deadlock detector           2      to be drawn when the unit is built
+Deadlock detector           2      drawn, all caught
 Reconfiguration controller  4      to be drawn when the unit is built
 ==========================  =====  ===========================================
 
