@@ -165,6 +165,8 @@ module agr_tb_single;
     word.phase_down = phase_down;
     word.epoch = EpochWidth'(active_epoch);
     packet.beats[0][RouteWordWidth-1:0] = word;
+    // a control flit of kind zero is taken and ignored by the controller
+    if (vc == VcControl) packet.beats[0][1:0] = ControlNone;
     for (int i = 0; i < packet.length; i++) begin
       flit.poison = 1'b0;
       flit.vc = VcWidth'(vc);
@@ -316,7 +318,8 @@ module agr_tb_single;
     while (bfm[port].received.size() != 0) begin
       flit = bfm[port].received.pop_front();
       vc   = flit.vc;
-      if (vc >= NumVcs) continue;
+      // control flits of the router's own controller carry no packet of the scoreboard
+      if (vc >= NumVcs || vc == VcControl) continue;
       if (flit.poison) begin
         open_frame[port][vc] = null;
         continue;
@@ -372,6 +375,13 @@ module agr_tb_single;
                                   agr_tb_packet::id_of(dut.xbar_in[i].flit.data)});
     end
   end
+
+  // heads of drained packets on channel 0 of output 7
+  int unsigned drained_ids[$];
+
+  always @(posedge clock_if.clk)
+    if (dut.drain_valid && dut.drain_flit.vc == VcControl && is_head(dut.drain_flit.ftype))
+      drained_ids.push_back(agr_tb_packet::id_of(dut.drain_flit.data));
 
   task automatic start_probes();
     for (int p = 0; p < NumTorusPorts; p++) escape_avail[p].delete();
@@ -1690,6 +1700,246 @@ module agr_tb_single;
     wait_delivered();
   endtask
 
+  // a new notice from a distant node leaves on every other live port 5 cycles after it was
+  // received, and is acknowledged on its arrival port
+  task automatic test_notice_forward();
+    localparam int unsigned InPort = PortXMinus;
+    agr_control_flit_t notice;
+    agr_control_flit_t ack;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    longint unsigned rx_cycle = 0;
+    cycles(100);
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    notice.last_seq = 8'h5a;
+    ack = notice;
+    ack.kind = ControlAck;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[InPort].push_packet(flits);
+    cycles(200);
+
+    foreach (monitor[InPort].rx_heads[i])
+    if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+      rx_cycle = monitor[InPort].rx_heads[i].cycle;
+    if (rx_cycle == 0) fail("notice never reached the router");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned copies = 0;
+      int unsigned acks = 0;
+      longint unsigned tx_cycle = 0;
+      foreach (monitor[p].tx_heads[i]) begin
+        if (monitor[p].tx_heads[i].vc != VcControl) continue;
+        if (monitor[p].tx_heads[i].data == notice) begin
+          copies++;
+          if (tx_cycle == 0) tx_cycle = monitor[p].tx_heads[i].cycle;
+        end
+        if (monitor[p].tx_heads[i].data == ack) acks++;
+      end
+      if (p == InPort) begin
+        if (copies != 0 || acks != 1)
+          fail($sformatf("arrival port sent %0d copies and %0d acknowledgments", copies, acks));
+      end else if (live_mask() & (1 << p)) begin
+        if (copies != 1 || acks != 0)
+          fail($sformatf("port %0d sent %0d copies and %0d acknowledgments", p, copies, acks));
+        else begin
+          $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
+          if (tx_cycle - rx_cycle != ZeroLoadTarget)
+            fail($sformatf("notice left port %0d %0d cycles after it arrived", p,
+                           tx_cycle - rx_cycle));
+        end
+      end
+    end
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
+  // window helpers: a notice of the next epoch from a distant node opens the window, and the
+  // commit of that epoch closes it
+  task automatic open_window(input agr_protocol_e protocol);
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    logic [31:0] window;
+    int unsigned waited;
+    host.apb.write(RegProtocol, 32'(protocol));
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % SizeX;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[PortXMinus].push_packet(flits);
+    waited = 0;
+    do begin
+      cycles(10);
+      host.apb.read(RegWindow, window);
+      if (++waited > 100) $fatal(1, "window did not open, WINDOW 0x%08h", window);
+    end while (!window[0]);
+  endtask
+
+  task automatic close_window();
+    bit accepted;
+    logic [31:0] window;
+    void'(agr_model_build(active_epoch + 1));
+    host.tables.load(active_epoch + 1);
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    host.apb.read(RegWindow, window);
+    if (window[0]) fail($sformatf("window still open after the commit, WINDOW 0x%08h", window));
+  endtask
+
+  // drained packets leave on channel 0 of output 7 and are excused from delivery; returns the
+  // ids drained since the last call, and checks that the log gave each a window-drain entry
+  task automatic excuse_drained(ref int unsigned by_window[$]);
+    agr_tb_event_t events[$];
+    int unsigned logged;
+    host.read_events(events);
+    logged = 0;
+    foreach (events[i]) if (events[i].kind == EventDrain && events[i].info[4]) logged++;
+    if (logged != drained_ids.size())
+      fail($sformatf("%0d window drain events for %0d drained packets", logged,
+                     drained_ids.size()));
+    foreach (drained_ids[i]) begin
+      if (records.exists(drained_ids[i]) && !scoreboard.is_finished(drained_ids[i]))
+        scoreboard.excuse(records[drained_ids[i]].packet, here_id);
+      by_window.push_back(drained_ids[i]);
+    end
+    drained_ids.delete();
+  endtask
+
+  function automatic bit listed(const ref int unsigned ids[$], input int unsigned id);
+    foreach (ids[i]) if (ids[i] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // heads blocked behind a full port time out inside a window: ud-sel keeps them waiting until
+  // the commit and then lets them enter escape, fa-sel drains them
+  task automatic test_window_timeout();
+    agr_protocol_e protocol;
+    string name;
+    agr_tb_packet fillers[$];
+    agr_tb_packet waiting[$];
+    agr_tb_event_t events[$];
+    int unsigned by_window[$];
+    int unsigned blocked;
+    int unsigned escape;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    if (!$value$plusargs("protocol=%s", name)) name = "ud-sel";
+    protocol = (name == "fa-sel") ? ProtocolFaSel : ProtocolUdSel;
+    find_escape_pair(blocked, escape);
+
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    block_port(blocked, VcAdaptive0, '{(blocked + 1) % 6, (blocked + 2) % 6, (blocked + 3) % 6},
+               fillers);
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    open_window(protocol);
+    host.read_events(events);
+    read_node_counter(NodeCountDrained, drained_before);
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (q != blocked)
+        waiting.push_back(neighbour_packet(q, neighbour(blocked), VcAdaptive2, 3, misroute_limit));
+    cycles(200);
+
+    foreach (waiting[i]) begin
+      if (escape_entries.exists(waiting[i].id))
+        fail($sformatf("%s entered escape inside the window", waiting[i].describe()));
+      if (head_sent(waiting[i].id))
+        fail($sformatf("%s left inside the window", waiting[i].describe()));
+    end
+    excuse_drained(by_window);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (protocol == ProtocolFaSel) begin
+      foreach (waiting[i])
+        if (!listed(by_window, waiting[i].id))
+          fail($sformatf("%s was not drained at its time-out", waiting[i].describe()));
+    end else if (drained_after != drained_before) begin
+      fail($sformatf("%0d packets drained in a ud-sel window", drained_after - drained_before));
+    end
+
+    // the escape port is the blocked one, so one entry at a time gets its channel 1
+    close_window();
+    cycles(20);
+    if (protocol == ProtocolUdSel) begin
+      bit any = 1'b0;
+      foreach (waiting[i]) any |= head_sent(waiting[i].id);
+      if (!any) fail("no timed-out head entered escape after the commit");
+    end
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered();
+    if (protocol == ProtocolUdSel)
+      foreach (waiting[i])
+        if (!escape_entries.exists(waiting[i].id))
+          fail($sformatf("%s left adaptively", waiting[i].describe()));
+  endtask
+
+  // a static window drains every packet older than the pending epoch where its head is, heads
+  // already waiting included, while packets that hold an output channel go on and packets for
+  // this node are ejected
+  task automatic test_window_static();
+    agr_tb_packet fillers[$];
+    agr_tb_packet waiting[$];
+    agr_tb_packet later[$];
+    agr_tb_packet local_packets[$];
+    int unsigned by_window[$];
+    int unsigned blocked;
+    int unsigned escape;
+    find_escape_pair(blocked, escape);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    block_port(blocked, VcAdaptive0, '{(blocked + 1) % 6, (blocked + 2) % 6, (blocked + 3) % 6},
+               fillers);
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (q != blocked)
+        waiting.push_back(neighbour_packet(q, neighbour(blocked), VcAdaptive2, 3, misroute_limit));
+    cycles(100);
+
+    open_window(ProtocolStatic);
+    for (int q = 0; q < NumTorusPorts; q++) begin
+      if (q == blocked) continue;
+      later.push_back(neighbour_packet(q, neighbour((q + 2) % 6 == blocked ? (q + 3) % 6 :
+                                                   (q + 2) % 6), VcAdaptive1, 2));
+      local_packets.push_back(neighbour_packet(q, here_id, VcAdaptive1, 2));
+    end
+    cycles(100);
+    excuse_drained(by_window);
+    foreach (waiting[i])
+      if (!listed(by_window, waiting[i].id))
+        fail($sformatf("waiting %s was not drained when the window opened",
+                       waiting[i].describe()));
+    foreach (later[i])
+      if (!listed(by_window, later[i].id))
+        fail($sformatf("%s arriving in the window was not drained", later[i].describe()));
+    foreach (local_packets[i])
+      if (!scoreboard.is_finished(local_packets[i].id))
+        fail($sformatf("%s for this node was not ejected", local_packets[i].describe()));
+    foreach (fillers[i])
+      if (head_sent(fillers[i].id) && listed(by_window, fillers[i].id))
+        fail($sformatf("%s was drained after its head left", fillers[i].describe()));
+
+    close_window();
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1714,6 +1964,9 @@ module agr_tb_single;
       "swap_on_timeout": test_swap_on_timeout();
       "parity": test_parity();
       "send_rule": test_send_rule();
+      "window_timeout": test_window_timeout();
+      "window_static": test_window_static();
+      "notice_forward": test_notice_forward();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
