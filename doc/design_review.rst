@@ -144,7 +144,7 @@ Second review
      - At the swap every escape head that holds no output channel is routed
        again under the new table, with its drain and restamp rules, before it
        can be granted one.
-     - ``agr_tb_single escape_swap``.
+     - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -198,7 +198,7 @@ built.
        and the arriving head whose read lost is stored unrouted and read when
        it reaches the front of its channel. The 4-cycle escape-entry bound
        holds at a commit.
-     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input).
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input) and ``escape_reread``.
    * - C3
      - Drain buffer and ring full. A packet routed to output 7 as unreachable
        waits for drain credit, while the only way to free drain space is

@@ -1972,13 +1972,11 @@ next chapter.
 Reconfiguration (not implemented in this release)
 -------------------------------------------------
 
-The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the recovery of a failed
-link's retry store, the drain buffer, the token-bucket throttle and the
-reinjection of drained packets are absent, and no window ever opens. The
-blocked timers and escape entry outside a window are built. Input 7 never
-requests, new injection is never gated and the ``reinjected`` bit of a new
-packet is zero.
+The reconfiguration controller, the blocked timers, escape entry and the
+window protocols at the torus inputs are built. In this release the recovery
+of a failed link's retry store, the drain buffer, the token-bucket throttle and
+the reinjection of drained packets are absent, new injection is never gated and
+the ``reinjected`` bit of a new packet is zero.
 
 Control packets
 ~~~~~~~~~~~~~~~

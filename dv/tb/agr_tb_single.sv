@@ -1940,6 +1940,92 @@ module agr_tb_single;
     wait_delivered();
   endtask
 
+  // an escape head waits for a full escape channel while single-flit packets arrive back to back
+  // on another channel of its input; at the commit its table read still takes the port at once.
+  // The bound counts clock edges from the swap cycle to the one that shows the head routed again,
+  // which is three cycles of work: the swap, the read and the route.
+  task automatic test_escape_reread();
+    localparam int unsigned InPort = PortZPlus;
+    localparam int unsigned ReadBound = 4;
+    localparam int unsigned NextEpoch = 1;
+    int unsigned blocked;
+    int unsigned target;
+    int unsigned decision;
+    int unsigned entry;
+    int unsigned deferred;
+    longint unsigned swap_cycle;
+    longint unsigned routed_cycle;
+    bit accepted;
+    agr_tb_packet head;
+    agr_tb_packet packet;
+    sent_record_t record;
+
+    for (int p = 0; p < NumTorusPorts; p++)
+      void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    void'(agr_model_build(NextEpoch));
+    target = 0;
+    for (int d = 0; d < 4096 && target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] != 0 || decision[2:0] == InPort || decision[3]) continue;
+      entry = agr_model_entry(NextEpoch, int'(here_id), d, int'(active_epoch));
+      if (!entry[8] && entry[7]) begin
+        target  = d;
+        blocked = decision[2:0];
+      end
+    end
+    if (target == 0) $fatal(1, "no escape destination kept by the next table");
+    host.tables.load(NextEpoch);
+
+    // escape packets fill the far buffer of the escape port, the last one keeps channel 1
+    bfm[blocked].hold_buffer = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      packet = neighbour_packet((InPort + 1 + i % 3) % NumTorusPorts == blocked ?
+                                (InPort + 4) % NumTorusPorts : (InPort + 1 + i % 3) % NumTorusPorts,
+                                target, VcEscape, MaxPacketFlits, 0, 1'b1);
+      record = records[packet.id];
+      record.escape_decision =
+          agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+      records[packet.id] = record;
+    end
+    cycles(300);
+    head = neighbour_packet(InPort, target, VcEscape, 2, 0, 1'b1);
+    cycles(50);
+    if (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1)
+      $fatal(1, "the escape head is not waiting at the front of its channel");
+
+    // a stream of single-flit packets for this node keeps the lookahead busy
+    for (int i = 0; i < 60; i++) void'(neighbour_packet(InPort, here_id, VcAdaptive1, 1));
+    cycles(20);
+    deferred = 0;
+    fork
+      begin
+        host.tables.commit(NextEpoch, accepted);
+        if (!accepted) $fatal(1, "commit of epoch %0d refused", NextEpoch);
+        active_epoch = NextEpoch;
+      end
+      begin
+        wait (dut.table_state.swap);
+        swap_cycle = current_cycle;
+        do begin
+          @(posedge clock_if.clk);
+          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+        end while (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1 ||
+                   current_cycle == swap_cycle + 1);
+        routed_cycle = current_cycle;
+      end
+    join
+    $display("MEASURED escape_reread_at_commit=%0d", routed_cycle - swap_cycle);
+    if (routed_cycle - swap_cycle > ReadBound)
+      fail($sformatf("escape head routed again %0d cycles after the swap, bound %0d",
+                     routed_cycle - swap_cycle, ReadBound));
+    if (deferred == 0) fail("no arriving head met the table read at the commit");
+
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered();
+    if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1966,6 +2052,7 @@ module agr_tb_single;
       "send_rule": test_send_rule();
       "window_timeout": test_window_timeout();
       "window_static": test_window_static();
+      "escape_reread": test_escape_reread();
       "notice_forward": test_notice_forward();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
