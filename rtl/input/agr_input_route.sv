@@ -29,6 +29,8 @@ module agr_input_route
 
   logic                    reread_q;
   logic [     VcWidth-1:0] reread_vc_q;
+  agr_route_word_t         reread_word_q;
+  agr_route_word_t         reread_word_d;
   logic                    reread_issue;
   logic [     VcWidth-1:0] reread_vc;
   logic                    compute_arrival;
@@ -43,17 +45,18 @@ module agr_input_route
   assign compute_arrival = data_head_i && !reread_q;
   assign deferred = data_head_i && reread_q;
 
+  // the routing word of a buffered head is registered with its read, to keep the channel select
+  // off the route compute path
   always_comb begin
-    compute_word = arrival_word_i;
-    if (reread_q) begin
-      compute_word = '0;
-      compute_word.dst = heads_i[reread_vc_q].dst;
-      compute_word.epoch = heads_i[reread_vc_q].route.epoch;
-      compute_word.escape = heads_i[reread_vc_q].route.escape;
-      compute_word.phase_down = heads_i[reread_vc_q].phase_down;
-      compute_word.misroute = heads_i[reread_vc_q].misroute;
-    end
+    reread_word_d = '0;
+    reread_word_d.dst = heads_i[reread_vc].dst;
+    reread_word_d.epoch = heads_i[reread_vc].route.epoch;
+    reread_word_d.escape = heads_i[reread_vc].route.escape;
+    reread_word_d.phase_down = heads_i[reread_vc].phase_down;
+    reread_word_d.misroute = heads_i[reread_vc].misroute;
   end
+
+  assign compute_word = reread_q ? reread_word_q : arrival_word_i;
 
   agr_route_compute u_route_compute (
       .cfg_i        (cfg_i),
@@ -123,9 +126,11 @@ module agr_input_route
     if (!rst_ni) begin
       reread_q <= 1'b0;
       reread_vc_q <= '0;
+      reread_word_q <= '0;
     end else begin
       reread_q <= reread_issue;
       reread_vc_q <= reread_vc;
+      reread_word_q <= reread_word_d;
     end
   end
 
@@ -152,6 +157,10 @@ module agr_input_route
 
   assert property (reread_issue |-> waiting_i[reread_vc])
   else $error("agr_input_route: table read for a channel that does not wait for one");
+
+  assert property (reread_q |-> reread_word_q.dst == heads_i[reread_vc_q].dst &&
+                   reread_word_q.epoch == heads_i[reread_vc_q].route.epoch)
+  else $error("agr_input_route: head changed while its table read was in flight");
 `endif
 
 endmodule

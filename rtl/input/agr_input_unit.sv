@@ -432,7 +432,8 @@ module agr_input_unit
             ChanReroute: begin
               if (reread_q && reread_vc_q == VcWidth'(v)) begin
                 outcome.head = computed_info;
-                if (channel_q[v].entering && adaptive_hop(computed_info.route)) begin
+                // a discarded entry keeps the flag harmlessly, which keeps discard off this path
+                if (channel_q[v].entering) begin
                   outcome.head.route.escape = 1'b1;
                 end
                 outcome.old_table = swap;
@@ -460,10 +461,10 @@ module agr_input_unit
             end
           end
 
-          // static window
+          // static window, where a discard may also be marked drained because the allocator takes
+          // discard first, and the late discard then stays off this path
           if (v != int'(VcControl) && outcome.state == ChanRouted && static_window &&
-              !(outcome.head.route.eject || outcome.head.route.drain ||
-                outcome.head.route.discard) &&
+              !outcome.head.route.eject &&
               outcome.head.route.epoch != window_i.pending[EpochWidth-1:0]) begin
             outcome.head.route.drain = 1'b1;
             outcome.head.route.esc_valid = 1'b0;
