@@ -115,9 +115,13 @@ module agr_sw_alloc
     logic drop_entries;
 
     always_comb begin
+      // taken from the bids rather than the input picks, so that it runs beside the input stage
       drop_entries = 1'b0;
       for (int i = 0; i < NumPorts; i++) begin
-        drop_entries |= head_turn_q[o] && input_target[i][o] && input_escape_head[i];
+        for (int v = 0; v < NumVcs; v++) begin
+          drop_entries |= head_turn_q[o] && eligible_i[i][v] && escape_head[i][v] &&
+              target_i[i][v][o];
+        end
       end
       for (int c = 0; c < NumClasses; c++) begin
         for (int i = 0; i < NumPorts; i++) begin
