@@ -1305,7 +1305,8 @@ Configuration registers
      - one bit per torus port, 1 enables the link
 
 ``PROTOCOL``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and ``THROTTLE`` are
-read by units that are not built in this release and have no effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+read by units that are not built in this release and have no effect.
+``PROTOCOL`` is to be taken at the opening of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
