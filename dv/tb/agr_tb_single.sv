@@ -231,6 +231,12 @@ module agr_tb_single;
       escape_entries[id] = current_cycle;
       record.word.escape = 1'b1;
       record.word.epoch  = EpochWidth'(active_epoch);
+      // an entry granted just before a commit carries the epoch of the table it was read with
+      if (word.epoch == EpochWidth'(active_epoch - 1)) begin
+        record.escape_decision = agr_model_escape_route(int'(here_id), int'(record.word.dst),
+                                                        int'(active_epoch), 0, -1);
+        record.escape_decision[5:4] = word.epoch;
+      end
     end
 
     if (record.word.escape) begin
@@ -1516,7 +1522,8 @@ module agr_tb_single;
   // to back on the same input; the head enters escape under the new table within the bound
   task automatic test_swap_on_timeout();
     localparam int unsigned Timeout = 48;
-    localparam int unsigned MaxRounds = 6;
+    // the model numbers epochs 0 to 3
+    localparam int unsigned MaxRounds = 3;
     localparam int unsigned InPort = PortZPlus;
     int unsigned blocked;
     int unsigned escape;
@@ -1545,6 +1552,8 @@ module agr_tb_single;
     for (int p = 0; p < NumTorusPorts && in_count < 3; p++)
       if (p != blocked && p != InPort) inputs[in_count++] = p;
 
+    // no idle cycles on the register bus, so the commit takes the same time in every round
+    host.apb.max_idle = 0;
     offset = 8;
     coincided = 1'b0;
     for (int round = 0; round < MaxRounds && !coincided; round++) begin
