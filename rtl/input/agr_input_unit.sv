@@ -461,10 +461,9 @@ module agr_input_unit
             end
           end
 
-          // static window, where a discard may also be marked drained because the allocator takes
-          // discard first, and the late discard then stays off this path
-          if (v != int'(VcControl) && outcome.state == ChanRouted && static_window &&
-              !outcome.head.route.eject &&
+          // static window, marked whatever the state because only a routed head bids with its
+          // route; a discard may be marked drained too, as the allocator takes discard first
+          if (v != int'(VcControl) && static_window && !outcome.head.route.eject &&
               outcome.head.route.epoch != window_i.pending[EpochWidth-1:0]) begin
             outcome.head.route.drain = 1'b1;
             outcome.head.route.esc_valid = 1'b0;
