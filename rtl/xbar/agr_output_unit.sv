@@ -162,14 +162,16 @@ module agr_output_unit
   end else begin : g_sink
     localparam int unsigned SinkWidth = $clog2(Cfg.EjectDepth + 1);
 
-    logic [SinkWidth-1:0] credit_q, credit_d, credit_pre;
+    logic [SinkWidth-1:0] credit_q, credit_d, credit_pre, credit_used;
     logic [1:0] free_q, free_d;
     logic can_send_q, can_send_d;
     logic credit_send;
 
-    assign credit_send = send_valid_i && send_vc_i == VcControl;
+    // the late send only selects between counts worked out ahead
+    assign credit_send = send_valid_i && (!DiscardChannel || send_vc_i == VcControl);
     assign credit_pre = credit_q + SinkWidth'(sink_credit_i);
-    assign credit_d = credit_pre - SinkWidth'(credit_send);
+    assign credit_used = credit_pre - SinkWidth'(1);
+    assign credit_d = credit_send ? credit_used : credit_pre;
     assign can_send_d = credit_send ? credit_pre > SinkWidth'(1) : credit_pre != '0;
 
     always_comb begin
