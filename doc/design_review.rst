@@ -34,7 +34,7 @@ First review
        destination, or was drained there.
      - high
      - The blocked timer runs only while the head is routed to torus ports.
-     - No test yet. The blocked timer belongs to the deadlock detector, which is not built.
+     - ``agr_tb_single eject_backpressure`` (torus inputs). The injection input's timer is not covered here.
    * - A3
      - Misroute limit 0 and the only minimal link of the source down. The
        injected head had no candidate, no timer and no escape port, and blocked
@@ -74,7 +74,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - No test yet. Escape entry is not built.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows need the controller, which is not built.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -104,7 +104,7 @@ First review
        body flit at the same input, so escape entry took 5 cycles or more.
      - medium
      - Escape-entry requests are not speculative and rank just below control.
-     - No test yet. Escape entry is not built.
+     - ``agr_tb_single escape_entry`` at time-outs 32 and 64, with escape packets streaming through the same inputs.
    * - A12
      - Drain writes and spill reads on one-port banks of the same parity
        collided every cycle. Writes won, so the spill starved.
@@ -145,7 +145,7 @@ Second review
      - At the swap every escape head that holds no output channel is routed
        again under the new table, with its drain and restamp rules, before it
        can be granted one.
-     - ``agr_tb_single escape_swap``.
+     - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -153,7 +153,7 @@ Second review
      - medium
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
-     - Built in the switch allocator. No top-level test until escape entries exist (the deadlock detector is not built).
+     - ``agr_tb_single escape_turn_entry`` (entries from the timer) and ``escape_turn``.
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed
@@ -177,8 +177,8 @@ Third review
 ------------
 
 The reconfiguration, recovery and drain plan was read again by one reader with
-the requirements, the plan and the interface specification. The drain cases
-are below.
+the requirements, the plan and the interface specification. Its cases are
+below, numbered on from the second review.
 
 .. list-table::
    :header-rows: 1
@@ -189,6 +189,17 @@ are below.
      - Severity
      - Fix
      - Covered by
+   * - C2
+     - An adaptive head times out in the cycle of a commit. Its escape port
+       must be read from the new bank, but back-to-back arriving heads hold the
+       input's one-port table, so escape entry waits without bound or an
+       arriving head loses its read.
+     - high
+     - A table read of a buffered head takes the port ahead of the lookahead,
+       and the arriving head whose read lost is stored unrouted and read when
+       it reaches the front of its channel. The 4-cycle escape-entry bound
+       holds at a commit.
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input) and ``escape_reread``.
    * - C3
      - Drain buffer and ring full. The injection input's front packet is routed
        to output 7 and waits for drain credit, while the only way to free drain
@@ -196,8 +207,9 @@ are below.
      - high
      - Discarded packets pass output 7 without buffer space or credit, and the
        injection input never sends a packet to output 7 for draining.
-     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left).
-       The injection side awaits the injection unit's reinjection arbiter.
+     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left)
+       and ``agr_tb_single parity`` (a discard on channel 1). The injection
+       side awaits the injection unit's reinjection arbiter.
    * - C4
      - A spilled packet's write burst gets SLVERR and the packet was dropped,
        which breaks exactly-once delivery on an error the block can absorb.

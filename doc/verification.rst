@@ -269,7 +269,7 @@ Crossbar and output units   2      drawn, all caught (one row replaced after
 CSR block                   2      drawn, all caught
 Injection                   2      drawn, all caught
 Ejection and drain          3      drawn, all caught
-Deadlock detector           2      to be drawn when the unit is built
+Deadlock detector           2      drawn, all caught
 Reconfiguration controller  4      drawn, all caught
 ==========================  =====  ===========================================
 

@@ -46,11 +46,13 @@ module agr_router
   logic [NumTorusPorts-1:0] retrain;
   agr_link_status_t [NumTorusPorts-1:0] link_status;
   logic [NumTorusPorts-1:0] live_ports;
+  logic [NumTorusPorts-1:0] link_up;
 
   logic [NumTorusPorts-1:0] fault_declare;
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_live
     localparam int unsigned Dim = p / 2;
+    assign link_up[p] = link_status[p].up;
     assign live_ports[p] = link_status[p].up && cfg.link_enable[p] &&
         cfg.dim_last[CoordWidth*Dim+:CoordWidth] != '0;
   end
@@ -175,6 +177,7 @@ module agr_router
         .table_read_o   (table_read[p]),
         .table_entry_i  (table_entry[p]),
         .table_state_i  (table_state),
+        .window_i       (window),
         .alloc_req_o    (alloc_req[p]),
         .grant_i        (grant[p]),
         .xbar_o         (xbar_in[p]),
@@ -320,6 +323,7 @@ module agr_router
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .live_ports_i   (live_ports),
+      .link_up_i      (link_up),
       .alloc_req_i    (alloc_req),
       .grant_o        (grant),
       .xbar_i         (xbar_in),
