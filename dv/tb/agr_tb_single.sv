@@ -1964,6 +1964,7 @@ module agr_tb_single;
     if (count_acks(InPort) != Cfg.RecordDepth + 1)
       fail("notice of the next epoch not acknowledged after the commit");
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
 
   // window helpers: a notice of the next epoch from a distant node opens the window, and the
   // commit of that epoch closes it
