@@ -21,6 +21,8 @@ alloc/agr_switch.sv
 csr/agr_counters.sv
 csr/agr_event_log.sv
 csr/agr_csr.sv
+inject/agr_inject_throttle.sv
+inject/agr_inject_reinject.sv
 inject/agr_inject.sv
 eject/agr_eject.sv
 top/agr_router.sv

@@ -14,6 +14,13 @@ module agr_inject
     input  axis_req_t                              req_i,
     output axis_rsp_t                              rsp_o,
     input  logic                                   enable_i,
+    // the pending epoch is the controller's own
+    // verilator lint_off UNUSEDSIGNAL
+    input  agr_window_t                            window_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                   reinject_valid_i,
+    input  agr_flit_t                              reinject_flit_i,
+    output logic                                   reinject_ready_o,
     input  logic             [  NumTorusPorts-1:0] live_ports_i,
     output agr_table_read_t                        table_read_o,
     input  agr_table_entry_t [                1:0] table_entry_i,
@@ -32,6 +39,8 @@ module agr_inject
   localparam int unsigned HeadCountWidth = $clog2(HeadDepth + 2);
   localparam logic [LengthWidth-1:0] LongestFrame = LengthWidth'(MaxPacketFlits);
   localparam logic [LengthWidth-1:0] OneFlit = 1;
+  localparam int unsigned ReinjectDepth = 16;
+  localparam logic [VcWidth-1:0] DiscardVc = 1;
 
   // reasons in the info field of a dropped frame's event
   localparam logic [6:0] DropOutOfRange = 7'd0;
@@ -39,12 +48,16 @@ module agr_inject
 
   typedef struct packed {
     agr_node_t              dst;
+    agr_node_t              src;
     logic [LengthWidth-1:0] length;
+    logic                   reinjected;
   } packet_t;
 
+  // current is cleared by a commit, after which the route is not the active table's
   typedef struct packed {
     packet_t    packet;
     agr_route_t route;
+    logic       current;
   } head_t;
 
   function automatic logic [AddrWidth-1:0] next_addr(logic [AddrWidth-1:0] addr);
@@ -61,6 +74,37 @@ module agr_inject
       open_q <= 1'b1;
     end
   end
+
+  // window gating of new frames, taken from a register so that tready stays registered
+  logic window_open_q;
+  agr_protocol_e window_protocol_q;
+  logic stopped;
+  logic limited;
+  logic token;
+  logic take_token;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_open_q <= 1'b0;
+      window_protocol_q <= ProtocolStatic;
+    end else begin
+      window_open_q <= window_i.open;
+      window_protocol_q <= window_i.protocol;
+    end
+  end
+
+  assign stopped = window_open_q && window_protocol_q == ProtocolStatic;
+  assign limited = window_open_q && window_protocol_q == ProtocolThrottle;
+
+  agr_inject_throttle u_throttle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rate_i (cfg_i.throttle_rate),
+      .burst_i(cfg_i.throttle_burst),
+      .limit_i(limited),
+      .take_i (take_token),
+      .token_o(token)
+  );
 
   // framing
   logic [AddrWidth-1:0] write_addr_q;
@@ -85,12 +129,16 @@ module agr_inject
   logic drop_frame;
   logic [LengthWidth-1:0] beats_now;
   logic grant;
+  logic buffer_grant;
 
+  // a frame in progress is always finished, a new one needs a token and no static window
   assign rsp_o.tready = open_q && !drop_pending_q &&
-      (used_q < CountWidth'(Depth) || dropping_q || beats_q == LongestFrame);
+      (used_q < CountWidth'(Depth) || dropping_q || beats_q == LongestFrame) &&
+      (in_frame_q || (!stopped && token));
   assign beat = req_i.tvalid && rsp_o.tready;
 
   assign first = !in_frame_q;
+  assign take_token = beat && first;
   assign dst = first ? agr_node_t'(req_i.tdest) : frame_dst_q;
   assign out_of_range = dst.x > cfg_i.dim_last.x || dst.y > cfg_i.dim_last.y ||
       dst.z > cfg_i.dim_last.z;
@@ -140,7 +188,7 @@ module agr_inject
     if (!rst_ni) begin
       used_q <= '0;
     end else begin
-      used_q <= used_q + CountWidth'(write) - CountWidth'(grant) -
+      used_q <= used_q + CountWidth'(write) - CountWidth'(buffer_grant) -
           (rollback ? CountWidth'(beats_q) : '0);
     end
   end
@@ -152,12 +200,18 @@ module agr_inject
   logic [CountWidth-1:0] packet_count_q;
   packet_t waiting;
   logic lookup;
+  logic reinject_take;
 
   assign waiting = packets_q[packet_read_q];
 
   always_ff @(posedge clk_i) begin
     if (commit) begin
-      packets_q[packet_write_q] <= '{dst: dst, length: beats_now};
+      packets_q[packet_write_q] <= '{
+          dst: dst,
+          src: cfg_i.node,
+          length: beats_now,
+          reinjected: 1'b0
+      };
     end
   end
 
@@ -177,28 +231,100 @@ module agr_inject
     end
   end
 
+  // drained packets waiting for reinjection
+  logic reinject_read;
+  logic reinject_packet_valid;
+  agr_node_t reinject_dst;
+  agr_node_t reinject_src;
+  logic [LengthWidth-1:0] reinject_length;
+  logic [FlitWidth-1:0] reinject_data;
+  packet_t reinjected;
+
+  agr_inject_reinject #(
+      .Depth(ReinjectDepth)
+  ) u_reinject (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .window_open_i (window_i.open),
+      .valid_i       (reinject_valid_i),
+      .flit_i        (reinject_flit_i),
+      .ready_o       (reinject_ready_o),
+      .packet_valid_o(reinject_packet_valid),
+      .dst_o         (reinject_dst),
+      .src_o         (reinject_src),
+      .length_o      (reinject_length),
+      .take_i        (reinject_take),
+      .read_next_i   (reinject_read),
+      .read_data_o   (reinject_data)
+  );
+
+  assign reinjected = '{
+          dst: reinject_dst,
+          src: reinject_src,
+          length: reinject_length,
+          reinjected: 1'b1
+      };
+
   // table read, then route compute one cycle later
   head_t [HeadDepth-1:0] heads_q;
+  head_t [HeadDepth-1:0] heads_kept;
+  head_t [HeadDepth-1:0] heads_d;
+  head_t arriving;
   logic [HeadCountWidth-1:0] head_count_q;
   logic routing_q;
+  logic rerouting_q;
   packet_t routing_packet_q;
   agr_route_word_t stamp;
   agr_route_t route;
   logic unreachable;
   logic stale;
+  logic room;
+  logic reinject_waiting;
+  logic new_turn_q;
+  logic reread;
+  head_t front;
+
+  // new and drained packets take turns at packet boundaries, drained ones only between windows
+  assign room = head_count_q + HeadCountWidth'(routing_q) < HeadCountWidth'(HeadDepth);
+  assign reinject_waiting = reinject_packet_valid && !window_i.open;
 
   assign lookup = packet_count_q != '0 && enable_i &&
-      (head_count_q + HeadCountWidth'(routing_q) < HeadCountWidth'(HeadDepth));
-  assign table_read_o = '{valid: lookup, index: lookup ? waiting.dst : '0};
+      room && !reread && (!reinject_waiting || new_turn_q);
+  assign reinject_take = reinject_waiting && enable_i && room && !reread &&
+      (packet_count_q == '0 || !new_turn_q);
+
+  always_comb begin
+    table_read_o = '0;
+    table_read_o.valid = lookup || reinject_take || reread;
+    if (reread) begin
+      table_read_o.index = front.packet.dst;
+    end else if (lookup) begin
+      table_read_o.index = waiting.dst;
+    end else if (reinject_take) begin
+      table_read_o.index = reinjected.dst;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       routing_q <= 1'b0;
+      rerouting_q <= 1'b0;
       routing_packet_q <= '0;
+      new_turn_q <= 1'b1;
     end else begin
-      routing_q <= lookup;
-      if (lookup) begin
+      routing_q   <= lookup || reinject_take;
+      rerouting_q <= reread;
+      if (reread) begin
+        routing_packet_q <= front.packet;
+      end else if (lookup) begin
         routing_packet_q <= waiting;
+      end else if (reinject_take) begin
+        routing_packet_q <= reinjected;
+      end
+      if (lookup) begin
+        new_turn_q <= 1'b0;
+      end else if (reinject_take) begin
+        new_turn_q <= 1'b1;
       end
     end
   end
@@ -207,7 +333,7 @@ module agr_inject
   always_comb begin
     stamp = '0;
     stamp.dst = routing_packet_q.dst;
-    stamp.src = cfg_i.node;
+    stamp.src = routing_packet_q.src;
     stamp.length = routing_packet_q.length;
     stamp.epoch = table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0];
   end
@@ -227,45 +353,74 @@ module agr_inject
   // routed heads in order, the oldest in entry 0
   logic pop_head;
 
+  assign arriving = '{packet: routing_packet_q, route: route, current: 1'b1};
+
+  always_comb begin
+    heads_kept = heads_q;
+    for (int unsigned k = 0; k < HeadDepth; k++) begin
+      if (table_state_i.swap) begin
+        heads_kept[k].current = 1'b0;
+      end
+    end
+    if (rerouting_q) begin
+      heads_kept[0].route   = route;
+      heads_kept[0].current = 1'b1;
+    end
+
+    heads_d = heads_kept;
+    for (int unsigned k = 0; k < HeadDepth; k++) begin
+      if (pop_head) begin
+        if (routing_q && HeadCountWidth'(k) == head_count_q - 1'b1) begin
+          heads_d[k] = arriving;
+        end else if (k < HeadDepth - 1) begin
+          heads_d[k] = heads_kept[k+1];
+        end
+      end else if (routing_q && HeadCountWidth'(k) == head_count_q) begin
+        heads_d[k] = arriving;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       heads_q <= '0;
       head_count_q <= '0;
     end else begin
-      for (int unsigned k = 0; k < HeadDepth; k++) begin
-        if (pop_head) begin
-          if (routing_q && HeadCountWidth'(k) == head_count_q - 1'b1) begin
-            heads_q[k] <= '{packet: routing_packet_q, route: route};
-          end else if (k < HeadDepth - 1) begin
-            heads_q[k] <= heads_q[k+1];
-          end
-        end else if (routing_q && HeadCountWidth'(k) == head_count_q) begin
-          heads_q[k] <= '{packet: routing_packet_q, route: route};
-        end
-      end
+      heads_q <= heads_d;
       head_count_q <= head_count_q + HeadCountWidth'(routing_q) - HeadCountWidth'(pop_head);
     end
   end
 
   // the channel towards the allocators
+  logic [TimeoutWidth-1:0] blocked_q;
+  logic [NumPorts-1:0] live_wide;
+  logic to_torus;
+  logic timed_out;
+  logic escape_ready;
+  logic rerouting;
   logic active_q;
+  logic active_reinjected_q;
   logic [LengthWidth-1:0] remaining_q;
   logic [PortWidth-1:0] out_port_q;
   logic [VcWidth-1:0] out_vc_q;
   agr_route_t active_route_q;
   logic [AddrWidth-1:0] read_addr_q;
   logic head_ready;
-  head_t front;
+  logic from_reinject;
 
   assign front = heads_q[0];
   assign head_ready = head_count_q != '0;
   assign grant = grant_i.valid;
   assign pop_head = grant && !active_q;
+  assign from_reinject = active_q ? active_reinjected_q : front.packet.reinjected;
+  assign buffer_grant = grant && !from_reinject;
+  assign reinject_read = grant && from_reinject;
 
   always_comb begin
     alloc_req_o = '0;
-    alloc_req_o.valid = active_q || (head_ready && enable_i);
+    alloc_req_o.valid = active_q || (head_ready && enable_i && !rerouting);
     alloc_req_o.head = !active_q;
+    alloc_req_o.esc_entry = !active_q && escape_ready;
     alloc_req_o.tail = active_q ? remaining_q == OneFlit : front.packet.length == OneFlit;
     alloc_req_o.held = active_q;
     alloc_req_o.route = active_q ? active_route_q : front.route;
@@ -276,15 +431,19 @@ module agr_inject
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      active_reinjected_q <= 1'b0;
       remaining_q <= '0;
       out_port_q <= '0;
       out_vc_q <= '0;
       active_route_q <= '0;
       read_addr_q <= '0;
     end else if (grant) begin
-      read_addr_q <= next_addr(read_addr_q);
+      if (!from_reinject) begin
+        read_addr_q <= next_addr(read_addr_q);
+      end
       if (!active_q) begin
         active_q <= front.packet.length != OneFlit;
+        active_reinjected_q <= front.packet.reinjected;
         remaining_q <= front.packet.length - 1'b1;
         out_port_q <= grant_i.out_port;
         out_vc_q <= grant_i.out_vc;
@@ -295,6 +454,30 @@ module agr_inject
       end
     end
   end
+
+  // blocked timer of the front head
+  assign live_wide = {2'b00, live_ports_i};
+  assign to_torus = head_ready && !active_q && enable_i &&
+      !(front.route.eject || front.route.discard || front.route.drain);
+  assign timed_out = blocked_q >= cfg_i.blocked_timeout;
+  assign rerouting = reread || rerouting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else if (pop_head || !to_torus) begin
+      blocked_q <= '0;
+    end else if (!timed_out) begin
+      blocked_q <= blocked_q + 1'b1;
+    end
+  end
+
+  // Escape entry waits for the end of a window, and a head whose escape port is down keeps
+  // bidding for its adaptive ports. Neither is drained here, because a drained packet would
+  // come back through this input, which a full drain buffer must never block.
+  assign reread = timed_out && to_torus && !window_i.open && !front.current && !rerouting_q;
+  assign escape_ready = timed_out && to_torus && !window_i.open && front.current &&
+      front.route.esc_valid && live_wide[front.route.esc_port];
 
   // buffer, read speculatively at the front flit so the grant only moves the pointer
   logic [FlitWidth-1:0] read_data;
@@ -316,7 +499,8 @@ module agr_inject
   logic send_valid_q;
   logic send_head_q;
   logic send_discard_q;
-  logic send_drain_q;
+  logic send_reinjected_q;
+  logic discarding;
   logic [PortWidth-1:0] send_port_q;
   logic [VcWidth-1:0] send_vc_q;
   agr_flit_type_e send_type_q;
@@ -327,22 +511,24 @@ module agr_inject
   always_comb begin
     head_word = '0;
     head_word.dst = front.packet.dst;
-    head_word.src = cfg_i.node;
+    head_word.src = front.packet.src;
     head_word.length = front.packet.length;
     head_word.epoch = front.route.epoch;
     head_word.misroute = MisrouteWidth'(grant_i.nonminimal);
     head_word.escape = grant_i.out_port < PortWidth'(NumTorusPorts) && grant_i.out_vc == VcEscape;
     head_word.phase_down = grant_i.phase_down;
+    head_word.reinjected = front.packet.reinjected;
   end
 
-  assign send_tail = active_q ? remaining_q == OneFlit : front.packet.length == OneFlit;
+  assign send_tail  = active_q ? remaining_q == OneFlit : front.packet.length == OneFlit;
+  assign discarding = active_q ? active_route_q.discard : front.route.discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_valid_q <= 1'b0;
       send_head_q <= 1'b0;
       send_discard_q <= 1'b0;
-      send_drain_q <= 1'b0;
+      send_reinjected_q <= 1'b0;
       send_port_q <= '0;
       send_vc_q <= '0;
       send_type_q <= FlitBody;
@@ -352,9 +538,9 @@ module agr_inject
       if (grant) begin
         send_head_q <= !active_q;
         send_discard_q <= front.route.discard;
-        send_drain_q <= front.route.drain;
+        send_reinjected_q <= from_reinject;
         send_port_q <= active_q ? out_port_q : grant_i.out_port;
-        send_vc_q <= grant_i.out_vc;
+        send_vc_q <= discarding ? DiscardVc : grant_i.out_vc;
         send_type_q <= agr_flit_type_e'({send_tail, !active_q});
         send_word_q <= head_word;
       end
@@ -368,19 +554,19 @@ module agr_inject
       xbar_o.out_port = send_port_q;
       xbar_o.flit.ftype = send_type_q;
       xbar_o.flit.vc = send_vc_q;
-      xbar_o.flit.data = read_data;
+      xbar_o.flit.data = send_reinjected_q ? reinject_data : read_data;
       if (send_head_q) begin
         xbar_o.flit.data[RouteWordWidth-1:0] = send_word_q;
       end
     end
   end
 
-  // log and counters, a departure to the drain output before a dropped frame
+  // log and counters, a discard on the drain output before a dropped frame
   logic departure;
   agr_route_word_t drop_header_q;
   logic [6:0] drop_reason_q;
 
-  assign departure = send_valid_q && send_head_q && (send_discard_q || send_drain_q);
+  assign departure = send_valid_q && send_head_q && send_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +590,7 @@ module agr_inject
       event_o <= '0;
       if (departure) begin
         event_o.valid  <= 1'b1;
-        event_o.kind   <= send_discard_q ? EventUnreachable : EventDrain;
+        event_o.kind   <= EventUnreachable;
         event_o.port   <= PortNode;
         event_o.epoch  <= agr_epoch_t'(send_word_q.epoch);
         event_o.header <= send_word_q;
@@ -418,8 +604,7 @@ module agr_inject
       count_o <= '0;
       count_o[NodeCountInjected] <= commit;
       count_o[NodeCountRangeDrop] <= drop_frame;
-      count_o[NodeCountUnreachable] <= departure && send_discard_q;
-      count_o[NodeCountDrained] <= departure && !send_discard_q;
+      count_o[NodeCountUnreachable] <= departure;
     end
   end
 
@@ -445,10 +630,29 @@ module agr_inject
                    grant_i.out_vc == out_vc_q)
   else $error("agr_inject: body flit granted a different output channel");
 
-  assert property (routing_q |-> unreachable == route.discard && !stale)
-  else $error("agr_inject: a new packet was drained at route compute");
+  assert property (routing_q || rerouting_q |-> unreachable == route.discard && !stale)
+  else $error("agr_inject: a packet was drained at route compute");
 
-  assert property (routing_q && table_state_i.bank[table_state_i.active_bank].state == BankActive
+  assert property (alloc_req_o.valid && alloc_req_o.head |-> !alloc_req_o.route.drain)
+  else $error("agr_inject: head bids for the drain output");
+
+  assert property (pop_head && grant_i.out_port == PortService |-> front.route.discard)
+  else $error("agr_inject: packet sent to the drain output without being discarded");
+
+  assert property (alloc_req_o.esc_entry |-> live_wide[alloc_req_o.route.esc_port] &&
+                   alloc_req_o.route.esc_valid && !window_i.open)
+  else $error("agr_inject: escape entry without a live escape port or inside a window");
+
+  assert property (rerouting_q |-> !pop_head && head_ready)
+  else $error("agr_inject: front head left while its route was read again");
+
+  assert property (take_token |-> token && !stopped)
+  else $error("agr_inject: frame started while new injection was held");
+
+  assert property (reinject_take |-> !lookup)
+  else $error("agr_inject: two packets routed in one cycle");
+
+  assert property ((routing_q || rerouting_q) && table_state_i.bank[table_state_i.active_bank].state == BankActive
                    |-> !$isunknown(
       table_entry_i[table_state_i.active_bank]
   ))

@@ -203,21 +203,25 @@ module agr_router
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_inject (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .req_i        (inject_req_i),
-      .rsp_o        (inject_rsp_o),
-      .enable_i     (1'b1),
-      .live_ports_i (live_ports),
-      .table_read_o (table_read[PortNode]),
-      .table_entry_i(table_entry[PortNode]),
-      .table_state_i(table_state),
-      .alloc_req_o  (inject_alloc_req),
-      .grant_i      (grant[PortNode]),
-      .xbar_o       (xbar_in[PortNode]),
-      .event_o      (events[EventSrcInject]),
-      .count_o      (node_count[NodeCountSrcInject])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .req_i           (inject_req_i),
+      .rsp_o           (inject_rsp_o),
+      .enable_i        (1'b1),
+      .window_i        (window),
+      .reinject_valid_i(reinject_valid),
+      .reinject_flit_i (reinject_flit),
+      .reinject_ready_o(reinject_ready),
+      .live_ports_i    (live_ports),
+      .table_read_o    (table_read[PortNode]),
+      .table_entry_i   (table_entry[PortNode]),
+      .table_state_i   (table_state),
+      .alloc_req_o     (inject_alloc_req),
+      .grant_i         (grant[PortNode]),
+      .xbar_o          (xbar_in[PortNode]),
+      .event_o         (events[EventSrcInject]),
+      .count_o         (node_count[NodeCountSrcInject])
   );
 
   agr_eject #(
@@ -265,7 +269,6 @@ module agr_router
   assign far_seq = '0;
   assign reinject_valid = 1'b0;
   assign reinject_flit = '0;
-  assign reinject_ready = 1'b0;
 
   assign node_count[NodeCountSrcDrain] = '0;
   assign events[EventSrcDrain] = '0;

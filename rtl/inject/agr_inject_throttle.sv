@@ -1,0 +1,58 @@
+module agr_inject_throttle
+  import agr_pkg::*;
+(
+    input  logic                    clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the reset also disables the assertions, which Verilator counts as a synchronous use
+    input  logic                    rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [TimeoutWidth-1:0] rate_i,
+    input  logic [TimeoutWidth-1:0] burst_i,
+    input  logic                    limit_i,
+    input  logic                    take_i,
+    output logic                    token_o
+);
+
+  logic [TimeoutWidth-1:0] tokens_q;
+  logic [TimeoutWidth-1:0] timer_q;
+  logic                    refill;
+  logic [  TimeoutWidth:0] tokens_sum;
+  logic [TimeoutWidth-1:0] tokens_d;
+
+  // one token at the end of every rate-th cycle, rates 0 and 1 refill every cycle
+  assign refill = timer_q + 1'b1 >= rate_i;
+
+  // the refill is added before the take, and the sum is capped at the burst
+  assign tokens_sum = {1'b0, tokens_q} + (TimeoutWidth + 1)'(refill) - (TimeoutWidth + 1)'(take_i);
+  assign tokens_d = (tokens_sum > {1'b0, burst_i}) ? burst_i : tokens_sum[TimeoutWidth-1:0];
+
+  // outside a window the bucket is kept full and the refill timer at zero
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_q <= '0;
+      timer_q  <= '0;
+    end else if (!limit_i) begin
+      tokens_q <= burst_i;
+      timer_q  <= '0;
+    end else begin
+      tokens_q <= tokens_d;
+      timer_q  <= refill ? '0 : timer_q + 1'b1;
+    end
+  end
+
+  assign token_o = !limit_i || tokens_q != '0;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (take_i |-> token_o)
+  else $error("agr_inject_throttle: packet taken without a token");
+
+  assert property (limit_i |=> tokens_q <= $past(burst_i))
+  else $error("agr_inject_throttle: bucket above its burst");
+`endif
+
+endmodule
