@@ -13,6 +13,7 @@ module agr_tb_single;
   localparam int unsigned HereY = 1;
   localparam int unsigned HereZ = 2;
   localparam int unsigned ZeroLoadTarget = 5;
+  localparam int unsigned EscapeEntryTarget = 4;
 
   // clock, reset and buses
   agr_tb_clock_if clock_if ();
@@ -1200,6 +1201,146 @@ module agr_tb_single;
     end
   endtask
 
+  task automatic cut_link(int unsigned port);
+    logic [31:0] status;
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    to_neighbour[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    cycles(50);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+    host.apb.read(RegLinkStatus + 16'(4 * port), status);
+    if (status[0]) $fatal(1, "port %0d still up after the cut", port);
+  endtask
+
+  function automatic void expect_escape_entry(agr_tb_packet packet);
+    sent_record_t record;
+    record = records[packet.id];
+    record.word.escape = 1'b1;
+    record.word.phase_down = 1'b0;
+    record.word.epoch = EpochWidth'(active_epoch);
+    records[packet.id] = record;
+  endfunction
+
+  function automatic longint head_cycle(int unsigned port, int unsigned id);
+    foreach (monitor[port].tx_heads[i])
+    if (agr_tb_packet::id_of(monitor[port].tx_heads[i].data) == id)
+      return longint'(monitor[port].tx_heads[i].cycle);
+    return -1;
+  endfunction
+
+  task automatic commit_next_table(int unsigned epoch);
+    bit accepted;
+    void'(agr_model_build(int'(epoch)));
+    host.tables.load(epoch);
+    host.tables.commit(epoch, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", epoch);
+    active_epoch = epoch;
+  endtask
+
+  // A neighbour's only minimal link is down and misrouting is off, so an injected packet has no
+  // adaptive candidate. It must time out and leave on the escape port of the table that
+  // excludes the link.
+  task automatic test_inject_escape();
+    localparam int unsigned DownPort = PortYPlus;
+    int unsigned target;
+    int unsigned escape_port;
+    int unsigned timeout;
+    int unsigned decision;
+    int entry_delay;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+    host.apb.write(RegBlockedTimeout, 32'(timeout));
+    target = neighbour(DownPort);
+    if (agr_model_min_ports(int'(here_id), int'(target), -1) != (1 << DownPort))
+      $fatal(1, "port %0d is not the only minimal port to %03h", DownPort, target);
+    cut_link(DownPort);
+    commit_next_table(1);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0) $fatal(1, "no escape route to %03h: 0x%03h", target, decision);
+    escape_port = decision[2:0];
+    $display("destination %03h, port %0d down, escape port %0d", target, DownPort, escape_port);
+    read_node_counter(NodeCountDrained, drained_before);
+
+    // each packet is timed against one of the same length to a live neighbour
+    entry_delay = 0;
+    for (int length = 1; length <= MaxPacketFlits; length += 4) begin
+      longint unsigned sent_cycle[2];
+      longint left_cycle[2];
+      agr_tb_packet packets[2];
+      int unsigned ports[2];
+      ports = '{PortXPlus, escape_port};
+      foreach (packets[i]) begin
+        cycles(20);
+        sent_cycle[i] = current_cycle;
+        packets[i] = host_packet(i == 0 ? neighbour(PortXPlus) : target, length);
+        if (i == 1) expect_escape_entry(packets[i]);
+        for (int waited = 0; waited < 500 && head_cycle(ports[i], packets[i].id) < 0; waited++)
+        cycles(1);
+        wait_delivered();
+        left_cycle[i] = head_cycle(ports[i], packets[i].id) - longint'(sent_cycle[i]);
+      end
+      if (head_cycle(escape_port, packets[1].id) < 0) begin
+        fail($sformatf("%s did not leave on escape port %0d", packets[1].describe(), escape_port));
+        continue;
+      end
+      if (left_cycle[1] - left_cycle[0] - longint'(timeout) > longint'(entry_delay))
+        entry_delay = int'(left_cycle[1] - left_cycle[0] - longint'(timeout));
+    end
+    $display("MEASURED inject_escape_entry_timeout%0d=%0d", timeout, entry_delay);
+    if (entry_delay > EscapeEntryTarget)
+      fail($sformatf(
+           "injected head entered escape %0d cycles after its time-out, target %0d",
+           entry_delay,
+           EscapeEntryTarget
+           ));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before)
+      fail($sformatf("%0d injected packets drained", drained_after - drained_before));
+  endtask
+
+  // The same packet injected before the new table: its escape port is the link that is down.
+  // It must stay at the injection input, never drained, until the commit routes it again.
+  task automatic test_inject_no_drain();
+    localparam int unsigned DownPort = PortZMinus;
+    int unsigned target;
+    int unsigned decision;
+    agr_tb_packet packet;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    target   = neighbour(DownPort);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0 || decision[2:0] != DownPort)
+      $fatal(
+          1, "the escape route to %03h does not use port %0d: 0x%03h", target, DownPort, decision
+      );
+    cut_link(DownPort);
+    read_node_counter(NodeCountDrained, drained_before);
+
+    packet = host_packet(target, 3);
+    cycles(400);
+    if (head_sent(packet.id)) fail($sformatf("%s left with no live port", packet.describe()));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before) fail("the injected head was drained");
+
+    commit_next_table(1);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0) $fatal(1, "no escape route to %03h: 0x%03h", target, decision);
+    expect_escape_entry(packet);
+    wait_delivered();
+    if (!arrived(decision[2:0], packet.id))
+      fail($sformatf("%s did not leave on the new escape port %0d", packet.describe(), decision[2:0]
+           ));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before) fail("the injected head was drained");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1217,6 +1358,8 @@ module agr_tb_single;
       "reset_traffic": test_reset_traffic();
       "escape_turn": test_escape_turn();
       "reset_state": test_reset_state();
+      "inject_escape": test_inject_escape();
+      "inject_no_drain": test_inject_no_drain();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
