@@ -233,6 +233,7 @@ module agr_inject
 
   // drained packets waiting for reinjection
   logic reinject_read;
+  logic reinject_reading;
   logic reinject_packet_valid;
   agr_node_t reinject_dst;
   agr_node_t reinject_src;
@@ -254,6 +255,7 @@ module agr_inject
       .src_o         (reinject_src),
       .length_o      (reinject_length),
       .take_i        (reinject_take),
+      .read_enable_i (reinject_reading),
       .read_next_i   (reinject_read),
       .read_data_o   (reinject_data)
   );
@@ -415,6 +417,7 @@ module agr_inject
   assign from_reinject = active_q ? active_reinjected_q : front.packet.reinjected;
   assign buffer_grant = grant && !from_reinject;
   assign reinject_read = grant && from_reinject;
+  assign reinject_reading = (active_q || head_ready) && from_reinject;
 
   always_comb begin
     alloc_req_o = '0;

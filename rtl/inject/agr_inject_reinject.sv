@@ -20,6 +20,7 @@ module agr_inject_reinject
     output agr_node_t                   src_o,
     output logic      [LengthWidth-1:0] length_o,
     input  logic                        take_i,
+    input  logic                        read_enable_i,
     input  logic                        read_next_i,
     output logic      [  FlitWidth-1:0] read_data_o
 );
@@ -97,7 +98,7 @@ module agr_inject_reinject
       .we_i   (write),
       .waddr_i(write_addr_q),
       .wdata_i(flit_i.data),
-      .re_i   (1'b1),
+      .re_i   (read_enable_i),
       .raddr_i(read_addr_q),
       .rdata_o(read_data_o)
   );
