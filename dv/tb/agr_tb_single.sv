@@ -1341,6 +1341,261 @@ module agr_tb_single;
     if (drained_after != drained_before) fail("the injected head was drained");
   endtask
 
+  // frames whose first beat was taken in cycles from to to - 1
+  function automatic int unsigned frames_taken(
+      const ref agr_tb_packet packets[$], input longint unsigned from, input longint unsigned to);
+    int unsigned count = 0;
+    foreach (packets[i])
+    if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle >= from &&
+        packets[i].first_accept_cycle < to)
+      count++;
+    return count;
+  endfunction
+
+  // No controller drives the window in this build, so the tests force it at the top level. It
+  // changes in the middle of a cycle to stay clear of the edge the logic samples it on.
+  task automatic open_window(agr_protocol_e protocol);
+    host.apb.write(RegProtocol, 32'(protocol));
+    @(negedge clock_if.clk);
+    force dut.window = '{
+            open: 1'b1,
+            protocol: protocol,
+            pending: agr_epoch_t'(active_epoch + 1)
+        };
+    @(posedge clock_if.clk);
+  endtask
+
+  task automatic close_window();
+    @(negedge clock_if.clk);
+    release dut.window;
+    @(posedge clock_if.clk);
+  endtask
+
+  // A throttle window holds new frames to one per RATE cycles after a burst of BURST, and
+  // injection is unlimited before and after it.
+  task automatic test_throttle();
+    localparam int unsigned Rate = 12;
+    localparam int unsigned Burst = 4;
+    localparam int unsigned Span = 1200;
+    localparam int unsigned Free = 200;
+    agr_tb_packet packets[$];
+    longint unsigned opened;
+    longint unsigned closed;
+    int unsigned early;
+    int unsigned held;
+    int unsigned late;
+    int unsigned expected;
+
+    host.apb.write(RegThrottle, (Burst << 16) | Rate);
+    host.source.gap_percent = 0;
+    for (int i = 0; i < 2 * Span / Rate + 2 * Free; i++)
+      packets.push_back(host_packet(neighbour(i % 2 == 0 ? PortXPlus : PortYMinus), 1));
+    cycles(Free);
+    open_window(ProtocolThrottle);
+    opened = current_cycle;
+    cycles(Span);
+    close_window();
+    closed = current_cycle;
+    cycles(Free);
+
+    early = frames_taken(packets, opened - Free, opened);
+    held = frames_taken(packets, opened, closed);
+    late = frames_taken(packets, closed, closed + Free);
+    expected = Span / Rate;
+    $display("MEASURED throttle_frames_before=%0d during=%0d after=%0d cycles=%0d/%0d/%0d", early,
+             held, late, Free, Span, Free);
+    $display("MEASURED throttle_rate_per_1000_cycles=%0d programmed=%0d", held * 1000 / Span,
+             1000 / Rate);
+    if (held < expected || held > expected + Burst + 1)
+      fail($sformatf(
+           "%0d frames taken in a throttle window of %0d cycles, rate %0d burst %0d",
+           held,
+           Span,
+           Rate,
+           Burst
+           ));
+    if (early < Free / 2 || late < Free / 2)
+      fail($sformatf("%0d and %0d frames taken in %0d cycles outside the window", early, late, Free
+           ));
+    wait_delivered();
+  endtask
+
+  // A static window stops new frames at once, lets the frames already taken leave, and
+  // injection resumes when it closes.
+  task automatic test_static_stop();
+    localparam int unsigned Span = 600;
+    agr_tb_packet packets[$];
+    longint unsigned opened;
+    longint unsigned closed;
+    int unsigned held;
+    int unsigned taken;
+
+    for (int i = 0; i < 60; i++)
+      packets.push_back(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+    cycles(40);
+    open_window(ProtocolStatic);
+    opened = current_cycle;
+    cycles(Span);
+
+    // the window register of the injection unit adds one cycle
+    held  = frames_taken(packets, opened + 2, current_cycle);
+    taken = frames_taken(packets, 0, opened + 2);
+    $display("MEASURED static_frames_taken_before=%0d during=%0d", taken, held);
+    if (held != 0) fail($sformatf("%0d frames taken in a static window", held));
+    if (taken == 0 || taken == packets.size()) $fatal(1, "the window did not split the traffic");
+    foreach (packets[i])
+      if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle < opened + 2 &&
+        !scoreboard.is_finished(
+              packets[i].id
+          ))
+        fail($sformatf("%s, taken before the window, was held", packets[i].describe()));
+
+    close_window();
+    closed = current_cycle;
+    wait_delivered();
+    if (frames_taken(packets, closed, current_cycle) != packets.size() - taken)
+      fail("injection did not resume when the window closed");
+  endtask
+
+  // drained packets offered to the injection unit, as the drain unit feeds them
+  logic drained_valid;
+  agr_flit_t drained_flit;
+  agr_tb_packet drained_offers[$];
+
+  function automatic agr_tb_packet drained_packet(int unsigned src, int unsigned dst,
+                                                  int unsigned length);
+    agr_tb_packet packet;
+    agr_route_word_t word;
+    sent_record_t record;
+    packet = agr_tb_packet::create(random, NodeWidth'(src), NodeWidth'(dst), length);
+    word = packet.beats[0][RouteWordWidth-1:0];
+    record.packet = packet;
+    record.in_port = PortNode;
+    record.word = word;
+    record.word.reinjected = 1'b1;
+    record.word.epoch = EpochWidth'(active_epoch);
+    record.drained = 1'b0;
+    record.escape_decision = -1;
+    records[packet.id] = record;
+
+    // the header as it was drained, an escape packet of an older epoch with misroutes
+    word.epoch = EpochWidth'(active_epoch - 1);
+    word.misroute = MisrouteWidth'(random.range(1, 7));
+    word.escape = 1'b1;
+    word.phase_down = 1'b1;
+    packet.beats[0][RouteWordWidth-1:0] = word;
+    scoreboard.expect_packet(packet);
+    drained_offers.push_back(packet);
+    return packet;
+  endfunction
+
+  task automatic feed_drained();
+    agr_tb_packet packet;
+    bit taken;
+    drained_valid <= 1'b0;
+    forever begin
+      while (drained_offers.size() == 0) @(posedge clock_if.clk);
+      packet = drained_offers.pop_front();
+      for (int i = 0; i < packet.length; i++) begin
+        drained_valid <= 1'b1;
+        drained_flit <= '{
+            poison: 1'b0,
+            ftype: agr_flit_type_e'({i == packet.length - 1, i == 0}),
+            vc: '0,
+            data: packet.beats[i]
+        };
+        do begin
+          @(posedge clock_if.clk);
+          taken = dut.reinject_ready === 1'b1;
+        end while (!taken);
+      end
+      drained_valid <= 1'b0;
+    end
+  endtask
+
+  // Drained packets wait for the window to close, then take turns with new packets, oldest
+  // first, with the epoch, misroute count, escape and phase bits rewritten.
+  task automatic test_reinject();
+    localparam int unsigned Span = 300;
+    agr_tb_packet drained[$];
+    agr_tb_packet fresh[$];
+    int unsigned order[$];
+    int unsigned run;
+    int unsigned longest;
+    longint unsigned opened;
+    bit ready_seen;
+
+    force dut.reinject_valid = drained_valid;
+    force dut.reinject_flit = drained_flit;
+    fork
+      feed_drained();
+    join_none
+
+    // any length, every drained packet from another source
+    open_window(ProtocolUdSel);
+    opened = current_cycle;
+    for (int length = 1; length <= MaxPacketFlits; length++)
+      drained.push_back(drained_packet(
+                        neighbour(PortZPlus), neighbour(length % NumTorusPorts), length));
+    ready_seen = 1'b0;
+    repeat (Span) begin
+      cycles(1);
+      ready_seen |= dut.reinject_ready === 1'b1;
+    end
+    if (ready_seen) fail("reinjection ready inside a window");
+    foreach (drained[i])
+      if (head_sent(drained[i].id))
+        fail($sformatf("%s left inside the window", drained[i].describe()));
+    close_window();
+    wait_delivered();
+
+    // new and drained single-flit packets to one port, both held until the window closes
+    open_window(ProtocolStatic);
+    cycles(5);
+    drained.delete();
+    for (int i = 0; i < 8; i++) begin
+      drained.push_back(drained_packet(neighbour(PortYMinus), neighbour(PortXPlus), 1));
+      fresh.push_back(host_packet(neighbour(PortXPlus), 1));
+    end
+    cycles(100);
+    close_window();
+    wait_delivered();
+
+    foreach (monitor[PortXPlus].tx_heads[i]) begin
+      int unsigned id = agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data);
+      foreach (drained[j]) if (drained[j].id == id) order.push_back(2 + j);
+      foreach (fresh[j]) if (fresh[j].id == id) order.push_back(1);
+    end
+    run = 0;
+    longest = 0;
+    foreach (order[i]) begin
+      run = (i > 0 && (order[i] == 1) == (order[i-1] == 1)) ? run + 1 : 1;
+      if (run > longest && i < order.size() - 1) longest = run;
+    end
+    $display("reinjection order on x+ (1 new, 2 and up drained): %p", order);
+    for (int p = 0; p < NumTorusPorts; p++)
+      foreach (monitor[p].tx_heads[i])
+        if (records.exists(agr_tb_packet::id_of(monitor[p].tx_heads[i].data))) begin
+          agr_route_word_t word = monitor[p].tx_heads[i].data[RouteWordWidth-1:0];
+          if (word.reinjected && word.phase_down)
+            fail($sformatf(
+                 "reinjected packet %0d left with the down phase",
+                 agr_tb_packet::id_of(
+                     monitor[p].tx_heads[i].data
+                 )
+                 ));
+        end
+    if (order.size() != 16) fail($sformatf("%0d of 16 packets left on x+", order.size()));
+    if (longest > 2) fail($sformatf("%0d packets of one kind in a row", longest));
+    for (int i = 0, last = 0; i < order.size(); i++)
+      if (order[i] != 1) begin
+        if (order[i] < last) fail("drained packets left out of order");
+        last = order[i];
+      end
+    release dut.reinject_valid;
+    release dut.reinject_flit;
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1360,6 +1615,9 @@ module agr_tb_single;
       "reset_state": test_reset_state();
       "inject_escape": test_inject_escape();
       "inject_no_drain": test_inject_no_drain();
+      "throttle": test_throttle();
+      "static_stop": test_static_stop();
+      "reinject": test_reinject();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
