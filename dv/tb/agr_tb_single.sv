@@ -1374,8 +1374,6 @@ module agr_tb_single;
   // A throttle window holds new frames to one per RATE cycles after a burst of BURST, and
   // injection is unlimited before and after it.
   task automatic test_throttle();
-    localparam int unsigned Rate = 12;
-    localparam int unsigned Burst = 4;
     localparam int unsigned Span = 1200;
     localparam int unsigned Free = 200;
     agr_tb_packet packets[$];
@@ -1385,10 +1383,14 @@ module agr_tb_single;
     int unsigned held;
     int unsigned late;
     int unsigned expected;
+    int unsigned rate;
+    int unsigned burst;
 
-    host.apb.write(RegThrottle, (Burst << 16) | Rate);
+    if (!$value$plusargs("rate=%d", rate)) rate = 12;
+    if (!$value$plusargs("burst=%d", burst)) burst = 4;
+    host.apb.write(RegThrottle, (burst << 16) | rate);
     host.source.gap_percent = 0;
-    for (int i = 0; i < 2 * Span / Rate + 2 * Free; i++)
+    for (int i = 0; i < 2 * Span / rate + 2 * Free; i++)
       packets.push_back(host_packet(neighbour(i % 2 == 0 ? PortXPlus : PortYMinus), 1));
     cycles(Free);
     open_window(ProtocolThrottle);
@@ -1401,18 +1403,19 @@ module agr_tb_single;
     early = frames_taken(packets, opened - Free, opened);
     held = frames_taken(packets, opened, closed);
     late = frames_taken(packets, closed, closed + Free);
-    expected = Span / Rate;
+    // an empty bucket gains no token
+    expected = (burst == 0) ? 0 : Span / rate;
     $display("MEASURED throttle_frames_before=%0d during=%0d after=%0d cycles=%0d/%0d/%0d", early,
              held, late, Free, Span, Free);
     $display("MEASURED throttle_rate_per_1000_cycles=%0d programmed=%0d", held * 1000 / Span,
-             1000 / Rate);
-    if (held < expected || held > expected + Burst + 1)
+             1000 / rate);
+    if (held < expected || (burst == 0 && held != 0) || held > expected + burst)
       fail($sformatf(
            "%0d frames taken in a throttle window of %0d cycles, rate %0d burst %0d",
            held,
            Span,
-           Rate,
-           Burst
+           rate,
+           burst
            ));
     if (early < Free / 2 || late < Free / 2)
       fail($sformatf("%0d and %0d frames taken in %0d cycles outside the window", early, late, Free
@@ -1437,14 +1440,13 @@ module agr_tb_single;
     opened = current_cycle;
     cycles(Span);
 
-    // the window register of the injection unit adds one cycle
-    held  = frames_taken(packets, opened + 2, current_cycle);
-    taken = frames_taken(packets, 0, opened + 2);
+    held  = frames_taken(packets, opened, current_cycle);
+    taken = frames_taken(packets, 0, opened);
     $display("MEASURED static_frames_taken_before=%0d during=%0d", taken, held);
     if (held != 0) fail($sformatf("%0d frames taken in a static window", held));
     if (taken == 0 || taken == packets.size()) $fatal(1, "the window did not split the traffic");
     foreach (packets[i])
-      if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle < opened + 2 &&
+      if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle < opened &&
         !scoreboard.is_finished(
               packets[i].id
           ))
