@@ -936,14 +936,18 @@ routing word, and all other data bits are carried unchanged.
 
 The packet is routed like a packet on a torus input, with the injection input's
 own copy of the routing table. A routed packet keeps its epoch and route until
-it leaves, across a commit. Packets leave in the order of their frames, one
-flit per cycle, and are never interleaved. At zero load the head flit is on
-``phy_tx_o`` 6 cycles after the rising edge that took the last beat.
+it leaves, across a commit, unless it enters escape (see `Escape entry at the
+injection input`_). Packets leave in the order in which they were routed, one
+flit per cycle, and are never interleaved. New packets are routed in the order
+of their frames. At zero load the head flit is on ``phy_tx_o`` 6 cycles after
+the rising edge that took the last beat.
 
 ``TREADY`` depends only on registered state. It is low while the buffer holds
 32 flits, counting the beats already taken of the frame in progress, except
-while the rest of a dropped frame is being taken. Every frame increments
-exactly one of the ``INJECTED`` and ``RANGE_DROP`` counters.
+while the rest of a dropped frame is being taken. For the first beat of a frame
+it is also low while a static window holds new injection and while the token
+bucket of a throttle window is empty (see `New injection in a window`_). Every
+frame increments exactly one of the ``INJECTED`` and ``RANGE_DROP`` counters.
 
 A frame is dropped whole when a coordinate of its destination is above the
 matching field of ``TORUS_SIZE``, or when it is longer than 9 beats, which is
@@ -953,9 +957,96 @@ network. After the last beat ``RANGE_DROP`` is incremented and ``RANGE_DROP``
 is logged, and ``TREADY`` is then low for at least one cycle and until the
 entry has been handed to the event log.
 
-An unreachable new packet is discarded on output 7 as at a torus input. A new
-packet is never drained in this release, because it is always routed
-adaptively.
+An unreachable packet is discarded on output 7 as at a torus input, on channel
+1, and needs no drain buffer space.
+
+New injection in a window
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The injection unit sees the window state one cycle after the controller, and
+the protocol it acts on is the one latched when the window opened. Only the
+start of a frame is gated. A frame whose first beat has been taken is always
+taken to its end, and packets already in the buffer are routed and leave as
+usual.
+
+.. list-table:: New frames in a window
+   :header-rows: 1
+
+   * - Protocol
+     - First beat of a frame
+   * - static
+     - not taken until the window closes
+   * - ud-sel, ud-sel/fa-sel
+     - taken as outside a window
+   * - ud-sel/throttle
+     - taken only while the token bucket holds a token
+
+The token bucket counts tokens from 0 to ``THROTTLE.BURST``. Outside a
+ud-sel/throttle window it holds ``BURST`` tokens and its refill counter is
+zero, so a window starts with a full bucket. During the window the refill
+counter counts cycles, and at the end of every ``RATE``-th cycle one token is
+added (every cycle when ``RATE`` is 0 or 1). Every frame costs one token,
+whatever its length, and the token is taken in the cycle its first beat is
+taken, also for a frame that is then dropped. When a token is added and taken
+in the same cycle the count is unchanged, and the count never exceeds
+``BURST``. A ``BURST`` of 0 stops new frames for the whole window. In a window
+of W cycles at most ``BURST`` + floor(W / ``RATE``) frames are started, and when ``BURST`` is 1 or
+more a source that always offers a frame while the buffer has room starts at
+least floor(W / ``RATE``).
+
+Escape entry at the injection input
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The injection input has one blocked timer, for the head at its front. The
+timer counts the cycles in which that head is routed to torus ports and is not
+granted, and clears when the head is granted. When it reaches
+``BLOCKED_TIMEOUT`` outside a window, the head enters escape as in `Escape
+entry`_, with a request on channel 1 of the active table's escape port. A head
+routed before the last commit has its table entry read again first, which adds
+two cycles, and this also holds when the commit falls in the cycle the timer
+expires.
+
+The injection input never sends a packet to output 7 for draining, because a
+drained packet would come back through this input and a full drain buffer must
+never block it. A head that a torus input would drain stays at the front and
+keeps bidding for its adaptive ports instead. This applies to a head that times
+out inside a window, in every protocol, and to one that times out outside a
+window while its escape port is down. Such a head leaves on an adaptive port
+when one frees, or enters escape as soon as no window is open and its escape
+port, read again after the next commit, is up.
+
+Reinjection
+^^^^^^^^^^^
+
+Drained packets come back from the drain unit whole and oldest first. The
+injection unit takes their flits only while no window is open, into a
+reinjection buffer of 16 flits, and a drained packet is routed only once its
+tail is stored, so a slow drain read never holds a network channel. A stored
+drained packet that has not been routed also waits while a window is open.
+
+Between windows, new and drained packets take turns at packet boundaries. When
+both kinds have a whole packet waiting, the kind that was not routed last goes
+next, and when only one kind has a packet waiting it goes at once. A drained
+packet is routed like a new one, under the active table, and leaves with its
+routing word rewritten.
+
+.. list-table:: Routing word of a reinjected packet
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``dst``, ``src``, ``length``
+     - as drained
+   * - ``epoch``
+     - epoch of the active bank when the packet is routed
+   * - ``misroute``, ``escape``, ``phase_down``
+     - zero, until the first hop rewrites them as for a new packet
+   * - ``reinjected``
+     - one
+   * - reserved bits
+     - zero
+
+Reinjected packets are not counted in ``INJECTED``.
 
 Ejection
 ~~~~~~~~
@@ -1271,19 +1362,21 @@ Configuration registers
    * - ``THROTTLE``
      - 15:0
      - ``RATE``
-     - cycles between two tokens of the injection token bucket
+     - cycles between two tokens of the injection token bucket, 0 and 1 give
+       a token every cycle
    * - ``THROTTLE``
      - 31:16
      - ``BURST``
-     - tokens the bucket holds at most, one token per packet
+     - tokens the bucket holds at most, each new frame costs one token
    * - ``LINK_ENABLE``
      - 5:0
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
-``THROTTLE`` are read by units that are not built in this release and have no
-effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``PROTOCOL``, ``RESEND_TIMEOUT`` and ``RECOVERY_TIMEOUT`` are read by units
+that are not built in this release and have no effect. ``BLOCKED_TIMEOUT`` acts
+on the injection input only, and ``THROTTLE`` acts only in a window, which no
+unit of this release opens. ``PROTOCOL`` is to be taken at the opening of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1700,8 +1793,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - zero
    * - 6
      - ``DRAIN``
-     - input, injection
-     - arrival port, 6 for injection
+     - input
+     - arrival port
      - header epoch
      - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
        clear when the escape port was down
@@ -1946,10 +2039,10 @@ Reconfiguration (not implemented in this release)
 
 The rules of this chapter are decided but not built. In this release the
 reconfiguration controller, the deadlock detector, the recovery of a failed
-link's retry store, the drain buffer, the token-bucket throttle and the
-reinjection of drained packets are absent. Input 7 never requests, no escape
-entry is made, new injection is never gated and the ``reinjected`` bit of a new
-packet is zero.
+link's retry store and the drain buffer are absent. Input 7 never requests, no
+torus input makes an escape entry, and since no window opens new injection is
+never gated and no drained packet is reinjected. The injection unit's side of
+windows and reinjection is built and specified in `Injection`_.
 
 Control packets
 ~~~~~~~~~~~~~~~
