@@ -400,6 +400,7 @@ module agr_inject
   logic timed_out;
   logic escape_ready;
   logic rerouting;
+  logic front_current;
   logic active_q;
   logic active_reinjected_q;
   logic [LengthWidth-1:0] remaining_q;
@@ -465,6 +466,9 @@ module agr_inject
   assign timed_out = blocked_q >= cfg_i.blocked_timeout;
   assign rerouting = reread || rerouting_q;
 
+  // the table state shows the new bank in the cycle of the swap, before the flags are cleared
+  assign front_current = front.current && !table_state_i.swap;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= '0;
@@ -478,8 +482,8 @@ module agr_inject
   // Escape entry waits for the end of a window, and a head whose escape port is down keeps
   // bidding for its adaptive ports. Neither is drained here, because a drained packet would
   // come back through this input, which a full drain buffer must never block.
-  assign reread = timed_out && to_torus && !window_i.open && !front.current && !rerouting_q;
-  assign escape_ready = timed_out && to_torus && !window_i.open && front.current &&
+  assign reread = timed_out && to_torus && !window_i.open && !front_current && !rerouting_q;
+  assign escape_ready = timed_out && to_torus && !window_i.open && front_current &&
       front.route.esc_valid && live_wide[front.route.esc_port];
 
   // buffer, read speculatively at the front flit so the grant only moves the pointer
@@ -645,6 +649,11 @@ module agr_inject
   assert property (alloc_req_o.esc_entry |-> live_wide[alloc_req_o.route.esc_port] &&
                    alloc_req_o.route.esc_valid && !window_i.open)
   else $error("agr_inject: escape entry without a live escape port or inside a window");
+
+  assert property (alloc_req_o.esc_entry |->
+                   alloc_req_o.route.bank == table_state_i.active_bank && alloc_req_o.route.epoch ==
+                   table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0])
+  else $error("agr_inject: escape entry under a table that is not active");
 
   assert property (rerouting_q |-> !pop_head && head_ready)
   else $error("agr_inject: front head left while its route was read again");
