@@ -238,7 +238,14 @@ Injection, ejection and drain
 The injection unit takes one AXI4-Stream frame per packet, stores the whole
 packet before its head is offered to the allocator, drops frames longer than
 9 beats or addressed outside the programmed torus, fills the routing word and stamps the active
-epoch. It has its own table copy and route compute. The ejection unit presents
+epoch. It has its own table copy, route compute and blocked timer. A static
+window stops new frames at the stream and a ud-sel/throttle window meters them
+with a token bucket (``agr_inject_throttle``). Drained packets are stored whole
+in a 16-flit reinjection buffer between windows and take turns with new packets
+at packet boundaries (``agr_inject_reinject``). The injection input never
+drains: a head that would be drained there keeps bidding for its adaptive
+ports until it advances or the next commit routes it again, so a full drain
+buffer can never block reinjection. The ejection unit presents
 packets on AXI4-Stream out through a FIFO whose space is the eject channel's
 credit, and holds each packet until its tail has arrived so that a poisoned
 packet is discarded whole. The drain unit captures drained packets in a 16 KB
