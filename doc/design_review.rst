@@ -42,7 +42,8 @@ First review
      - high
      - The injection input has its own table copy and blocked timer and enters
        escape like a torus input.
-     - No test yet. The injection input's blocked timer and escape entry are not built.
+     - ``agr_tb_single inject_escape`` at time-outs 32 and 64, and
+       ``inject_no_drain`` for a head whose escape port is also down.
    * - A4
      - A head routed to X+ waits and X+ goes down. The next allocation granted
        it a freed X+ channel, and it hung or was discarded without a log entry.
