@@ -395,9 +395,10 @@ module agr_inject
 
   // the channel towards the allocators
   logic [TimeoutWidth-1:0] blocked_q;
+  logic [TimeoutWidth-1:0] blocked_d;
   logic [NumPorts-1:0] live_wide;
   logic to_torus;
-  logic timed_out;
+  logic expired_q;
   logic escape_ready;
   logic rerouting;
   logic front_current;
@@ -463,27 +464,28 @@ module agr_inject
   assign live_wide = {2'b00, live_ports_i};
   assign to_torus = head_ready && !active_q && enable_i &&
       !(front.route.eject || front.route.discard || front.route.drain);
-  assign timed_out = blocked_q >= cfg_i.blocked_timeout;
+  assign blocked_d = (pop_head || !to_torus) ? '0 : (expired_q ? blocked_q : blocked_q + 1'b1);
   assign rerouting = reread || rerouting_q;
 
   // the table state shows the new bank in the cycle of the swap, before the flags are cleared
   assign front_current = front.current && !table_state_i.swap;
 
+  // the compare is made a cycle early so that the request to the allocator starts from a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= '0;
-    end else if (pop_head || !to_torus) begin
-      blocked_q <= '0;
-    end else if (!timed_out) begin
-      blocked_q <= blocked_q + 1'b1;
+      expired_q <= 1'b0;
+    end else begin
+      blocked_q <= blocked_d;
+      expired_q <= blocked_d >= cfg_i.blocked_timeout && !pop_head && to_torus;
     end
   end
 
   // Escape entry waits for the end of a window, and a head whose escape port is down keeps
   // bidding for its adaptive ports. Neither is drained here, because a drained packet would
   // come back through this input, which a full drain buffer must never block.
-  assign reread = timed_out && to_torus && !window_i.open && !front_current && !rerouting_q;
-  assign escape_ready = timed_out && to_torus && !window_i.open && front_current &&
+  assign reread = expired_q && to_torus && !window_i.open && !front_current && !rerouting_q;
+  assign escape_ready = expired_q && to_torus && !window_i.open && front_current &&
       front.route.esc_valid && live_wide[front.route.esc_port];
 
   // buffer, read speculatively at the front flit so the grant only moves the pointer
