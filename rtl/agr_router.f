@@ -25,4 +25,7 @@ inject/agr_inject_throttle.sv
 inject/agr_inject_reinject.sv
 inject/agr_inject.sv
 eject/agr_eject.sv
+reconfig/agr_reconfig_record.sv
+reconfig/agr_reconfig_send.sv
+reconfig/agr_reconfig.sv
 top/agr_router.sv
