@@ -116,6 +116,7 @@ module agr_tb_single;
   int unsigned here_id;
   int unsigned misroute_limit;
   int unsigned active_epoch;
+  longint unsigned commit_cycle;
 
   // what the bench knows of every packet it sends into the router
   typedef struct {
@@ -289,7 +290,10 @@ module agr_tb_single;
              word.misroute,
              misroute
              ));
-      if (word.epoch != EpochWidth'(active_epoch))
+      // a frame taken before a commit can have been routed, and stamped, before the swap
+      if (word.epoch != EpochWidth'(active_epoch) &&
+          !(record.in_port == PortNode && record.packet.last_accept_cycle <= commit_cycle &&
+            word.epoch == EpochWidth'(active_epoch - 1)))
         fail($sformatf(
              "%s: epoch %0d after the hop, active %0d",
              record.packet.describe(),
@@ -1355,23 +1359,47 @@ module agr_tb_single;
     return count;
   endfunction
 
-  // No controller drives the window in this build, so the tests force it at the top level. It
-  // changes in the middle of a cycle to stay clear of the edge the logic samples it on.
-  task automatic open_window(agr_protocol_e protocol);
+  // A window is opened by a software fault declaration on a port the test leaves idle, and
+  // closed by the commit of a table that excludes that link, written before the window opens.
+  task automatic prepare_window(int unsigned port);
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+  endtask
+
+  task automatic open_window(agr_protocol_e protocol, int unsigned port);
     host.apb.write(RegProtocol, 32'(protocol));
-    @(negedge clock_if.clk);
-    force dut.window = '{
-            open: 1'b1,
-            protocol: protocol,
-            pending: agr_epoch_t'(active_epoch + 1)
-        };
-    @(posedge clock_if.clk);
+    host.apb.write(RegFaultDeclare, 32'(1 << port));
+    wait_window(1'b1);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
   endtask
 
   task automatic close_window();
-    @(negedge clock_if.clk);
-    release dut.window;
-    @(posedge clock_if.clk);
+    bit accepted;
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    commit_cycle = current_cycle;
+    wait_window(1'b0);
+  endtask
+
+  // the first cycle of each window state as the injection unit sees it, one after the controller
+  bit window_seen;
+  longint unsigned window_edge_cycle;
+
+  always @(posedge clock_if.clk) begin
+    if (dut.window.open === !window_seen) begin
+      window_seen = !window_seen;
+      window_edge_cycle = current_cycle;
+    end
+  end
+
+  task automatic wait_window(bit open);
+    int unsigned waited = 0;
+    while (window_seen != open) begin
+      @(posedge clock_if.clk);
+      if (++waited > 200) $fatal(1, "window open not %0d after %0d cycles", open, waited);
+    end
   endtask
 
   // A throttle window holds new frames to one per RATE cycles after a burst of BURST, and
@@ -1393,30 +1421,31 @@ module agr_tb_single;
     if (!$value$plusargs("burst=%d", burst)) burst = 4;
     host.apb.write(RegThrottle, (burst << 16) | rate);
     host.source.gap_percent = 0;
+    prepare_window(PortZMinus);
     for (int i = 0; i < 2 * Span / rate + 2 * Free; i++)
       packets.push_back(host_packet(neighbour(i % 2 == 0 ? PortXPlus : PortYMinus), 1));
     cycles(Free);
-    open_window(ProtocolThrottle);
-    opened = current_cycle;
+    open_window(ProtocolThrottle, PortZMinus);
+    opened = window_edge_cycle;
     cycles(Span);
     close_window();
-    closed = current_cycle;
+    closed = window_edge_cycle;
     cycles(Free);
 
     early = frames_taken(packets, opened - Free, opened);
     held = frames_taken(packets, opened, closed);
     late = frames_taken(packets, closed, closed + Free);
     // an empty bucket gains no token
-    expected = (burst == 0) ? 0 : Span / rate;
+    expected = (burst == 0) ? 0 : int'(closed - opened) / rate;
     $display("MEASURED throttle_frames_before=%0d during=%0d after=%0d cycles=%0d/%0d/%0d", early,
-             held, late, Free, Span, Free);
-    $display("MEASURED throttle_rate_per_1000_cycles=%0d programmed=%0d", held * 1000 / Span,
-             1000 / rate);
+             held, late, Free, closed - opened, Free);
+    $display("MEASURED throttle_rate_per_1000_cycles=%0d programmed=%0d",
+             held * 1000 / (closed - opened), 1000 / rate);
     if (held < expected || (burst == 0 && held != 0) || held > expected + burst)
       fail($sformatf(
            "%0d frames taken in a throttle window of %0d cycles, rate %0d burst %0d",
            held,
-           Span,
+           closed - opened,
            rate,
            burst
            ));
@@ -1436,11 +1465,12 @@ module agr_tb_single;
     int unsigned held;
     int unsigned taken;
 
+    prepare_window(PortZMinus);
     for (int i = 0; i < 60; i++)
-      packets.push_back(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+      packets.push_back(host_packet(neighbour(random.range(PortXPlus, PortYMinus))));
     cycles(40);
-    open_window(ProtocolStatic);
-    opened = current_cycle;
+    open_window(ProtocolStatic, PortZMinus);
+    opened = window_edge_cycle;
     cycles(Span);
 
     held  = frames_taken(packets, opened, current_cycle);
@@ -1456,13 +1486,14 @@ module agr_tb_single;
         fail($sformatf("%s, taken before the window, was held", packets[i].describe()));
 
     close_window();
-    closed = current_cycle;
+    closed = window_edge_cycle;
     wait_delivered();
     if (frames_taken(packets, closed, current_cycle) != packets.size() - taken)
       fail("injection did not resume when the window closed");
   endtask
 
-  // drained packets offered to the injection unit, as the drain unit feeds them
+  // drained packets offered to the injection unit as the drain unit feeds them, forced at the
+  // top level because the drain unit does not drive this input in this build
   logic drained_valid;
   agr_flit_t drained_flit;
   agr_tb_packet drained_offers[$];
@@ -1537,11 +1568,12 @@ module agr_tb_single;
     join_none
 
     // any length, every drained packet from another source
-    open_window(ProtocolUdSel);
+    prepare_window(PortZMinus);
+    open_window(ProtocolUdSel, PortZMinus);
     opened = current_cycle;
     for (int length = 1; length <= MaxPacketFlits; length++)
-      drained.push_back(drained_packet(
-                        neighbour(PortZPlus), neighbour(length % NumTorusPorts), length));
+      drained.push_back(drained_packet(neighbour(PortZPlus), neighbour(length % PortZPlus), length
+                        ));
     ready_seen = 1'b0;
     repeat (Span) begin
       cycles(1);
@@ -1555,7 +1587,8 @@ module agr_tb_single;
     wait_delivered();
 
     // new and drained single-flit packets to one port, both held until the window closes
-    open_window(ProtocolStatic);
+    prepare_window(PortZPlus);
+    open_window(ProtocolStatic, PortZPlus);
     cycles(5);
     drained.delete();
     for (int i = 0; i < 8; i++) begin
@@ -1632,8 +1665,8 @@ module agr_tb_single;
     cycles(200);
 
     foreach (monitor[InPort].rx_heads[i])
-    if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
-      rx_cycle = monitor[InPort].rx_heads[i].cycle;
+      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+        rx_cycle = monitor[InPort].rx_heads[i].cycle;
     if (rx_cycle == 0) fail("notice never reached the router");
     for (int p = 0; p < NumTorusPorts; p++) begin
       int unsigned copies = 0;
@@ -1656,8 +1689,8 @@ module agr_tb_single;
         else begin
           $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
           if (tx_cycle - rx_cycle != ZeroLoadTarget)
-            fail($sformatf("notice left port %0d %0d cycles after it arrived", p,
-                           tx_cycle - rx_cycle));
+            fail($sformatf(
+                 "notice left port %0d %0d cycles after it arrived", p, tx_cycle - rx_cycle));
         end
       end
     end
