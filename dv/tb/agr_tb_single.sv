@@ -128,6 +128,9 @@ module agr_tb_single;
   } sent_record_t;
   sent_record_t records[int unsigned];
 
+  // adaptive packets that left on channel 1, by id, with the cycle their head left
+  longint unsigned escape_entries[int unsigned];
+
   // packets that left on each port, being assembled per channel
   agr_tb_packet open_frame[NumTorusPorts][NumVcs];
   agr_route_word_t open_word[NumTorusPorts][NumVcs];
@@ -224,6 +227,13 @@ module agr_tb_single;
         word.length != record.word.length || word.reinjected != record.word.reinjected)
       fail($sformatf("%s: routing word %h left as %h", record.packet.describe(), record.word, word
            ));
+
+    // an adaptive packet that timed out enters escape on the active table's port
+    if (!record.word.escape && vc == VcEscape) begin
+      escape_entries[id] = current_cycle;
+      record.word.escape = 1'b1;
+      record.word.epoch  = EpochWidth'(active_epoch);
+    end
 
     if (record.word.escape) begin
       if (record.escape_decision >= 0) decision = record.escape_decision;
@@ -1219,15 +1229,6 @@ module agr_tb_single;
     if (status[0]) $fatal(1, "port %0d still up after the cut", port);
   endtask
 
-  function automatic void expect_escape_entry(agr_tb_packet packet);
-    sent_record_t record;
-    record = records[packet.id];
-    record.word.escape = 1'b1;
-    record.word.phase_down = 1'b0;
-    record.word.epoch = EpochWidth'(active_epoch);
-    records[packet.id] = record;
-  endfunction
-
   function automatic longint head_cycle(int unsigned port, int unsigned id);
     foreach (monitor[port].tx_heads[i])
     if (agr_tb_packet::id_of(monitor[port].tx_heads[i].data) == id)
@@ -1272,7 +1273,9 @@ module agr_tb_single;
     $display("destination %03h, port %0d down, escape port %0d", target, DownPort, escape_port);
     read_node_counter(NodeCountDrained, drained_before);
 
-    // each packet is timed against one of the same length to a live neighbour
+    // each packet is timed against one of the same length to a live neighbour, from a source
+    // without gaps
+    host.source.gap_percent = 0;
     entry_delay = 0;
     for (int length = 1; length <= MaxPacketFlits; length += 4) begin
       longint unsigned sent_cycle[2];
@@ -1284,13 +1287,12 @@ module agr_tb_single;
         cycles(20);
         sent_cycle[i] = current_cycle;
         packets[i] = host_packet(i == 0 ? neighbour(PortXPlus) : target, length);
-        if (i == 1) expect_escape_entry(packets[i]);
         for (int waited = 0; waited < 500 && head_cycle(ports[i], packets[i].id) < 0; waited++)
         cycles(1);
         wait_delivered();
         left_cycle[i] = head_cycle(ports[i], packets[i].id) - longint'(sent_cycle[i]);
       end
-      if (head_cycle(escape_port, packets[1].id) < 0) begin
+      if (!escape_entries.exists(packets[1].id) || head_cycle(escape_port, packets[1].id) < 0) begin
         fail($sformatf("%s did not leave on escape port %0d", packets[1].describe(), escape_port));
         continue;
       end
@@ -1339,9 +1341,8 @@ module agr_tb_single;
     commit_next_table(1);
     decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
     if (decision[7:6] != 0) $fatal(1, "no escape route to %03h: 0x%03h", target, decision);
-    expect_escape_entry(packet);
     wait_delivered();
-    if (!arrived(decision[2:0], packet.id))
+    if (!escape_entries.exists(packet.id) || !arrived(decision[2:0], packet.id))
       fail($sformatf("%s did not leave on the new escape port %0d", packet.describe(), decision[2:0]
            ));
     read_node_counter(NodeCountDrained, drained_after);
