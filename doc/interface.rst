@@ -1374,9 +1374,7 @@ Configuration registers
      - one bit per torus port, 1 enables the link
 
 ``PROTOCOL``, ``RESEND_TIMEOUT`` and ``RECOVERY_TIMEOUT`` are read by units
-that are not built in this release and have no effect. ``BLOCKED_TIMEOUT`` acts
-on the injection input only, and ``THROTTLE`` acts only in a window, which no
-unit of this release opens. ``PROTOCOL`` is to be taken at the opening of the next window.
+that are not built in this release and have no effect. ``PROTOCOL`` is to be taken at the opening of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2037,12 +2035,12 @@ next chapter.
 Reconfiguration (not implemented in this release)
 -------------------------------------------------
 
-The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the deadlock detector, the recovery of a failed
-link's retry store and the drain buffer are absent. Input 7 never requests, no
-torus input makes an escape entry, and since no window opens new injection is
-never gated and no drained packet is reinjected. The injection unit's side of
-windows and reinjection is built and specified in `Injection`_.
+The reconfiguration controller is built, and so are the injection input's
+blocked timer, escape entry, window gating, token-bucket throttle and
+reinjection (see `Injection`_). In this release the blocked timers of the torus
+inputs, the recovery of a failed link's retry store and the drain buffer are
+absent, so no torus input makes an escape entry and no drained packet reaches
+the injection unit.
 
 Control packets
 ~~~~~~~~~~~~~~~
