@@ -1373,8 +1373,9 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``RESEND_TIMEOUT`` and ``RECOVERY_TIMEOUT`` are read by units
-that are not built in this release and have no effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``RECOVERY_TIMEOUT`` is read by the recovery of a failed link, which is not
+built in this release, and has no effect. ``PROTOCOL`` is taken at the opening
+of the next window.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
