@@ -38,7 +38,8 @@ module agr_inject_reinject
     return (addr == AddrWidth'(Depth - 1)) ? '0 : addr + 1'b1;
   endfunction
 
-  // flits arrive only between windows and while a slot is free
+  // flits arrive only between windows, while a slot is free, and never in reset
+  logic                              open_q;
   logic                              write;
   logic                              head;
   logic                              tail;
@@ -57,7 +58,7 @@ module agr_inject_reinject
   agr_node_t                         src;
   logic            [LengthWidth-1:0] length;
 
-  assign ready_o = !window_open_i && used_q < CountWidth'(Depth);
+  assign ready_o = open_q && !window_open_i && used_q < CountWidth'(Depth);
   assign write = valid_i && ready_o;
   assign head = is_head(flit_i.ftype);
   assign tail = is_tail(flit_i.ftype);
@@ -68,6 +69,7 @@ module agr_inject_reinject
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q <= 1'b0;
       write_addr_q <= '0;
       read_addr_q <= '0;
       used_q <= '0;
@@ -76,6 +78,7 @@ module agr_inject_reinject
       src_q <= '0;
       beats_q <= '0;
     end else begin
+      open_q <= 1'b1;
       if (write) begin
         write_addr_q <= next_addr(write_addr_q);
         in_packet_q <= !tail;
