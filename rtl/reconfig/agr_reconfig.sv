@@ -8,37 +8,38 @@ module agr_reconfig
     parameter type flit_t = agr_flit_t,
     localparam int unsigned LostWidth = 5
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // only the coordinates, torus size, protocol and resend time-out are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  agr_csr_cfg_t                                        cfg_i,
+    input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // verilator lint_off UNUSEDSIGNAL
     // the swap pulse is for the input units only
-    input  agr_table_state_t                                    table_state_i,
+    input  agr_table_state_t                                   table_state_i,
     // verilator lint_on UNUSEDSIGNAL
     // links
-    input  logic             [NumTorusPorts-1:0]                live_ports_i,
-    input  agr_link_status_t [NumTorusPorts-1:0]                link_status_i,
-    input  logic             [NumTorusPorts-1:0]                link_down_i,
-    input  logic             [NumTorusPorts-1:0][ SeqWidth-1:0] last_rx_seq_i,
-    input  logic             [NumTorusPorts-1:0]                fault_declare_i,
-    output logic             [NumTorusPorts-1:0]                link_declare_o,
-    output logic             [NumTorusPorts-1:0]                far_notice_o,
-    output logic             [NumTorusPorts-1:0][ SeqWidth-1:0] far_seq_o,
+    input  logic             [NumTorusPorts-1:0]               live_ports_i,
+    input  agr_link_status_t [NumTorusPorts-1:0]               link_status_i,
+    input  logic             [NumTorusPorts-1:0]               link_down_i,
+    input  logic             [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq_i,
+    input  logic             [NumTorusPorts-1:0]               fault_declare_i,
+    output logic             [NumTorusPorts-1:0]               link_declare_o,
+    output logic             [NumTorusPorts-1:0]               far_notice_o,
+    output logic             [NumTorusPorts-1:0][SeqWidth-1:0] far_seq_o,
     // control flits of the torus inputs, stage 1
-    input  logic             [NumTorusPorts-1:0]                control_valid_i,
-    input  flit_t            [NumTorusPorts-1:0]                control_flit_i,
+    input  logic             [NumTorusPorts-1:0]               control_valid_i,
+    input  flit_t            [NumTorusPorts-1:0]               control_flit_i,
     // input 7 of the switch
-    input  logic             [NumTorusPorts-1:0]                control_avail_i,
-    output req_t                                                alloc_req_o,
-    input  grant_t                                              grant_i,
-    output xbar_in_t                                            xbar_o,
+    input  logic             [NumTorusPorts-1:0]               control_avail_i,
+    output req_t                                               alloc_req_o,
+    input  grant_t                                             grant_i,
+    output xbar_in_t                                           xbar_o,
     // window, events
-    output agr_window_t                                         window_o,
-    output agr_event_t                                          event_o,
-    output logic             [LostWidth-1:0]                    event_lost_o
+    output agr_window_t                                        window_o,
+    output agr_event_t                                         event_o,
+    input  logic                                               event_ready_i,
+    output logic             [    LostWidth-1:0]               event_lost_o
 );
 
   localparam int unsigned NumNew = NumTorusPorts + 1;
@@ -46,10 +47,10 @@ module agr_reconfig
   localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
 
   typedef enum logic [6:0] {
-    InfoDeclare     = 7'd0,
-    InfoNewNotice   = 7'd1,
-    InfoResend      = 7'd2,
-    InfoRecordFull  = 7'd3
+    InfoDeclare    = 7'd0,
+    InfoNewNotice  = 7'd1,
+    InfoResend     = 7'd2,
+    InfoRecordFull = 7'd3
   } info_e;
 
   // helpers, each reads only some bits of its argument
@@ -154,9 +155,9 @@ module agr_reconfig
     end
   end
 
-  assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
+  assign arrival_new  = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
   assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
-  assign arrival_old = arrival_notice & ~arrival_ahead;
+  assign arrival_old  = arrival_notice & ~arrival_ahead;
 
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
@@ -226,7 +227,7 @@ module agr_reconfig
   logic full_logged_q;
 
   assign declare_ready = waiting_q | settle_q | declare_link;
-  assign declare_pick = declare_ready & (~declare_ready + NumTorusPorts'(1));
+  assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;
 
   // pending epoch after this cycle's new notices
@@ -260,9 +261,11 @@ module agr_reconfig
         fixed_epoch = fixed_epoch_q[p];
       end
     end
-    declare_merge = !fixed && pending_mid - active >= EpochNumWidth'(2);
+    // the epoch comes from the registered pending epoch, which keeps the record lookup of the
+    // declared key off the path through this cycle's arrivals
+    declare_merge = !fixed && pending - active >= EpochNumWidth'(2);
     declare_notice.epoch = fixed ? fixed_epoch :
-        declare_merge ? pending_mid : pending_mid + EpochNumWidth'(1);
+        declare_merge ? pending : pending + EpochNumWidth'(1);
     declare_notice.origin = cfg_i.node;
     declare_notice.origin_port = port;
     declare_notice.fault = fault;
@@ -326,7 +329,7 @@ module agr_reconfig
   // gone down, because a far-end declaration reaches the link a cycle later.
   always_comb begin
     for (int l = 0; l < NumTorusPorts; l++) begin
-      far_capture[l] = far_seen[l] && closed[l] && !far_done_q[l] && !far_pending_q[l];
+      far_capture[l]  = far_seen[l] && closed[l] && !far_done_q[l] && !far_pending_q[l];
       far_notice_o[l] = far_pending_q[l] && !link_status_i[l].up && !link_declare_q[l];
     end
   end
@@ -355,13 +358,13 @@ module agr_reconfig
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
-      alloc_valid[p] = arrival_new[p];
+      alloc_valid[p]  = arrival_new[p];
       alloc_notice[p] = arrival[p];
-      alloc_ports[p] = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
+      alloc_ports[p]  = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
     end
-    alloc_valid[DeclareSlot] = declare_valid && !declare_held;
+    alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
-    alloc_ports[DeclareSlot] = declare_ports;
+    alloc_ports[DeclareSlot]  = declare_ports;
     for (int k = 0; k < NumNew; k++) begin
       alloc_queued[k] = alloc_ports[k] & ~alloc_taken[k];
     end
@@ -469,63 +472,100 @@ module agr_reconfig
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned SlotWidth = $clog2(NumCandidates + 1);
 
-  agr_event_t [NumCandidates-1:0] candidate;
+  // a notice is kept instead of its header, and candidates are registered once so that the
+  // queue's slot count starts at a clock edge and not behind the record lookup
+  typedef struct packed {
+    agr_event_kind_e      kind;
+    logic [PortWidth-1:0] port;
+    agr_epoch_t           epoch;
+    info_e                info;
+    logic                 has_notice;
+    agr_notice_t          notice;
+  } entry_t;
+
+  logic   [NumCandidates-1:0] candidate_valid;
+  logic   [NumCandidates-1:0] staged_valid_q;
+  entry_t [NumCandidates-1:0] candidate;
+  entry_t [NumCandidates-1:0] staged_q;
 
   always_comb begin
     candidate = '0;
+    candidate_valid = '0;
     for (int p = 0; p < NumTorusPorts; p++) begin
+      candidate_valid[p] = arrival_new[p];
       candidate[p] = '{
-          valid: arrival_new[p],
           kind: EventNotice,
           port: PortWidth'(p),
           epoch: arrival[p].epoch,
           info: arrival_full[p] ? InfoRecordFull : InfoNewNotice,
-          header: notice_word(arrival[p])
+          has_notice: 1'b1,
+          notice: arrival[p]
       };
+      candidate_valid[NumTorusPorts+p] = resend_ports[p];
       candidate[NumTorusPorts+p] = '{
-          valid: resend_ports[p],
           kind: EventNotice,
           port: PortWidth'(p),
           epoch: pending,
           info: InfoResend,
-          header: '0
+          has_notice: 1'b0,
+          notice: '0
       };
     end
+    candidate_valid[2*NumTorusPorts] = declare_valid && !declare_held && (alloc_ok[DeclareSlot] || !full_logged_q);
     candidate[2*NumTorusPorts] = '{
-        valid: declare_valid && !declare_held && (alloc_ok[DeclareSlot] || !full_logged_q),
         kind: EventNotice,
         port: declare_notice.origin_port,
         epoch: declare_notice.epoch,
         info: alloc_ok[DeclareSlot] ? InfoDeclare : InfoRecordFull,
-        header: notice_word(declare_notice)
+        has_notice: 1'b1,
+        notice: declare_notice
     };
+    candidate_valid[2*NumTorusPorts+1] = alloc_ok[DeclareSlot] && declare_merge;
     candidate[2*NumTorusPorts+1] = '{
-        valid: alloc_ok[DeclareSlot] && declare_merge,
         kind: EventMerge,
         port: declare_notice.origin_port,
         epoch: declare_notice.epoch,
-        info: '0,
-        header: notice_word(declare_notice)
+        info: InfoDeclare,
+        has_notice: 1'b1,
+        notice: declare_notice
     };
+    candidate_valid[2*NumTorusPorts+2] = window_open && !open_q;
     candidate[2*NumTorusPorts+2] = '{
-        valid: window_open && !open_q,
         kind: EventWindowOpen,
         port: '0,
         epoch: pending,
-        info: 7'(protocol_q),
-        header: '0
+        info: info_e'(protocol_q),
+        has_notice: 1'b0,
+        notice: '0
     };
+    candidate_valid[2*NumTorusPorts+3] = !window_open && open_q;
     candidate[2*NumTorusPorts+3] = '{
-        valid: !window_open && open_q,
         kind: EventWindowClose,
         port: '0,
         epoch: active,
-        info: '0,
-        header: '0
+        info: InfoDeclare,
+        has_notice: 1'b0,
+        notice: '0
     };
   end
 
-  agr_event_t [QueueDepth-1:0] queue_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_valid_q <= '0;
+    end else begin
+      staged_valid_q <= candidate_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCandidates; c++) begin
+      if (candidate_valid[c]) begin
+        staged_q[c] <= candidate[c];
+      end
+    end
+  end
+
+  entry_t [QueueDepth-1:0] queue_q;
   logic [QueuePtrWidth-1:0] queue_head_q;
   logic [QueuePtrWidth-1:0] queue_tail_q;
   logic [QueueCountWidth-1:0] queue_count_q;
@@ -535,41 +575,56 @@ module agr_reconfig
   logic [SlotWidth-1:0] lost;
   logic queue_pop;
 
-  assign queue_pop = queue_count_q != '0;
+  // the log's holding register for this source must be free, or the event would be lost there
+  assign queue_pop = queue_count_q != '0 && event_ready_i;
 
   always_comb begin
     logic [SlotWidth-1:0] space;
-    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
+    space  = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
     pushed = '0;
-    lost = '0;
+    lost   = '0;
     for (int c = 0; c < NumCandidates; c++) begin
-      slot[c] = pushed;
-      stored[c] = candidate[c].valid && pushed < space;
+      slot[c]   = pushed;
+      stored[c] = staged_valid_q[c] && pushed < space;
       pushed += SlotWidth'(stored[c]);
-      lost += SlotWidth'(candidate[c].valid && !stored[c]);
+      lost += SlotWidth'(staged_valid_q[c] && !stored[c]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_head_q <= '0;
-      queue_tail_q <= '0;
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
       queue_count_q <= '0;
-      event_o <= '0;
-      event_lost_o <= '0;
+      event_lost_o  <= '0;
     end else begin
-      queue_tail_q <= queue_tail_q + QueuePtrWidth'(pushed);
-      queue_head_q <= queue_head_q + QueuePtrWidth'(queue_pop);
+      queue_tail_q  <= queue_tail_q + QueuePtrWidth'(pushed);
+      queue_head_q  <= queue_head_q + QueuePtrWidth'(queue_pop);
       queue_count_q <= queue_count_q + QueueCountWidth'(pushed) - QueueCountWidth'(queue_pop);
-      event_o <= queue_pop ? queue_q[queue_head_q] : '0;
-      event_lost_o <= lost;
+      event_lost_o  <= lost;
+    end
+  end
+
+  always_comb begin
+    entry_t head;
+    head = queue_q[queue_head_q];
+    event_o = '0;
+    if (queue_pop) begin
+      event_o = '{
+          valid: 1'b1,
+          kind: head.kind,
+          port: head.port,
+          epoch: head.epoch,
+          info: head.info,
+          header: head.has_notice ? notice_word(head.notice) : '0
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCandidates; c++) begin
       if (stored[c]) begin
-        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= candidate[c];
+        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= staged_q[c];
       end
     end
   end
@@ -610,10 +665,15 @@ module agr_reconfig
     assert property (control_valid_i[p] |-> !$isunknown(arrival_flit[p].kind))
     else $error("agr_reconfig: control flit of unknown kind");
     assert property (control_valid_i[p] |-> $onehot0(
-        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}))
+        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}
+    ))
     else $error("agr_reconfig: control flit taken in two ways");
-    assert property (arrival_notice[p] |-> $onehot({arrival_new[p], arrival_seen[p], arrival_old[p]}))
+    assert property (arrival_notice[p] |-> $onehot(
+        {arrival_new[p], arrival_seen[p], arrival_old[p]}
+    ))
     else $error("agr_reconfig: notice neither new, seen nor old");
+    assert property (far_notice_o[p] |-> !far_done_q[p])
+    else $error("agr_reconfig: second far notice in one down episode");
     assert property (far_notice_o[p] |=> !far_notice_o[p])
     else $error("agr_reconfig: far notice longer than one cycle");
   end

@@ -144,6 +144,9 @@ module agr_router
         .cfg_i          (cfg),
         .enable_i       (cfg.link_enable[p]),
         .retrain_i      (retrain[p]),
+        .declare_i      (link_declare[p]),
+        .far_notice_i   (far_notice[p]),
+        .far_seq_i      (far_seq[p]),
         .rx_valid_o     (rx_valid[p]),
         .rx_flit_o      (rx_flit[p]),
         .lookahead_o    (lookahead[p]),
@@ -241,6 +244,7 @@ module agr_router
 
   // service port, the reconfiguration controller on input 7
   logic [4:0] control_events_dropped;
+  logic [NumEventSrcs-1:0] event_free;
 
   agr_reconfig #(
       .Cfg(Cfg)
@@ -265,6 +269,7 @@ module agr_router
       .xbar_o         (xbar_in[PortService]),
       .window_o       (window),
       .event_o        (events[EventSrcControl]),
+      .event_ready_i  (event_free[EventSrcControl]),
       .event_lost_o   (control_events_dropped)
   );
 
@@ -382,6 +387,7 @@ module agr_router
       .table_state_i         (table_state),
       .event_i               (events),
       .event_dropped_i       (control_events_dropped),
+      .event_free_o          (event_free),
       .window_i              (window),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
