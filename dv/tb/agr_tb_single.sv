@@ -1541,9 +1541,11 @@ module agr_tb_single;
             vc: '0,
             data: packet.beats[i]
         };
+        // ready is read in the middle of the cycle, where every simulator sees it settled
         do begin
-          @(posedge clock_if.clk);
+          @(negedge clock_if.clk);
           taken = dut.reinject_ready === 1'b1;
+          @(posedge clock_if.clk);
         end while (!taken);
       end
       drained_valid <= 1'b0;
