@@ -989,9 +989,9 @@ whatever its length, and the token is taken in the cycle its first beat is
 taken, also for a frame that is then dropped. When a token is added and taken
 in the same cycle the count is unchanged, and the count never exceeds
 ``BURST``. A ``BURST`` of 0 stops new frames for the whole window. In a window
-of W cycles at most ``BURST`` + floor(W / ``RATE``) frames are started, and when ``BURST`` is 1 or
-more a source that always offers a frame while the buffer has room starts at
-least floor(W / ``RATE``).
+of W cycles at most ``BURST`` + floor(W / ``RATE``) frames are started, and
+when ``BURST`` is 1 or more a source that always offers a frame while the
+buffer has room starts at least floor(W / ``RATE``).
 
 Escape entry at the injection input
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1012,7 +1012,8 @@ keeps bidding for its adaptive ports instead. This applies to a head that times
 out inside a window, in every protocol, and to one that times out outside a
 window while its escape port is down. Such a head leaves on an adaptive port
 when one frees, or enters escape as soon as no window is open and its escape
-port, read again after the next commit, is up.
+port is up. For an escape port that went down this takes the next commit,
+after which the head's entry is read again under the new table.
 
 Reinjection
 ^^^^^^^^^^^
