@@ -1526,29 +1526,28 @@ module agr_tb_single;
     return packet;
   endfunction
 
+  // Flits are driven and ready is read in the middle of the cycle, away from the edge, so that
+  // every simulator orders them the same way against the logic. A flit moves at the next edge
+  // when ready was high.
   task automatic feed_drained();
     agr_tb_packet packet;
-    bit taken;
-    drained_valid <= 1'b0;
+    drained_valid = 1'b0;
     forever begin
-      while (drained_offers.size() == 0) @(posedge clock_if.clk);
+      @(negedge clock_if.clk);
+      drained_valid = 1'b0;
+      if (drained_offers.size() == 0) continue;
       packet = drained_offers.pop_front();
       for (int i = 0; i < packet.length; i++) begin
-        drained_valid <= 1'b1;
-        drained_flit <= '{
+        if (i > 0) @(negedge clock_if.clk);
+        drained_valid = 1'b1;
+        drained_flit = '{
             poison: 1'b0,
             ftype: agr_flit_type_e'({i == packet.length - 1, i == 0}),
             vc: '0,
             data: packet.beats[i]
         };
-        // ready is read in the middle of the cycle, where every simulator sees it settled
-        do begin
-          @(negedge clock_if.clk);
-          taken = dut.reinject_ready === 1'b1;
-          @(posedge clock_if.clk);
-        end while (!taken);
+        while (dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
       end
-      drained_valid <= 1'b0;
     end
   endtask
 
@@ -1753,8 +1752,14 @@ module agr_tb_single;
     end
     cycles(100);
     if (count_acks(InPort) != Cfg.RecordDepth)
-      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d", count_acks(InPort
-           ), Cfg.RecordDepth + 1, Cfg.RecordDepth));
+      fail($sformatf(
+           "%0d acknowledgments for %0d notices into a record of %0d",
+           count_acks(
+               InPort
+           ),
+           Cfg.RecordDepth + 1,
+           Cfg.RecordDepth
+           ));
     events.delete();
     host.read_events(events);
     received = 0;
