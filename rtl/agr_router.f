@@ -29,4 +29,9 @@ eject/agr_eject.sv
 reconfig/agr_reconfig_record.sv
 reconfig/agr_reconfig_send.sv
 reconfig/agr_reconfig.sv
+drain/agr_drain_buffer.sv
+drain/agr_drain_ring.sv
+drain/agr_drain_reinject.sv
+drain/agr_drain_log.sv
+drain/agr_drain.sv
 top/agr_router.sv
