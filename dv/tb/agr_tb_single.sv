@@ -708,7 +708,7 @@ module agr_tb_single;
 
     // escape packets whose table entry drains them at this node
     drains = 0;
-    flits = 0;
+    flits  = 0;
     for (int i = 0; i < 400 && drains < RingSlots - 4; i++) begin
       dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
                            random.range(0, SizeZ - 1));
@@ -716,8 +716,9 @@ module agr_tb_single;
       decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
       if (decision[7:6] == 0) continue;
       length = random.range(1, MaxPacketFlits);
-      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1,
-                             1'b1, 1'b0));
+      void'(neighbour_packet(
+          random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1, 1'b1, 1'b0
+      ));
       drains++;
       flits += length;
     end
@@ -748,7 +749,8 @@ module agr_tb_single;
     end
     host.read_events(events);
     spill_events = 0;
-    foreach (events[i]) if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
+    foreach (events[i])
+      if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
     if (spill_events != 1) fail($sformatf("%0d spill events logged", spill_events));
 
     // a write error on the next slot keeps the packets in the buffer, logged with an interrupt
@@ -759,8 +761,9 @@ module agr_tb_single;
       if (dst == here_id) continue;
       decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
       if (decision[7:6] == 0) continue;
-      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1,
-                             1'b0));
+      void'(neighbour_packet(
+          random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1, 1'b0
+      ));
       sent++;
     end
     wait_delivered();
@@ -1899,6 +1902,53 @@ module agr_tb_single;
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask
 
+  // An escape packet whose escape port was cut is drained here while the window is open, and
+  // the drain unit hands it back after the commit. It leaves as an adaptive packet with the
+  // rewritten routing word.
+  task automatic test_reinject_drained();
+    localparam int unsigned CutPort = PortXPlus;
+    int unsigned target;
+    int unsigned decision;
+    agr_tb_packet packet;
+    sent_record_t record;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    target = 0;
+    for (int d = 0; d < 4096 && target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == CutPort && agr_model_min_ports(
+              int'(here_id), d, -1
+          ) != (1 << CutPort))
+        target = d;
+    end
+    if (target == 0) $fatal(1, "no escape route uses port %0d", CutPort);
+    read_node_counter(NodeCountDrained, drained_before);
+    cut_link(CutPort);
+    wait_window(1'b1);
+
+    packet = neighbour_packet(PortZMinus, target, VcEscape, 4, 0, 1'b1);
+    record = records[packet.id];
+    record.in_port = PortNode;
+    record.word.escape = 1'b0;
+    record.word.misroute = '0;
+    record.word.phase_down = 1'b0;
+    record.word.reinjected = 1'b1;
+    records[packet.id] = record;
+    cycles(300);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != 1)
+      fail($sformatf(
+           "%0d packets drained, expected the escape packet", drained_after - drained_before));
+    if (head_sent(packet.id)) fail("the drained packet left while the window was open");
+
+    commit_next_table(1);
+    wait_window(1'b0);
+    wait_delivered();
+    if (!head_sent(packet.id)) fail("the drained packet was not reinjected after the commit");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1922,6 +1972,7 @@ module agr_tb_single;
       "throttle": test_throttle();
       "static_stop": test_static_stop();
       "reinject": test_reinject();
+      "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
       default: $fatal(1, "unknown test %s", test_name);
