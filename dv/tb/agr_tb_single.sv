@@ -1610,7 +1610,7 @@ module agr_tb_single;
   endtask
 
   // drained packets offered to the injection unit as the drain unit feeds them, forced at the
-  // top level because the drain unit does not drive this input in this build
+  // top level in its place so that any length and header can be offered
   logic drained_valid;
   agr_flit_t drained_flit;
   agr_tb_packet drained_offers[$];
