@@ -1517,11 +1517,10 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``RECOVERY_TIMEOUT`` is read by units that are not built in this release and
-has no effect. ``PROTOCOL`` is latched by the reconfiguration controller when
-a window opens and takes effect at the next window. ``RESEND_TIMEOUT`` is the
-controller's resend time-out. ``BLOCKED_TIMEOUT`` and ``THROTTLE`` act on the
-injection input.
+``PROTOCOL`` is latched by the reconfiguration controller when a window opens
+and takes effect at the next window. ``RESEND_TIMEOUT`` is the controller's
+resend time-out and ``RECOVERY_TIMEOUT`` the links' wait for the far end's
+notice. ``BLOCKED_TIMEOUT`` and ``THROTTLE`` act on the injection input.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2273,11 +2272,11 @@ Reconfiguration
 The reconfiguration controller is built. It declares faults, floods and
 acknowledges fault notices, keeps the window state and the pending epoch, and
 tells the links when the far end's notice of a failed link has arrived. The
-injection input's blocked timer, escape entry, window gating, token-bucket
-throttle and reinjection are built as well (see `Injection`_). The blocked
-timers of the torus inputs, the recovery of a failed link's retry store and the
-drain buffer are absent in this release, so no torus input makes an escape
-entry and no drained packet reaches the injection unit.
+recovery of a failed link's retry store, the drain unit, and the injection
+input's blocked timer, escape entry, window gating, token-bucket throttle and
+reinjection are built as well (see `Injection`_). The blocked timers of the
+torus inputs are absent in this release, so no torus input makes an escape
+entry.
 
 Control packets
 ~~~~~~~~~~~~~~~
