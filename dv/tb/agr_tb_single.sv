@@ -13,6 +13,7 @@ module agr_tb_single;
   localparam int unsigned HereY = 1;
   localparam int unsigned HereZ = 2;
   localparam int unsigned ZeroLoadTarget = 5;
+  localparam int unsigned EscapeEntryTarget = 4;
 
   // clock, reset and buses
   agr_tb_clock_if clock_if ();
@@ -115,6 +116,7 @@ module agr_tb_single;
   int unsigned here_id;
   int unsigned misroute_limit;
   int unsigned active_epoch;
+  longint unsigned commit_cycle;
 
   // what the bench knows of every packet it sends into the router
   typedef struct {
@@ -304,8 +306,11 @@ module agr_tb_single;
              word.misroute,
              misroute
              ));
-      // a packet routed before a commit keeps the epoch it was routed with
-      if (word.epoch != EpochWidth'(active_epoch) && word.epoch != record.word.epoch)
+      // a packet routed before a commit keeps the epoch it was routed with, and a frame taken
+      // before a commit can have been stamped before the swap
+      if (word.epoch != EpochWidth'(active_epoch) && word.epoch != record.word.epoch &&
+          !(record.in_port == PortNode && record.packet.last_accept_cycle <= commit_cycle &&
+            word.epoch == EpochWidth'(active_epoch - 1)))
         fail($sformatf(
              "%s: epoch %0d after the hop, active %0d",
              record.packet.describe(),
@@ -811,7 +816,7 @@ module agr_tb_single;
 
     // escape packets whose table entry drains them at this node
     drains = 0;
-    flits = 0;
+    flits  = 0;
     for (int i = 0; i < 400 && drains < RingSlots - 4; i++) begin
       dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
                            random.range(0, SizeZ - 1));
@@ -819,8 +824,9 @@ module agr_tb_single;
       decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
       if (decision[7:6] == 0) continue;
       length = random.range(1, MaxPacketFlits);
-      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1,
-                             1'b1, 1'b0));
+      void'(neighbour_packet(
+          random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1, 1'b1, 1'b0
+      ));
       drains++;
       flits += length;
     end
@@ -851,7 +857,8 @@ module agr_tb_single;
     end
     host.read_events(events);
     spill_events = 0;
-    foreach (events[i]) if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
+    foreach (events[i])
+      if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
     if (spill_events != 1) fail($sformatf("%0d spill events logged", spill_events));
 
     // a write error on the next slot keeps the packets in the buffer, logged with an interrupt
@@ -862,8 +869,9 @@ module agr_tb_single;
       if (dst == here_id) continue;
       decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
       if (decision[7:6] == 0) continue;
-      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1,
-                             1'b0));
+      void'(neighbour_packet(
+          random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1, 1'b0
+      ));
       sent++;
     end
     wait_delivered();
@@ -1853,8 +1861,8 @@ module agr_tb_single;
     cycles(200);
 
     foreach (monitor[InPort].rx_heads[i])
-    if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
-      rx_cycle = monitor[InPort].rx_heads[i].cycle;
+      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+        rx_cycle = monitor[InPort].rx_heads[i].cycle;
     if (rx_cycle == 0) fail("notice never reached the router");
     for (int p = 0; p < NumTorusPorts; p++) begin
       int unsigned copies = 0;
@@ -1877,8 +1885,8 @@ module agr_tb_single;
         else begin
           $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
           if (tx_cycle - rx_cycle != ZeroLoadTarget)
-            fail($sformatf("notice left port %0d %0d cycles after it arrived", p,
-                           tx_cycle - rx_cycle));
+            fail($sformatf(
+                 "notice left port %0d %0d cycles after it arrived", p, tx_cycle - rx_cycle));
         end
       end
     end
@@ -1938,8 +1946,14 @@ module agr_tb_single;
     end
     cycles(100);
     if (count_acks(InPort) != Cfg.RecordDepth)
-      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d", count_acks(InPort
-           ), Cfg.RecordDepth + 1, Cfg.RecordDepth));
+      fail($sformatf(
+           "%0d acknowledgments for %0d notices into a record of %0d",
+           count_acks(
+               InPort
+           ),
+           Cfg.RecordDepth + 1,
+           Cfg.RecordDepth
+           ));
     events.delete();
     host.read_events(events);
     received = 0;
@@ -2257,6 +2271,651 @@ module agr_tb_single;
       "window_timeout": test_window_timeout();
       "window_static": test_window_static();
       "escape_reread": test_escape_reread();
+      "notice_forward": test_notice_forward();
+      "record_full": test_record_full();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  task automatic cut_link(int unsigned port);
+    logic [31:0] status;
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    to_neighbour[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    cycles(50);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+    host.apb.read(RegLinkStatus + 16'(4 * port), status);
+    if (status[0]) $fatal(1, "port %0d still up after the cut", port);
+  endtask
+
+  function automatic longint head_cycle(int unsigned port, int unsigned id);
+    foreach (monitor[port].tx_heads[i])
+    if (agr_tb_packet::id_of(monitor[port].tx_heads[i].data) == id)
+      return longint'(monitor[port].tx_heads[i].cycle);
+    return -1;
+  endfunction
+
+  task automatic commit_next_table(int unsigned epoch);
+    bit accepted;
+    void'(agr_model_build(int'(epoch)));
+    host.tables.load(epoch);
+    host.tables.commit(epoch, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", epoch);
+    active_epoch = epoch;
+  endtask
+
+  // A neighbour's only minimal link is down and misrouting is off, so an injected packet has no
+  // adaptive candidate. It must time out and leave on the escape port of the table that
+  // excludes the link.
+  task automatic test_inject_escape();
+    localparam int unsigned DownPort = PortYPlus;
+    int unsigned target;
+    int unsigned escape_port;
+    int unsigned timeout;
+    int unsigned decision;
+    int entry_delay;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+    host.apb.write(RegBlockedTimeout, 32'(timeout));
+    target = neighbour(DownPort);
+    if (agr_model_min_ports(int'(here_id), int'(target), -1) != (1 << DownPort))
+      $fatal(1, "port %0d is not the only minimal port to %03h", DownPort, target);
+    cut_link(DownPort);
+    commit_next_table(1);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0) $fatal(1, "no escape route to %03h: 0x%03h", target, decision);
+    escape_port = decision[2:0];
+    $display("destination %03h, port %0d down, escape port %0d", target, DownPort, escape_port);
+    read_node_counter(NodeCountDrained, drained_before);
+
+    // each packet is timed against one of the same length to a live neighbour, from a source
+    // without gaps
+    host.source.gap_percent = 0;
+    entry_delay = 0;
+    for (int length = 1; length <= MaxPacketFlits; length += 4) begin
+      longint unsigned sent_cycle[2];
+      longint left_cycle[2];
+      agr_tb_packet packets[2];
+      int unsigned ports[2];
+      ports = '{PortXPlus, escape_port};
+      foreach (packets[i]) begin
+        cycles(20);
+        sent_cycle[i] = current_cycle;
+        packets[i] = host_packet(i == 0 ? neighbour(PortXPlus) : target, length);
+        for (int waited = 0; waited < 500 && head_cycle(ports[i], packets[i].id) < 0; waited++)
+        cycles(1);
+        wait_delivered();
+        left_cycle[i] = head_cycle(ports[i], packets[i].id) - longint'(sent_cycle[i]);
+      end
+      if (!escape_entries.exists(packets[1].id) || head_cycle(escape_port, packets[1].id) < 0) begin
+        fail($sformatf("%s did not leave on escape port %0d", packets[1].describe(), escape_port));
+        continue;
+      end
+      if (left_cycle[1] - left_cycle[0] - longint'(timeout) > longint'(entry_delay))
+        entry_delay = int'(left_cycle[1] - left_cycle[0] - longint'(timeout));
+    end
+    $display("MEASURED inject_escape_entry_timeout%0d=%0d", timeout, entry_delay);
+    if (entry_delay > EscapeEntryTarget)
+      fail($sformatf(
+           "injected head entered escape %0d cycles after its time-out, target %0d",
+           entry_delay,
+           EscapeEntryTarget
+           ));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before)
+      fail($sformatf("%0d injected packets drained", drained_after - drained_before));
+  endtask
+
+  // The same packet injected before the new table: its escape port is the link that is down.
+  // It must stay at the injection input, never drained, until the commit routes it again.
+  task automatic test_inject_no_drain();
+    localparam int unsigned DownPort = PortZMinus;
+    int unsigned target;
+    int unsigned decision;
+    agr_tb_packet packet;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    target   = neighbour(DownPort);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0 || decision[2:0] != DownPort)
+      $fatal(
+          1, "the escape route to %03h does not use port %0d: 0x%03h", target, DownPort, decision
+      );
+    cut_link(DownPort);
+    read_node_counter(NodeCountDrained, drained_before);
+
+    packet = host_packet(target, 3);
+    cycles(400);
+    if (head_sent(packet.id)) fail($sformatf("%s left with no live port", packet.describe()));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before) fail("the injected head was drained");
+
+    commit_next_table(1);
+    decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+    if (decision[7:6] != 0) $fatal(1, "no escape route to %03h: 0x%03h", target, decision);
+    wait_delivered();
+    if (!escape_entries.exists(packet.id) || !arrived(decision[2:0], packet.id))
+      fail($sformatf("%s did not leave on the new escape port %0d", packet.describe(), decision[2:0]
+           ));
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after != drained_before) fail("the injected head was drained");
+  endtask
+
+  // frames whose first beat was taken in cycles from to to - 1
+  function automatic int unsigned frames_taken(
+      const ref agr_tb_packet packets[$], input longint unsigned from, input longint unsigned to);
+    int unsigned count = 0;
+    foreach (packets[i])
+    if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle >= from &&
+        packets[i].first_accept_cycle < to)
+      count++;
+    return count;
+  endfunction
+
+  // A window is opened by a software fault declaration on a port the test leaves idle, and
+  // closed by the commit of a table that excludes that link, written before the window opens.
+  task automatic prepare_window(int unsigned port);
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+  endtask
+
+  task automatic open_window(agr_protocol_e protocol, int unsigned port);
+    host.apb.write(RegProtocol, 32'(protocol));
+    host.apb.write(RegFaultDeclare, 32'(1 << port));
+    wait_window(1'b1);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+  endtask
+
+  task automatic close_window();
+    bit accepted;
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    commit_cycle = current_cycle;
+    wait_window(1'b0);
+  endtask
+
+  // the first cycle of each window state as the injection unit sees it, one after the controller
+  bit window_seen;
+  longint unsigned window_edge_cycle;
+
+  always @(posedge clock_if.clk) begin
+    if (dut.window.open === !window_seen) begin
+      window_seen = !window_seen;
+      window_edge_cycle = current_cycle;
+    end
+  end
+
+  task automatic wait_window(bit open);
+    int unsigned waited = 0;
+    while (window_seen != open) begin
+      @(posedge clock_if.clk);
+      if (++waited > 200) $fatal(1, "window open not %0d after %0d cycles", open, waited);
+    end
+  endtask
+
+  // A throttle window holds new frames to one per RATE cycles after a burst of BURST, and
+  // injection is unlimited before and after it.
+  task automatic test_throttle();
+    localparam int unsigned Span = 1200;
+    localparam int unsigned Free = 200;
+    agr_tb_packet packets[$];
+    longint unsigned opened;
+    longint unsigned closed;
+    int unsigned early;
+    int unsigned held;
+    int unsigned late;
+    int unsigned expected;
+    int unsigned rate;
+    int unsigned burst;
+
+    if (!$value$plusargs("rate=%d", rate)) rate = 12;
+    if (!$value$plusargs("burst=%d", burst)) burst = 4;
+    host.apb.write(RegThrottle, (burst << 16) | rate);
+    host.source.gap_percent = 0;
+    prepare_window(PortZMinus);
+    for (int i = 0; i < 2 * Span / rate + 2 * Free; i++)
+      packets.push_back(host_packet(neighbour(i % 2 == 0 ? PortXPlus : PortYMinus), 1));
+    cycles(Free);
+    open_window(ProtocolThrottle, PortZMinus);
+    opened = window_edge_cycle;
+    cycles(Span);
+    close_window();
+    closed = window_edge_cycle;
+    cycles(Free);
+
+    early = frames_taken(packets, opened - Free, opened);
+    held = frames_taken(packets, opened, closed);
+    late = frames_taken(packets, closed, closed + Free);
+    // an empty bucket gains no token
+    expected = (burst == 0) ? 0 : int'(closed - opened) / rate;
+    $display("MEASURED throttle_frames_before=%0d during=%0d after=%0d cycles=%0d/%0d/%0d", early,
+             held, late, Free, closed - opened, Free);
+    $display("MEASURED throttle_rate_per_1000_cycles=%0d programmed=%0d",
+             held * 1000 / (closed - opened), 1000 / rate);
+    if (held < expected || (burst == 0 && held != 0) || held > expected + burst)
+      fail($sformatf(
+           "%0d frames taken in a throttle window of %0d cycles, rate %0d burst %0d",
+           held,
+           closed - opened,
+           rate,
+           burst
+           ));
+    if (early < Free / 2 || late < Free / 2)
+      fail($sformatf("%0d and %0d frames taken in %0d cycles outside the window", early, late, Free
+           ));
+    wait_delivered();
+  endtask
+
+  // A static window stops new frames at once, lets the frames already taken leave, and
+  // injection resumes when it closes.
+  task automatic test_static_stop();
+    localparam int unsigned Span = 600;
+    agr_tb_packet packets[$];
+    longint unsigned opened;
+    longint unsigned closed;
+    int unsigned held;
+    int unsigned taken;
+
+    prepare_window(PortZMinus);
+    for (int i = 0; i < 60; i++)
+      packets.push_back(host_packet(neighbour(random.range(PortXPlus, PortYMinus))));
+    cycles(40);
+    open_window(ProtocolStatic, PortZMinus);
+    opened = window_edge_cycle;
+    cycles(Span);
+
+    held  = frames_taken(packets, opened, current_cycle);
+    taken = frames_taken(packets, 0, opened);
+    $display("MEASURED static_frames_taken_before=%0d during=%0d", taken, held);
+    if (held != 0) fail($sformatf("%0d frames taken in a static window", held));
+    if (taken == 0 || taken == packets.size()) $fatal(1, "the window did not split the traffic");
+    foreach (packets[i])
+      if (packets[i].first_accept_cycle != 0 && packets[i].first_accept_cycle < opened &&
+        !scoreboard.is_finished(
+              packets[i].id
+          ))
+        fail($sformatf("%s, taken before the window, was held", packets[i].describe()));
+
+    close_window();
+    closed = window_edge_cycle;
+    wait_delivered();
+    if (frames_taken(packets, closed, current_cycle) != packets.size() - taken)
+      fail("injection did not resume when the window closed");
+  endtask
+
+  // drained packets offered to the injection unit as the drain unit feeds them, forced at the
+  // top level in its place so that any length and header can be offered
+  logic drained_valid;
+  agr_flit_t drained_flit;
+  agr_tb_packet drained_offers[$];
+
+  function automatic agr_tb_packet drained_packet(int unsigned src, int unsigned dst,
+                                                  int unsigned length);
+    agr_tb_packet packet;
+    agr_route_word_t word;
+    sent_record_t record;
+    packet = agr_tb_packet::create(random, NodeWidth'(src), NodeWidth'(dst), length);
+    word = packet.beats[0][RouteWordWidth-1:0];
+    record.packet = packet;
+    record.in_port = PortNode;
+    record.word = word;
+    record.word.reinjected = 1'b1;
+    record.word.epoch = EpochWidth'(active_epoch);
+    record.drained = 1'b0;
+    record.escape_decision = -1;
+    records[packet.id] = record;
+
+    // the header as it was drained, an escape packet of an older epoch with misroutes
+    word.epoch = EpochWidth'(active_epoch - 1);
+    word.misroute = MisrouteWidth'(random.range(1, 7));
+    word.escape = 1'b1;
+    word.phase_down = 1'b1;
+    packet.beats[0][RouteWordWidth-1:0] = word;
+    scoreboard.expect_packet(packet);
+    drained_offers.push_back(packet);
+    return packet;
+  endfunction
+
+  // Flits are driven and ready is read in the middle of the cycle, away from the edge, so that
+  // every simulator orders them the same way against the logic. A flit moves at the next edge
+  // when ready was high.
+  task automatic feed_drained();
+    agr_tb_packet packet;
+    drained_valid = 1'b0;
+    forever begin
+      @(negedge clock_if.clk);
+      drained_valid = 1'b0;
+      if (drained_offers.size() == 0) continue;
+      packet = drained_offers.pop_front();
+      for (int i = 0; i < packet.length; i++) begin
+        if (i > 0) @(negedge clock_if.clk);
+        drained_valid = 1'b1;
+        drained_flit = '{
+            poison: 1'b0,
+            ftype: agr_flit_type_e'({i == packet.length - 1, i == 0}),
+            vc: '0,
+            data: packet.beats[i]
+        };
+        while (dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
+      end
+    end
+  endtask
+
+  // Drained packets wait for the window to close, then take turns with new packets, oldest
+  // first, with the epoch, misroute count, escape and phase bits rewritten.
+  task automatic test_reinject();
+    localparam int unsigned Span = 300;
+    agr_tb_packet drained[$];
+    agr_tb_packet fresh[$];
+    int unsigned order[$];
+    int unsigned run;
+    int unsigned longest;
+    longint unsigned opened;
+    bit ready_seen;
+
+    force dut.reinject_valid = drained_valid;
+    force dut.reinject_flit = drained_flit;
+    fork
+      feed_drained();
+    join_none
+
+    // any length, every drained packet from another source
+    prepare_window(PortZMinus);
+    open_window(ProtocolUdSel, PortZMinus);
+    opened = current_cycle;
+    for (int length = 1; length <= MaxPacketFlits; length++)
+      drained.push_back(drained_packet(neighbour(PortZPlus), neighbour(length % PortZPlus), length
+                        ));
+    ready_seen = 1'b0;
+    repeat (Span) begin
+      cycles(1);
+      ready_seen |= dut.reinject_ready === 1'b1;
+    end
+    if (ready_seen) fail("reinjection ready inside a window");
+    foreach (drained[i])
+      if (head_sent(drained[i].id))
+        fail($sformatf("%s left inside the window", drained[i].describe()));
+    close_window();
+    wait_delivered();
+
+    // new and drained single-flit packets to one port, both held until the window closes
+    prepare_window(PortZPlus);
+    open_window(ProtocolStatic, PortZPlus);
+    cycles(5);
+    drained.delete();
+    for (int i = 0; i < 8; i++) begin
+      drained.push_back(drained_packet(neighbour(PortYMinus), neighbour(PortXPlus), 1));
+      fresh.push_back(host_packet(neighbour(PortXPlus), 1));
+    end
+    cycles(100);
+    close_window();
+    wait_delivered();
+
+    foreach (monitor[PortXPlus].tx_heads[i]) begin
+      int unsigned id = agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data);
+      foreach (drained[j]) if (drained[j].id == id) order.push_back(2 + j);
+      foreach (fresh[j]) if (fresh[j].id == id) order.push_back(1);
+    end
+    run = 0;
+    longest = 0;
+    foreach (order[i]) begin
+      run = (i > 0 && (order[i] == 1) == (order[i-1] == 1)) ? run + 1 : 1;
+      if (run > longest && i < order.size() - 1) longest = run;
+    end
+    $display("reinjection order on x+ (1 new, 2 and up drained): %p", order);
+    for (int p = 0; p < NumTorusPorts; p++)
+      foreach (monitor[p].tx_heads[i])
+        if (records.exists(agr_tb_packet::id_of(monitor[p].tx_heads[i].data))) begin
+          agr_route_word_t word = monitor[p].tx_heads[i].data[RouteWordWidth-1:0];
+          if (word.reinjected && word.phase_down)
+            fail($sformatf(
+                 "reinjected packet %0d left with the down phase",
+                 agr_tb_packet::id_of(
+                     monitor[p].tx_heads[i].data
+                 )
+                 ));
+        end
+    if (order.size() != 16) fail($sformatf("%0d of 16 packets left on x+", order.size()));
+    if (longest > 2) fail($sformatf("%0d packets of one kind in a row", longest));
+    for (int i = 0, last = 0; i < order.size(); i++)
+      if (order[i] != 1) begin
+        if (order[i] < last) fail("drained packets left out of order");
+        last = order[i];
+      end
+    release dut.reinject_valid;
+    release dut.reinject_flit;
+  endtask
+
+  // a new notice from a distant node leaves on every other live port 5 cycles after it was
+  // received, and is acknowledged on its arrival port
+  task automatic test_notice_forward();
+    localparam int unsigned InPort = PortXMinus;
+    agr_control_flit_t notice;
+    agr_control_flit_t ack;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    longint unsigned rx_cycle = 0;
+    cycles(100);
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    notice.last_seq = 8'h5a;
+    ack = notice;
+    ack.kind = ControlAck;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[InPort].push_packet(flits);
+    cycles(200);
+
+    foreach (monitor[InPort].rx_heads[i])
+      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+        rx_cycle = monitor[InPort].rx_heads[i].cycle;
+    if (rx_cycle == 0) fail("notice never reached the router");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned copies = 0;
+      int unsigned acks = 0;
+      longint unsigned tx_cycle = 0;
+      foreach (monitor[p].tx_heads[i]) begin
+        if (monitor[p].tx_heads[i].vc != VcControl) continue;
+        if (monitor[p].tx_heads[i].data == notice) begin
+          copies++;
+          if (tx_cycle == 0) tx_cycle = monitor[p].tx_heads[i].cycle;
+        end
+        if (monitor[p].tx_heads[i].data == ack) acks++;
+      end
+      if (p == InPort) begin
+        if (copies != 0 || acks != 1)
+          fail($sformatf("arrival port sent %0d copies and %0d acknowledgments", copies, acks));
+      end else if (live_mask() & (1 << p)) begin
+        if (copies != 1 || acks != 0)
+          fail($sformatf("port %0d sent %0d copies and %0d acknowledgments", p, copies, acks));
+        else begin
+          $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
+          if (tx_cycle - rx_cycle != ZeroLoadTarget)
+            fail($sformatf(
+                 "notice left port %0d %0d cycles after it arrived", p, tx_cycle - rx_cycle));
+        end
+      end
+    end
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
+  // a notice from neighbour InPort with a distant origin that names no link of this node
+  function automatic agr_control_flit_t push_notice(int unsigned in_port, int unsigned index,
+                                                    int unsigned epoch);
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    origin.y = CoordWidth'(index % 4);
+    origin.z = CoordWidth'(index / 4 % 4);
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(epoch);
+    notice.origin = origin;
+    notice.origin_port = PortWidth'(index / 16);
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[in_port].push_packet(flits);
+    return notice;
+  endfunction
+
+  function automatic int unsigned count_acks(int unsigned port);
+    int unsigned count = 0;
+    foreach (monitor[port].tx_heads[i]) begin
+      agr_control_flit_t control = agr_control_flit_t'(monitor[port].tx_heads[i].data);
+      if (monitor[port].tx_heads[i].vc == VcControl && control.kind == ControlAck) count++;
+    end
+    return count;
+  endfunction
+
+  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
+  // frees the entries of its epoch
+  task automatic test_record_full();
+    localparam int unsigned InPort = PortXMinus;
+    agr_tb_event_t events[$];
+    int unsigned received;
+    int unsigned full;
+    bit accepted;
+    host.apb.write(RegResendTimeout, 32'd0);
+    cycles(100);
+    host.read_events(events);
+    // paced so that every recorded notice is forwarded and acknowledged before the next
+    for (int i = 0; i <= Cfg.RecordDepth; i++) begin
+      void'(push_notice(InPort, i, active_epoch + 1));
+      cycles(20);
+    end
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth)
+      fail($sformatf(
+           "%0d acknowledgments for %0d notices into a record of %0d",
+           count_acks(
+               InPort
+           ),
+           Cfg.RecordDepth + 1,
+           Cfg.RecordDepth
+           ));
+    events.delete();
+    host.read_events(events);
+    received = 0;
+    full = 0;
+    foreach (events[i]) begin
+      if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
+      if (events[i].info == 1) received++;
+      if (events[i].info == 3) full++;
+    end
+    if (received != Cfg.RecordDepth || full != 1)
+      fail($sformatf("%0d notices recorded and %0d refused", received, full));
+
+    // after the commit a notice of the next epoch finds room
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
+    void'(push_notice(InPort, 0, active_epoch + 1));
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+      fail("notice of the next epoch not acknowledged after the commit");
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
+  // An escape packet whose escape port was cut is drained here while the window is open, and
+  // the drain unit hands it back after the commit. It leaves as an adaptive packet with the
+  // rewritten routing word.
+  task automatic test_reinject_drained();
+    localparam int unsigned CutPort = PortXPlus;
+    int unsigned target;
+    int unsigned decision;
+    agr_tb_packet packet;
+    sent_record_t record;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+
+    target = 0;
+    for (int d = 0; d < 4096 && target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == CutPort && agr_model_min_ports(
+              int'(here_id), d, -1
+          ) != (1 << CutPort))
+        target = d;
+    end
+    if (target == 0) $fatal(1, "no escape route uses port %0d", CutPort);
+    read_node_counter(NodeCountDrained, drained_before);
+    cut_link(CutPort);
+    wait_window(1'b1);
+
+    packet = neighbour_packet(PortZMinus, target, VcEscape, 4, 0, 1'b1);
+    record = records[packet.id];
+    record.in_port = PortNode;
+    record.word.escape = 1'b0;
+    record.word.misroute = '0;
+    record.word.phase_down = 1'b0;
+    record.word.reinjected = 1'b1;
+    records[packet.id] = record;
+    cycles(300);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != 1)
+      fail($sformatf(
+           "%0d packets drained, expected the escape packet", drained_after - drained_before));
+    if (head_sent(packet.id)) fail("the drained packet left while the window was open");
+
+    commit_next_table(1);
+    wait_window(1'b0);
+    wait_delivered();
+    if (!head_sent(packet.id)) fail("the drained packet was not reinjected after the commit");
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "all_ports": test_all_ports();
+      "queued_routes": test_queued_routes();
+      "queued_channels": test_queued_channels();
+      "misroute_dateline": test_misroute_dateline();
+      "escape_table": test_escape_table();
+      "drain_ring": test_drain_ring();
+      "cut_waiting": test_cut_waiting();
+      "cut_waiting_log": test_cut_waiting_log();
+      "escape_swap": test_escape_swap();
+      "backpressure": test_backpressure();
+      "zero_load": test_zero_load();
+      "bit_errors": test_bit_errors();
+      "rare_bit_errors": test_rare_bit_errors();
+      "reset_traffic": test_reset_traffic();
+      "escape_turn": test_escape_turn();
+      "reset_state": test_reset_state();
+      "inject_escape": test_inject_escape();
+      "inject_no_drain": test_inject_no_drain();
+      "throttle": test_throttle();
+      "static_stop": test_static_stop();
+      "reinject": test_reinject();
+      "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
       default: $fatal(1, "unknown test %s", test_name);
