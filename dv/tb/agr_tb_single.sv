@@ -2271,10 +2271,29 @@ module agr_tb_single;
       "window_timeout": test_window_timeout();
       "window_static": test_window_static();
       "escape_reread": test_escape_reread();
+      "inject_escape": test_inject_escape();
+      "inject_no_drain": test_inject_no_drain();
+      "throttle": test_throttle();
+      "static_stop": test_static_stop();
+      "reinject": test_reinject();
+      "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+  endtask
+
+  // programming as the manager does it: coordinates, sizes, and the first table
+  task automatic configure();
+    bit accepted;
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    void'(agr_model_build(0));
+    host.configure(misroute_limit);
+    host.apb.write(RegHeartbeat, 32'd32);
+    host.tables.load(0);
+    host.tables.commit(0, accepted);
+    if (!accepted) $fatal(1, "first commit refused");
+    active_epoch = 0;
   endtask
 
   task automatic cut_link(int unsigned port);
@@ -2427,14 +2446,14 @@ module agr_tb_single;
     host.tables.load(active_epoch + 1);
   endtask
 
-  task automatic open_window(agr_protocol_e protocol, int unsigned port);
+  task automatic open_declared_window(agr_protocol_e protocol, int unsigned port);
     host.apb.write(RegProtocol, 32'(protocol));
     host.apb.write(RegFaultDeclare, 32'(1 << port));
     wait_window(1'b1);
     for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
   endtask
 
-  task automatic close_window();
+  task automatic close_declared_window();
     bit accepted;
     host.tables.commit(active_epoch + 1, accepted);
     if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
@@ -2485,10 +2504,10 @@ module agr_tb_single;
     for (int i = 0; i < 2 * Span / rate + 2 * Free; i++)
       packets.push_back(host_packet(neighbour(i % 2 == 0 ? PortXPlus : PortYMinus), 1));
     cycles(Free);
-    open_window(ProtocolThrottle, PortZMinus);
+    open_declared_window(ProtocolThrottle, PortZMinus);
     opened = window_edge_cycle;
     cycles(Span);
-    close_window();
+    close_declared_window();
     closed = window_edge_cycle;
     cycles(Free);
 
@@ -2529,7 +2548,7 @@ module agr_tb_single;
     for (int i = 0; i < 60; i++)
       packets.push_back(host_packet(neighbour(random.range(PortXPlus, PortYMinus))));
     cycles(40);
-    open_window(ProtocolStatic, PortZMinus);
+    open_declared_window(ProtocolStatic, PortZMinus);
     opened = window_edge_cycle;
     cycles(Span);
 
@@ -2545,7 +2564,7 @@ module agr_tb_single;
           ))
         fail($sformatf("%s, taken before the window, was held", packets[i].describe()));
 
-    close_window();
+    close_declared_window();
     closed = window_edge_cycle;
     wait_delivered();
     if (frames_taken(packets, closed, current_cycle) != packets.size() - taken)
@@ -2630,7 +2649,7 @@ module agr_tb_single;
 
     // any length, every drained packet from another source
     prepare_window(PortZMinus);
-    open_window(ProtocolUdSel, PortZMinus);
+    open_declared_window(ProtocolUdSel, PortZMinus);
     opened = current_cycle;
     for (int length = 1; length <= MaxPacketFlits; length++)
       drained.push_back(drained_packet(neighbour(PortZPlus), neighbour(length % PortZPlus), length
@@ -2644,12 +2663,12 @@ module agr_tb_single;
     foreach (drained[i])
       if (head_sent(drained[i].id))
         fail($sformatf("%s left inside the window", drained[i].describe()));
-    close_window();
+    close_declared_window();
     wait_delivered();
 
     // new and drained single-flit packets to one port, both held until the window closes
     prepare_window(PortZPlus);
-    open_window(ProtocolStatic, PortZPlus);
+    open_declared_window(ProtocolStatic, PortZPlus);
     cycles(5);
     drained.delete();
     for (int i = 0; i < 8; i++) begin
@@ -2657,7 +2676,7 @@ module agr_tb_single;
       fresh.push_back(host_packet(neighbour(PortXPlus), 1));
     end
     cycles(100);
-    close_window();
+    close_declared_window();
     wait_delivered();
 
     foreach (monitor[PortXPlus].tx_heads[i]) begin
@@ -2693,156 +2712,6 @@ module agr_tb_single;
       end
     release dut.reinject_valid;
     release dut.reinject_flit;
-  endtask
-
-  // a new notice from a distant node leaves on every other live port 5 cycles after it was
-  // received, and is acknowledged on its arrival port
-  task automatic test_notice_forward();
-    localparam int unsigned InPort = PortXMinus;
-    agr_control_flit_t notice;
-    agr_control_flit_t ack;
-    agr_flit_t flit;
-    agr_flit_t flits[$];
-    agr_node_t origin;
-    longint unsigned rx_cycle = 0;
-    cycles(100);
-    origin = NodeWidth'(here_id);
-    origin.x = (origin.x + 2) % 4;
-    notice = '0;
-    notice.kind = ControlNotice;
-    notice.epoch = agr_epoch_t'(active_epoch + 1);
-    notice.origin = origin;
-    notice.origin_port = PortZPlus;
-    notice.fault = FaultTimeout;
-    notice.last_seq = 8'h5a;
-    ack = notice;
-    ack.kind = ControlAck;
-    flit.poison = 1'b0;
-    flit.ftype = FlitHeadTail;
-    flit.vc = VcControl;
-    flit.data = notice;
-    flits.push_back(flit);
-    bfm[InPort].push_packet(flits);
-    cycles(200);
-
-    foreach (monitor[InPort].rx_heads[i])
-      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
-        rx_cycle = monitor[InPort].rx_heads[i].cycle;
-    if (rx_cycle == 0) fail("notice never reached the router");
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      int unsigned copies = 0;
-      int unsigned acks = 0;
-      longint unsigned tx_cycle = 0;
-      foreach (monitor[p].tx_heads[i]) begin
-        if (monitor[p].tx_heads[i].vc != VcControl) continue;
-        if (monitor[p].tx_heads[i].data == notice) begin
-          copies++;
-          if (tx_cycle == 0) tx_cycle = monitor[p].tx_heads[i].cycle;
-        end
-        if (monitor[p].tx_heads[i].data == ack) acks++;
-      end
-      if (p == InPort) begin
-        if (copies != 0 || acks != 1)
-          fail($sformatf("arrival port sent %0d copies and %0d acknowledgments", copies, acks));
-      end else if (live_mask() & (1 << p)) begin
-        if (copies != 1 || acks != 0)
-          fail($sformatf("port %0d sent %0d copies and %0d acknowledgments", p, copies, acks));
-        else begin
-          $display("MEASURED notice_forward_port%0d=%0d", p, tx_cycle - rx_cycle);
-          if (tx_cycle - rx_cycle != ZeroLoadTarget)
-            fail($sformatf(
-                 "notice left port %0d %0d cycles after it arrived", p, tx_cycle - rx_cycle));
-        end
-      end
-    end
-    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
-  endtask
-
-  // a notice from neighbour InPort with a distant origin that names no link of this node
-  function automatic agr_control_flit_t push_notice(int unsigned in_port, int unsigned index,
-                                                    int unsigned epoch);
-    agr_control_flit_t notice;
-    agr_flit_t flit;
-    agr_flit_t flits[$];
-    agr_node_t origin;
-    origin = NodeWidth'(here_id);
-    origin.x = (origin.x + 2) % 4;
-    origin.y = CoordWidth'(index % 4);
-    origin.z = CoordWidth'(index / 4 % 4);
-    notice = '0;
-    notice.kind = ControlNotice;
-    notice.epoch = agr_epoch_t'(epoch);
-    notice.origin = origin;
-    notice.origin_port = PortWidth'(index / 16);
-    notice.fault = FaultTimeout;
-    flit.poison = 1'b0;
-    flit.ftype = FlitHeadTail;
-    flit.vc = VcControl;
-    flit.data = notice;
-    flits.push_back(flit);
-    bfm[in_port].push_packet(flits);
-    return notice;
-  endfunction
-
-  function automatic int unsigned count_acks(int unsigned port);
-    int unsigned count = 0;
-    foreach (monitor[port].tx_heads[i]) begin
-      agr_control_flit_t control = agr_control_flit_t'(monitor[port].tx_heads[i].data);
-      if (monitor[port].tx_heads[i].vc == VcControl && control.kind == ControlAck) count++;
-    end
-    return count;
-  endfunction
-
-  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
-  // frees the entries of its epoch
-  task automatic test_record_full();
-    localparam int unsigned InPort = PortXMinus;
-    agr_tb_event_t events[$];
-    int unsigned received;
-    int unsigned full;
-    bit accepted;
-    host.apb.write(RegResendTimeout, 32'd0);
-    cycles(100);
-    host.read_events(events);
-    // paced so that every recorded notice is forwarded and acknowledged before the next
-    for (int i = 0; i <= Cfg.RecordDepth; i++) begin
-      void'(push_notice(InPort, i, active_epoch + 1));
-      cycles(20);
-    end
-    cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth)
-      fail($sformatf(
-           "%0d acknowledgments for %0d notices into a record of %0d",
-           count_acks(
-               InPort
-           ),
-           Cfg.RecordDepth + 1,
-           Cfg.RecordDepth
-           ));
-    events.delete();
-    host.read_events(events);
-    received = 0;
-    full = 0;
-    foreach (events[i]) begin
-      if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
-      if (events[i].info == 1) received++;
-      if (events[i].info == 3) full++;
-    end
-    if (received != Cfg.RecordDepth || full != 1)
-      fail($sformatf("%0d notices recorded and %0d refused", received, full));
-
-    // after the commit a notice of the next epoch finds room
-    void'(agr_model_build(int'(active_epoch + 1)));
-    host.tables.load(active_epoch + 1);
-    host.tables.commit(active_epoch + 1, accepted);
-    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
-    active_epoch++;
-    host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
-    void'(push_notice(InPort, 0, active_epoch + 1));
-    cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth + 1)
-      fail("notice of the next epoch not acknowledged after the commit");
-    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
@@ -2890,49 +2759,6 @@ module agr_tb_single;
     wait_window(1'b0);
     wait_delivered();
     if (!head_sent(packet.id)) fail("the drained packet was not reinjected after the commit");
-  endtask
-
-  task automatic run_test();
-    case (test_name)
-      "all_ports": test_all_ports();
-      "queued_routes": test_queued_routes();
-      "queued_channels": test_queued_channels();
-      "misroute_dateline": test_misroute_dateline();
-      "escape_table": test_escape_table();
-      "drain_ring": test_drain_ring();
-      "cut_waiting": test_cut_waiting();
-      "cut_waiting_log": test_cut_waiting_log();
-      "escape_swap": test_escape_swap();
-      "backpressure": test_backpressure();
-      "zero_load": test_zero_load();
-      "bit_errors": test_bit_errors();
-      "rare_bit_errors": test_rare_bit_errors();
-      "reset_traffic": test_reset_traffic();
-      "escape_turn": test_escape_turn();
-      "reset_state": test_reset_state();
-      "inject_escape": test_inject_escape();
-      "inject_no_drain": test_inject_no_drain();
-      "throttle": test_throttle();
-      "static_stop": test_static_stop();
-      "reinject": test_reinject();
-      "reinject_drained": test_reinject_drained();
-      "notice_forward": test_notice_forward();
-      "record_full": test_record_full();
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
-  endtask
-
-  // programming as the manager does it: coordinates, sizes, and the first table
-  task automatic configure();
-    bit accepted;
-    void'(agr_model_reset(SizeX, SizeY, SizeZ));
-    void'(agr_model_build(0));
-    host.configure(misroute_limit);
-    host.apb.write(RegHeartbeat, 32'd32);
-    host.tables.load(0);
-    host.tables.commit(0, accepted);
-    if (!accepted) $fatal(1, "first commit refused");
-    active_epoch = 0;
   endtask
 
   initial begin
