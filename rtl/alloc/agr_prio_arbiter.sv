@@ -32,10 +32,12 @@ module agr_prio_arbiter #(
     end
   end
 
+`ifndef SYNTHESIS
   always_comb begin
     assert final ($onehot0(grant_o));
     assert final ($onehot0(class_o));
     assert final ((|req_i) == (|grant_o));
   end
+`endif
 
 endmodule

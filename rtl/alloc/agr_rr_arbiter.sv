@@ -17,10 +17,12 @@ module agr_rr_arbiter #(
   assign plain_grant = req_i & (~req_i + NumReq'(1));
   assign grant_o = (|masked) ? masked_grant : plain_grant;
 
+`ifndef SYNTHESIS
   always_comb begin
     assert final ($onehot0(grant_o));
     assert final ((|req_i) == (|grant_o));
     assert final ((grant_o & ~req_i) == '0);
   end
+`endif
 
 endmodule

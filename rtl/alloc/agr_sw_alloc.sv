@@ -281,4 +281,28 @@ module agr_sw_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(send_input_o[o]));
   end
 
+  // a control request held at an input comes first within one round of the ports
+  localparam int unsigned WaitWidth = $clog2(NumPorts + 1);
+
+  logic [NumPorts-1:0][WaitWidth-1:0] control_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_wait_q <= '0;
+    end else begin
+      for (int i = 0; i < NumPorts; i++) begin
+        control_wait_q[i] <= (control_requests[i] && !control_first[i]) ?
+            control_wait_q[i] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_control_wait_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        control_wait_q[i] < WaitWidth'(NumPorts));
+  end
+
+  cover_control_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                       |control_wait_q);
+
 endmodule

@@ -163,6 +163,35 @@ module agr_input_buffer
 
   assert property (write_valid_i |-> free_count_q != '0)
   else $error("agr_input_buffer: flit arrived with the buffer full");
+
+  // slot ownership, from the write to the release
+  logic [Depth-1:0] in_use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (write_valid_i && write_addr == addr_t'(i)) begin
+          in_use_q[i] <= 1'b1;
+        end else if (release_q && release_addr_q == addr_t'(i)) begin
+          in_use_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (write_valid_i |-> !in_use_q[write_addr])
+  else $error("agr_input_buffer: free list handed out a slot in use");
+
+  assert property (read_valid_i |->
+                   in_use_q[read_addr_i] && !(release_q && release_addr_q == read_addr_i))
+  else $error("agr_input_buffer: read of a slot not in use");
+
+  assert property ($countones(in_use_q) + int'(free_count_q) == int'(Depth))
+  else $error("agr_input_buffer: slot lost from the free list");
+
+  cover_buffer_full : cover property (free_count_q == '0);
 `endif
 
 endmodule

@@ -403,6 +403,9 @@ module agr_retry_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_found)
   else $error("agr_retry_store: push with no free entry");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !used_q[free_entry])
+  else $error("agr_retry_store: push into an entry in use");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !read_issue)
   else $error("agr_retry_store: write and resend read in one cycle");
 
@@ -427,6 +430,12 @@ module agr_retry_store
                      charge_q[vc] <= charge_t'(Depth + MaxPacketFlits))
     else $error("agr_retry_store: channel charge out of range");
   end
+
+  cover_replay_restart : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                         replay_start_i && replay_pending);
+
+  cover_store_held : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                     arrive_valid_i && store_ok_q != '1);
 `endif
 
 endmodule

@@ -142,6 +142,7 @@ module agr_output_unit
     assign unused_sink = sink_credit_i;
     // verilator lint_on UNUSED
 
+`ifndef SYNTHESIS
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         send_valid_i |-> (can_send_q[send_vc_i] || down_q) && tx_ready_i);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -156,6 +157,12 @@ module agr_output_unit
           occupancy_q[v] <= CreditWidth'(Cfg.BufDepth));
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_pre <= CreditWidth'(Shared));
+
+    cover_shared_full : cover property (@(posedge clk_i) disable iff (!rst_ni) !shared_now);
+
+    cover_credit_reset_held : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                              credit_reset_i && occupancy_q != '0);
+`endif
   end else begin : g_sink
     localparam int unsigned SinkWidth = $clog2(Cfg.EjectDepth + 1);
 
@@ -201,12 +208,14 @@ module agr_output_unit
         ^ credit_reset_i ^ (^increment) ^ (^sent_vc);
     // verilator lint_on UNUSED
 
+`ifndef SYNTHESIS
     assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> can_send_q);
     assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> send_vc_i == '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i && send_new_i |-> free_q);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         send_valid_i && !send_new_i |-> !free_q);
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= SinkWidth'(Cfg.EjectDepth));
+`endif
   end
 
   // output register, cycle 3
