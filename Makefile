@@ -11,7 +11,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test mutants tools-check clean
+.PHONY: all lint test elab model synth model-test mutants formal tools-check clean
 
 all: lint test elab
 
@@ -36,6 +36,19 @@ elab:
 # one-line faults of dv/mutants/mutants.tsv, each applied to a copy and run against its test
 mutants:
 	MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh dv/mutants/mutants.tsv
+
+# symbiyosys proofs, one per file of dv/formal
+formal:
+	mkdir -p $(BUILD)/formal
+	status=0; \
+	for proof in dv/formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  timeout 600 sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1; \
+	  result=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
+	  echo "$$name: $${result:-ERROR}"; \
+	  [ "$$result" = PASS ] || status=1; \
+	done; \
+	exit $$status
 
 # rumur models of the link replay and the flood, outside ci
 model:
