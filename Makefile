@@ -43,7 +43,8 @@ formal:
 	status=0; \
 	for proof in dv/formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
-	  timeout 600 sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1; \
+	  (cd dv/formal && timeout 600 sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
 	  result=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
 	  echo "$$name: $${result:-ERROR}"; \
 	  [ "$$result" = PASS ] || status=1; \

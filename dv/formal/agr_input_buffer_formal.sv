@@ -11,11 +11,15 @@ module agr_input_buffer_formal
     input logic [        2:0] read_any_i
 );
 
-  // six slots, so the free list wraps within a few packets
+  // six slots for ownership, four for order, where the solver carries every queue
   function automatic agr_cfg_t small_cfg();
     agr_cfg_t cfg;
     cfg = AgrDefaultCfg;
+`ifdef CHECK_ORDER
+    cfg.BufDepth = 4;
+`else
     cfg.BufDepth = 6;
+`endif
     return cfg;
   endfunction
 
