@@ -11,7 +11,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test mutants formal tools-check clean
+.PHONY: all lint test elab model synth model-test mutants coverage formal tools-check clean
 
 all: lint test elab
 
@@ -36,6 +36,10 @@ elab:
 # one-line faults of dv/mutants/mutants.tsv, each applied to a copy and run against its test
 mutants:
 	MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh dv/mutants/mutants.tsv
+
+# line and branch coverage of the regression benches in verilator, per unit
+coverage:
+	COVERAGE_DIR=$(BUILD)/coverage dv/coverage/run.sh dv/tests/cases/regression.list
 
 # symbiyosys proofs, one per file of dv/formal
 formal:

@@ -1,0 +1,93 @@
+#!/usr/bin/env bash
+# line and branch coverage of the router in verilator, over the benches of a regression list
+set -u
+
+list=${1:-dv/tests/cases/regression.list}
+out=${COVERAGE_DIR:-build/coverage}
+jobs=${JOBS:-2}
+subset=${COVERAGE_SUBSET:-dv/coverage/subset.txt}
+model_src="dv/model/agr_model.c"
+mkdir -p "$out/data"
+
+if [ ! -s "$list" ]; then
+  echo "coverage: no test list $list" >&2
+  exit 2
+fi
+
+# regression lines, less those the subset file leaves out
+grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "$out/tests.txt"
+: > "$out/skipped.txt"
+if [ -f "$subset" ]; then
+  awk '$1 == "skip" { print $2 " " $3 }' "$subset" > "$out/skipped.txt"
+fi
+awk 'FILENAME == ARGV[1] { skip[$1 " " $2] = 1; next } !(($1 " " $2) in skip)' \
+  "$out/skipped.txt" "$out/tests.txt" > "$out/run.txt"
+
+# one coverage build per bench
+# a router bench is 35 to 55 MB of generated C++, and its build rather than the test runs sets
+# the time of the target, so it is compiled without optimization unless COVERAGE_OPT says otherwise
+cxx_opt="OPT_FAST=${COVERAGE_OPT:--O0} OPT_SLOW=${COVERAGE_OPT:--O0} OPT_GLOBAL=${COVERAGE_OPT:--O0}"
+
+build_bench() {
+  local bench=$1 flist
+  flist=$(find dv -name "$bench.f" | head -1)
+  if [ -z "$flist" ]; then
+    echo "coverage: no file list for bench $bench" >&2
+    return 1
+  fi
+  # precompiled headers left by a build with other options are refused by the compiler
+  rm -f "$out/$bench"/*.gch
+  verilator --binary --timing --assert --coverage-line --coverage-user \
+    -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+    --top-module "$bench" -F "$flist" "$model_src" \
+    -Mdir "$out/$bench" -o "$bench" -j "$jobs" --MAKEFLAGS "$cxx_opt" > "$out/$bench.build.log" 2>&1
+}
+
+status=0
+for bench in $(awk '{ print $1 }' "$out/run.txt" | sort -u); do
+  echo "building $bench"
+  if ! build_bench "$bench"; then
+    echo "coverage: $bench does not build, see $out/$bench.build.log" >&2
+    status=1
+  fi
+done
+
+# every register starts from a random two-state value, as in the regression
+run_one() {
+  local bench=$1 test=$2 seed=$3
+  shift 3
+  local name="$bench.$test.$seed"
+  local log="$out/data/$name.log"
+  if [ ! -x "$out/$bench/$bench" ]; then
+    echo "FAIL $bench $test $seed (no build)" > "$log.result"
+    return
+  fi
+  timeout "${TEST_TIMEOUT:-600}" "$out/$bench/$bench" +test="$test" "$@" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/data/$name.dat" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED $test" "$log"; then
+    echo "PASS $bench $test $seed" > "$log.result"
+  else
+    echo "FAIL $bench $test $seed (exit $rc)" > "$log.result"
+  fi
+}
+export -f run_one
+export out
+
+rm -f "$out"/data/*.result "$out"/data/*.dat
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/run.txt"
+cat "$out"/data/*.result 2>/dev/null | sort > "$out/results.txt"
+cat "$out/results.txt"
+
+# merge and report per unit
+dats=("$out"/data/*.dat)
+if [ ! -e "${dats[0]}" ]; then
+  echo "coverage: no coverage data written" >&2
+  exit 1
+fi
+verilator_coverage --write "$out/merged.dat" "${dats[@]}" || exit 1
+python3 dv/coverage/report.py --data "$out/merged.dat" --files rtl/agr_router.f \
+  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
+  --skipped "$out/skipped.txt" --results "$out/results.txt" --missed "$out/missed.txt" || status=1
+exit $status
