@@ -281,6 +281,7 @@ module agr_sw_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(send_input_o[o]));
   end
 
+`ifndef SYNTHESIS
   // a control request held at an input comes first within one round of the ports
   localparam int unsigned WaitWidth = $clog2(NumPorts + 1);
 
@@ -304,5 +305,6 @@ module agr_sw_alloc
 
   cover_control_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                        |control_wait_q);
+`endif
 
 endmodule
