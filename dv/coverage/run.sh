@@ -36,7 +36,11 @@ build_bench() {
     return 1
   fi
   # precompiled headers left by a build with other options are refused by the compiler
-  rm -f "$out/$bench"/*.gch
+  mkdir -p "$out/$bench"
+  if [ "$(cat "$out/$bench/options" 2>/dev/null)" != "$cxx_opt" ]; then
+    rm -f "$out/$bench"/*.gch
+    echo "$cxx_opt" > "$out/$bench/options"
+  fi
   verilator --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
     --top-module "$bench" -F "$flist" "$model_src" \
@@ -52,7 +56,9 @@ for bench in $(awk '{ print $1 }' "$out/run.txt" | sort -u); do
   fi
 done
 
-# every register starts from a random two-state value, as in the regression
+# Every register starts from zero. With random values the first clock edge comes before the
+# asynchronous reset takes effect, because the reset has no falling edge at time zero, and the
+# PHY monitors stop on the random word sent in that cycle. make test keeps the random start.
 run_one() {
   local bench=$1 test=$2 seed=$3
   shift 3
@@ -63,7 +69,7 @@ run_one() {
     return
   fi
   timeout "${TEST_TIMEOUT:-600}" "$out/$bench/$bench" +test="$test" "$@" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" +verilator+rand+reset+0 \
     +verilator+coverage+file+"$out/data/$name.dat" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED $test" "$log"; then
