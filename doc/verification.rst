@@ -79,9 +79,212 @@ Deadlock detector           2      to be drawn when the unit is built
 Reconfiguration controller  4      to be drawn when the unit is built
 ==========================  =====  ===========================================
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job of ``dv/formal`` through Yosys with
+``read_slang``, each against one module at a small size, and fails unless every
+job ends in PASS. A harness drives the module through its named ports, models
+what the rest of the router guarantees as assumptions, and states its
+properties as immediate assertions. Where an induction needs them, the harness
+also states invariants on registers inside the module. The RTL is read with
+``SYNTHESIS`` defined, so the concurrent assertions of the modules stay out of
+the proof. Each proved property has a concurrent counterpart in the assertion
+section of its module, or in the allocator for the arbiters, which runs in
+every simulation.
+
+=======================  ====================  ============================  ===================
+Job                      Module and size       Properties                    Kind
+=======================  ====================  ============================  ===================
+agr_input_buffer_owner   agr_input_buffer,     A slot handed out by the      k-induction,
+                         6 slots, 5 channels   free list is never in use.    unbounded
+                                               Free slots, slots in use and
+                                               the slot being released add
+                                               up to the depth.
+agr_input_buffer_order   agr_input_buffer,     Every channel reads back its  k-induction,
+                         4 slots, 5 channels   flits in arrival order with   unbounded
+                                               their own data, through the
+                                               buffer's links and RAM, and
+                                               ``second_next_o`` gives the
+                                               slot behind the front.
+agr_retry_store          agr_retry_store,      A push takes an entry not in  bounded, 14 cycles
+                         4 entries in two      use. The unacknowledged
+                         banks                 window maps to distinct
+                                               entries in use. A resent
+                                               flit carries the sequence
+                                               number, channel and type it
+                                               was pushed with.
+agr_output_unit_credit   agr_output_unit       Each channel counter equals   k-induction,
+                         (torus), 12-flit      the flits held downstream,    unbounded
+                         buffer, 2 reserved    so it never goes below zero.
+                         per channel           The downstream buffer and
+                                               its shared pool never
+                                               overflow.
+agr_arbiter              agr_prio_arbiter      At most one grant, to the     k-induction,
+                         with agr_rr_arbiter,  first class with a request    unbounded
+                         8 requesters,         and only to a requester of
+                         5 classes             it. A held request waits at
+                                               most 7 cycles in which its
+                                               class is served.
+=======================  ====================  ============================  ===================
+
+Every job passed. The times below were taken on a shared machine under heavy
+load, where the whole target took 8 min 46 s and about 3 min of processor time.
+
+=======================  ======  ========
+Job                      Result  Time (s)
+=======================  ======  ========
+agr_arbiter              PASS    28
+agr_input_buffer_order   PASS    350
+agr_input_buffer_owner   PASS    37
+agr_output_unit_credit   PASS    2
+agr_retry_store          PASS    103
+=======================  ======  ========
+
+The harnesses assume the following of their environment:
+
+- input buffer: a write only with a free slot (``free_count_o`` above zero),
+  a read only of a slot in use, one read per cycle;
+- retry store: a push only with a free entry found and never during a resend,
+  whole packets per channel, no clear;
+- output unit: a send only where ``send_ok_o`` allows, credits returned only
+  for flits held downstream, and a link that comes up with a credit reset in
+  the same cycle;
+- arbiters: the masks move past the winner of each class in every cycle, as
+  the switch allocator moves them when the grant stands, and a request is held
+  until it is granted.
+
+Slot order and ownership are the hardest part for the solvers, because a proof
+must know that the free list holds every free slot exactly once. Both input
+buffer jobs state this as an invariant on the free list, and the order job also
+states the links, tail and stored data of every queue, so both close by
+induction. The retry store job has no such invariants and is bounded. Its depth
+of 14 cycles lets an entry be pushed, acknowledged, walked, freed and pushed
+again.
+
+The concurrent assertions in the RTL that correspond to these properties are:
+
+================  ========================================================
+Module            Assertions
+================  ========================================================
+agr_input_buffer  A write never takes a slot in use, a read only takes a
+                  slot in use, and the free count plus the slots in use is
+                  the depth (against a shadow map of slots in use).
+agr_retry_store   A push takes an entry not in use, a walk or resend reads
+                  only entries in use, and no free touches an entry that
+                  is not in use.
+agr_output_unit   A channel counter never exceeds the buffer, returned
+                  credits never exceed the counter, and the shared pool
+                  never exceeds its size.
+agr_sw_alloc      A held control request comes first within 8 cycles, and
+                  each input and output arbiter grants at most one.
+agr_rr_arbiter,   At most one grant, and only to a requester (immediate
+agr_prio_arbiter  assertions).
+================  ========================================================
+
+Coverage
+--------
+
+``make coverage`` builds each bench of ``dv/tests/cases/regression.list`` in
+Verilator with line and branch coverage and cover properties
+(``--coverage-line --coverage-user``), runs every line of the list with its
+seed and plusargs, merges the data with ``verilator_coverage``, and reports
+line and branch coverage per unit. A unit is a folder of ``rtl``, and the
+report takes its files from ``rtl/agr_router.f``, so new units and benches are
+picked up without a change. Every register starts from zero, unlike in
+``make test``. In Verilator the asynchronous reset can see no falling edge at
+time zero, so with random values the first clock edge can come before the reset
+takes effect, and the PHY monitors of ``agr_tb_single`` stop on the random word sent
+in that cycle. Regression lines can be left out by
+``dv/coverage/subset.txt`` (lines ``skip BENCH TEST``), which is empty, so the
+whole regression runs.
+
+The figures are Verilator's. A line counts as covered when a statement block,
+case item or branch that contains it ran, and a branch is each arm of an ``if``
+or of a conditional operator. The target is 90% of lines and of branches in every
+unit, with every cover point hit. A missed target fails ``make coverage`` only
+when ``dv/coverage/report.py`` is given ``--enforce``, which is left off until
+every unit runs at the top level. A test that fails under Verilator is
+reported and its data is kept. The C++ of the benches is compiled without
+optimization (``COVERAGE_OPT`` sets another level), which takes less than half
+the processor time of ``-O1``.
+
+The whole regression list ran, 69 lines on three benches, in 8 min on the
+shared machine with 12 min of processor time. The three tests that fail in
+``make test`` as known issues fail here too (``agr_tb_pair reset_traffic 1``,
+``reset_traffic 2`` and ``retrain 1``). The figures per unit were:
+
+=======  ===============  ======  ===============  ========
+Unit     Lines            Line %  Branches         Branch %
+=======  ===============  ======  ===============  ========
+alloc    216 of 225       96.0    39 of 42         92.9
+common   21 of 21         100.0   10 of 10         100.0
+csr      361 of 398       90.7    80 of 82         97.6
+eject    86 of 86         100.0   28 of 28         100.0
+inject   167 of 186       89.8    63 of 72         87.5
+input    368 of 368       100.0   109 of 110       99.1
+link     412 of 412       100.0   119 of 124       96.0
+route    69 of 74         93.2    21 of 22         95.5
+table    104 of 104       100.0   38 of 38         100.0
+top      6 of 6           100.0   0 of 0           n/a
+xbar     90 of 90         100.0   28 of 28         100.0
+All      1900 of 1970     96.4    535 of 556       96.2
+=======  ===============  ======  ===============  ========
+
+The package has no coverage points. The injection unit misses the target: no
+test sends a frame that is too long or out of range, or reinjects a drained
+packet, so its drop and departure paths stay unrun. The unrun branches of the
+allocators are those of control flits and escape entries, which wait for the
+reconfiguration controller and the deadlock detector. ``make coverage`` writes
+every point not hit to ``build/coverage/missed.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` by file, source text
+and kind, each with its reason, and the report counts the points each one
+removes.
+
+==============================  ======  ===============================================
+Rule                            Points  Reason
+==============================  ======  ===============================================
+Assertion sections of ``rtl``   25      Checker logic between ```ifndef SYNTHESIS`` and
+                                        ```endif`` only feeds assertions and cover
+                                        properties and is not built into the design.
+``agr_crc32.sv``, functions     6       The CRC matrix functions run only at
+                                        elaboration, to compute localparams.
+``agr_link.sv``, default of     1       The next-state case decodes all four values of
+the next-state case                     its 2-bit enum. The default arm is kept so that
+                                        an unknown state has a known result.
+``agr_retry_store.sv``,         1       The same for the flit type case.
+default of the flit type case
+``agr_input_unit.sv``, default  1       The same for the channel state case.
+of the channel state case
+==============================  ======  ===============================================
+
+The cover points of the test plan are named cover properties in the assertion
+sections, listed in ``dv/coverage/cover_points.tsv``, and counted from the
+coverage data, since ``get_coverage()`` gives 0 in Verilator.
+
+=======================  ==========================================  ======
+Cover point              Event                                       Hits
+=======================  ==========================================  ======
+cover_buffer_full        An input buffer with no free slot           0
+cover_replay_restart     A replay started while another is still     66
+                         being sent
+cover_store_held         A flit arriving while the retry store       101
+                         holds back a channel
+cover_shared_full        An output with its shared credit pool       57367
+                         used up
+cover_credit_reset_held  A credit reset while flits are counted      0
+                         downstream
+cover_control_wait       A control request waiting behind another    0
+                         input
+=======================  ==========================================  ======
+
+Three cover points are not hit. No test fills an input buffer to its last
+slot, no passing test brings a link back up while flits sent before its fault
+are still counted, and no control flit is sent until the reconfiguration
+controller is built.
+
 Not yet run
 -----------
 
-Line and branch coverage (Verilator), formal proofs (SymbiYosys) and the
-layout flow have not been set up. The testbenches build in Verilator, but no
-coverage figure has been measured.
+The layout flow has not been set up.
