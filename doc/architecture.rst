@@ -225,6 +225,18 @@ the failed link) and an acknowledgment. Every distinct notice is flooded to
 every node and acknowledged hop by hop, and the controller resends to a port
 that has not acknowledged within the resend time-out.
 
+The controller takes the control flits of the six torus inputs in stage 1 and
+deduplicates notices against a 32-entry record of keys (epoch, origin node,
+origin port) with one queued and one expected bit per port. A new notice is
+written into the record in stage 1, and the controller registers its request
+to input 7 for stage 2, so a forwarded notice leaves in the same 5 cycles as a
+data head and the crossbar multicasts it to every port it is queued for. A
+request waits in allocation until every port it names has channel-0 credit.
+Acknowledgments owed wait in a short queue per port and go after every queued
+notice. The module is split into the window and declaration logic
+(``agr_reconfig``), the record (``agr_reconfig_record``) and the sending side
+with the acknowledgment queues and resend timers (``agr_reconfig_send``).
+
 When a link goes down, the input unit at each end closes every open worm of
 that port with a poisoned tail. The transmitter keeps its retry store. When the
 far end's notice arrives, stored packets whose tail the far end accepted are
@@ -241,8 +253,24 @@ packet before its head is offered to the allocator, drops frames longer than
 epoch. It has its own table copy and route compute. The ejection unit presents
 packets on AXI4-Stream out through a FIFO whose space is the eject channel's
 credit, and holds each packet until its tail has arrived so that a poisoned
-packet is discarded whole. The drain unit captures drained packets in a 16 KB
-buffer that spills to a ring in node memory over a 256-bit AXI4 manager.
+packet is discarded whole.
+
+The drain unit (``rtl/drain``) takes output 7. Flits of discarded packets are
+dropped as they arrive. Drained flits pass a 32-flit staging queue, whose free
+slots are the drain channel's credit, into a 96 KB buffer of twelve 256x256
+one-port macros in two banks interleaved by flit. A descriptor queue keeps the
+length of every whole packet in arrival order. A read and a write that meet on
+one bank are resolved by a one-flit skid register on the write side, after
+which the two streams alternate banks. Spill and reinjection share the read
+port round robin, flit by flit. Above the high-water mark the oldest packets
+are written to 512-byte slots of a ring in node memory through the 256-bit
+AXI4 manager (``agr_drain_ring``), up to four bursts at a time. Buffer space is freed
+in start order, and a spilled packet's space only at an OKAY write response,
+so a write error leaves the packet in the buffer for reinjection. Reinjection
+serves kept packets first, then the buffer, then the ring. A read-back lands in
+the reinjection queue (``agr_drain_reinject``) and is shown only once every
+beat arrived without error. The unit's events pass through ``agr_drain_log``,
+which holds one waiting event of each kind.
 
 Registers
 ---------

@@ -127,6 +127,15 @@ package agr_pkg;
     agr_control_kind_e     kind;
   } agr_control_flit_t;
 
+  // notice fields kept by the reconfiguration controller
+  typedef struct packed {
+    logic [SeqWidth-1:0]  last_seq;
+    agr_fault_kind_e      fault;
+    logic [PortWidth-1:0] origin_port;
+    agr_node_t            origin;
+    agr_epoch_t           epoch;
+  } agr_notice_t;
+
   // link training field of the link word
   typedef enum logic [1:0] {
     TrainUp    = 2'd0,
@@ -335,7 +344,8 @@ package agr_pkg;
   localparam int unsigned NodeCountRangeDrop = 3;
   localparam int unsigned NodeCountUnreachable = 4;
   localparam int unsigned NodeCountDrained = 5;
-  localparam int unsigned NumNodeCounters = 6;
+  localparam int unsigned NodeCountRingLost = 6;
+  localparam int unsigned NumNodeCounters = 7;
 
   typedef struct packed {
     logic            up;
@@ -489,6 +499,8 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegPortCounters = 16'h0400;
   localparam logic [ApbAddrWidth-1:0] RegNodeCounters = 16'h0500;
   localparam logic [ApbAddrWidth-1:0] RegRing = 16'h0600;
+  localparam logic [ApbAddrWidth-1:0] RegDrainHighWater = 16'h0614;
+  localparam logic [ApbAddrWidth-1:0] RegDrainStatus = 16'h0618;
 
   localparam logic [ApbDataWidth-1:0] AgrIdValue = 32'h4147_5231;
   localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0000;

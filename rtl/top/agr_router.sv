@@ -20,10 +20,7 @@ module agr_router
     output axis_req_t                     eject_req_o,
     input  axis_rsp_t                     eject_rsp_i,
     output axi_req_t                      ring_req_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // the drain unit that uses the ring port is not built yet
     input  axi_rsp_t                      ring_rsp_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  apb_req_t                      apb_req_i,
     output apb_rsp_t                      apb_rsp_o,
     output logic                          irq_o
@@ -50,10 +47,7 @@ module agr_router
   agr_link_status_t [NumTorusPorts-1:0] link_status;
   logic [NumTorusPorts-1:0] live_ports;
 
-  // the fault declarations go to the reconfiguration controller, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
   logic [NumTorusPorts-1:0] fault_declare;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_live
     localparam int unsigned Dim = p / 2;
@@ -105,12 +99,10 @@ module agr_router
   agr_flit_t eject_flit;
   logic eject_credit;
   logic drain_valid;
-
-  // grant 7 belongs to the reconfiguration controller and the drain channel carries no data yet
-  // verilator lint_off UNUSEDSIGNAL
-  agr_grant_t [NumPorts-1:0] grant;
+  logic drain_credit;
   agr_flit_t drain_flit;
-  // verilator lint_on UNUSEDSIGNAL
+  agr_grant_t [NumPorts-1:0] grant;
+  logic [NumTorusPorts-1:0] control_avail;
 
   // events and counters
   agr_event_t [NumEventSrcs-1:0] events;
@@ -127,12 +119,9 @@ module agr_router
   logic [NumTorusPorts-1:0] rx_empty;
   logic [NumTorusPorts-1:0] link_down;
 
-  // notices and sequence numbers feed the reconfiguration controller, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
   logic [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq;
   logic [NumTorusPorts-1:0] control_valid;
   agr_flit_t [NumTorusPorts-1:0] control_flit;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
     agr_link #(
@@ -148,6 +137,9 @@ module agr_router
         .cfg_i          (cfg),
         .enable_i       (cfg.link_enable[p]),
         .retrain_i      (retrain[p]),
+        .declare_i      (link_declare[p]),
+        .far_notice_i   (far_notice[p]),
+        .far_seq_i      (far_seq[p]),
         .rx_valid_o     (rx_valid[p]),
         .rx_flit_o      (rx_flit[p]),
         .lookahead_o    (lookahead[p]),
@@ -239,11 +231,70 @@ module agr_router
   assign alloc_req[PortNode][0] = inject_alloc_req;
   assign alloc_req[PortNode][NumVcs-1:1] = '0;
 
-  // service port, with no reconfiguration controller or drain buffer behind it yet
-  assign alloc_req[PortService] = '0;
+  // service port, the reconfiguration controller on input 7
+  logic [4:0] control_events_dropped;
+  logic [NumEventSrcs-1:0] event_free;
 
-  assign xbar_in[PortService] = '0;
-  assign ring_req_o = '0;
+  agr_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .table_state_i  (table_state),
+      .live_ports_i   (live_ports),
+      .link_status_i  (link_status),
+      .link_down_i    (link_down),
+      .last_rx_seq_i  (last_rx_seq),
+      .fault_declare_i(fault_declare),
+      .link_declare_o (link_declare),
+      .far_notice_o   (far_notice),
+      .far_seq_o      (far_seq),
+      .control_valid_i(control_valid),
+      .control_flit_i (control_flit),
+      .control_avail_i(control_avail),
+      .alloc_req_o    (alloc_req[PortService][0]),
+      .grant_i        (grant[PortService]),
+      .xbar_o         (xbar_in[PortService]),
+      .window_o       (window),
+      .event_o        (events[EventSrcControl]),
+      .event_ready_i  (event_free[EventSrcControl]),
+      .event_lost_o   (control_events_dropped)
+  );
+
+  assign alloc_req[PortService][NumVcs-1:1] = '0;
+
+  // drain unit
+  logic [AxiAddrWidth-1:0] ring_base;
+  logic [RingPtrWidth-1:0] ring_slots;
+  logic [RingPtrWidth-1:0] ring_write_ptr;
+  logic [RingPtrWidth-1:0] ring_read_ptr;
+  logic [ApbDataWidth-1:0] drain_status;
+
+  agr_drain #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .valid_i         (drain_valid),
+      .flit_i          (drain_flit),
+      .credit_o        (drain_credit),
+      .ring_base_i     (ring_base),
+      .ring_slots_i    (ring_slots),
+      .ring_write_ptr_o(ring_write_ptr),
+      .ring_read_ptr_o (ring_read_ptr),
+      .reinject_valid_o(reinject_valid),
+      .reinject_flit_o (reinject_flit),
+      .reinject_ready_i(reinject_ready),
+      .status_o        (drain_status),
+      .req_o           (ring_req_o),
+      .rsp_i           (ring_rsp_i),
+      .event_o         (events[EventSrcDrain]),
+      .count_o         (node_count[NodeCountSrcDrain])
+  );
 
   // drained and discarded packets are counted where they leave their input, so the
   // service port only counts their flits
@@ -258,18 +309,8 @@ module agr_router
   assign port_count[PortNode] = node_port_count;
   assign port_count[PortService] = service_port_count;
 
-  // held inactive until the controller and the drain unit drive them
-  assign window = '0;
-  assign link_declare = '0;
-  assign far_notice = '0;
-  assign far_seq = '0;
-  assign reinject_valid = 1'b0;
-  assign reinject_flit = '0;
+  // held inactive until the injection unit takes reinjected packets
   assign reinject_ready = 1'b0;
-
-  assign node_count[NodeCountSrcDrain] = '0;
-  assign events[EventSrcDrain] = '0;
-  assign events[EventSrcControl] = '0;
 
   // switch
   agr_switch #(
@@ -293,7 +334,8 @@ module agr_router
       .eject_credit_i (eject_credit),
       .drain_valid_o  (drain_valid),
       .drain_flit_o   (drain_flit),
-      .drain_credit_i (drain_valid)
+      .drain_credit_i (drain_credit),
+      .control_avail_o(control_avail)
   );
 
   // table manager
@@ -324,12 +366,6 @@ module agr_router
   );
 
   // registers
-  // verilator lint_off UNUSEDSIGNAL
-  // the ring registers are for the drain unit, which is not built yet
-  logic [AxiAddrWidth-1:0] ring_base;
-  logic [RingPtrWidth-1:0] ring_slots;
-  // verilator lint_on UNUSEDSIGNAL
-
   agr_csr #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
@@ -360,12 +396,16 @@ module agr_router
       .table_readback_i      (table_readback_entry),
       .table_state_i         (table_state),
       .event_i               (events),
+      .event_dropped_i       (control_events_dropped),
+      .event_free_o          (event_free),
+      .window_i              (window),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
       .ring_base_o           (ring_base),
       .ring_slots_o          (ring_slots),
-      .ring_write_ptr_i      ('0),
-      .ring_read_ptr_i       ('0),
+      .ring_write_ptr_i      (ring_write_ptr),
+      .ring_read_ptr_i       (ring_read_ptr),
+      .drain_status_i        (drain_status),
       .irq_o                 (irq_o)
   );
 
@@ -378,9 +418,6 @@ module agr_router
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
-
-  assert property (!grant[PortService].valid)
-  else $error("agr_router: grant to the service input, which never requests");
 
   assert property (grant[PortNode].valid |-> grant[PortNode].vc == '0)
   else $error("agr_router: grant to a node input channel other than 0");
