@@ -57,6 +57,17 @@ module agr_retry_store_formal
   logic unacked;
   logic empty;
 
+  // the recovery scan is held idle
+  logic [NumVcs-1:0] open_channels;
+  logic walk_idle;
+  logic scan_valid;
+  logic scan_stored;
+  logic [SeqWidth-1:0] scan_seq;
+  logic [VcWidth-1:0] scan_vc;
+  agr_flit_type_e scan_ftype;
+  logic scan_read;
+  agr_flit_t scan_flit;
+
   assign push = rst_ni && push_valid_i;
 
   // each flit carries its own sequence number, channel and type in its data
@@ -92,7 +103,19 @@ module agr_retry_store_formal
       .replay_seq_o   (replay_seq),
       .replay_flit_o  (replay_flit),
       .unacked_o      (unacked),
-      .empty_o        (empty)
+      .empty_o        (empty),
+      .open_o         (open_channels),
+      .walk_idle_o    (walk_idle),
+      .scan_start_i   (1'b0),
+      .scan_take_i    (1'b0),
+      .scan_finish_i  (1'b0),
+      .scan_valid_o   (scan_valid),
+      .scan_stored_o  (scan_stored),
+      .scan_seq_o     (scan_seq),
+      .scan_vc_o      (scan_vc),
+      .scan_ftype_o   (scan_ftype),
+      .scan_read_o    (scan_read),
+      .scan_flit_o    (scan_flit)
   );
 
   always_ff @(posedge clk_i) begin
