@@ -174,16 +174,18 @@ agr_arbiter              agr_prio_arbiter      At most one grant, to the     k-i
 =======================  ====================  ============================  ===================
 
 Every job passed. The times below were taken on a shared machine under heavy
-load, where the whole target took 8 min 46 s and about 3 min of processor time.
+load, where the whole target took 9 to 13 min of wall time and about 3 min of
+processor time. The order job takes most of it, and it ends at 600 s like every
+job, so it is the first to fail on an overloaded machine.
 
 =======================  ======  ========
 Job                      Result  Time (s)
 =======================  ======  ========
-agr_arbiter              PASS    28
-agr_input_buffer_order   PASS    350
-agr_input_buffer_owner   PASS    37
-agr_output_unit_credit   PASS    2
-agr_retry_store          PASS    103
+agr_arbiter              PASS    104
+agr_input_buffer_order   PASS    562
+agr_input_buffer_owner   PASS    29
+agr_output_unit_credit   PASS    1
+agr_retry_store          PASS    53
 =======================  ======  ========
 
 The harnesses assume the following of their environment:
@@ -191,7 +193,7 @@ The harnesses assume the following of their environment:
 - input buffer: a write only with a free slot (``free_count_o`` above zero),
   a read only of a slot in use, one read per cycle;
 - retry store: a push only with a free entry found and never during a resend,
-  whole packets per channel, no clear;
+  whole packets per channel, no clear and no recovery scan;
 - output unit: a send only where ``send_ok_o`` allows, credits returned only
   for flits held downstream, and a link that comes up with a credit reset in
   the same cycle;
