@@ -256,33 +256,38 @@ reported and its data is kept. The C++ of the benches is compiled without
 optimization (``COVERAGE_OPT`` sets another level), which takes less than half
 the processor time of ``-O1``.
 
-The whole regression list ran, 69 lines on three benches, in 8 min on the
-shared machine with 12 min of processor time. The three tests that fail in
-``make test`` as known issues fail here too (``agr_tb_pair reset_traffic 1``,
-``reset_traffic 2`` and ``retrain 1``). The figures per unit were:
+The whole regression list ran, 89 lines on four benches, in 22 min on the
+shared machine under heavy load, with 24 min of processor time. Three tests
+failed under Verilator: ``agr_tb_pair reset_traffic 1`` and ``retrain 1``,
+which are known issues, and ``reset_traffic 2``, also listed as known, where
+the model reports interleaved flits on a channel of node 1 after the reset of
+node 0. The figures per unit were:
 
-=======  ===============  ======  ===============  ========
-Unit     Lines            Line %  Branches         Branch %
-=======  ===============  ======  ===============  ========
-alloc    216 of 225       96.0    39 of 42         92.9
-common   21 of 21         100.0   10 of 10         100.0
-csr      361 of 398       90.7    80 of 82         97.6
-eject    86 of 86         100.0   28 of 28         100.0
-inject   167 of 186       89.8    63 of 72         87.5
-input    368 of 368       100.0   109 of 110       99.1
-link     412 of 412       100.0   119 of 124       96.0
-route    69 of 74         93.2    21 of 22         95.5
-table    104 of 104       100.0   38 of 38         100.0
-top      6 of 6           100.0   0 of 0           n/a
-xbar     90 of 90         100.0   28 of 28         100.0
-All      1900 of 1970     96.4    535 of 556       96.2
-=======  ===============  ======  ===============  ========
+========  ===============  ======  ===============  ========
+Unit      Lines            Line %  Branches         Branch %
+========  ===============  ======  ===============  ========
+alloc     223 of 228       97.8    39 of 42         92.9
+common    21 of 21         100.0   10 of 10         100.0
+csr       389 of 412       94.4    80 of 82         97.6
+drain     423 of 423       100.0   162 of 162       100.0
+eject     86 of 86         100.0   28 of 28         100.0
+inject    167 of 186       89.8    63 of 72         87.5
+input     368 of 368       100.0   109 of 110       99.1
+link      615 of 619       99.4    178 of 186       95.7
+reconfig  466 of 469       99.4    92 of 98         93.9
+route     69 of 74         93.2    21 of 22         95.5
+table     104 of 104       100.0   38 of 38         100.0
+top       6 of 6           100.0   0 of 0           n/a
+xbar      90 of 90         100.0   28 of 28         100.0
+All       3027 of 3086     98.1    848 of 878       96.6
+========  ===============  ======  ===============  ========
 
 The package has no coverage points. The injection unit misses the target: no
 test sends a frame that is too long or out of range, or reinjects a drained
 packet, so its drop and departure paths stay unrun. The unrun branches of the
-allocators are those of control flits and escape entries, which wait for the
-reconfiguration controller and the deadlock detector. ``make coverage`` writes
+allocators are those of control flits and escape entries, because no test
+sends a control flit through the switch and the deadlock detector, which moves
+blocked packets onto the escape channel, is not built. ``make coverage`` writes
 every point not hit to ``build/coverage/missed.txt``.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv`` by file, source text
@@ -292,7 +297,7 @@ removes.
 ==============================  ======  ===============================================
 Rule                            Points  Reason
 ==============================  ======  ===============================================
-Assertion sections of ``rtl``   25      Checker logic between ```ifndef SYNTHESIS`` and
+Assertion sections of ``rtl``   22      Checker logic between ```ifndef SYNTHESIS`` and
                                         ```endif`` only feeds assertions and cover
                                         properties and is not built into the design.
 ``agr_crc32.sv``, functions     6       The CRC matrix functions run only at
@@ -318,7 +323,7 @@ cover_replay_restart     A replay started while another is still     66
                          being sent
 cover_store_held         A flit arriving while the retry store       101
                          holds back a channel
-cover_shared_full        An output with its shared credit pool       57367
+cover_shared_full        An output with its shared credit pool       57862
                          used up
 cover_credit_reset_held  A credit reset while flits are counted      0
                          downstream
@@ -328,8 +333,8 @@ cover_control_wait       A control request waiting behind another    0
 
 Three cover points are not hit. No test fills an input buffer to its last
 slot, no passing test brings a link back up while flits sent before its fault
-are still counted, and no control flit is sent until the reconfiguration
-controller is built.
+are still counted, and no control flit passes the switch allocator in any
+test.
 
 Not yet run
 -----------
