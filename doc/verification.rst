@@ -134,9 +134,11 @@ what the rest of the router guarantees as assumptions, and states its
 properties as immediate assertions. Where an induction needs them, the harness
 also states invariants on registers inside the module. The RTL is read with
 ``SYNTHESIS`` defined, so the concurrent assertions of the modules stay out of
-the proof. Each proved property has a concurrent counterpart in the assertion
-section of its module, or in the allocator for the arbiters, which runs in
-every simulation.
+the proof. Ownership, counter bounds and control fairness also have concurrent
+counterparts in the assertion sections, listed below, which run in every
+simulation. Channel order, resent data, exact credit counts and the fairness of
+the output and input arbiters need a model of the surrounding traffic, and in
+simulation they are checked by the scoreboards of the benches instead.
 
 =======================  ====================  ============================  ===================
 Job                      Module and size       Properties                    Kind
@@ -188,18 +190,16 @@ agr_output_unit_credit   PASS    1
 agr_retry_store          PASS    53
 =======================  ======  ========
 
-The harnesses assume the following of their environment:
-
-- input buffer: a write only with a free slot (``free_count_o`` above zero),
-  a read only of a slot in use, one read per cycle;
-- retry store: a push only with a free entry found and never during a resend,
-  whole packets per channel, no clear and no recovery scan;
-- output unit: a send only where ``send_ok_o`` allows, credits returned only
-  for flits held downstream, and a link that comes up with a credit reset in
-  the same cycle;
-- arbiters: the masks move past the winner of each class in every cycle, as
-  the switch allocator moves them when the grant stands, and a request is held
-  until it is granted.
+Each harness assumes what the rest of the router guarantees. The input buffer
+is written only while ``free_count_o`` is above zero and read at most once per
+cycle, only from a slot in use. The retry store is pushed only when it has
+found a free entry and never during a resend, receives whole packets on each
+channel, and is never cleared or scanned for recovery. The output unit sends
+only where ``send_ok_o`` allows, gets credits back only for flits held
+downstream, and sees a link come up only in a cycle with a credit reset. The
+arbiter masks move past the winner of each class in every cycle, as the switch
+allocator moves them when the grant stands, and a request is held until it is
+granted.
 
 Slot order and ownership are the hardest part for the solvers, because a proof
 must know that the free list holds every free slot exactly once. Both input
