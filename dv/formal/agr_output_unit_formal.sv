@@ -49,7 +49,7 @@ module agr_output_unit_formal
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .live_i         (live_i),
+      .link_up_i      (live_i),
       .tx_ready_i     (tx_ready_i),
       .tx_store_ok_i  (tx_store_ok_i),
       .credit_return_i(credit_return_i),
