@@ -67,7 +67,7 @@ synth:
 	$(synth_recipe)
 
 tools-check:
-	for tool in verilator slang $(TEAM_TOOLS); do \
+	for tool in verilator slang sby yosys python3 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
