@@ -488,8 +488,13 @@ module agr_inject
   assign escape_ready = expired_q && to_torus && !window_i.open && front_current &&
       front.route.esc_valid && live_wide[front.route.esc_port];
 
-  // buffer, read speculatively at the front flit so the grant only moves the pointer
+  // Buffer, read speculatively at the front flit so the grant only moves the pointer. The read
+  // is held off while a drained packet is at the front, because the pointer then rests on the
+  // slot the next new frame writes.
   logic [FlitWidth-1:0] read_data;
+  logic buffer_reading;
+
+  assign buffer_reading = (active_q || head_ready) && !from_reinject;
 
   agr_ram_1r1w #(
       .Depth(Depth),
@@ -499,7 +504,7 @@ module agr_inject
       .we_i   (write),
       .waddr_i(write_addr_q),
       .wdata_i(req_i.tdata),
-      .re_i   (active_q || head_ready),
+      .re_i   (buffer_reading),
       .raddr_i(read_addr_q),
       .rdata_o(read_data)
   );
@@ -674,6 +679,9 @@ module agr_inject
 
   assert property (write |-> used_q < CountWidth'(Depth))
   else $error("agr_inject: buffer overflow");
+
+  assert property (buffer_reading |-> used_q != '0)
+  else $error("agr_inject: new-packet buffer read while empty");
 
   assert property (packet_count_q <= CountWidth'(Depth));
   assert property (pop_head |-> head_count_q != '0);
