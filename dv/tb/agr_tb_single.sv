@@ -2640,6 +2640,7 @@ module agr_tb_single;
     int unsigned longest;
     longint unsigned opened;
     bit ready_seen;
+    int unsigned gap_percent;
 
     force dut.reinject_valid = drained_valid;
     force dut.reinject_flit = drained_flit;
@@ -2664,13 +2665,22 @@ module agr_tb_single;
       if (head_sent(drained[i].id))
         fail($sformatf("%s left inside the window", drained[i].describe()));
     close_declared_window();
+
+    // new frames written while drained packets stand at the front of an empty new-packet buffer
+    for (int i = 0; i < 8; i++) begin
+      void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1)), random.range(1, 9)));
+      cycles(random.range(1, 6));
+    end
     wait_delivered();
 
-    // new and drained single-flit packets to one port, both held until the window closes
+    // New and drained single-flit packets to one port, both held until the window closes. The
+    // host offers its frames without gaps, so that both kinds wait at every turn.
     prepare_window(PortZPlus);
     open_declared_window(ProtocolStatic, PortZPlus);
     cycles(5);
     drained.delete();
+    gap_percent = host.source.gap_percent;
+    host.source.gap_percent = 0;
     for (int i = 0; i < 8; i++) begin
       drained.push_back(drained_packet(neighbour(PortYMinus), neighbour(PortXPlus), 1));
       fresh.push_back(host_packet(neighbour(PortXPlus), 1));
@@ -2678,6 +2688,7 @@ module agr_tb_single;
     cycles(100);
     close_declared_window();
     wait_delivered();
+    host.source.gap_percent = gap_percent;
 
     foreach (monitor[PortXPlus].tx_heads[i]) begin
       int unsigned id = agr_tb_packet::id_of(monitor[PortXPlus].tx_heads[i].data);
