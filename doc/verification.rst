@@ -77,9 +77,11 @@ read_error            a read-back error, that packet lost and counted, the other
 ``agr_tb_single drain_ring`` checks at the router level that drained escape
 packets land in the buffer, spill to the ring below the mark, that the ring
 registers and ``DRAIN_STATUS`` read back as expected, and that a write error
-keeps the packets and raises the interrupt cause. Reinjection is not tested at
-the router level, because the injection unit does not yet take reinjected
-packets.
+keeps the packets and raises the interrupt cause. Packets drained in a window
+are reinjected after the commit. ``agr_tb_single window_timeout`` (fa-sel) and
+``window_static`` expect each of them to leave the injection input once more,
+under the committed epoch, with misroute, escape and phase cleared and the
+reinjected bit set, and to be delivered exactly once.
 
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube

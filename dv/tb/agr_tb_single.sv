@@ -309,7 +309,8 @@ module agr_tb_single;
       // a packet routed before a commit keeps the epoch it was routed with, and a frame taken
       // before a commit can have been stamped before the swap
       if (word.epoch != EpochWidth'(active_epoch) && word.epoch != record.word.epoch &&
-          !(record.in_port == PortNode && record.packet.last_accept_cycle <= commit_cycle &&
+          !(record.in_port == PortNode && !record.word.reinjected &&
+            record.packet.last_accept_cycle <= commit_cycle &&
             word.epoch == EpochWidth'(active_epoch - 1)))
         fail($sformatf(
              "%s: epoch %0d after the hop, active %0d",
@@ -2024,10 +2025,13 @@ module agr_tb_single;
     if (window[0]) fail($sformatf("window still open after the commit, WINDOW 0x%08h", window));
   endtask
 
-  // drained packets leave on channel 0 of output 7 and are excused from delivery; returns the
-  // ids drained since the last call, and checks that the log gave each a window-drain entry
-  task automatic excuse_drained(ref int unsigned by_window[$]);
+  // Drained packets leave on channel 0 of output 7 and come back through the injection input
+  // after the commit, so each is expected there once more with the routing word of a reinjected
+  // packet under the committed epoch. Returns the ids drained since the last call, and checks
+  // that the log gave each a window-drain entry.
+  task automatic expect_reinjection(ref int unsigned by_window[$]);
     agr_tb_event_t events[$];
+    sent_record_t record;
     int unsigned logged;
     host.read_events(events);
     logged = 0;
@@ -2036,8 +2040,17 @@ module agr_tb_single;
       fail($sformatf("%0d window drain events for %0d drained packets", logged,
                      drained_ids.size()));
     foreach (drained_ids[i]) begin
-      if (records.exists(drained_ids[i]) && !scoreboard.is_finished(drained_ids[i]))
-        scoreboard.excuse(records[drained_ids[i]].packet, here_id);
+      if (records.exists(drained_ids[i])) begin
+        record = records[drained_ids[i]];
+        record.in_port = PortNode;
+        record.word.epoch = EpochWidth'(active_epoch + 1);
+        record.word.misroute = '0;
+        record.word.escape = 1'b0;
+        record.word.phase_down = 1'b0;
+        record.word.reinjected = 1'b1;
+        record.escape_decision = -1;
+        records[drained_ids[i]] = record;
+      end
       by_window.push_back(drained_ids[i]);
     end
     drained_ids.delete();
@@ -2049,7 +2062,7 @@ module agr_tb_single;
   endfunction
 
   // heads blocked behind a full port time out inside a window: ud-sel keeps them waiting until
-  // the commit and then lets them enter escape, fa-sel drains them
+  // the commit and then lets them enter escape, fa-sel drains them for reinjection after it
   task automatic test_window_timeout();
     agr_protocol_e protocol;
     string name;
@@ -2083,7 +2096,7 @@ module agr_tb_single;
       if (head_sent(waiting[i].id))
         fail($sformatf("%s left inside the window", waiting[i].describe()));
     end
-    excuse_drained(by_window);
+    expect_reinjection(by_window);
     read_node_counter(NodeCountDrained, drained_after);
     if (protocol == ProtocolFaSel) begin
       foreach (waiting[i])
@@ -2111,7 +2124,7 @@ module agr_tb_single;
 
   // a static window drains every packet older than the pending epoch where its head is, heads
   // already waiting included, while packets that hold an output channel go on and packets for
-  // this node are ejected
+  // this node are ejected. The drained ones leave again after the commit.
   task automatic test_window_static();
     agr_tb_packet fillers[$];
     agr_tb_packet waiting[$];
@@ -2137,7 +2150,7 @@ module agr_tb_single;
       local_packets.push_back(neighbour_packet(q, here_id, VcAdaptive1, 2));
     end
     cycles(100);
-    excuse_drained(by_window);
+    expect_reinjection(by_window);
     foreach (waiting[i])
       if (!listed(by_window, waiting[i].id))
         fail($sformatf("waiting %s was not drained when the window opened",
