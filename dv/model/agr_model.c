@@ -14,6 +14,7 @@
 
 struct version {
   int valid;
+  int number;
   int root;
   int level[AGR_MAX_NODES];
   int parent[AGR_MAX_NODES];
@@ -50,6 +51,7 @@ struct header_record {
   int src;
   int dst;
   int used;
+  long long id;
 };
 
 struct record_list {
@@ -80,6 +82,8 @@ static struct record_list losses;
 static struct channel_state channels[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS][NUM_VCS];
 static int error_count;
 static int drain_count;
+static struct record_list packet_cuts;
+static struct record_list packet_poisons;
 
 static int *queue;
 static int *distance_up;
@@ -182,8 +186,12 @@ int agr_model_reset(int size_x, int size_y, int size_z) {
   packet_count = 0;
   free(cuts.item);
   free(losses.item);
+  free(packet_cuts.item);
+  free(packet_poisons.item);
   memset(&cuts, 0, sizeof cuts);
   memset(&losses, 0, sizeof losses);
+  memset(&packet_cuts, 0, sizeof packet_cuts);
+  memset(&packet_poisons, 0, sizeof packet_poisons);
   memset(channels, 0, sizeof channels);
   error_count = 0;
   drain_count = 0;
@@ -371,9 +379,10 @@ static void build_destination(struct version *v, int dst) {
 int agr_model_build(int epoch) {
   struct version *v;
   int dst;
-  if (epoch < 0 || epoch >= AGR_NUM_EPOCHS) return -1;
+  if (epoch < 0 || epoch >= AGR_NUM_EPOCH_NUMBERS) return -1;
   if (queue == NULL) return -1;
-  v = &versions[epoch];
+  v = &versions[epoch & AGR_HEADER_EPOCH_MASK];
+  v->number = epoch;
   free(v->entry);
   v->entry = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)node_count * (size_t)node_count);
   if (v->entry == NULL) return -1;
@@ -384,9 +393,19 @@ int agr_model_build(int epoch) {
   return 0;
 }
 
+/* a version is kept in the slot of its header epoch until a newer number takes the slot */
 static const struct version *version_of(int epoch) {
-  if (epoch < 0 || epoch >= AGR_NUM_EPOCHS || !versions[epoch].valid) return NULL;
-  return &versions[epoch];
+  const struct version *v;
+  if (epoch < 0 || epoch >= AGR_NUM_EPOCH_NUMBERS) return NULL;
+  v = &versions[epoch & AGR_HEADER_EPOCH_MASK];
+  return v->valid && v->number == epoch ? v : NULL;
+}
+
+static const struct version *version_of_header(int header_epoch) {
+  const struct version *v;
+  if (header_epoch < 0 || header_epoch > AGR_HEADER_EPOCH_MASK) return NULL;
+  v = &versions[header_epoch];
+  return v->valid ? v : NULL;
 }
 
 int agr_model_level(int epoch, int node) {
@@ -452,7 +471,7 @@ int agr_model_node_begin(int node, int epoch) {
   const struct version *v = version_of(epoch);
   if (index == NO_NODE || v == NULL) return -1;
   t = &tables[index];
-  if (t->active_valid && epoch != ((t->bank[t->active].epoch + 1) & 3)) return -1;
+  if (t->active_valid && epoch != ((t->bank[t->active].epoch + 1) & (AGR_NUM_EPOCH_NUMBERS - 1))) return -1;
   b = &t->bank[1 - t->active];
   b->state = BANK_WRITING;
   b->epoch = epoch;
@@ -550,11 +569,11 @@ int agr_model_escape_route(int node, int dst, int epoch, int phase_down, int liv
   other = &t->bank[1 - t->active];
 
   /* own epoch in the active or ready bank, else one older restamped under the active table */
-  if (epoch == active->epoch) {
+  if (epoch == (active->epoch & AGR_HEADER_EPOCH_MASK)) {
     use = active;
-  } else if (other->state == BANK_READY && other->epoch == epoch) {
+  } else if (other->state == BANK_READY && (other->epoch & AGR_HEADER_EPOCH_MASK) == epoch) {
     use = other;
-  } else if (epoch == ((active->epoch + 3) & 3)) {
+  } else if (epoch == ((active->epoch + 3) & AGR_HEADER_EPOCH_MASK)) {
     v = version_of(active->epoch);
     if (v == NULL) return -1;
     entry = with_drain(raw_entry(v, index, dst), active->base_dirs, v->up_dirs[index]);
@@ -746,7 +765,7 @@ int agr_model_sb_lost(int node, int src, int dst) {
 
 int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down) {
   struct packet *p = find_packet(id);
-  const struct version *v = version_of(epoch);
+  const struct version *v = version_of_header(epoch);
   int index = index_of_id(node);
   int up;
   char text[128];
@@ -806,6 +825,64 @@ int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id) {
   return AGR_SB_OK;
 }
 
+int agr_model_sb_channel_clear(int node, int port) {
+  int index = index_of_id(node);
+  int vc;
+  if (index == NO_NODE || port < 0 || port >= AGR_NUM_TORUS_PORTS) return AGR_SB_BAD_ARGUMENT;
+  for (vc = 0; vc < NUM_VCS; vc++) channels[index][port][vc].open = 0;
+  return AGR_SB_OK;
+}
+
+/* cuts and poisoned fragments are matched by packet at the end, in whichever order they came */
+int agr_model_sb_cut_packet(long long id, int node, int port) {
+  struct packet *p = find_packet(id);
+  if (p == NULL) {
+    report("unknown id", id, "cut of a packet never expected");
+    return AGR_SB_UNKNOWN_ID;
+  }
+  add_record(&packet_cuts, node, port, p->src, p->dst);
+  packet_cuts.item[packet_cuts.count - 1].id = id;
+  if (verbosity >= 2) printf("agr_model: cut of %lld at %03x port %d\n", id, node, port);
+  return AGR_SB_OK;
+}
+
+int agr_model_sb_poison_packet(long long id, int node) {
+  struct packet *p = find_packet(id);
+  if (p == NULL) {
+    report("unknown id", id, "poisoned fragment of a packet never expected");
+    return AGR_SB_UNKNOWN_ID;
+  }
+  add_record(&packet_poisons, node, 0, p->src, p->dst);
+  packet_poisons.item[packet_poisons.count - 1].id = id;
+  return AGR_SB_OK;
+}
+
+int agr_model_sb_drain_header(int node, int src, int dst) {
+  int slot;
+  for (slot = 0; slot < packet_capacity; slot++)
+    if (packets[slot].used && packets[slot].src == src && packets[slot].dst == dst) {
+      drain_count++;
+      if (verbosity >= 2) printf("agr_model: drain at %03x of %03x -> %03x\n", node, src, dst);
+      return AGR_SB_OK;
+    }
+  report("unknown id", -1, "drain of a packet whose source and destination were never sent");
+  return AGR_SB_UNKNOWN_ID;
+}
+
+static void match_poisons(void) {
+  int i;
+  int j;
+  for (i = 0; i < packet_poisons.count; i++) {
+    int found = 0;
+    for (j = 0; j < packet_cuts.count && !found; j++) found = packet_cuts.item[j].id == packet_poisons.item[i].id;
+    if (!found) {
+      char text[96];
+      snprintf(text, sizeof text, "poisoned fragment at %03x matches no logged cut", packet_poisons.item[i].node);
+      report("poison", packet_poisons.item[i].id, text);
+    }
+  }
+}
+
 int agr_model_sb_errors(void) { return error_count; }
 
 int agr_model_sb_drained(void) { return drain_count; }
@@ -814,6 +891,7 @@ int agr_model_sb_final(void) {
   int slot;
   int delivered = 0;
   int excused = 0;
+  match_poisons();
   for (slot = 0; slot < packet_capacity; slot++) {
     struct packet *p = &packets[slot];
     if (!p->used) continue;

@@ -31,6 +31,8 @@ extern "C" {
 #define AGR_NUM_TORUS_PORTS 6
 #define AGR_MAX_NODES 4096
 #define AGR_NUM_EPOCHS 4
+#define AGR_NUM_EPOCH_NUMBERS 256
+#define AGR_HEADER_EPOCH_MASK 3
 
 /* agr_table_entry_t */
 #define AGR_ENTRY_UP_PORT(e) ((e) & 7)
@@ -105,6 +107,10 @@ int agr_model_sb_drain(long long id, int node);
 int agr_model_sb_lost(int node, int src, int dst);
 int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down);
 int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id);
+int agr_model_sb_channel_clear(int node, int port);
+int agr_model_sb_cut_packet(long long id, int node, int port);
+int agr_model_sb_poison_packet(long long id, int node);
+int agr_model_sb_drain_header(int node, int src, int dst);
 int agr_model_sb_errors(void);
 int agr_model_sb_drained(void);
 int agr_model_sb_final(void);

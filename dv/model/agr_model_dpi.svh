@@ -136,6 +136,24 @@ import "DPI-C" function int agr_model_sb_flit(
   input int     ftype,
   input longint id
 );
+import "DPI-C" function int agr_model_sb_channel_clear(
+  input int node,
+  input int port
+);
+import "DPI-C" function int agr_model_sb_cut_packet(
+  input longint id,
+  input int     node,
+  input int     port
+);
+import "DPI-C" function int agr_model_sb_poison_packet(
+  input longint id,
+  input int     node
+);
+import "DPI-C" function int agr_model_sb_drain_header(
+  input int node,
+  input int src,
+  input int dst
+);
 import "DPI-C" function int agr_model_sb_errors();
 import "DPI-C" function int agr_model_sb_drained();
 import "DPI-C" function int agr_model_sb_final();

@@ -448,7 +448,75 @@ static void test_scoreboard(void) {
   agr_model_verbose(1);
 }
 
+/* epoch numbers are eight bits wide and headers carry the low two */
+static void test_epoch_numbers(void) {
+  int node = paper(11);
+  int epoch;
+  int refused = 0;
+  int result;
+
+  agr_model_reset(3, 3, 1);
+  for (epoch = 0; epoch < 258; epoch++) {
+    int number = epoch & 255;
+    agr_model_build(number);
+    refused += agr_model_node_begin(node, number) != 0;
+    refused += agr_model_node_finish(node) != 0;
+    refused += agr_model_node_commit(node, number) != 0;
+  }
+  check_equal(refused, 0, "258 epochs in order, across the wrap from 255 to 0");
+  check_equal(agr_model_node_active(node), 1, "active epoch number after the wrap");
+  check_equal(agr_model_up_dirs(1, node), agr_model_up_dirs(257 & 255, node), "version 1 after the wrap");
+  check_equal(agr_model_up_dirs(253, node), -1, "version 253 has left its slot");
+  check(agr_model_up_dirs(254, node) >= 0, "version 254 is still held");
+  check_equal(agr_model_node_begin(node, 5), -1, "begin of an epoch number two ahead is refused");
+  check_equal(agr_model_node_begin(node, 1 + 256), -1, "begin of a number past eight bits is refused");
+  check_equal(agr_model_build(256), -1, "no version past eight bits");
+
+  /* header epoch 1 is the active epoch, 0 is one behind and restamped to 1, 3 is foreign */
+  result = agr_model_escape_route(node, paper(20), 1, 0, -1);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_FORWARD, "header epoch of the active number");
+  result = agr_model_escape_route(node, paper(20), 0, 0, -1);
+  check_equal(AGR_ESC_EPOCH(result), 1, "one behind is restamped with the low bits of 257");
+  result = agr_model_escape_route(node, paper(20), 3, 0, -1);
+  check_equal(AGR_ESC_REASON(result), AGR_REASON_FOREIGN_EPOCH, "two behind after the wrap");
+
+  /* the ready bank of number 2 routes header epoch 2 */
+  agr_model_build(2);
+  agr_model_node_begin(node, 2);
+  agr_model_node_finish(node);
+  result = agr_model_escape_route(node, paper(20), 2, 0, -1);
+  check_equal(AGR_ESC_ACTION(result), AGR_ESC_FORWARD, "ready bank of number 2");
+  check_equal(AGR_ESC_EPOCH(result), 2, "and its header epoch");
+}
+
+/* cuts and poisoned fragments meet by packet, in either order */
+static void test_packet_cuts(void) {
+  long long hash = 0;
+  int errors;
+  agr_model_verbose(0);
+  agr_model_reset(4, 4, 2);
+  agr_model_sb_expect(21, 0x000, 0x002, 3, hash);
+  agr_model_sb_expect(22, 0x000, 0x002, 3, hash);
+  agr_model_sb_expect(23, 0x001, 0x003, 3, hash);
+  check_equal(agr_model_sb_poison_packet(21, 0x001), AGR_SB_OK, "fragment before its cut is logged");
+  check_equal(agr_model_sb_cut_packet(21, 0x001, AGR_PORT_XMINUS), AGR_SB_OK, "cut of packet 21");
+  check_equal(agr_model_sb_poison_packet(21, 0x002), AGR_SB_OK, "second fragment of the same cut");
+  check_equal(agr_model_sb_poison_packet(22, 0x002), AGR_SB_OK, "fragment of a packet never cut");
+  check_equal(agr_model_sb_cut_packet(99, 0x001, 0), AGR_SB_UNKNOWN_ID, "cut of an unknown packet");
+  agr_model_sb_deliver(21, 0x002, 3, hash);
+  agr_model_sb_deliver(22, 0x002, 3, hash);
+  agr_model_sb_deliver(23, 0x003, 3, hash);
+  check_equal(agr_model_sb_drain_header(0x001, 0x000, 0x002), AGR_SB_OK, "drain of a known pair");
+  check_equal(agr_model_sb_drained(), 1, "one drain counted");
+  errors = agr_model_sb_errors();
+  check_equal(agr_model_sb_final() - errors, 1, "same source and destination is not the same packet");
+  check_equal(agr_model_sb_channel_clear(0x001, AGR_PORT_XPLUS), AGR_SB_OK, "channel clear");
+  agr_model_verbose(1);
+}
+
 int main(void) {
+  test_epoch_numbers();
+  test_packet_cuts();
   test_ternary_cube();
   test_torus_4x4x2();
   test_random_faults();
