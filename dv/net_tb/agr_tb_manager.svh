@@ -1,0 +1,269 @@
+typedef struct {
+  int unsigned node_index;
+  agr_event_kind_e kind;
+  int unsigned port;
+  int unsigned epoch;
+  int unsigned info;
+  int unsigned source;
+  agr_route_word_t header;
+  longint unsigned cycle;
+} agr_tb_net_event_t;
+
+typedef struct {
+  int unsigned node_index;
+  int unsigned port;
+} agr_tb_link_end_t;
+
+// the fabric manager: watches every node's log, then writes and commits new tables everywhere
+class agr_tb_manager;
+
+  localparam logic [31:0] IrqMask = (32'h1 << EventLinkDown) | (32'h1 << EventNotice) |
+      (32'h1 << EventWindowOpen) | (32'h1 << EventMerge) | 32'h1;
+
+  agr_tb_torus torus;
+  agr_tb_host hosts[];
+  bit failed[];
+  int unsigned delay = 2000;
+  int unsigned table_pairs = 2048;
+  int unsigned poll_interval = 64;
+  bit watching;
+
+  // epochs as plain counts, the registers take the low eight bits
+  int active_epoch = -1;
+  int noticed_epoch = -1;
+  int unsigned commits;
+  longint unsigned commit_cycles[$];
+
+  // faults seen and not yet in a table
+  agr_tb_link_end_t down_links[$];
+  bit fault_waiting;
+  longint unsigned fault_cycle;
+  bit busy;
+
+  // every entry read, for the tests
+  agr_tb_net_event_t events[$];
+  mailbox #(agr_tb_net_event_t) cuts;
+  mailbox #(agr_tb_net_event_t) drains;
+  int unsigned lost_events;
+  int unsigned kind_count[16];
+  int unsigned node_drains[];
+
+  function new(agr_tb_torus torus, agr_tb_host hosts[]);
+    this.torus = torus;
+    this.hosts = hosts;
+    failed = new[torus.count];
+    node_drains = new[torus.count];
+    cuts = new();
+    drains = new();
+  endfunction
+
+  function int unsigned register_epoch(int epoch);
+    return epoch & ((1 << EpochNumWidth) - 1);
+  endfunction
+
+  task enable_interrupts();
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          fork
+            hosts[node].apb.write(RegIrqEnable, IrqMask);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // one entry per iteration, popped after it is read
+  task read_log(int unsigned node);
+    logic [31:0] count;
+    logic [31:0] lost;
+    hosts[node].apb.read(RegEventCount, count);
+    for (int i = 0; i < int'(count[6:0]); i++) begin
+      agr_tb_net_event_t entry;
+      logic [31:0] words[4];
+      for (int w = 0; w < 4; w++) hosts[node].apb.read(RegEventData + 16'(4 * w), words[w]);
+      hosts[node].apb.write(RegEventPop, 32'h0);
+      entry.node_index = node;
+      entry.kind = agr_event_kind_e'(words[0][3:0]);
+      entry.port = words[0][6:4];
+      entry.epoch = words[0][15:8];
+      entry.info = words[0][22:16];
+      entry.source = words[0][28:24];
+      entry.header = {words[2], words[1]};
+      entry.cycle = current_cycle;
+      take_event(entry);
+    end
+    hosts[node].apb.read(RegEventLost, lost);
+    if (lost[15:0] != 0 && int'(lost[15:0]) != lost_events) begin
+      lost_events = lost[15:0];
+      fail_at_cycle($sformatf("manager: node %s lost %0d events", torus.label(node), lost[15:0]));
+    end
+  endtask
+
+  function void take_event(agr_tb_net_event_t entry);
+    events.push_back(entry);
+    kind_count[entry.kind]++;
+    case (entry.kind)
+      EventLinkDown: begin
+        down_links.push_back('{entry.node_index, entry.port});
+        note_fault();
+      end
+      EventNotice, EventWindowOpen: begin
+        // notice epochs are within a few of the active one, so the count is rebuilt from it
+        int base = (active_epoch < 0) ? 0 : active_epoch;
+        int epoch = base - (base % 256) + int'(entry.epoch);
+        if (epoch < base - 128) epoch += 256;
+        if (epoch > noticed_epoch) noticed_epoch = epoch;
+        note_fault();
+      end
+      EventCut: void'(cuts.try_put(entry));
+      EventDrain: begin
+        node_drains[entry.node_index]++;
+        void'(drains.try_put(entry));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void note_fault();
+    if (!fault_waiting) fault_cycle = current_cycle;
+    fault_waiting = 1'b1;
+  endfunction
+
+  task poll_once();
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              logic [31:0] status;
+              hosts[node].apb.read(RegIrqStatus, status);
+              if (status != 0) hosts[node].apb.write(RegIrqStatus, status);
+              read_log(node);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  task run();
+    watching = 1'b1;
+    forever begin
+      repeat (poll_interval) @(posedge hosts[0].apb.vif.clk);
+      if (!watching) continue;
+      poll_once();
+      if (fault_waiting && current_cycle - fault_cycle >= delay) reconfigure();
+    end
+  endtask
+
+  function void apply_faults();
+    while (down_links.size() != 0) begin
+      agr_tb_link_end_t link = down_links.pop_front();
+      void'(agr_model_link_set(int'(torus.coord(link.node_index)), int'(link.port), 0));
+    end
+  endfunction
+
+  // every node ready before any commit, every node committed before the next epoch
+  task reconfigure();
+    busy = 1'b1;
+    while (fault_waiting) begin
+      int target;
+      fault_waiting = 1'b0;
+      target = (noticed_epoch > active_epoch) ? noticed_epoch : active_epoch + 1;
+      while (active_epoch < target) begin
+        apply_faults();
+        write_epoch(active_epoch + 1);
+        commit_epoch(active_epoch + 1);
+        poll_once();
+        if (noticed_epoch > target) target = noticed_epoch;
+      end
+      poll_once();
+      // a fault merged into an epoch already written needs one more epoch
+      if (down_links.size() != 0) fault_waiting = 1'b1;
+    end
+    busy = 1'b0;
+  endtask
+
+  // as the shared table programmer, but over the pairs of the bench's smaller table
+  task load_node(int unsigned node, int unsigned epoch);
+    agr_tb_table_programmer tables = hosts[node].tables;
+    agr_tb_apb_manager apb = hosts[node].apb;
+    int id = int'(torus.coord(node));
+    int base = agr_model_node_active(id);
+    logic [NumTorusPorts-1:0] dirs = NumTorusPorts'(agr_model_up_dirs(int'(epoch), id));
+    int unsigned apb_idle = apb.max_idle;
+    int unsigned pairs[$];
+    bit accepted;
+    tables.start(epoch, accepted);
+    if (!accepted) return;
+    apb.write(RegTableDirs, 32'(dirs));
+    apb.max_idle = 0;
+    for (int unsigned pair = 0; pair < table_pairs; pair++) begin
+      apb.write(RegTableData, tables.model_pair(epoch, pair, base));
+      if (tables.in_torus(2 * pair) || tables.in_torus(2 * pair + 1)) pairs.push_back(pair);
+    end
+    apb.max_idle = apb_idle;
+    tables.check_table(epoch, base, pairs);
+    apb.read_expect(RegTableDirs, 32'(dirs));
+    tables.finish_table(epoch);
+  endtask
+
+  task write_epoch(int epoch);
+    void'(agr_model_build(int'(register_epoch(epoch))));
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            load_node(node, register_epoch(epoch));
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  task commit_epoch(int epoch);
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              bit accepted;
+              hosts[node].tables.commit(register_epoch(epoch), accepted);
+              if (!accepted) begin
+                fail_at_cycle($sformatf("manager: node %s refused the commit of epoch %0d",
+                                        torus.label(node), epoch));
+              end
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    active_epoch = epoch;
+    commits++;
+    commit_cycles.push_back(current_cycle);
+    $display("[%0d] manager: epoch %0d committed at every node", current_cycle, epoch);
+  endtask
+
+  // first tables after reset
+  task initial_tables();
+    write_epoch(0);
+    commit_epoch(0);
+  endtask
+
+  task wait_idle();
+    while (fault_waiting || busy) @(posedge hosts[0].apb.vif.clk);
+  endtask
+
+endclass

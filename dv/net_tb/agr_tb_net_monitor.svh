@@ -1,0 +1,148 @@
+typedef struct {
+  int unsigned node;
+  int unsigned port;
+  longint unsigned cycle;
+  bit escape;
+} agr_tb_head_step_t;
+
+// transmit side of one link direction; the receive side is the same word latency cycles later
+class agr_tb_net_monitor;
+
+  localparam int unsigned HistoryDepth = 4;
+
+  virtual agr_tb_phy_if vif;
+  string name;
+  int unsigned node_index;
+  agr_node_t node;
+  int unsigned far_index;
+  int unsigned port;
+  int unsigned latency;
+  agr_tb_flood flood;
+  agr_tb_scoreboard scoreboard;
+
+  int unsigned new_flits;
+  int unsigned control_flits;
+  int unsigned escape_heads;
+  int unsigned poisoned_tails;
+  bit trace_heads;
+  static agr_tb_head_step_t head_trace[int unsigned][$];
+
+  local bit synced;
+  local bit was_up;
+  local logic [SeqWidth-1:0] next_seq;
+  local longint open_id[NumVcs];
+  local longint history_id[NumVcs][$];
+  local agr_route_word_t history_word[NumVcs][$];
+
+  function new(virtual agr_tb_phy_if vif, string name, int unsigned node_index, agr_node_t node,
+               int unsigned port, int unsigned far_index, int unsigned latency, agr_tb_flood flood,
+               agr_tb_scoreboard scoreboard);
+    this.vif = vif;
+    this.name = name;
+    this.node_index = node_index;
+    this.node = node;
+    this.port = port;
+    this.far_index = far_index;
+    this.latency = latency;
+    this.flood = flood;
+    this.scoreboard = scoreboard;
+    foreach (open_id[v]) open_id[v] = -1;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      sample(vif.tx.word);
+    end
+  endtask
+
+  // a worm left open by a link that went down belongs to no later packet
+  function void link_left_up();
+    synced = 1'b0;
+    foreach (open_id[v]) open_id[v] = -1;
+    void'(agr_model_sb_channel_clear(int'(node), int'(port)));
+  endfunction
+
+  function void sample(agr_phy_word_t word);
+    agr_tb_flit_record_t flit;
+    if (word.valid !== 1'b1) return;
+    if (word.ctrl.train != TrainUp) begin
+      if (was_up) link_left_up();
+      was_up = 1'b0;
+      return;
+    end
+    was_up = 1'b1;
+    if (!word.ctrl.is_data) return;
+    if (synced && word.ctrl.seq != next_seq) return;
+    synced   = 1'b1;
+    next_seq = word.ctrl.seq + 1'b1;
+    new_flits++;
+
+    flit.cycle = current_cycle - 1;
+    flit.node = node;
+    flit.port = port;
+    flit.vc = word.ctrl.vc;
+    flit.ftype = word.ctrl.ftype;
+    flit.poison = word.ctrl.poison;
+    flit.seq = word.ctrl.seq;
+    flit.data = word.data;
+    if (flit.vc == VcControl) control_flit(flit);
+    else user_flit(flit);
+    scoreboard.flit_sent(flit);
+  endfunction
+
+  function void control_flit(agr_tb_flit_record_t flit);
+    agr_control_flit_t control = flit.data;
+    control_flits++;
+    if (control.kind == ControlNotice) flood.notice(far_index, flit.cycle + latency);
+    else if (control.kind == ControlAck) flood.acks_seen++;
+  endfunction
+
+  function void user_flit(agr_tb_flit_record_t flit);
+    longint id;
+    if (is_head(flit.ftype)) begin
+      agr_route_word_t word = flit.data[RouteWordWidth-1:0];
+      id = longint'(agr_tb_packet::id_of(flit.data));
+      history_id[flit.vc].push_back(id);
+      history_word[flit.vc].push_back(word);
+      if (history_id[flit.vc].size() > HistoryDepth) begin
+        void'(history_id[flit.vc].pop_front());
+        void'(history_word[flit.vc].pop_front());
+      end
+      if (word.escape) begin
+        int code;
+        escape_heads++;
+        code = agr_model_sb_hop(id, int'(node), int'(port), int'(word.epoch), int'(word.phase_down));
+        if (code != 0) begin
+          fail_at_cycle($sformatf("%s: escape hop of packet %0d refused by the model (%0d)", name,
+                                  id, code));
+        end
+      end
+      if (trace_heads) head_trace[int'(id)].push_back('{node_index, port, flit.cycle, word.escape});
+      open_id[flit.vc] = is_tail(flit.ftype) ? -1 : id;
+    end else begin
+      if (flit.poison && is_tail(flit.ftype)) begin
+        poisoned_tails++;
+        if (open_id[flit.vc] >= 0) begin
+          void'(agr_model_sb_poison_packet(open_id[flit.vc], int'(node)));
+        end else begin
+          fail_at_cycle($sformatf("%s: poisoned tail on channel %0d with no open packet", name,
+                                  flit.vc));
+        end
+      end
+      if (is_tail(flit.ftype)) open_id[flit.vc] = -1;
+    end
+  endfunction
+
+  // the packet whose worm a cut on this link's far input closed, found by its routing word
+  function longint cut_packet(int unsigned vc, agr_route_word_t word);
+    if (vc >= NumVcs) return -1;
+    for (int i = history_id[vc].size() - 1; i >= 0; i--) begin
+      agr_route_word_t seen = history_word[vc][i];
+      if (seen.src == word.src && seen.dst == word.dst && seen.length == word.length)
+        return history_id[vc][i];
+    end
+    return -1;
+  endfunction
+
+endclass

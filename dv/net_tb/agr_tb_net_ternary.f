@@ -1,0 +1,7 @@
+--timescale 1ns/1ps
+-F ../../rtl/agr_router.f
+-F ../tb/agr_tb_pkg.f
++incdir+.
+agr_tb_net_pkg.sv
+agr_tb_net.sv
+agr_tb_net_ternary.sv
