@@ -20,6 +20,10 @@ agr_link_tb     One link layer against an independent link protocol model, throu
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
+agr_tb_net      A torus of up to 32 routers (4x4x2 by default) with a host per
+                node, a PHY channel on every link direction and the manager model
+agr_tb_net_     The same bench built with nine routers for the 3x3x1 ternary
+ternary         2-cube of the reference paper
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
@@ -32,6 +36,78 @@ The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using
 Detour-UD Routing", section 2.2.
+
+Network bench
+-------------
+
+``agr_tb_net`` builds its routers with a ``TableDepth`` of 512 entries instead
+of 4,096, so that a table write takes 256 pairs and a reconfiguration takes
+about 600 cycles of register traffic. Node identifiers of both tori stay below
+512. The torus is chosen with ``+torus=XxYxZ``, and the 3x3x1 bench names its
+nodes xy as the reference paper does.
+
+Every link direction has its own PHY channel with a latency of 3 cycles, a
+programmed bit-error rate, and a cut by loss of signal of one direction or
+both. A node fault cuts all twelve directions of the node's six links. A
+monitor on every transmit interface reports each new data flit to the C model,
+which checks that flits of two packets never interleave on a channel and that
+every escape hop follows up* then down* under the table version of the epoch
+in its header. The monitor also keeps the last heads of every channel, so a
+``CUT`` entry of the event log is tied to the packet it names, and every
+poisoned tail is tied to the packet whose worm it closes. The model requires
+each poisoned fragment to belong to a logged cut.
+
+Each host offers uniform random traffic at ``+rate`` flits per node and cycle
+(in thousandths) with lengths of 1 to 9 flits and the packet identifier in the
+payload. Its sink always takes frames but holds ``TREADY`` low in about one
+cycle in twenty. A watchdog fails the test on any packet older than the
+manager's delay plus 3,000 cycles.
+
+The manager model polls the interrupt status and event log of every node over
+APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
+(``+delay``, 2,000 cycles by default). It then builds the next BFS spanning
+tree and up*/down* tables in the model (root node 0, ties by node identifier),
+writes and reads back the shadow bank of every node, and commits the epoch at
+every node only after all of them are ready. Epochs are committed in order up
+to the newest one named by a notice, and every node has committed one epoch
+before the next is written. Drain flags and parity read back from the table
+must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
+nodes must equal the ``DRAIN`` entries of the logs and the model's count.
+
+=========================  ==================================================
+Test                       Checks
+=========================  ==================================================
+``uniform``                no faults, exactly-once delivery, zero-load latency
+                           of 5 cycles at every hop before and after traffic
+``link_fault``             a link cut both ways under load in the protocol
+                           given by ``+protocol``, exactly-once delivery, and
+                           in ud-sel/fa-sel the accepted throughput of every
+                           500-cycle window across the fault within 10% of
+                           the offered 0.2 flit/node/cycle
+``ternary_example``        channel 00-10 fails, then 10-20 while node 20 holds
+                           its sink, so packets from 11 to 20 enter escape.
+                           One of them must be drained at node 10, and no
+                           packet from 22 to 00 may be drained
+``second_fault``           a second link fault while the first window is
+                           open, epochs committed in order up to the newest
+                           notice, every node on that epoch at the end
+``node_fault``             a node fails while one of its worms is half sent,
+                           at least one ``CUT`` is logged, and only packets
+                           for, from or through the failed node may be lost
+``bit_errors``             one word in 10,000 corrupted on every link under
+                           load, exactly-once delivery, zero-load latency of 5
+                           cycles once the errors stop
+``protocol_window``        ``link_fault`` with the injection rule of the
+                           window checked at every node, from its first notice
+                           to its commit (static: no head leaves, and packets
+                           are drained; ud-sel/throttle: new packets within
+                           the token bucket of 2 tokens and 100 cycles)
+``flood``                  ten link faults at different places under
+                           0.25 flit/node/cycle, every node must see a notice
+                           of each within 8 cycles per hop of the diameter,
+                           counted from the cycle loss of signal reaches the
+                           first end
+=========================  ==================================================
 
 Model checking
 --------------

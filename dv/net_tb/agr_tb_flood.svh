@@ -5,6 +5,7 @@ class agr_tb_flood;
   bit active;
   longint unsigned declared_cycle;
   bit origin[];
+  int origin_ids[$];
   bit excluded[];
   longint arrival[];
   int unsigned notices_seen;
@@ -19,8 +20,9 @@ class agr_tb_flood;
     arrival = new[node_count];
   endfunction
 
-  function void start(longint unsigned declared_cycle, int unsigned origins[$]);
+  function void start(longint unsigned declared_cycle, int unsigned origins[$], int ids[$]);
     this.declared_cycle = declared_cycle;
+    origin_ids = ids;
     foreach (arrival[n]) begin
       arrival[n] = -1;
       origin[n]  = 1'b0;
@@ -29,9 +31,11 @@ class agr_tb_flood;
     active = 1'b1;
   endfunction
 
-  function void notice(int unsigned node, longint unsigned cycle);
+  // only notices of the fault being measured count
+  function void notice(int unsigned node, longint unsigned cycle, int origin_id);
     notices_seen++;
     if (!active || cycle < declared_cycle || arrival[node] >= 0) return;
+    if (origin_ids.size() != 0 && !(origin_id inside {origin_ids})) return;
     arrival[node] = longint'(cycle);
   endfunction
 

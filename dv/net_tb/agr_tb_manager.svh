@@ -32,6 +32,7 @@ class agr_tb_manager;
   int active_epoch = -1;
   int noticed_epoch = -1;
   int unsigned commits;
+  longint unsigned commit_start[$];
   longint unsigned commit_cycles[$];
 
   // faults seen and not yet in a table
@@ -231,6 +232,7 @@ class agr_tb_manager;
   endtask
 
   task commit_epoch(int epoch);
+    commit_start.push_back(current_cycle);
     fork
       begin
         for (int unsigned n = 0; n < torus.count; n++) begin

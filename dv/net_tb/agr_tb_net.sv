@@ -107,6 +107,7 @@ module agr_tb_net #(
   agr_protocol_e protocol = ProtocolFaSel;
   int unsigned blocked_timeout = 64;
   int unsigned misroute_limit = 2;
+  int unsigned manager_delay = 2000;
 
   // bench
 
@@ -130,6 +131,8 @@ module agr_tb_net #(
     clock = new(clock_if);
     watchdog = new("watchdog", 400000);
     void'($value$plusargs("cycle_limit=%d", watchdog.cycle_limit));
+    // drained packets wait for the commit, which comes after the manager's delay and table writes
+    watchdog.age_limit = manager_delay + 3000;
     void'($value$plusargs("age_limit=%d", watchdog.age_limit));
     scoreboard = new("scoreboard", watchdog);
     flood = new(torus.count);
@@ -181,6 +184,7 @@ module agr_tb_net #(
     manager = new(torus, host);
     manager.failed = failed;
     manager.table_pairs = NetCfg.TableDepth / 2;
+    manager.delay = manager_delay;
     void'($value$plusargs("delay=%d", manager.delay));
 
     clock.start();
@@ -289,9 +293,8 @@ module agr_tb_net #(
   endfunction
 
   task automatic wait_delivered(int unsigned limit = 60000);
-    host[0].wait_quiet(limit);
     foreach (host[n]) begin
-      if (!host[n].source.quiet()) host[n].wait_quiet(limit);
+      if (!failed[n]) host[n].wait_quiet(limit);
     end
   endtask
 
@@ -446,6 +449,302 @@ module agr_tb_net #(
     zero_load("after", worst);
   endtask
 
+  task automatic wait_commits(int unsigned count, int unsigned limit = 30000);
+    longint unsigned start = current_cycle;
+    while (manager.commits < count) begin
+      @(posedge clock_if.clk);
+      if (current_cycle - start > limit) begin
+        fail_at_cycle($sformatf("only %0d of %0d commits after %0d cycles", manager.commits, count,
+                                limit));
+        return;
+      end
+    end
+  endtask
+
+  // a link whose two ends keep at least four live links each
+  int unsigned cut_count[];
+
+  function automatic void pick_link(output int unsigned node, output int unsigned port);
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    forever begin
+      int unsigned far;
+      node = random.range(0, torus.count - 1);
+      port = random.range(0, NumTorusPorts - 1);
+      if (!torus.port_used(port) || failed[node] || channel[node][port].cut_state != 0) continue;
+      far = torus.neighbor(node, port);
+      if (failed[far] || cut_count[node] >= 2 || cut_count[far] >= 2) continue;
+      cut_count[node]++;
+      cut_count[far]++;
+      return;
+    end
+  endfunction
+
+  task automatic fault_and_flood(int unsigned node, int unsigned port, int unsigned limit = 200);
+    longint unsigned declared;
+    int unsigned far = torus.neighbor(node, port);
+    int ids[$] = '{int'(torus.coord(node)), int'(torus.coord(far))};
+    int unsigned ends[$] = '{node, far};
+    cut_link(node, port, 1'b1, declared);
+    flood.start(declared, ends, ids);
+    for (int i = 0; i < int'(limit) && !flood.complete(); i++) @(posedge clock_if.clk);
+    void'(flood.finish($sformatf("fault at %s port %0d", torus.label(node), port)));
+  endtask
+
+  function automatic longint window_open(int unsigned node);
+    return flood.origin[node] ? longint'(flood.declared_cycle) : flood.arrival[node];
+  endfunction
+
+  // injection during the window of every node, by the protocol's rule
+  function automatic void check_window_injection(longint unsigned commit_cycle);
+    int unsigned rate = 100;
+    int unsigned burst = 2;
+    foreach (host[n]) begin
+      longint open = window_open(n);
+      int unsigned user_heads = 0;
+      int unsigned new_packets = 0;
+      bit seen[longint];
+      if (failed[n] || open < 0) continue;
+      foreach (agr_tb_net_monitor::departures[i]) begin
+        agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+        if (d.node_index != n || d.cycle < longint'(open) + 12 || d.cycle >= commit_cycle) continue;
+        user_heads++;
+        if (d.word.src == torus.coord(n) && !d.word.reinjected && !seen.exists(d.id)) begin
+          seen[d.id] = 1'b1;
+          new_packets++;
+        end
+      end
+      if (protocol == ProtocolStatic && user_heads != 0) begin
+        fail_at_cycle($sformatf("static window at node %s: %0d heads left between %0d and %0d",
+                                torus.label(n), user_heads, open + 12, commit_cycle));
+      end
+      if (protocol == ProtocolThrottle &&
+          new_packets > burst + 2 + int'((commit_cycle - open) / rate)) begin
+        fail_at_cycle($sformatf("throttled window at node %s: %0d new packets in %0d cycles",
+                                torus.label(n), new_packets, commit_cycle - open));
+      end
+    end
+  endfunction
+
+  // use case 1 and, with the window checks, use case 6
+  task automatic test_link_fault(bit window_checks);
+    int unsigned node;
+    int unsigned port;
+    longint unsigned declared;
+    real worst;
+    bring_up();
+    if (protocol == ProtocolThrottle) begin
+      foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
+    end
+    if (window_checks) agr_tb_net_monitor::record_departures = 1'b1;
+    start_traffic();
+    fork
+      measure_windows();
+    join_none
+    repeat (1000) @(posedge clock_if.clk);
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    declared = flood.declared_cycle;
+    wait_commits(2);
+    repeat (1000) @(posedge clock_if.clk);
+    windows_running = 1'b0;
+    worst = worst_window(declared - WindowCycles, manager.commit_cycles[1] + WindowCycles);
+    $display("MEASURED throughput_worst_window_%s=%0.3f (offered %0d permille)", protocol.name(),
+             worst, rate_permille);
+    if (protocol == ProtocolFaSel && worst < 0.9) begin
+      fail_at_cycle($sformatf("accepted throughput fell to %0.3f of offered in a window", worst));
+    end
+    if (window_checks) check_window_injection(manager.commit_start[1]);
+    if (window_checks && protocol == ProtocolStatic && manager.kind_count[EventDrain] == 0) begin
+      fail_at_cycle("static window drained no packet");
+    end
+  endtask
+
+  // use case 2, channel 00-10 fails, then 10-20
+  task automatic test_ternary_example();
+    int unsigned n00 = 0, n10 = 1, n20 = 2, n11 = 4, n02 = 6, n22 = 8;
+    longint unsigned declared;
+    int unsigned drained_11_20 = 0;
+    int unsigned drained_22_00 = 0;
+    int unsigned delivered_22_00 = 0;
+    if (torus_name != "3x3x1") $fatal(1, "the example needs the 3x3x1 torus");
+    bring_up();
+    rate_permille = 50;
+    foreach (traffic[n]) traffic[n].rate_permille = rate_permille;
+    start_traffic();
+    repeat (500) @(posedge clock_if.clk);
+    cut_link(n00, PortXPlus, 1'b1, declared);
+    wait_commits(2);
+
+    // packets for 20 back up while 20 stops sinking, and time out into escape at 11
+    host[n20].sink.ready_percent = 0;
+    host[n20].sink.max_stall = 1000000;
+    for (int i = 0; i < 40; i++) void'(host[n11].send(torus.coord(n20)));
+    fork
+      for (int i = 0; i < 40; i++) begin
+        void'(host[n22].send(torus.coord(n00)));
+        repeat (20) @(posedge clock_if.clk);
+      end
+    join_none
+    repeat (600) @(posedge clock_if.clk);
+    cut_link(n10, PortXPlus, 1'b1, declared);
+    repeat (300) @(posedge clock_if.clk);
+    host[n20].sink.ready_percent = 95;
+    host[n20].sink.max_stall = 4;
+    wait_commits(3);
+    repeat (500) @(posedge clock_if.clk);
+    stop_traffic();
+    wait_delivered();
+    manager.wait_idle();
+    manager.poll_once();
+
+    foreach (manager.events[i]) begin
+      agr_tb_net_event_t e = manager.events[i];
+      if (e.kind != EventDrain) continue;
+      if (e.header.src == torus.coord(n11) && e.header.dst == torus.coord(n20) && e.node_index == n10)
+        drained_11_20++;
+      if (e.header.src == torus.coord(n22) && e.header.dst == torus.coord(n00)) drained_22_00++;
+    end
+    $display("bench: %0d packets from 11 to 20 drained at 10, %0d from 22 to 00 drained",
+             drained_11_20, drained_22_00);
+    if (drained_11_20 == 0) fail_at_cycle("no packet from 11 to 20 was drained at node 10");
+    if (drained_22_00 != 0) fail_at_cycle("traffic from 22 to 00 was drained");
+    if (monitor[n22][PortYPlus].new_flits == 0 || monitor[n02][PortYPlus].new_flits == 0) begin
+      fail_at_cycle("nothing went from 22 through 02 to 00");
+    end
+  endtask
+
+  // use case 3
+  task automatic test_second_fault();
+    int unsigned node;
+    int unsigned port;
+    manager_delay = 1500;
+    bring_up();
+    start_traffic();
+    repeat (1000) @(posedge clock_if.clk);
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    repeat (300) @(posedge clock_if.clk);
+    if (manager.commits != 1) fail_at_cycle("the first window closed before the second fault");
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    wait_commits(3);
+    manager.wait_idle();
+    repeat (1000) @(posedge clock_if.clk);
+    if (manager.noticed_epoch != manager.active_epoch) begin
+      fail_at_cycle($sformatf("newest notice epoch %0d, committed %0d", manager.noticed_epoch,
+                              manager.active_epoch));
+    end
+    foreach (host[n]) begin
+      automatic int unsigned node_index = n;
+      logic [31:0] value;
+      host[node_index].apb.read(RegTableEpoch, value);
+      if (int'(value[7:0]) != manager.active_epoch) begin
+        fail_at_cycle($sformatf("node %s active epoch %0d, manager committed %0d",
+                                torus.label(node_index), value[7:0], manager.active_epoch));
+      end
+    end
+  endtask
+
+  // use case 4, every link of one node goes down under load
+  task automatic test_node_fault();
+    int unsigned victim;
+    int unsigned excused = 0;
+    int unsigned waited = 0;
+    manager_delay = 1500;
+    bring_up();
+    victim = torus.count / 2 + 1;
+    foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
+    start_traffic();
+    repeat (1000) @(posedge clock_if.clk);
+
+    // fail the node while one of its worms is half way into a neighbour
+    while (waited < 3000) begin
+      int unsigned open = 0;
+      for (int p = 0; p < NumTorusPorts; p++)
+        if (monitor[victim][p] != null) open += monitor[victim][p].open_worms();
+      if (open != 0) break;
+      @(posedge clock_if.clk);
+      waited++;
+    end
+    failed[victim] = 1'b1;
+    manager.failed[victim] = 1'b1;
+    traffic[victim].enabled = 1'b0;
+    void'(host[victim].source.flush());
+    foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
+    @(posedge clock_if.clk);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!torus.port_used(p)) continue;
+      channel[victim][p].cut_cycle = current_cycle;
+      channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
+    end
+    $display("[%0d] bench: node %s fails", current_cycle, torus.label(victim));
+    wait_commits(2);
+    repeat (1500) @(posedge clock_if.clk);
+    stop_traffic();
+    repeat (2000) @(posedge clock_if.clk);
+
+    // only packets for, from or through the failed node may be gone
+    foreach (agr_tb_traffic::sent[id]) begin
+      agr_tb_packet packet = agr_tb_traffic::sent[id];
+      bit touched = packet.dst == torus.coord(victim) || packet.src == torus.coord(victim);
+      if (scoreboard.is_finished(id)) continue;
+      if (agr_tb_net_monitor::head_trace.exists(id)) begin
+        agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[id];
+        foreach (steps[i]) if (torus.neighbor(steps[i].node, steps[i].port) == victim) touched = 1'b1;
+      end
+      if (touched) begin
+        scoreboard.excuse(packet, int'(torus.coord(victim)));
+        excused++;
+      end
+    end
+    $display("bench: %0d packets excused for the failed node", excused);
+    if (manager.kind_count[EventCut] == 0) fail_at_cycle("no worm was cut by the node fault");
+  endtask
+
+  // use case 5
+  task automatic test_bit_errors();
+    int unsigned worst;
+    int unsigned injected = 0;
+    bring_up();
+    foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
+    start_traffic();
+    repeat (4000) @(posedge clock_if.clk);
+    foreach (channel[n, p]) begin
+      if (channel[n][p] == null) continue;
+      channel[n][p].set_error_rate(0);
+      injected += channel[n][p].errors_injected;
+    end
+    $display("bench: %0d words corrupted", injected);
+    if (injected == 0) fail_at_cycle("no bit error was injected");
+    stop_traffic();
+    wait_delivered();
+    repeat (200) @(posedge clock_if.clk);
+    zero_load("after_errors", worst);
+  endtask
+
+  // flood time over ten faults at different places
+  task automatic test_flood();
+    int unsigned node;
+    int unsigned port;
+    manager_delay = 500;
+    bring_up();
+    start_traffic();
+    repeat (800) @(posedge clock_if.clk);
+    for (int fault = 0; fault < 10; fault++) begin
+      pick_link(node, port);
+      fault_and_flood(node, port);
+      repeat (250) @(posedge clock_if.clk);
+    end
+    $display("MEASURED flood_time_worst=%0d cycles over %0d faults (target %0d)", flood.worst,
+             flood.faults_measured, 8 * torus.diameter());
+    if (flood.worst < 0 || flood.worst > int'(8 * torus.diameter()))
+      fail_at_cycle($sformatf("flood time %0d cycles", flood.worst));
+    manager.wait_idle();
+    wait_commits(2);
+    manager.wait_idle();
+    repeat (1000) @(posedge clock_if.clk);
+  endtask
+
   initial begin
     int unsigned seed;
     string protocol_name;
@@ -472,6 +771,13 @@ module agr_tb_net #(
 
     case (test_name)
       "uniform": test_uniform();
+      "link_fault": test_link_fault(1'b0);
+      "ternary_example": test_ternary_example();
+      "second_fault": test_second_fault();
+      "node_fault": test_node_fault();
+      "bit_errors": test_bit_errors();
+      "protocol_window": test_link_fault(1'b1);
+      "flood": test_flood();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

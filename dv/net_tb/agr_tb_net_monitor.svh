@@ -1,4 +1,11 @@
 typedef struct {
+  int unsigned node_index;
+  longint unsigned cycle;
+  longint id;
+  agr_route_word_t word;
+} agr_tb_departure_t;
+
+typedef struct {
   int unsigned node;
   int unsigned port;
   longint unsigned cycle;
@@ -26,6 +33,8 @@ class agr_tb_net_monitor;
   int unsigned poisoned_tails;
   bit trace_heads;
   static agr_tb_head_step_t head_trace[int unsigned][$];
+  static bit record_departures;
+  static agr_tb_departure_t departures[$];
 
   local bit synced;
   local bit was_up;
@@ -94,7 +103,7 @@ class agr_tb_net_monitor;
   function void control_flit(agr_tb_flit_record_t flit);
     agr_control_flit_t control = flit.data;
     control_flits++;
-    if (control.kind == ControlNotice) flood.notice(far_index, flit.cycle + latency);
+    if (control.kind == ControlNotice) flood.notice(far_index, flit.cycle + latency, int'(control.origin));
     else if (control.kind == ControlAck) flood.acks_seen++;
   endfunction
 
@@ -118,6 +127,7 @@ class agr_tb_net_monitor;
                                   id, code));
         end
       end
+      if (record_departures) departures.push_back('{node_index, flit.cycle, id, word});
       if (trace_heads) head_trace[int'(id)].push_back('{node_index, port, flit.cycle, word.escape});
       open_id[flit.vc] = is_tail(flit.ftype) ? -1 : id;
     end else begin
@@ -132,6 +142,12 @@ class agr_tb_net_monitor;
       end
       if (is_tail(flit.ftype)) open_id[flit.vc] = -1;
     end
+  endfunction
+
+  function int unsigned open_worms();
+    int unsigned count = 0;
+    for (int v = VcEscape; v < NumVcs; v++) count += (open_id[v] >= 0);
+    return count;
   endfunction
 
   // the packet whose worm a cut on this link's far input closed, found by its routing word

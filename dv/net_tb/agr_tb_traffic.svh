@@ -12,6 +12,7 @@ class agr_tb_traffic;
   bit enabled;
   longint unsigned offered_flits;
   longint unsigned offered_packets;
+  static agr_tb_packet sent[int unsigned];
 
   function new(agr_tb_host host, int unsigned node_index);
     this.host = host;
@@ -36,6 +37,7 @@ class agr_tb_traffic;
       if (!enabled || destinations.size() == 0) continue;
       if (random.chance(rate_permille * 10, 1000 * MeanLengthTenths)) begin
         agr_tb_packet packet = host.send(coords[random.range(0, destinations.size() - 1)]);
+        sent[packet.id] = packet;
         offered_flits += packet.length;
         offered_packets++;
       end
