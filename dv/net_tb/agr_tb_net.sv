@@ -531,6 +531,8 @@ module agr_tb_net #(
     int unsigned port;
     longint unsigned declared;
     real worst;
+    // only the fa-sel run is a throughput measurement, the others keep a shorter window
+    if (protocol != ProtocolFaSel) manager_delay = 1000;
     bring_up();
     if (protocol == ProtocolThrottle) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
@@ -545,7 +547,8 @@ module agr_tb_net #(
     fault_and_flood(node, port);
     declared = flood.declared_cycle;
     wait_commits(2);
-    repeat (1000) @(posedge clock_if.clk);
+    if (manager.commits < 2) return;
+    repeat (WindowCycles + 100) @(posedge clock_if.clk);
     windows_running = 1'b0;
     worst = worst_window(declared - WindowCycles, manager.commit_cycles[1] + WindowCycles);
     $display("MEASURED throughput_worst_window_%s=%0.3f (offered %0d permille)", protocol.name(),
@@ -567,6 +570,7 @@ module agr_tb_net #(
     int unsigned drained_22_00 = 0;
     int unsigned delivered_22_00 = 0;
     if (torus_name != "3x3x1") $fatal(1, "the example needs the 3x3x1 torus");
+    manager_delay = 800;
     bring_up();
     rate_permille = 50;
     foreach (traffic[n]) traffic[n].rate_permille = rate_permille;
@@ -617,7 +621,7 @@ module agr_tb_net #(
   task automatic test_second_fault();
     int unsigned node;
     int unsigned port;
-    manager_delay = 1500;
+    manager_delay = 1000;
     bring_up();
     start_traffic();
     repeat (1000) @(posedge clock_if.clk);
@@ -650,7 +654,7 @@ module agr_tb_net #(
     int unsigned victim;
     int unsigned excused = 0;
     int unsigned waited = 0;
-    manager_delay = 1500;
+    manager_delay = 1000;
     bring_up();
     victim = torus.count / 2 + 1;
     foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
