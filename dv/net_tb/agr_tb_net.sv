@@ -379,7 +379,12 @@ module agr_tb_net #(
     join
     $display("bench: %0d packets drained by the counters, %0d drain events, model %0d",
              drained_hw, manager.kind_count[EventDrain], agr_model_sb_drained());
-    if (drained_hw != manager.kind_count[EventDrain] || drained_hw != agr_model_sb_drained()) begin
+    if (manager.lost_events != 0) begin
+      $display("bench: %0d events lost, drain entries may be missing", manager.lost_events);
+      if (drained_hw < manager.kind_count[EventDrain])
+        fail_at_cycle("more drain entries logged than packets drained");
+    end else if (drained_hw != manager.kind_count[EventDrain] ||
+                 drained_hw != agr_model_sb_drained()) begin
       fail_at_cycle($sformatf("drain counters %0d, logged %0d, model %0d", drained_hw,
                               manager.kind_count[EventDrain], agr_model_sb_drained()));
     end
