@@ -113,8 +113,12 @@ class agr_tb_manager;
     kind_count[entry.kind]++;
     case (entry.kind)
       EventLinkDown: begin
-        down_links.push_back('{entry.node_index, entry.port});
-        note_fault();
+        // the far end's entry of a link already taken out of the tables is no new fault
+        int live = agr_model_live_ports(int'(torus.coord(entry.node_index)));
+        if (live >= 0 && live[entry.port]) begin
+          down_links.push_back('{entry.node_index, entry.port});
+          note_fault();
+        end
       end
       EventNotice, EventWindowOpen: begin
         // notice epochs are within a few of the active one, so the count is rebuilt from it
@@ -122,7 +126,7 @@ class agr_tb_manager;
         int epoch = base - (base % 256) + int'(entry.epoch);
         if (epoch < base - 128) epoch += 256;
         if (epoch > noticed_epoch) noticed_epoch = epoch;
-        note_fault();
+        if (epoch > active_epoch) note_fault();
       end
       EventCut: void'(cuts.try_put(entry));
       EventDrain: begin
@@ -164,7 +168,8 @@ class agr_tb_manager;
       repeat (poll_interval) @(posedge hosts[0].apb.vif.clk);
       if (!watching) continue;
       poll_once();
-      if (fault_waiting && current_cycle - fault_cycle >= delay) reconfigure();
+      if (fault_waiting && work_pending() && current_cycle - fault_cycle >= delay) reconfigure();
+      else if (!work_pending()) fault_waiting = 1'b0;
     end
   endtask
 
@@ -175,13 +180,16 @@ class agr_tb_manager;
     end
   endfunction
 
-  // every node ready before any commit, every node committed before the next epoch
+  function bit work_pending();
+    return down_links.size() != 0 || noticed_epoch > active_epoch;
+  endfunction
+
+  // every node ready before any commit, every node committed before the next epoch; a fault
+  // merged into an epoch already written gets one more epoch
   task reconfigure();
     busy = 1'b1;
-    while (fault_waiting) begin
-      int target;
-      fault_waiting = 1'b0;
-      target = (noticed_epoch > active_epoch) ? noticed_epoch : active_epoch + 1;
+    while (work_pending()) begin
+      int target = (noticed_epoch > active_epoch) ? noticed_epoch : active_epoch + 1;
       while (active_epoch < target) begin
         apply_faults();
         write_epoch(active_epoch + 1);
@@ -190,9 +198,8 @@ class agr_tb_manager;
         if (noticed_epoch > target) target = noticed_epoch;
       end
       poll_once();
-      // a fault merged into an epoch already written needs one more epoch
-      if (down_links.size() != 0) fault_waiting = 1'b1;
     end
+    fault_waiting = 1'b0;
     busy = 1'b0;
   endtask
 
