@@ -184,8 +184,8 @@ class agr_tb_manager;
     return down_links.size() != 0 || noticed_epoch > active_epoch;
   endfunction
 
-  // every node ready before any commit, every node committed before the next epoch; a fault
-  // merged into an epoch already written gets one more epoch
+  // every node is ready before any commit and committed before the next epoch, and a fault merged
+  // into an epoch already written gets one more epoch
   task reconfigure();
     busy = 1'b1;
     while (work_pending()) begin

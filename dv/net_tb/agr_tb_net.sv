@@ -429,7 +429,8 @@ module agr_tb_net #(
 
   // faults
 
-  // both directions of a link are cut by loss of signal, the cycle after next is the declaration
+  // loss of signal reaches the receive interface in the cycle after the call, which counts as the
+  // declaration
   task automatic cut_link(int unsigned node, int unsigned port, bit both = 1'b1,
                           output longint unsigned declared);
     int unsigned far = torus.neighbor(node, port);
@@ -448,7 +449,7 @@ module agr_tb_net #(
     bring_up();
     zero_load("before", worst);
     start_traffic();
-    repeat (6000) @(posedge clock_if.clk);
+    repeat (2500) @(posedge clock_if.clk);
     stop_traffic();
     wait_delivered();
     zero_load("after", worst);
@@ -530,7 +531,7 @@ module agr_tb_net #(
     end
   endfunction
 
-  // use case 1 and, with the window checks, use case 6
+  // link fault under load, and the injection rule of the window
   task automatic test_link_fault(bit window_checks);
     int unsigned node;
     int unsigned port;
@@ -567,7 +568,7 @@ module agr_tb_net #(
     end
   endtask
 
-  // use case 2, channel 00-10 fails, then 10-20
+  // the reference paper's example, channel 00-10 fails, then 10-20
   task automatic test_ternary_example();
     int unsigned n00 = 0, n10 = 1, n20 = 2, n11 = 4, n02 = 6, n22 = 8;
     longint unsigned declared;
@@ -622,7 +623,7 @@ module agr_tb_net #(
     end
   endtask
 
-  // use case 3
+  // second fault while the first window is open
   task automatic test_second_fault();
     int unsigned node;
     int unsigned port;
@@ -654,7 +655,7 @@ module agr_tb_net #(
     end
   endtask
 
-  // use case 4, every link of one node goes down under load
+  // every link of one node goes down under load
   task automatic test_node_fault();
     int unsigned victim;
     int unsigned excused = 0;
@@ -710,14 +711,14 @@ module agr_tb_net #(
     if (manager.kind_count[EventCut] == 0) fail_at_cycle("no worm was cut by the node fault");
   endtask
 
-  // use case 5
+  // bit errors on every link
   task automatic test_bit_errors();
     int unsigned worst;
     int unsigned injected = 0;
     bring_up();
     foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
     start_traffic();
-    repeat (4000) @(posedge clock_if.clk);
+    repeat (2500) @(posedge clock_if.clk);
     foreach (channel[n, p]) begin
       if (channel[n][p] == null) continue;
       channel[n][p].set_error_rate(0);

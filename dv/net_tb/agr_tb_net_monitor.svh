@@ -12,7 +12,7 @@ typedef struct {
   bit escape;
 } agr_tb_head_step_t;
 
-// transmit side of one link direction; the receive side is the same word latency cycles later
+// transmit side of one link direction, whose receive side sees the same word latency cycles later
 class agr_tb_net_monitor;
 
   localparam int unsigned HistoryDepth = 4;

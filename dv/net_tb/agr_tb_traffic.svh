@@ -1,4 +1,4 @@
-// uniform random destinations; a packet starts in a cycle with probability rate / mean length
+// uniform random destinations, a packet starting in a cycle with probability rate / mean length
 class agr_tb_traffic;
 
   localparam int unsigned MeanLengthTenths = 50;
