@@ -137,6 +137,8 @@ static int parity_of(int entry) {
   return parity;
 }
 
+static void match_poisons(void);
+
 static void report(const char *kind, long long id, const char *text) {
   error_count++;
   if (verbosity >= 1) printf("agr_model: error %s, packet %lld: %s\n", kind, id, text);
@@ -825,13 +827,43 @@ int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id) {
   return AGR_SB_OK;
 }
 
-int agr_model_sb_channel_clear(int node, int port) {
+int agr_model_sb_restart(int node, int port) {
   int index = index_of_id(node);
   int vc;
   if (index == NO_NODE || port < 0 || port >= AGR_NUM_TORUS_PORTS) return AGR_SB_BAD_ARGUMENT;
   for (vc = 0; vc < NUM_VCS; vc++) channels[index][port][vc].open = 0;
   return AGR_SB_OK;
 }
+
+int agr_model_sb_errors(void) { return error_count; }
+
+int agr_model_sb_drained(void) { return drain_count; }
+
+int agr_model_sb_final(void) {
+  int slot;
+  int delivered = 0;
+  int excused = 0;
+  match_poisons();
+  for (slot = 0; slot < packet_capacity; slot++) {
+    struct packet *p = &packets[slot];
+    if (!p->used) continue;
+    if (p->delivered) {
+      delivered++;
+    } else if (take_record(&losses, p->src, p->dst)) {
+      excused++;
+    } else {
+      char text[64];
+      snprintf(text, sizeof text, "never delivered, %03x -> %03x", p->src, p->dst);
+      report("undelivered", p->id, text);
+    }
+  }
+  if (verbosity >= 1)
+    printf("agr_model: %d packets, %d delivered, %d lost with a logged reason, %d drains, %d errors\n",
+           packet_count, delivered, excused, drain_count, error_count);
+  return error_count;
+}
+
+void agr_model_verbose(int level) { verbosity = level; }
 
 /* cuts and poisoned fragments are matched by packet at the end, in whichever order they came */
 int agr_model_sb_cut_packet(long long id, int node, int port) {
@@ -882,33 +914,3 @@ static void match_poisons(void) {
     }
   }
 }
-
-int agr_model_sb_errors(void) { return error_count; }
-
-int agr_model_sb_drained(void) { return drain_count; }
-
-int agr_model_sb_final(void) {
-  int slot;
-  int delivered = 0;
-  int excused = 0;
-  match_poisons();
-  for (slot = 0; slot < packet_capacity; slot++) {
-    struct packet *p = &packets[slot];
-    if (!p->used) continue;
-    if (p->delivered) {
-      delivered++;
-    } else if (take_record(&losses, p->src, p->dst)) {
-      excused++;
-    } else {
-      char text[64];
-      snprintf(text, sizeof text, "never delivered, %03x -> %03x", p->src, p->dst);
-      report("undelivered", p->id, text);
-    }
-  }
-  if (verbosity >= 1)
-    printf("agr_model: %d packets, %d delivered, %d lost with a logged reason, %d drains, %d errors\n",
-           packet_count, delivered, excused, drain_count, error_count);
-  return error_count;
-}
-
-void agr_model_verbose(int level) { verbosity = level; }

@@ -107,14 +107,17 @@ int agr_model_sb_drain(long long id, int node);
 int agr_model_sb_lost(int node, int src, int dst);
 int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down);
 int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id);
-int agr_model_sb_channel_clear(int node, int port);
-int agr_model_sb_cut_packet(long long id, int node, int port);
-int agr_model_sb_poison_packet(long long id, int node);
-int agr_model_sb_drain_header(int node, int src, int dst);
+/* a link left the up state at its sender: every worm open on it has ended */
+int agr_model_sb_restart(int node, int port);
 int agr_model_sb_errors(void);
 int agr_model_sb_drained(void);
 int agr_model_sb_final(void);
 void agr_model_verbose(int level);
+
+/* cuts and poisoned fragments by packet, drains by header */
+int agr_model_sb_cut_packet(long long id, int node, int port);
+int agr_model_sb_poison_packet(long long id, int node);
+int agr_model_sb_drain_header(int node, int src, int dst);
 
 #ifdef __cplusplus
 }

@@ -136,10 +136,16 @@ import "DPI-C" function int agr_model_sb_flit(
   input int     ftype,
   input longint id
 );
-import "DPI-C" function int agr_model_sb_channel_clear(
+import "DPI-C" function int agr_model_sb_restart(
   input int node,
   input int port
 );
+import "DPI-C" function int agr_model_sb_errors();
+import "DPI-C" function int agr_model_sb_drained();
+import "DPI-C" function int agr_model_sb_final();
+import "DPI-C" function void agr_model_verbose(input int level);
+
+// cuts and poisoned fragments by packet, drains by header
 import "DPI-C" function int agr_model_sb_cut_packet(
   input longint id,
   input int     node,
@@ -154,9 +160,5 @@ import "DPI-C" function int agr_model_sb_drain_header(
   input int src,
   input int dst
 );
-import "DPI-C" function int agr_model_sb_errors();
-import "DPI-C" function int agr_model_sb_drained();
-import "DPI-C" function int agr_model_sb_final();
-import "DPI-C" function void agr_model_verbose(input int level);
 
 `endif

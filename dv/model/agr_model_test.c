@@ -510,7 +510,7 @@ static void test_packet_cuts(void) {
   check_equal(agr_model_sb_drained(), 1, "one drain counted");
   errors = agr_model_sb_errors();
   check_equal(agr_model_sb_final() - errors, 1, "same source and destination is not the same packet");
-  check_equal(agr_model_sb_channel_clear(0x001, AGR_PORT_XPLUS), AGR_SB_OK, "channel clear");
+  check_equal(agr_model_sb_restart(0x001, AGR_PORT_XPLUS), AGR_SB_OK, "restart of a link");
   agr_model_verbose(1);
 }
 

@@ -69,7 +69,7 @@ class agr_tb_net_monitor;
   function void link_left_up();
     synced = 1'b0;
     foreach (open_id[v]) open_id[v] = -1;
-    void'(agr_model_sb_channel_clear(int'(node), int'(port)));
+    void'(agr_model_sb_restart(int'(node), int'(port)));
   endfunction
 
   function void sample(agr_phy_word_t word);
