@@ -20,10 +20,6 @@ agr_link_tb     One link layer against an independent link protocol model, throu
 agr_tb_single   One router with six emulated neighbours at the wraparound position
                 of a 4x4x4 torus, host on the node port, tables from the model
 agr_tb_pair     Two routers joined by their X links, hosts on both sides
-agr_tb_net      A torus of up to 32 routers (4x4x2 by default) with a host per
-                node, a PHY channel on every link direction and the manager model
-agr_tb_net_     The same bench built with nine routers for the 3x3x1 ternary
-ternary         2-cube of the reference paper
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
@@ -40,10 +36,14 @@ Detour-UD Routing", section 2.2.
 Network bench
 -------------
 
-``agr_tb_net`` builds its routers with a ``TableDepth`` of 512 entries instead
-of 4,096, so that a table write takes 256 pairs and a reconfiguration takes
-about 600 cycles of register traffic. Node identifiers of both tori stay below
-512. The torus is chosen with ``+torus=XxYxZ``, and the 3x3x1 bench names its
+``agr_tb_net`` joins up to 32 routers into a torus (4x4x2 by default) with a
+host on every node, a PHY channel on every link direction and a model of the
+fabric manager. ``agr_tb_net_ternary`` is the same bench built with nine
+routers for the 3x3x1 ternary 2-cube of the reference paper, so that no idle
+router is simulated. The bench builds its routers with a ``TableDepth`` of 512
+entries instead of 4,096, so that a table write takes 256 pairs and a
+reconfiguration takes about 600 cycles of register traffic. Node identifiers of
+both tori stay below 512. The torus is chosen with ``+torus=XxYxZ``, and the 3x3x1 bench names its
 nodes xy as the reference paper does.
 
 Every link direction has its own PHY channel with a latency of 3 cycles, a
