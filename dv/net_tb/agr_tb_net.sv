@@ -655,6 +655,26 @@ module agr_tb_net #(
     end
   endtask
 
+  function automatic bit touches(agr_tb_packet packet, int unsigned victim);
+    if (packet.dst == torus.coord(victim) || packet.src == torus.coord(victim)) return 1'b1;
+    if (agr_tb_net_monitor::head_trace.exists(packet.id)) begin
+      agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[packet.id];
+      foreach (steps[i]) if (torus.neighbor(steps[i].node, steps[i].port) == victim) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the watchdog stops following packets that the failed node may hold or never receive
+  task automatic unwatch_touched(int unsigned victim);
+    forever begin
+      foreach (agr_tb_traffic::sent[id]) begin
+        if (!scoreboard.is_finished(id) && touches(agr_tb_traffic::sent[id], victim))
+          watchdog.packet_finished(id);
+      end
+      repeat (200) @(posedge clock_if.clk);
+    end
+  endtask
+
   // every link of one node goes down under load
   task automatic test_node_fault();
     int unsigned victim;
@@ -688,6 +708,9 @@ module agr_tb_net #(
       channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
     end
     $display("[%0d] bench: node %s fails", current_cycle, torus.label(victim));
+    fork
+      unwatch_touched(victim);
+    join_none
     wait_commits(2);
     repeat (1500) @(posedge clock_if.clk);
     stop_traffic();
@@ -695,17 +718,9 @@ module agr_tb_net #(
 
     // only packets for, from or through the failed node may be gone
     foreach (agr_tb_traffic::sent[id]) begin
-      agr_tb_packet packet = agr_tb_traffic::sent[id];
-      bit touched = packet.dst == torus.coord(victim) || packet.src == torus.coord(victim);
-      if (scoreboard.is_finished(id)) continue;
-      if (agr_tb_net_monitor::head_trace.exists(id)) begin
-        agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[id];
-        foreach (steps[i]) if (torus.neighbor(steps[i].node, steps[i].port) == victim) touched = 1'b1;
-      end
-      if (touched) begin
-        scoreboard.excuse(packet, int'(torus.coord(victim)));
-        excused++;
-      end
+      if (scoreboard.is_finished(id) || !touches(agr_tb_traffic::sent[id], victim)) continue;
+      scoreboard.excuse(agr_tb_traffic::sent[id], int'(torus.coord(victim)));
+      excused++;
     end
     $display("bench: %0d packets excused for the failed node", excused);
     if (manager.kind_count[EventCut] == 0) fail_at_cycle("no worm was cut by the node fault");
