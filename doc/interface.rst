@@ -10,9 +10,8 @@ interrupt. It implements the Detour-UD scheme of "Performance Evaluation of
 Dynamic Network Reconfiguration using Detour-UD Routing" (sections 2 and 3).
 
 Internal structure is described in ``doc/architecture.rst``. Rules that are
-decided but not built in this release are kept apart in
-`Reconfiguration (not implemented in this release)`_, and no other rule
-depends on them.
+decided but not built in this release are kept in `Reconfiguration`_, which
+says which parts are built, and no other rule depends on them.
 
 Ports
 -----
@@ -126,7 +125,10 @@ configuration ``AgrDefaultCfg``.
      - flits of the ejection buffer, and credits of outputs 6 and 7
    * - ``DrainDepth``
      - 512
-     - flits of the drain buffer
+     - whole packets the drain buffer can hold
+   * - ``DrainFlits``
+     - 3072
+     - flits of the drain buffer (96 KB)
    * - ``EventDepth``
      - 64
      - entries of the event log
@@ -979,16 +981,142 @@ time, and packets for the node then wait in the network. A head routed to
 ejection never times out, but a node that never takes its frames stops every
 packet routed through the ports that feed it.
 
-Drain ring port
----------------
+Drain unit
+----------
 
-The 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``) belongs to the drain
-unit, which is not built in this release. Every signal of ``ring_req_o`` is
-held at zero, so it issues no request and accepts no response, and
-``ring_rsp_i`` is ignored. Packets sent to output 7 are discarded as they
-leave the crossbar, and output 7 returns their credit at once. The ring
-registers are kept for software but have no effect, and both ring pointers read
-zero.
+Output 7, the drain channel, carries two kinds of packet. A flit on channel 0
+belongs to a drained packet, which is kept and later reinjected. A flit on
+channel 1 belongs to a discarded packet (unreachable or bad table parity),
+which the drain unit takes and throws away in the cycle it arrives, without
+buffer space or credit. Both kinds are logged and counted where they leave
+their input.
+
+Note that in this release the allocator sends both kinds on channel 0, so a
+discarded packet is kept and reinjected like a drained one.
+
+Drain channel and buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Drained flits enter an input staging queue of 32 flits (``EjectDepth``), whose
+free slots are the credit of output 7. The unit returns one credit for every
+flit that leaves the staging queue, at most one per cycle. From the staging
+queue the flits are written in arrival order into the drain buffer of 3,072
+flits (``DrainFlits``), which holds up to 512 whole packets (``DrainDepth``).
+The buffer is two one-port banks, even flit addresses in one and odd in the
+other. When a read and the waiting write need the same bank, the read is
+performed and the write waits one cycle in a skid register, so a write stream
+and a read stream each keep one flit per cycle.
+
+A packet becomes available for spill or reinjection once its tail is written.
+A drained packet of which any flit is poisoned is discarded whole when its tail
+leaves the staging queue. Its space is freed at once, ``POISON_DROP`` (node
+counter 2) is incremented and a ``POISON_DROP`` event is logged with its
+header.
+
+A flit leaves the staging queue only while the buffer has a free flit and, for
+a tail, room for one more packet. When the buffer stays full, the staging queue
+fills, output 7 runs out of credit and a ``DRAIN`` event with ``INFO`` = 2 is
+logged, once each time the queue becomes full. With the spill on, this happens
+when the ring is full as well or the spill falls behind the drain channel. No
+flit is ever dropped.
+
+Space is freed in the order packets were started for spill or reinjection. A
+packet kept after a write error therefore holds back the space of younger
+packets until it has been reinjected. At most eight packets can be started and
+not yet freed, and no further packet is started for spill or reinjection while
+eight are.
+
+Ring spill
+~~~~~~~~~~
+
+The ring is ``RING_SIZE`` slots of 512 bytes at ``RING_BASE`` in node memory,
+reached through the 256-bit AXI4 manager (``ring_req_o``, ``ring_rsp_i``).
+The spill is on while the buffer holds more flits than ``DRAIN_HIGH_WATER`` or
+holds 512 packets. While it is on and the ring has a free slot, the oldest
+whole packet that is not yet started is written to the slot at
+``RING_WRITE_PTR``. The first spill after the spill turned on logs a ``DRAIN``
+event with ``INFO`` = 1.
+
+.. list-table:: Ring bursts
+   :header-rows: 1
+
+   * - Field
+     - Write (spill)
+     - Read (read-back)
+   * - address
+     - ``RING_BASE`` + 512 x ``RING_WRITE_PTR``
+     - ``RING_BASE`` + 512 x ``RING_READ_PTR``
+   * - ``LEN``
+     - flits of the packet minus 1
+     - 8 (nine beats)
+   * - ``SIZE``, ``BURST``
+     - 5 (32 bytes), INCR
+     - 5 (32 bytes), INCR
+   * - ``ID``, ``CACHE``, ``PROT``
+     - 0
+     - 0
+   * - ``WSTRB``
+     - all ones
+     -
+   * - outstanding
+     - up to four bursts
+     - one burst
+
+Write bursts go to consecutive slots, and their responses are taken in order.
+Write and read bursts can be outstanding at the same time, and write data may
+be offered before its address is taken. ``BREADY`` is high while a write is
+outstanding and ``RREADY`` while a read is outstanding. No spill starts in a
+cycle in which ``BVALID`` is high. Every request channel holds ``VALID`` and
+its payload until ``READY``. Together the outstanding writes and the packets
+in the ring never exceed ``RING_SIZE``.
+
+A packet's buffer space is freed only when its write response is OKAY.
+``RING_WRITE_PTR`` then advances by one slot, wrapping at ``RING_SIZE``, and
+the slot may be read back. A write response of SLVERR or DECERR leaves
+``RING_WRITE_PTR`` unchanged. The packet stays in the buffer and is reinjected
+from there, and an ``AXI_ERROR`` event is logged with its header. Every write
+burst whose ``AWVALID`` rose before that response was taken is given up too,
+whatever its own response. Its packet stays in the buffer without a log entry,
+and no spill starts until all of their responses are in. The next spill then
+writes the slot at ``RING_WRITE_PTR`` again.
+
+Reinjection
+~~~~~~~~~~~
+
+Drained packets leave towards the injection unit on ``reinject_valid``,
+``reinject_flit`` and ``reinject_ready``. A flit moves in a cycle in which
+valid and ready are both high. Packets are whole and head first, with
+``ftype`` marking head and tail, ``vc`` 0 and ``poison`` 0. The unit takes a
+new packet for reinjection only in a cycle in which ``reinject_ready`` is high,
+the previous packet is read up to its last flit, no read-back is under way, and
+its 12-flit reinjection queue has room for a whole packet beside the flits it
+holds and is reading. The injection unit must therefore raise
+``reinject_ready`` without waiting for ``reinject_valid``. The injection unit keeps ``reinject_ready`` low while
+a reconfiguration window is open. The unit takes, in this order:
+
+#. the oldest packet kept in the buffer after a write error
+#. the oldest packet in the buffer that is not started
+#. the packet in the ring slot at ``RING_READ_PTR``.
+
+A read-back fetches nine beats and uses the length in the routing word of the
+first beat. ``RING_READ_PTR`` advances when the last beat arrives. The packet
+is offered only after every beat arrived with an OKAY response and the length
+is 1 to 9. Otherwise the packet is lost, ``RING_LOST`` (node counter 6) is
+incremented and an ``AXI_ERROR`` event is logged. This is the only case in
+which the block loses a packet without a link or node fault.
+
+A reset empties the staging queue, the buffer and the reinjection queue and
+sets both ring pointers to 0, so packets left in the ring are abandoned. A
+burst outstanding on the AXI4 port at the reset is not completed.
+
+Events of the drain unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drain unit reports to the log as source 14 with ``PORT`` = 7, at most one
+event per cycle. When several fall due together, a ``DRAIN`` event goes first,
+then a write error, a read error and a poison drop. While an event of one kind
+waits, a second of the same kind replaces it, so only the log entry is lost
+and the counters still count both.
 
 Registers
 ---------
@@ -1159,6 +1287,11 @@ Register map
      - RO
      - 0x00000000
      - 8-bit epoch numbers of both banks
+   * - 0x011C
+     - ``WINDOW``
+     - RO
+     - 0x00000000
+     - reconfiguration window state
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1198,7 +1331,7 @@ Register map
      - ``NODE_COUNTER``
      - RO
      - 0x00000000
-     - node counter i, i = 0 to 5
+     - node counter i, i = 0 to 6
    * - 0x0600
      - ``RING_BASE_LO``
      - RW
@@ -1224,6 +1357,16 @@ Register map
      - RO
      - 0x00000000
      - next slot the drain unit reads back
+   * - 0x0614
+     - ``DRAIN_HIGH_WATER``
+     - RW
+     - 0x00000800
+     - drain buffer occupancy above which packets spill
+   * - 0x0618
+     - ``DRAIN_STATUS``
+     - RO
+     - 0x00000000
+     - drain buffer occupancy and state
 
 The ``LINK_STATUS`` reset value is what it reads in the first cycle after
 reset, with the link training. ``TORUS_SIZE`` holds each size minus one, so the
@@ -1281,9 +1424,10 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``PROTOCOL``, ``BLOCKED_TIMEOUT``, ``RESEND_TIMEOUT``, ``RECOVERY_TIMEOUT`` and
-``THROTTLE`` are read by units that are not built in this release and have no
-effect. ``PROTOCOL`` is to be taken at the opening of the next window.
+``BLOCKED_TIMEOUT``, ``RECOVERY_TIMEOUT`` and ``THROTTLE`` are read by units
+that are not built in this release and have no effect. ``PROTOCOL`` is latched
+by the reconfiguration controller when a window opens and takes effect at the
+next window. ``RESEND_TIMEOUT`` is the controller's resend time-out.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1291,8 +1435,8 @@ Link control and status
 ``LINK_RETRAIN`` and ``FAULT_DECLARE`` have one bit per torus port in bits
 5:0. Writing a one sends a one-cycle pulse to the port's link layer (retrain)
 or to the reconfiguration controller (fault declaration) in the cycle after the
-access phase, and writing zero does nothing. ``FAULT_DECLARE`` has no effect in
-this release.
+access phase, and writing zero does nothing. A fault declaration takes effect
+as described in `Notices and declaration`_.
 
 .. list-table:: ``LINK_STATUS``\ p
    :header-rows: 1
@@ -1361,6 +1505,18 @@ Table registers
      - 15:8
      - ``OTHER_EPOCH``
      - epoch number of the other bank
+   * - ``WINDOW``
+     - 0
+     - ``OPEN``
+     - 1 while a reconfiguration window is open
+   * - ``WINDOW``
+     - 5:4
+     - ``PROTOCOL``
+     - protocol latched when the window opened
+   * - ``WINDOW``
+     - 15:8
+     - ``PENDING_EPOCH``
+     - newest pending epoch number, the active epoch while no window is open
 
 ``TABLE_DIRS`` reads the up directions of the bank that is not active.
 
@@ -1452,7 +1608,7 @@ counts. Leaving reset is not counted.
      - ``CRC_ERROR``
      - words with ``valid`` = 1 and a bad CRC, in every link state
      - ``POISON_DROP``
-     - poisoned packets discarded at ejection
+     - poisoned packets discarded at ejection or in the drain unit
    * - 3
      - ``REPLAY``
      - replays started
@@ -1468,6 +1624,11 @@ counts. Leaving reset is not counted.
      -
      - ``DRAINED``
      - packets drained, when the head leaves its input
+   * - 6
+     -
+     -
+     - ``RING_LOST``
+     - drained packets lost at a ring read-back error
 
 On port 6 ``FLIT_IN`` counts flits leaving the injection unit into the crossbar
 and ``FLIT_OUT`` flits entering the ejection buffer, poisoned ones included.
@@ -1477,9 +1638,12 @@ The other counters of ports 6 and 7 stay at zero.
 Drain ring registers
 ~~~~~~~~~~~~~~~~~~~~
 
-These registers describe a ring of 512-byte slots in node memory. Software must
-program them before the first fault and not change them while the ring holds
-packets.
+These registers describe the ring of 512-byte slots in node memory and the
+drain buffer (see `Drain unit`_). Software must program the ring before the
+first fault and not change it while the ring holds packets. A ``RING_SIZE`` of
+0 disables the spill. The ring holds ``RING_SIZE`` packets when full, and
+``RING_WRITE_PTR`` equals ``RING_READ_PTR`` both when it is full and when it
+is empty (``DRAIN_STATUS.RING_FULL`` tells them apart).
 
 .. list-table:: Drain ring fields
    :header-rows: 1
@@ -1508,6 +1672,27 @@ packets.
      - 15:0
      - ``SLOT``
      - slot index read back next
+   * - ``DRAIN_HIGH_WATER``
+     - 15:0
+     - ``FLITS``
+     - packets spill while the buffer holds more flits than this. A value of
+       3072 or more turns the spill off, except when 512 packets are held.
+   * - ``DRAIN_STATUS``
+     - 11:0
+     - ``FLITS``
+     - flits held in the drain buffer, including packets being received
+   * -
+     - 21:12
+     - ``PACKETS``
+     - whole packets held in the drain buffer
+   * -
+     - 30
+     - ``RING_FULL``
+     - every ring slot holds a packet
+   * -
+     - 31
+     - ``SPILL``
+     - the spill is on (more flits than ``DRAIN_HIGH_WATER``, or 512 packets)
 
 Table programming and commit
 ----------------------------
@@ -1706,6 +1891,14 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
        clear when the escape port was down
      - routing word as received
+   * - 6
+     - ``DRAIN``
+     - drain unit
+     - 7
+     - 0
+     - 1 spill started, 2 drain channel out of credit because the buffer is
+       full
+     - zero
    * - 7
      - ``CUT``
      - input
@@ -1720,10 +1913,18 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - header epoch
      - bits 2:0 input channel, 0 for injection
      - routing word as received, or as written by the injection unit
+   * - 10
+     - ``AXI_ERROR``
+     - drain unit
+     - 7
+     - header epoch for a write, 0 for a read
+     - bits 1:0 the error response, bit 2 set for a read-back, bit 3 set when
+       a read-back gave a length outside 1 to 9
+     - routing word of the spilled packet, or of the first beat read back
    * - 11
      - ``POISON_DROP``
-     - ejection
-     - 6
+     - ejection, drain unit
+     - 6 for ejection, 7 for the drain unit
      - header epoch
      - flits received of the packet
      - routing word of the head flit
@@ -1756,10 +1957,37 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - named epoch
      - bits 1:0 the active epoch
      - zero
+   * - 2
+     - ``NOTICE``
+     - controller
+     - declared, arrival or resending port
+     - epoch of the notice, the pending epoch for a resend
+     - 0 declaration, 1 new notice received, 2 resend, 3 notice or
+       declaration not recorded because the record is full
+     - bits 63:0 of the notice, zero for a resend
+   * - 3
+     - ``WINDOW_OPEN``
+     - controller
+     - 0
+     - pending epoch
+     - latched protocol
+     - zero
+   * - 4
+     - ``WINDOW_CLOSE``
+     - controller
+     - 0
+     - active epoch
+     - 0
+     - zero
+   * - 9
+     - ``MERGE``
+     - controller
+     - declared port
+     - the pending epoch the fault joins
+     - 0
+     - bits 63:0 of the notice
 
-Kinds 2 ``NOTICE``, 3 ``WINDOW_OPEN``, 4 ``WINDOW_CLOSE``, 9 ``MERGE`` and 10
-``AXI_ERROR`` belong to units not built in this release and are never
-reported. A drained or unreachable packet is logged and counted when its head
+A drained or unreachable packet is logged and counted when its head
 leaves towards output 7. When a departure event and cut events of one input
 fall due together, the departure is logged first and the cuts follow one per
 cycle. The injection unit hands the log at most one entry per cycle, a
@@ -1768,8 +1996,12 @@ departure entry first, and loses none.
 An event is lost when it arrives while its source's holding register is still
 occupied. This happens when one source reports faster than the log drains, or
 when the log is full, because a holding register is not emptied until software
-pops an entry. Every lost event increments ``EVENT_LOST`` (bits 15:0), which
-saturates at 0xFFFF.
+pops an entry. The reconfiguration controller can raise several events in one
+cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
+by port, declaration, merge, window open, window close, and hands the oldest to
+the log in every cycle in which its holding register can take it. An event that finds that queue
+full is lost as well. Every lost event increments ``EVENT_LOST``
+(bits 15:0), which saturates at 0xFFFF.
 
 Interrupts
 ~~~~~~~~~~
@@ -1941,20 +2173,23 @@ next chapter.
    * - pulses of several units on one node counter in one cycle
      - each counts once
 
-Reconfiguration (not implemented in this release)
--------------------------------------------------
+Reconfiguration
+---------------
 
-The rules of this chapter are decided but not built. In this release the
-reconfiguration controller, the deadlock detector, the recovery of a failed
-link's retry store, the drain buffer, the token-bucket throttle and the
-reinjection of drained packets are absent. Input 7 never requests, no escape
-entry is made, new injection is never gated and the ``reinjected`` bit of a new
-packet is zero.
+The reconfiguration controller is built. It declares faults, floods and
+acknowledges fault notices, keeps the window state and the pending epoch, and
+tells the links when the far end's notice of a failed link has arrived. The
+deadlock detector, the recovery of a failed link's retry store, the drain
+buffer, the token-bucket throttle and the reinjection of drained packets are
+absent in this release. No escape entry is made, new injection is never gated
+and the ``reinjected`` bit of a new packet is zero.
 
 Control packets
 ~~~~~~~~~~~~~~~
 
 Control packets are single flits on channel 0, a notice or an acknowledgment.
+An acknowledgment repeats every field of the notice it acknowledges with
+``kind`` 2. A control flit of any other kind is taken and ignored.
 
 .. list-table:: Control flit (``agr_control_flit_t``)
    :header-rows: 1
@@ -1990,9 +2225,27 @@ Control packets are single flits on channel 0, a notice or an acknowledgment.
 Windows and protocols
 ~~~~~~~~~~~~~~~~~~~~~
 
-A window opens at a node when a fault is declared there or when it first
-receives a notice of a newer epoch, and closes at the commit of its newest
-pending epoch.
+Epoch numbers are 8 bits wide and compared modulo 256. An epoch e is ahead of
+the active epoch a when (e - a) mod 256 lies between 1 and 127. The pending
+epoch is the newest epoch the node has recorded while it is ahead of the
+active epoch, and the active epoch otherwise. A window is open while the
+pending epoch is ahead of the active epoch. It opens in the cycle after the
+first declaration or new notice of a newer epoch is recorded, and it closes in
+the cycle after the commit that makes the active epoch equal to the pending
+epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
+window opens.
+
+.. list-table:: Window output of the controller (``agr_window_t``), also read in ``WINDOW``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``open``
+     - a window is open
+   * - ``protocol``
+     - protocol latched at the opening of the window
+   * - ``pending``
+     - the pending epoch
 
 .. list-table:: Protocols
    :header-rows: 1
@@ -2044,65 +2297,114 @@ Notices and declaration
 
 A notice is identified by its key, the epoch, origin node and origin port. Two
 notices with the same epoch and different origins are different notices, and
-both are flooded to every node. A node keeps the keys of every notice whose
-epoch is one or two ahead of its active epoch (modulo 4), so each node forwards
-a notice at most once.
+both are flooded to every node. The controller keeps the notices it has taken
+in a record of 32 entries, with one queued and one expected bit per torus port.
+An entry is dropped when its epoch is no longer ahead of the active epoch, so
+the record holds the keys of every notice ahead of the active epoch and a node
+forwards a notice at most once. A notice of the active epoch or behind is only
+acknowledged.
 
-A node declares a port down when its link goes down or when software writes
-``FAULT_DECLARE``. It then stops that port's transmitter, drops every open
-send and every expected or owed acknowledgment of that port, records a new
-notice with its own node and port as seen, and queues it for every other live
-torus port. The epoch of the notice is the pending epoch plus one, the pending
-epoch being the newest epoch the node has seen, or its active epoch when no
-window is open. When that would put the pending epoch three ahead of the active
-one, the notice takes the pending epoch and ``MERGE`` is logged.
+A node declares a port down when its link reports down (``LINK_DOWN``), when
+software writes ``FAULT_DECLARE`` for a port whose link is up, or by the
+far-end rule below. A port that is already declared is not declared again
+until its link has come up after training. At the declaration the controller
+drops every queued and expected notice and every owed acknowledgment of that
+port, and from then on sends nothing on it. A software or far-end declaration
+pulses ``link_declare`` for the port in the next cycle, which takes the link
+down with cause software.
 
-A node that receives a new notice naming the far end of one of its own live
-links (the origin is the neighbour on port p and the origin port is the
-opposite of p) declares port p down at once. Its own notice takes the epoch of
-the notice it received, also when its pending epoch is already newer, because
-that epoch's table already excludes the link. A link fault therefore costs one
+The declaration records a new notice with the node's own identifier and port
+as origin, the link's last accepted sequence number and the link's cause (3
+for a software or far-end declaration), and queues it for every other live
+port that is not declared. Its epoch is the pending epoch plus one, taken as
+the pending epoch stood at the start of the cycle, so a notice recorded in the
+same cycle does not raise it. When the pending epoch is already two or more
+ahead of the active epoch, the notice takes the pending epoch instead and
+``MERGE`` is logged. A link-down
+declaration is recorded in the cycle of the link's down pulse. A software or
+far-end declaration is recorded two cycles after it was made, once the link
+has stopped accepting flits, so that the sequence number in the notice is
+final. One declaration is recorded per cycle, those waiting first and then the
+lowest port. A declaration that finds the record full waits for a free entry,
+and the first cycle it waits logs ``NOTICE`` with ``INFO`` 3.
+
+A node that records a new notice naming the far end of one of its own live,
+undeclared ports declares that port down at once. The far end of port p is the
+neighbour on p, worked out from ``NODE`` and ``TORUS_SIZE`` with wraparound,
+and its port opposite to p. The notice of this declaration takes the epoch of
+the notice received, also when the pending epoch is newer, because that
+epoch's table already excludes the link. A link fault therefore costs one
 epoch, whichever end detects it first and whether one or both directions were
 cut.
+
+When a notice that is new or already recorded names the far end of a declared
+port, the controller pulses ``far_notice`` for that port with ``far_seq``
+equal to the notice's ``last_seq``, once per down episode and not before the
+port's link reports that it is down.
 
 Receiving and sending
 ~~~~~~~~~~~~~~~~~~~~~
 
-The controller takes every control flit of every torus input in the cycle it
-arrives and frees its slot at once, so receiving never waits for sending.
+The controller takes every control flit of every torus input in stage 1, in
+the cycle it arrives, and the input frees its slot at once, so receiving never
+waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
 
 .. list-table:: Control flits at a torus input
    :header-rows: 1
 
    * - Flit
      - Action
-   * - acknowledgment of a notice sent on this port
-     - the notice is no longer expected on this port
-   * - acknowledgment on a port this node has declared down
+   * - acknowledgment on a live port
+     - the notice with that key is no longer expected on the port; an
+       acknowledgment that matches no expected notice is discarded
+   * - acknowledgment on a declared port
      - discarded
-   * - acknowledgment of a notice not expected on a live port
-     - discarded, which cannot happen while the resend time-out exceeds the
-       round trip
-   * - notice already seen, or whose epoch equals the active epoch or is one
-       behind it (modulo 4)
+   * - notice already recorded, or whose epoch is not ahead of the active
+       epoch
      - an acknowledgment is owed on the arrival port
    * - new notice
-     - recorded as seen, the pending epoch is raised to its epoch (a window
-       opens), an acknowledgment is owed on the arrival port and the notice is
-       queued for every other live torus port
+     - recorded, the pending epoch is raised to its epoch, an acknowledgment
+       is owed on the arrival port and the notice is queued for every other
+       live port that is not declared, and ``NOTICE`` is logged with
+       ``INFO`` 1
+   * - new notice while the record is full
+     - not recorded and not acknowledged, so that the sender resends it,
+       and ``NOTICE`` is logged with ``INFO`` 3
 
-Control flits already buffered on channel 0 of a port when it is declared down
-are taken in the same way, except that no acknowledgment is owed on that port.
-Two copies of one new notice that arrive in the same cycle are taken as one new
-notice and one copy already seen.
+No acknowledgment is owed on a declared port. An acknowledgment that finds its
+port's queue full is not sent, and the sender's resend brings the notice
+again. Two copies of one new notice that arrive in the same cycle are taken as
+one new notice, on the lower port, and one copy already recorded.
 
-Each torus port sends at most one control flit per cycle from the record, when
-its channel 0 has a credit. A queued notice goes before an owed
-acknowledgment, and among notices the one queued first goes first. A notice
-expected on a live port and not acknowledged within ``RESEND_TIMEOUT`` cycles
-is queued again for that port. ``RESEND_TIMEOUT`` must exceed the longest round
-trip of a notice and its acknowledgment over one link, so a port resends only
-while its link is failing and stops when the link is declared down.
+The controller sends through input 7 of the switch, one control flit per
+cycle, which the crossbar copies to every port the request names. A port can
+send when it is live, not declared and channel 0 of its output has a credit.
+Each cycle the controller chooses, in this order:
+
+1. the oldest recorded notice queued for a port that can send, for every such
+   port;
+2. a notice recorded in this cycle, for every other live port that can send;
+3. an owed acknowledgment, round robin over the ports that can send.
+
+A chosen flit stays in allocation until every port it names has a credit and
+is granted then, and no other control flit is chosen in the meantime. A port
+that is declared while a flit waits is removed from the flit. So every port
+sends at most one control flit per cycle, only with a credit, a queued notice
+before an owed acknowledgment and older notices first.
+
+Each port has a resend timer, which runs while a notice is expected on the port
+and restarts at every notice sent on the port and every acknowledgment received
+on it. When it reaches ``RESEND_TIMEOUT``, every notice expected on the port
+is queued again and ``NOTICE`` is logged with ``INFO`` 2. ``RESEND_TIMEOUT``
+of 0 disables resends. ``RESEND_TIMEOUT`` must exceed the longest round trip
+of a notice and its acknowledgment over one link, so a port resends only while
+its link is failing and stops when the link is declared down.
+
+On an idle path a forwarded notice is on the transmit interface 5 cycles after
+it was on the receive interface. The origin's notice is on the transmit
+interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
+strobe, ``link_declare`` follows in the next cycle and the notice is on the
+transmit interface 6 cycles after the strobe.
 
 When the far end's notice arrives, every packet in the failed port's retry
 store whose tail the far end accepted is freed, and every other stored packet
@@ -2119,12 +2421,17 @@ was never sent is looped back.
      - Outcome
    * - both ends of a link declare in the same cycle
      - two notices of the same epoch, both flooded, each end taking the
-       other's as new
+       other's as new and passing it to its link as the far end's notice
    * - two distant faults declared before either notice arrives
      - both notices take the same epoch, both reach every node, and one table
        covers both faults
    * - a second fault at a node that has seen epoch e
-     - its notice takes epoch e + 1
+     - its notice takes epoch e + 1, or e when e is already two ahead of the
+       active epoch
+   * - a declaration is recorded in the cycle a new notice of epoch e + 1
+       arrives at a node whose pending epoch was e
+     - both take epoch e + 1, as two faults declared before either notice
+       arrived
    * - a notice naming the far end of a live link arrives
      - the link is declared here too, with that notice's epoch, before the
        local time-out
@@ -2134,6 +2441,11 @@ was never sent is looped back.
        over other links
    * - an acknowledgment meets the declaration of its port
      - the acknowledgment is discarded
+   * - a notice arrives in the cycle its entry is dropped by a commit
+     - it is acknowledged, as a recorded notice or as an old one, and is not
+       forwarded again
+   * - a far-end declaration names a key the record already holds
+     - nothing new is recorded
 
 Flood model
 ~~~~~~~~~~~

@@ -633,6 +633,8 @@ module agr_tb_single;
     logic [31:0] drained_before;
     logic [31:0] drained_after;
     int unsigned drains;
+    // drained packets stay in the drain buffer, because this test follows no reinjection
+    force dut.reinject_ready = 1'b0;
     read_node_counter(NodeCountDrained, drained_before);
     drains = 0;
     for (int i = 0; i < 200; i++) begin
@@ -657,6 +659,114 @@ module agr_tb_single;
       fail($sformatf("%0d escape packets drained, model %0d", drained_after - drained_before, drains
            ));
     $display("escape packets: %0d hops checked, %0d drained", 200 - drains, drains);
+  endtask
+
+  // drained escape packets land in the drain buffer, then spill to the ring
+  task automatic test_drain_ring();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0001_2340_0000;
+    localparam int unsigned RingSlots = 16;
+    int unsigned decision;
+    int unsigned dst;
+    int unsigned drains;
+    int unsigned flits;
+    int unsigned length;
+    logic [31:0] status;
+    logic [31:0] write_ptr;
+    logic [31:0] read_ptr;
+    logic [31:0] value;
+    agr_tb_event_t events[$];
+    int unsigned spill_events;
+    int unsigned error_events;
+
+    // reinjection is held off for the whole test, so the drained packets stay in the buffer
+    // and the ring where the registers can see them
+    force dut.reinject_ready = 1'b0;
+    host.apb.write(RegRing, RingBase[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    host.apb.read(RegRing, value);
+    if (value != RingBase[31:0]) fail($sformatf("RING_BASE_LO reads %h", value));
+    host.apb.read(RegRing + 16'h8, value);
+    if (value != 32'(RingSlots)) fail($sformatf("RING_SIZE reads %0d", value));
+    host.apb.read(RegDrainHighWater, value);
+    if (value != 32'd2048) fail($sformatf("DRAIN_HIGH_WATER resets to %0d", value));
+
+    // escape packets whose table entry drains them at this node
+    drains = 0;
+    flits = 0;
+    for (int i = 0; i < 400 && drains < RingSlots - 4; i++) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] == 0) continue;
+      length = random.range(1, MaxPacketFlits);
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, length, 0, 1'b1,
+                             1'b1, 1'b0));
+      drains++;
+      flits += length;
+    end
+    if (drains == 0) $fatal(1, "no escape packet is drained in this table");
+    wait_delivered();
+    cycles(100);
+
+    // below the high-water mark they stay in the buffer
+    host.apb.read(RegDrainStatus, status);
+    if (status[11:0] != 12'(flits) || status[21:12] != 10'(drains)) begin
+      fail($sformatf("DRAIN_STATUS %h, expected %0d flits in %0d packets", status, flits, drains));
+    end
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    if (write_ptr != 0 || host.memory.write_bursts != 0) fail("spill below the high-water mark");
+
+    // with the mark at zero every packet goes to the ring, one burst each
+    host.apb.write(RegDrainHighWater, 32'd0);
+    cycles(2000);
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    if (status[21:0] != '0) fail($sformatf("DRAIN_STATUS %h after the spill", status));
+    if (write_ptr != 32'(drains) || read_ptr != 0) begin
+      fail($sformatf("ring pointers %0d and %0d after %0d spills", write_ptr, read_ptr, drains));
+    end
+    if (host.memory.write_bursts != drains) begin
+      fail($sformatf("%0d write bursts for %0d drained packets", host.memory.write_bursts, drains));
+    end
+    host.read_events(events);
+    spill_events = 0;
+    foreach (events[i]) if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain)) spill_events++;
+    if (spill_events != 1) fail($sformatf("%0d spill events logged", spill_events));
+
+    // a write error on the next slot keeps the packets in the buffer, logged with an interrupt
+    host.memory.error_addresses.push_back(RingBase + AxiAddrWidth'(drains) * 512);
+    for (int i = 0, sent = 0; i < 400 && sent < 2; i++) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] == 0) continue;
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, 3, 0, 1'b1, 1'b1,
+                             1'b0));
+      sent++;
+    end
+    wait_delivered();
+    cycles(1000);
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    if (status[11:0] != 12'd6 || status[21:12] != 10'd2) begin
+      fail($sformatf("DRAIN_STATUS %h after two write errors, expected both packets kept", status));
+    end
+    if (write_ptr != 32'(drains)) fail("ring write pointer moved on a write error");
+    events.delete();
+    host.read_events(events);
+    error_events = 0;
+    foreach (events[i]) if (events[i].kind == EventAxiError) error_events++;
+    // the second packet's burst is given up without a log entry when it was already in flight
+    if (error_events < 1 || error_events > 2) begin
+      fail($sformatf("%0d write errors logged for two failed bursts", error_events));
+    end
+    host.apb.read(RegIrqStatus, value);
+    if (!value[EventAxiError]) fail("no interrupt cause for the write error");
+    $display("drain ring: %0d packets of %0d flits drained and spilled", drains, flits);
   endtask
 
   // heads wait for x+, then its link is cut
@@ -783,6 +893,9 @@ module agr_tb_single;
     sent_record_t record;
     bit accepted;
     int unsigned commits;
+
+    // drained packets stay in the drain buffer, because this test follows no reinjection
+    force dut.reinject_ready = 1'b0;
 
     // the next table as the manager computes it after a fault of node 0, which moves the root
     for (int p = 0; p < NumTorusPorts; p++)
@@ -1266,6 +1379,87 @@ module agr_tb_single;
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask
 
+  // a notice from neighbour InPort with a distant origin that names no link of this node
+  function automatic agr_control_flit_t push_notice(int unsigned in_port, int unsigned index,
+                                                    int unsigned epoch);
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % 4;
+    origin.y = CoordWidth'(index % 4);
+    origin.z = CoordWidth'(index / 4 % 4);
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(epoch);
+    notice.origin = origin;
+    notice.origin_port = PortWidth'(index / 16);
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[in_port].push_packet(flits);
+    return notice;
+  endfunction
+
+  function automatic int unsigned count_acks(int unsigned port);
+    int unsigned count = 0;
+    foreach (monitor[port].tx_heads[i]) begin
+      agr_control_flit_t control = agr_control_flit_t'(monitor[port].tx_heads[i].data);
+      if (monitor[port].tx_heads[i].vc == VcControl && control.kind == ControlAck) count++;
+    end
+    return count;
+  endfunction
+
+  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
+  // frees the entries of its epoch
+  task automatic test_record_full();
+    localparam int unsigned InPort = PortXMinus;
+    agr_tb_event_t events[$];
+    int unsigned received;
+    int unsigned full;
+    bit accepted;
+    host.apb.write(RegResendTimeout, 32'd0);
+    cycles(100);
+    host.read_events(events);
+    // paced so that every recorded notice is forwarded and acknowledged before the next
+    for (int i = 0; i <= Cfg.RecordDepth; i++) begin
+      void'(push_notice(InPort, i, active_epoch + 1));
+      cycles(20);
+    end
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth)
+      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d", count_acks(InPort
+           ), Cfg.RecordDepth + 1, Cfg.RecordDepth));
+    events.delete();
+    host.read_events(events);
+    received = 0;
+    full = 0;
+    foreach (events[i]) begin
+      if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
+      if (events[i].info == 1) received++;
+      if (events[i].info == 3) full++;
+    end
+    if (received != Cfg.RecordDepth || full != 1)
+      fail($sformatf("%0d notices recorded and %0d refused", received, full));
+
+    // after the commit a notice of the next epoch finds room
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
+    active_epoch++;
+    host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
+    void'(push_notice(InPort, 0, active_epoch + 1));
+    cycles(100);
+    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+      fail("notice of the next epoch not acknowledged after the commit");
+    host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -1273,6 +1467,7 @@ module agr_tb_single;
       "queued_channels": test_queued_channels();
       "misroute_dateline": test_misroute_dateline();
       "escape_table": test_escape_table();
+      "drain_ring": test_drain_ring();
       "cut_waiting": test_cut_waiting();
       "cut_waiting_log": test_cut_waiting_log();
       "escape_swap": test_escape_swap();
@@ -1284,6 +1479,7 @@ module agr_tb_single;
       "escape_turn": test_escape_turn();
       "reset_state": test_reset_state();
       "notice_forward": test_notice_forward();
+      "record_full": test_record_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
