@@ -34,7 +34,7 @@ First review
        destination, or was drained there.
      - high
      - The blocked timer runs only while the head is routed to torus ports.
-     - No test yet. The blocked timer belongs to the deadlock detector, which is not built.
+     - ``agr_tb_single eject_backpressure`` (torus inputs). The injection input's timer is not covered here.
    * - A3
      - Misroute limit 0 and the only minimal link of the source down. The
        injected head had no candidate, no timer and no escape port, and blocked
@@ -59,14 +59,14 @@ First review
        end's notice carries its last accepted sequence number, and every packet
        the far end did not fully accept is looped back and routed again. On a
        node fault only packets whose head was never sent are looped back.
-     - Partly. ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged. Loop-back recovery is not built, so no test shows intact delivery across a cut.
+     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once.
    * - A6
      - Retrain after a cut reset the credits while the far input still held 30
        flits, and 22 flits overwrote others. The same after a router reset.
      - high
      - Retrain completes only when the receiving input and the retry store at
        each end are empty.
-     - ``agr_link_tb retrain_busy`` and ``retrain_unacked``. ``agr_tb_pair retrain`` and ``reset_traffic`` fail as known issues until recovery empties the store.
+     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` fails as a known issue, because it never retrains the far end, which goes down.
    * - A7
      - With chained windows e1 then e2 in ud-sel, a head routed under e0 timed
        out and entered escape after e2's commit still carrying e0, which aliases
@@ -74,7 +74,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - No test yet. Escape entry is not built.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows need the controller, which is not built.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -82,7 +82,7 @@ First review
      - Notices are identified by epoch, origin node and origin port. Every
        distinct notice floods everywhere, and an epoch covers all faults
        announced with it.
-     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new).
+     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new) and ``agr_tb_ctrl two_origins``.
    * - A9
      - Two copies of a notice arrived together and both went to output 7 with
        the forward, which cost a cycle per hop and missed the 40-cycle flood
@@ -91,7 +91,7 @@ First review
      - The controller takes control flits from stage 1, only first-seen notices
        are forwarded, and they win every output. Output 7 carries the drain
        channel.
-     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). The flood time on the 4x4x2 torus has not been measured.
+     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). The flood time on the 4x4x2 torus has not been measured.
    * - A10
      - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
        the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
@@ -104,7 +104,7 @@ First review
        body flit at the same input, so escape entry took 5 cycles or more.
      - medium
      - Escape-entry requests are not speculative and rank just below control.
-     - No test yet. Escape entry is not built.
+     - ``agr_tb_single escape_entry`` at time-outs 32 and 64, with escape packets streaming through the same inputs.
    * - A12
      - Drain writes and spill reads on one-port banks of the same parity
        collided every cycle. Writes won, so the spill starved.
@@ -136,7 +136,7 @@ Second review
      - A node that receives a notice naming the far end of one of its own links
        declares its end down at once in the same epoch, sends its own notice,
        and recovers with the received sequence number.
-     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts), ``agr_tb_pair fault_declare`` and ``cut_epoch`` with ``+one_way``.
+     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts), ``agr_tb_pair fault_declare`` and ``cut_epoch`` with ``+one_way``, ``agr_tb_ctrl far_end`` and ``epoch_alias``.
    * - B2
      - Escape heads waiting at a commit keep the route of the old table, skip
        the new drain flag, and with new escape traffic close a cycle of full
@@ -145,7 +145,7 @@ Second review
      - At the swap every escape head that holds no output channel is routed
        again under the new table, with its drain and restamp rules, before it
        can be granted one.
-     - ``agr_tb_single escape_swap``.
+     - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -153,7 +153,7 @@ Second review
      - medium
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
-     - Built in the switch allocator. No top-level test until escape entries exist (the deadlock detector is not built).
+     - ``agr_tb_single escape_turn_entry`` (entries from the timer) and ``escape_turn``.
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed
@@ -171,14 +171,14 @@ Second review
      - A new notice is copied into the controller's resend record on arrival
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
-     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival).
+     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival) and ``agr_tb_ctrl channel_zero``.
 
 Third review
 ------------
 
 The reconfiguration, recovery and drain plan was read again by one reader with
-the requirements, the plan and the interface specification. The drain cases
-are below.
+the requirements, the plan and the interface specification. Its cases are
+below, numbered on from the second review.
 
 .. list-table::
    :header-rows: 1
@@ -189,6 +189,17 @@ are below.
      - Severity
      - Fix
      - Covered by
+   * - C2
+     - An adaptive head times out in the cycle of a commit. Its escape port
+       must be read from the new bank, but back-to-back arriving heads hold the
+       input's one-port table, so escape entry waits without bound or an
+       arriving head loses its read.
+     - high
+     - A table read of a buffered head takes the port ahead of the lookahead,
+       and the arriving head whose read lost is stored unrouted and read when
+       it reaches the front of its channel. The 4-cycle escape-entry bound
+       holds at a commit.
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input) and ``escape_reread``.
    * - C3
      - Drain buffer and ring full. The injection input's front packet is routed
        to output 7 and waits for drain credit, while the only way to free drain
@@ -196,8 +207,9 @@ are below.
      - high
      - Discarded packets pass output 7 without buffer space or credit, and the
        injection input never sends a packet to output 7 for draining.
-     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left).
-       The injection side awaits the injection unit's reinjection arbiter.
+     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left)
+       and ``agr_tb_single parity`` (a discard on channel 1). The injection
+       side awaits the injection unit's reinjection arbiter.
    * - C4
      - A spilled packet's write burst gets SLVERR and the packet was dropped,
        which breaks exactly-once delivery on an error the block can absorb.

@@ -518,6 +518,10 @@ priority.
      - down
      - 2, replay limit
      - 0
+   * - a declaration from the reconfiguration controller
+     - down
+     - 3, software
+     - 0
    * - ``LINK_RETRAIN`` bit written
      - training, reset phase
      - 3, software
@@ -532,8 +536,83 @@ accepted.
 In the down state the transmitter still takes the flits of packets that already
 hold one of its output channels, writes them into the
 retry store with the next sequence numbers and does not send them. No new
-packet is granted on a port whose link is not up. The store is otherwise emptied
-only by recovery, which is not built in this release.
+packet is granted on a port whose link is not up. A declaration is ignored
+while the link is not up. The store is otherwise emptied by recovery.
+
+Recovery
+~~~~~~~~
+
+Recovery of the retry store starts in the cycle in which the link leaves the up
+state, whatever the cause. It waits for the far end's notice, which the
+reconfiguration controller passes to the link with the last sequence number the
+far end accepted (F), or for the recovery time-out. While it waits,
+acknowledgments still free packets as in `Acknowledgment`_. From the notice or
+the time-out on, no acknowledgment is taken, and every stored packet is either
+freed, looped back into the port's own input unit, or discarded.
+
+A far notice is taken when it arrives in the cycle in which the link leaves the
+up state or while recovery waits. Any other notice is ignored, and so is a
+second one. F is taken as a final acknowledgment under the rule of
+`Acknowledgment`_, so an F outside the window changes nothing.
+
+.. list-table:: Outcome of a stored packet
+   :header-rows: 1
+
+   * - Packet
+     - With the far notice
+     - At the time-out
+   * - tail acknowledged, or covered by F
+     - freed
+     - not stored
+   * - control packet (channel 0)
+     - freed
+     - freed
+   * - head sent on ``phy_tx_o`` (the last new flit can be sent in the first
+       cycle after the link left the up state)
+     - looped back
+     - discarded and logged
+   * - head never sent
+     - looped back
+     - looped back
+
+A looped-back packet keeps its channel and is delivered whole, head first, with
+the flits exactly as stored, including a header already rewritten for the hop.
+Looped-back flits are offered to the input unit in sequence order, at most one
+per cycle, in the same form as accepted flits: a head's table read is issued in
+the cycle before the flit (``lookahead_o``), and the flit is counted as
+``FLIT_IN``. The input unit then routes the packet again like an arriving one.
+
+The link keeps its own count of the input buffer's occupancy per channel,
+flits delivered less slots reported freed, including flits received from the
+far end before the fault and cut worms still in the buffer. A looped-back flit
+on channel v is delivered only under the send rule of `Credits and the send
+rule`_ applied to that count, so the loop-back never overruns the input. A flit
+that must wait holds back the flits behind it.
+
+Every looped-back or discarded packet is logged once as ``CUT`` by the link
+(see `Event log and interrupts`_) when its head leaves the store. The link
+holds back the next packet so that its entries are at least 18 cycles apart,
+and an entry is therefore lost only when the log is full. Control packets are
+not logged, because the controller resends them.
+
+The recovery time-out counts from the first cycle after the link left the up
+state. A notice that arrives in the cycle in which the count reaches
+``RECOVERY_TIMEOUT`` is still taken, and without one the time-out acts in that
+cycle. ``RECOVERY_TIMEOUT`` = 0 disables the time-out, and the store is then
+emptied only by acknowledgments or a far notice.
+
+Recovery ends when the store is empty, no packet holds an output channel of
+the port and no flit has reached the transmitter for 3 cycles. While it waits
+this can happen before any notice, for example when acknowledgments free every
+stored packet, and a later notice is then ignored. Until recovery ends, the
+transmitter takes the flits of packets that hold its output channels in the
+training state too.
+
+A ``LINK_RETRAIN`` write during recovery starts training as usual, and
+recovery continues unchanged. Training cannot leave the reset phase before
+recovery has ended. A reset of the router ends recovery and clears the store,
+and a declaration or far notice in the first cycle after reset is ignored,
+because the link is training.
 
 Training
 ~~~~~~~~
@@ -542,8 +621,8 @@ A ``LINK_RETRAIN`` write in the down state and the end of reset start training
 in the reset phase. A retrain during training is ignored. The link moves to the
 ready phase when all of these hold:
 
-* the retry store and the skid are empty, no new flit has been granted for 3
-  cycles and none is arriving
+* recovery has ended, the retry store and the skid are empty, no new flit has
+  been granted for 3 cycles and none is arriving
 * this end's input buffer is empty and no accepted flit is pending
 * a good word with ``train`` other than 0 has arrived since training began,
   so the far end is known to have left the up state.
@@ -693,8 +772,12 @@ epoch, and the conditions of each row are checked in the order given.
 
 An escape packet whose next port is not live is drained, both when it is
 routed and later while its head waits at the front of its channel. A table
-entry that names port 6 or 7 counts as a port that is not live. Routing does
-not check the parity bit of an entry.
+entry that names port 6 or 7 counts as a port that is not live.
+
+Every routing read checks the parity of the entry it uses. An entry whose
+``PARITY`` bit does not make the entry's parity even counts as unreachable, so
+the packet is discarded on output 7 and logged as ``UNREACHABLE``, whatever
+its reachable, drain and port fields say.
 
 When the active bank changes, every escape head at the input that holds no
 output channel is routed again under the new table state before it is offered
@@ -702,6 +785,14 @@ to the allocator, including heads queued behind other packets. The new routing
 uses the epoch the head would have carried out (its own, or the active epoch
 it was restamped to), with the same destination and phase. Adaptive heads, and
 heads already routed to eject, drain or discard, keep their route.
+
+Each input has one table port. A head already in the buffer that needs a
+table read (an escape head after a swap, or a head entering escape) takes the
+port ahead of the lookahead of an arriving head, lower channel first. The
+arriving head whose read lost the port is written into the buffer unrouted,
+and it is routed by a read of its own once it is at the front of its channel.
+Such reads also go ahead of the lookahead but after the reads of the first
+kind. At zero load no head is deferred.
 
 Header rewrite
 ~~~~~~~~~~~~~~
@@ -782,8 +873,12 @@ Output channels
      - ejected packets
      - from head to tail
    * - 7
-     - one
-     - drained and discarded packets
+     - 0
+     - drained packets
+     - from head to tail
+   * - 7
+     - 1
+     - discarded packets (unreachable, including bad table parity)
      - from head to tail
 
 An output channel is free, or held by one packet from the cycle its head is
@@ -794,14 +889,19 @@ live, the retry store admits the packet, the send rule allows a flit on the
 channel and the transmitter takes new flits. Such a channel is called
 available. A body flit of a packet that holds a channel needs only the send
 rule and the transmitter, and is sent even when the port is no longer live. A
-flit sent on a port that is not live takes no downstream slot, because the
-transmitter keeps it in the retry store, and from the cycle after the port
-stops being live its flits no longer need the send rule. A worm cut at a full
-downstream buffer therefore still drains from its input.
+flit sent while the port's link is down takes no downstream slot, because the
+transmitter keeps it in the retry store, and from the cycle after the link
+leaves the up state its flits no longer need the send rule. A worm cut at a
+full downstream buffer therefore still drains from its input. A port that
+stops being live while its link stays up (its ``LINK_ENABLE`` bit cleared, or
+its dimension set to size 1) still puts flits on the wire, so they keep the
+send rule and count against the far buffer.
 
-Outputs 6 and 7 each start with 32 credits after reset. A flit sent uses one,
-and a freed slot returns one for the next cycle. A new packet needs the channel
-free and a credit, and a body flit needs a credit.
+Output 6 and channel 0 of output 7 each start with 32 credits after reset. A
+flit sent uses one, and a freed slot returns one for the next cycle. A new
+packet needs the channel free and a credit, and a body flit needs a credit.
+Channel 1 of output 7 has no credit, so a new discarded packet needs only the
+channel free, and a full drain buffer never holds a discard back.
 
 Choice of output
 ~~~~~~~~~~~~~~~~
@@ -811,7 +911,8 @@ The output of a head is chosen from its route in this order.
 #. A control flit goes on channel 0 to every live port it names, in one cycle,
    and only when channel 0 is available on all of them at once. A control flit
    none of whose ports is live is removed without being sent.
-#. A packet routed to drain or discard goes to output 7.
+#. A packet routed to drain goes to output 7 on channel 0, and a packet
+   routed to discard goes to output 7 on channel 1.
 #. A packet routed to eject goes to output 6.
 #. An escape packet, or a packet entering escape, goes to its escape port on
    channel 1. When that port is missing or not live, the packet is drained on
@@ -990,9 +1091,6 @@ channel 1 belongs to a discarded packet (unreachable or bad table parity),
 which the drain unit takes and throws away in the cycle it arrives, without
 buffer space or credit. Both kinds are logged and counted where they leave
 their input.
-
-Note that in this release the allocator sends both kinds on channel 0, so a
-discarded packet is kept and reinjected like a drained one.
 
 Drain channel and buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1424,10 +1522,10 @@ Configuration registers
      - ``PORT``
      - one bit per torus port, 1 enables the link
 
-``BLOCKED_TIMEOUT``, ``RECOVERY_TIMEOUT`` and ``THROTTLE`` are read by units
-that are not built in this release and have no effect. ``PROTOCOL`` is latched
-by the reconfiguration controller when a window opens and takes effect at the
-next window. ``RESEND_TIMEOUT`` is the controller's resend time-out.
+``BLOCKED_TIMEOUT`` and ``THROTTLE`` are read by units that are not built in
+this release and have no effect. ``PROTOCOL`` is latched by the
+reconfiguration controller when a window opens and takes effect at the next
+window. ``RESEND_TIMEOUT`` is the controller's resend time-out.
 
 Link control and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1889,7 +1987,9 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - arrival port, 6 for injection
      - header epoch
      - bits 2:0 input channel, bit 3 set when drained by the epoch rules and
-       clear when the escape port was down
+       clear when the escape port was down, bit 4 set when drained by the
+       window protocol (a time-out in a static or ud-sel/fa-sel window, or
+       the static epoch rule)
      - routing word as received
    * - 6
      - ``DRAIN``
@@ -1906,6 +2006,14 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - header epoch
      - bits 2:0 input channel
      - routing word as received
+   * - 7
+     - ``CUT``
+     - link
+     - the port
+     - header epoch
+     - bits 2:0 channel of the stored packet, bit 3 set when the packet was
+       looped back and clear when it was discarded
+     - routing word as stored
    * - 8
      - ``UNREACHABLE``
      - input, injection
@@ -2093,9 +2201,17 @@ next chapter.
        own retrain
    * - retrain while this end holds unacknowledged flits, or a packet whose
        tail it never received
-     - training waits in the reset phase until acknowledgments empty the
-       store. Recovery is not built, so a retrain of a link cut under traffic,
-       or after the far router was reset, does not complete in this release.
+     - training waits in the reset phase until acknowledgments or recovery
+       empty the store
+   * - far notice in the cycle in which the recovery time-out is reached
+     - the notice is taken
+   * - declaration and ``LINK_RETRAIN`` in the same cycle
+     - the link goes down, and the retrain is ignored
+   * - far notice in the cycle in which the link leaves the up state
+     - the notice is taken
+   * - acknowledgment and far notice in the same cycle
+     - both are taken, the notice's number one cycle later, so every packet
+       covered by either is freed
    * - words of the old numbering still in the PHY when training completes
      - they precede the far end's first word with ``train`` other than 0 and
        are not taken
@@ -2152,8 +2268,12 @@ next chapter.
    * - commit in the cycle an escape head is granted an output channel
      - the head keeps its route
    * - commit in the cycle a blocked timer expires
-     - both are taken, and the head enters escape under the new table (once
-       the deadlock detector is built)
+     - both are taken, and the head's entry is read again under the new table
+       before it is offered, within the bound of `Escape entry`_
+   * - table read of a buffered head and the lookahead of an arriving head in
+       one cycle
+     - the buffered head reads, and the arriving head is stored unrouted and
+       read when it reaches the front of its channel
 
 .. list-table:: Registers and event log
    :header-rows: 1
@@ -2179,10 +2299,10 @@ Reconfiguration
 The reconfiguration controller is built. It declares faults, floods and
 acknowledges fault notices, keeps the window state and the pending epoch, and
 tells the links when the far end's notice of a failed link has arrived. The
-deadlock detector, the recovery of a failed link's retry store, the drain
-buffer, the token-bucket throttle and the reinjection of drained packets are
-absent in this release. No escape entry is made, new injection is never gated
-and the ``reinjected`` bit of a new packet is zero.
+deadlock detector, the drain buffer, the token-bucket throttle and the
+reinjection of drained packets are absent in this release. No escape entry is
+made, new injection is never gated and the ``reinjected`` bit of a new packet
+is zero.
 
 Control packets
 ~~~~~~~~~~~~~~~
@@ -2272,25 +2392,59 @@ window opens.
      - drained
      - as ud-sel
 
-In static mode every user packet whose epoch is older than the pending one is
-drained where its head is, including heads already waiting in allocation when
-the window opens. Reinjection of drained packets waits for commit in every
-protocol.
+The torus inputs take the window from the reconfiguration controller as its
+open flag, the protocol latched when it opened and the pending epoch number. A
+head whose blocked timer expires while the window is open is drained in a
+static or ud-sel/fa-sel window. In a ud-sel or ud-sel/throttle window it keeps
+bidding for its adaptive ports with the timer expired, and it enters escape in
+the first cycle after the window closes unless it was granted an adaptive
+channel first.
+
+In a static window every head at the front of a torus input channel that is
+routed neither to eject nor to output 7 is drained when its epoch differs from
+the low 2 bits of the pending epoch. The epoch of an adaptive head is that of
+the table it was routed with, and the epoch of an escape head is its own or
+the restamped one. A packet's epoch lies within one of the active epoch and
+the pending epoch is at most two ahead of it, so every epoch other than the
+pending one is older. The rule reaches heads that were already waiting in
+allocation when the window opened, and heads that become the front later, but
+not packets that already hold an output channel. Every packet drained by the
+window is logged as ``DRAIN`` with bit 4 of ``INFO`` set.
+
+An escape packet whose next port is not live is drained in every protocol, as
+in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
+in every protocol.
 
 Escape entry
 ~~~~~~~~~~~~
 
-Every adaptive channel of a torus input and of the injection input has a
-blocked timer. It counts the cycles in which its head is routed to torus ports
-and gets no output channel, and clears when the packet advances. Heads routed
-to eject, drain or discard never time out, and escape packets have no timer.
-When the timer reaches ``BLOCKED_TIMEOUT`` outside a window, the packet enters
-escape. Its request changes to channel 1 of the active table's escape port,
-its ``escape`` bit is set and its epoch becomes the active epoch, and an entry
-read under an older epoch is read again first. The request is not speculative
-and ranks in class 3. The head must cross the crossbar within 4 cycles of the
-later of the time-out and channel 1 of that port being free with a credit.
-Inside a window the protocol table above decides instead.
+Every adaptive channel (2 to 4) of a torus input has a blocked timer. It
+counts the cycles in which the head at the front of the channel is routed to
+torus ports as an adaptive packet and is not granted, and it clears when the
+head is granted. Heads routed to eject, drain or discard never time out, and
+escape packets have no timer. A head times out in the cycle in which its count
+reaches ``BLOCKED_TIMEOUT`` (a value of 0 acts as 1). A head that is first
+offered to allocation in cycle c and never granted bids as an escape entry from
+cycle c + ``BLOCKED_TIMEOUT``. A head that arrives at an empty channel is first
+offered two cycles after it was on ``phy_rx_i``. The injection input keeps a
+timer of its own by the same rules.
+
+When a head times out outside a window and a table is active, the packet
+enters escape. Its request changes to channel 1 of the escape port, which is
+the ``UP_PORT`` of its destination in the active table, and its hop takes the
+active epoch and sets ``escape`` (and ``phase_down`` when that channel is a
+down channel). A head whose route was read before the last swap, including a
+swap in the cycle it times out, is read again under the active table before it
+bids, using the table port ahead of arriving heads as in `Escape hops and
+epochs`_. An entry that is unreachable discards the packet, and an escape port
+that is not live drains it. An escape entry is not speculative, ranks in class
+3 and takes its turn on channel 1 as in `Escape channel turns`_. Once entered,
+the packet stays on channel 1 at this node and every later one.
+
+The head crosses the crossbar within 4 cycles of the later of its time-out and
+channel 1 of its escape port being available, also when the table swaps in the
+cycle it times out while heads arrive back to back on its input. Inside a
+window the protocols above decide instead.
 
 Notices and declaration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2406,13 +2560,10 @@ interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
 strobe, ``link_declare`` follows in the next cycle and the notice is on the
 transmit interface 6 cycles after the strobe.
 
-When the far end's notice arrives, every packet in the failed port's retry
-store whose tail the far end accepted is freed, and every other stored packet
-is looped back whole into the same port's input and routed again. Control flits
-are not looped back. When no notice from the far end arrives within
-``RECOVERY_TIMEOUT`` cycles, the far node is taken as failed, stored packets
-whose head was sent are discarded and logged, and a stored packet whose head
-was never sent is looped back.
+The controller declares a port down at the link and passes it the far end's
+notice with its sequence number. The link then frees, loops back or discards
+its stored packets as given in `Recovery`_, and without a notice the far node
+is taken as failed at the recovery time-out.
 
 .. list-table:: Where notices meet
    :header-rows: 1
@@ -2455,46 +2606,16 @@ The flood and acknowledgment protocol was model-checked with rumur
 on a ring with two torus ports each, and on two routers joined by two links as
 in a dimension of size 2. Every input has a channel-0 buffer of two slots. A
 link fault cuts one or both directions and can lose the last message on the
-wire, time-outs are untimed, and each port resends at most twice. The model
-checks that every node still connected to an origin gets its notice, that no
-state is stuck with work left, that a node resends only on a link with a cut
-direction and that two resends per port suffice, that the pending epoch never
-exceeds the number of faulted links, and that no unexpected acknowledgment, flit
-without credit or notice beyond the model's table appears.
-
-.. list-table:: Flood model runs (8 threads)
-   :header-rows: 1
-
-   * - Run
-     - Faults
-     - States
-     - Time
-   * - one_fault
-     - one, of every kind, with acknowledgments and wire loss
-     - 6,199
-     - 1 s
-   * - two_faults_no_acks
-     - two, of every kind, with wire loss, without acknowledgments
-     - 27,095
-     - 1 s
-   * - two_faults_far
-     - two, both directions, the second on the opposite link
-     - 1,075,086
-     - 17 to 55 s
-   * - two_faults_near
-     - two, both directions, on neighbouring links (as in a node fault)
-     - 1,262,799
-     - 23 to 62 s
-   * - two_nodes
-     - two, of every kind including faults outside the pair
-     - 64,351
-     - 1 s
-
-The model leaves out retraining, commits (the active epoch stays 0), the
-multicast of one notice to several ports, a queue at input 7, time-out values
-and the flood-time target, the notice fields other than the key, and the
-data-path recovery. The runs with acknowledgments leave out one-direction cuts
-and wire loss combined with a second fault.
+wire, time-outs are untimed, and each port resends at most twice. A manager
+commits the epochs in order, at every node before the next epoch begins, and
+epoch numbers are compared modulo 256. The model checks that every node still
+connected to an origin gets its notice, that no state is stuck with work left,
+that no node takes a newer notice for an old one, that a node resends only on a
+link with a cut direction and that two resends per port suffice, that the
+pending epoch never exceeds the number of faulted links, and that no unexpected
+acknowledgment, flit without credit or notice beyond the model's table appears.
+Its scopes, their sizes and what they leave out are listed in
+``doc/verification.rst``.
 
 .. list-table:: Findings of the flood model
    :header-rows: 1
@@ -2521,6 +2642,15 @@ and wire loss combined with a second fault.
        scopes cannot show
      - receiving never waits for sending, and notices are sent from the
        controller's record
+   * - with 2-bit epoch numbers, a node still at the old active epoch during
+       a commit sweep read its neighbour's notice three epochs ahead as one
+       behind
+     - 8-bit epoch numbers compared modulo 256
+   * - a commit at a node that overtook the far end's notice of the same epoch
+       made that notice an old one, which is only acknowledged, so the node's
+       failed link never got the far end's sequence number
+     - the manager commits an epoch at any node only once the flood of its
+       notices and the far-end declarations they cause are over
 
 Link replay model
 ~~~~~~~~~~~~~~~~~
