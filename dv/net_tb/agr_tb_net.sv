@@ -415,8 +415,9 @@ module agr_tb_net #(
       int unsigned far = torus.neighbor(entry.node_index, entry.port);
       longint id = monitor[far][entry.port^1].cut_packet(entry.info & 7, entry.header);
       if (id < 0) begin
-        fail_at_cycle($sformatf("cut at node %s port %0d matches no packet sent on the link",
-                                torus.label(entry.node_index), entry.port));
+        fail_at_cycle($sformatf(
+                      "cut at node %s port %0d channel %0d, header %016h, matches no packet sent on the link",
+                      torus.label(entry.node_index), entry.port, entry.info & 7, entry.header));
       end else begin
         void'(agr_model_sb_cut_packet(id, int'(torus.coord(entry.node_index)), int'(entry.port)));
       end
