@@ -40,6 +40,7 @@ class agr_tb_net_monitor;
   local bit was_up;
   local logic [SeqWidth-1:0] next_seq;
   local longint open_id[NumVcs];
+  local longint unsigned open_cycle[NumVcs];
   local longint history_id[NumVcs][$];
   local agr_route_word_t history_word[NumVcs][$];
 
@@ -130,6 +131,7 @@ class agr_tb_net_monitor;
       if (record_departures) departures.push_back('{node_index, flit.cycle, id, word});
       if (trace_heads) head_trace[int'(id)].push_back('{node_index, port, flit.cycle, word.escape});
       open_id[flit.vc] = is_tail(flit.ftype) ? -1 : id;
+      open_cycle[flit.vc] = flit.cycle;
     end else begin
       if (flit.poison && is_tail(flit.ftype)) begin
         poisoned_tails++;
@@ -144,9 +146,11 @@ class agr_tb_net_monitor;
     end
   endfunction
 
+  // worms whose head has reached the far input and whose tail has not been sent
   function int unsigned open_worms();
     int unsigned count = 0;
-    for (int v = VcEscape; v < NumVcs; v++) count += (open_id[v] >= 0);
+    for (int v = VcEscape; v < NumVcs; v++)
+      count += (open_id[v] >= 0 && current_cycle > open_cycle[v] + latency + 1);
     return count;
   endfunction
 
