@@ -31,6 +31,8 @@ extern "C" {
 #define AGR_NUM_TORUS_PORTS 6
 #define AGR_MAX_NODES 4096
 #define AGR_NUM_EPOCHS 4
+#define AGR_NUM_EPOCH_NUMBERS 256
+#define AGR_HEADER_EPOCH_MASK 3
 
 /* agr_table_entry_t */
 #define AGR_ENTRY_UP_PORT(e) ((e) & 7)
@@ -111,6 +113,11 @@ int agr_model_sb_errors(void);
 int agr_model_sb_drained(void);
 int agr_model_sb_final(void);
 void agr_model_verbose(int level);
+
+/* cuts and poisoned fragments by packet, drains by header */
+int agr_model_sb_cut_packet(long long id, int node, int port);
+int agr_model_sb_poison_packet(long long id, int node);
+int agr_model_sb_drain_header(int node, int src, int dst);
 
 #ifdef __cplusplus
 }

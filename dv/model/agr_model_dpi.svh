@@ -145,4 +145,20 @@ import "DPI-C" function int agr_model_sb_drained();
 import "DPI-C" function int agr_model_sb_final();
 import "DPI-C" function void agr_model_verbose(input int level);
 
+// cuts and poisoned fragments by packet, drains by header
+import "DPI-C" function int agr_model_sb_cut_packet(
+  input longint id,
+  input int     node,
+  input int     port
+);
+import "DPI-C" function int agr_model_sb_poison_packet(
+  input longint id,
+  input int     node
+);
+import "DPI-C" function int agr_model_sb_drain_header(
+  input int node,
+  input int src,
+  input int dst
+);
+
 `endif

@@ -1,0 +1,812 @@
+module agr_tb_net #(
+    parameter int unsigned MaxNodes = 32,
+    parameter string DefaultTorus = "4x4x2"
+);
+  timeunit 1ns; timeprecision 1ps;
+  import agr_pkg::*;
+  import agr_tb_pkg::*;
+  import agr_tb_net_pkg::*;
+
+  // node identifiers of the benches' tori stay below 512, so the tables are cut to that
+  function automatic agr_cfg_t net_cfg();
+    agr_cfg_t cfg = AgrDefaultCfg;
+    cfg.TableDepth = 512;
+    return cfg;
+  endfunction
+  localparam agr_cfg_t NetCfg = net_cfg();
+  localparam int unsigned WindowCycles = 500;
+
+  agr_tb_clock_if clock_if ();
+
+  virtual agr_tb_reset_if reset_vif[MaxNodes];
+  virtual agr_tb_apb_if apb_vif[MaxNodes];
+  virtual agr_tb_axis_if inject_vif[MaxNodes];
+  virtual agr_tb_axis_if eject_vif[MaxNodes];
+  virtual agr_tb_axi_if ring_vif[MaxNodes];
+  virtual agr_tb_phy_if phy_vif[MaxNodes][NumTorusPorts];
+  logic [MaxNodes-1:0] irq;
+  longint unsigned eject_beats[MaxNodes];
+
+  for (genvar n = 0; n < MaxNodes; n++) begin : g_node
+    agr_tb_reset_if reset_if (.clk(clock_if.clk));
+    agr_tb_apb_if apb_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axis_if inject_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axis_if eject_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_tb_axi_if ring_if (
+        .clk  (clock_if.clk),
+        .rst_n(reset_if.rst_n)
+    );
+    agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
+    agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
+
+    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+      agr_tb_phy_if phy_if (.clk(clock_if.clk));
+      assign phy_if.tx = phy_tx[p];
+      assign phy_rx[p] = phy_if.rx;
+      initial phy_vif[n][p] = phy_if;
+    end
+
+    agr_router #(
+        .Cfg(NetCfg)
+    ) router (
+        .clk_i       (clock_if.clk),
+        .rst_ni      (reset_if.rst_n),
+        .phy_tx_o    (phy_tx),
+        .phy_rx_i    (phy_rx),
+        .inject_req_i(inject_if.req),
+        .inject_rsp_o(inject_if.rsp),
+        .eject_req_o (eject_if.req),
+        .eject_rsp_i (eject_if.rsp),
+        .ring_req_o  (ring_if.req),
+        .ring_rsp_i  (ring_if.rsp),
+        .apb_req_i   (apb_if.req),
+        .apb_rsp_o   (apb_if.rsp),
+        .irq_o       (irq[n])
+    );
+
+    always @(posedge clock_if.clk) begin
+      if (eject_if.req.tvalid === 1'b1 && eject_if.rsp.tready === 1'b1) eject_beats[n]++;
+    end
+
+    initial begin
+      reset_vif[n] = reset_if;
+      apb_vif[n] = apb_if;
+      inject_vif[n] = inject_if;
+      eject_vif[n] = eject_if;
+      ring_vif[n] = ring_if;
+    end
+  end
+
+  agr_tb_clock clock;
+  agr_tb_torus torus;
+  agr_tb_reset reset[];
+  agr_tb_host host[];
+  agr_tb_traffic traffic[];
+  agr_tb_manager manager;
+  agr_tb_flood flood;
+  agr_tb_scoreboard scoreboard;
+  agr_tb_watchdog watchdog;
+  agr_tb_phy_channel channel[MaxNodes][NumTorusPorts];
+  agr_tb_net_monitor monitor[MaxNodes][NumTorusPorts];
+  agr_tb_random random;
+  bit failed[];
+  agr_tb_packet packets[int unsigned];
+  string test_name;
+  string torus_name = DefaultTorus;
+  int unsigned latency = 3;
+  int unsigned rate_permille = 200;
+  agr_protocol_e protocol = ProtocolFaSel;
+  int unsigned blocked_timeout = 64;
+  int unsigned misroute_limit = 2;
+  int unsigned manager_delay = 2000;
+
+  // bench
+
+  function automatic void parse_torus(string text, output int unsigned size[3]);
+    int unsigned x, y, z;
+    if ($sscanf(text, "%dx%dx%d", x, y, z) != 3 || x * y * z > MaxNodes || x * y * z < 2)
+      $fatal(1, "torus %s is not XxYxZ with 2 to %0d nodes", text, MaxNodes);
+    size = '{x, y, z};
+  endfunction
+
+  function automatic bit link_used(int unsigned node, int unsigned port);
+    return node < torus.count && torus.port_used(port);
+  endfunction
+
+  task automatic build();
+    int unsigned size[3];
+    parse_torus(torus_name, size);
+    torus = new(size[0], size[1], size[2]);
+    void'(agr_model_reset(int'(size[0]), int'(size[1]), int'(size[2])));
+
+    clock = new(clock_if);
+    watchdog = new("watchdog", 400000);
+    void'($value$plusargs("cycle_limit=%d", watchdog.cycle_limit));
+    // drained packets wait for the commit, which comes after the manager's delay and table writes
+    watchdog.age_limit = manager_delay + 3000;
+    void'($value$plusargs("age_limit=%d", watchdog.age_limit));
+    scoreboard = new("scoreboard", watchdog);
+    flood = new(torus.count);
+    failed = new[torus.count];
+    reset = new[torus.count];
+    host = new[torus.count];
+    traffic = new[torus.count];
+
+    for (int unsigned n = 0; n < MaxNodes; n++) begin
+      if (n >= torus.count) begin
+        // unused routers stay in reset with their links dark
+        reset_vif[n].rst_n = 1'b0;
+        apb_vif[n].req = '0;
+        inject_vif[n].req = '0;
+        eject_vif[n].rsp = '0;
+        ring_vif[n].rsp = '0;
+        for (int p = 0; p < NumTorusPorts; p++) agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
+        continue;
+      end
+      begin
+        string name = $sformatf("node%s", torus.label(n));
+        reset[n] = new(reset_vif[n], name);
+        host[n] = new(name, torus.coord(n), torus.dim_last, apb_vif[n], inject_vif[n],
+                      eject_vif[n], ring_vif[n], scoreboard);
+        host[n].idle();
+        host[n].source.gap_percent = 0;
+        host[n].sink.ready_percent = 95;
+        host[n].sink.max_stall = 4;
+        host[n].tables.extra_read_back = 0;
+        traffic[n] = new(host[n], n);
+        traffic[n].rate_permille = rate_permille;
+      end
+      for (int unsigned p = 0; p < NumTorusPorts; p++) begin
+        phy_vif[n][p].rx = '0;
+        if (!link_used(n, p)) begin
+          agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
+          continue;
+        end
+        begin
+          int unsigned far = torus.neighbor(n, p);
+          string name = $sformatf("%s.%0d", torus.label(n), p);
+          channel[n][p] = new(phy_vif[n][p], phy_vif[far][p^1], {"link", name}, latency);
+          monitor[n][p] = new(phy_vif[n][p], {"monitor", name}, n, torus.coord(n), p, far,
+                              latency, flood, scoreboard);
+        end
+      end
+    end
+    foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
+    manager = new(torus, host);
+    manager.failed = failed;
+    manager.table_pairs = NetCfg.TableDepth / 2;
+    manager.delay = manager_delay;
+    void'($value$plusargs("delay=%d", manager.delay));
+
+    clock.start();
+    fork
+      watchdog.run(clock_if);
+    join_none
+    foreach (host[n]) host[n].start();
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      for (int unsigned p = 0; p < NumTorusPorts; p++) begin
+        automatic int unsigned node = n;
+        automatic int unsigned port = p;
+        if (link_used(node, port))
+          fork
+            channel[node][port].run();
+          join_none
+      end
+    end
+  endtask
+
+  task automatic reset_all();
+    fork
+      begin
+        foreach (reset[n]) begin
+          automatic int unsigned node = n;
+          fork
+            reset[node].apply();
+          join_none
+        end
+        wait fork;
+      end
+    join
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      for (int unsigned p = 0; p < NumTorusPorts; p++) begin
+        automatic int unsigned node = n;
+        automatic int unsigned port = p;
+        if (link_used(node, port))
+          fork
+            monitor[node][port].run();
+          join_none
+      end
+    end
+  endtask
+
+  task automatic configure_node(int unsigned n);
+    logic [NumTorusPorts-1:0] ports = '0;
+    for (int p = 0; p < NumTorusPorts; p++) ports[p] = link_used(n, p);
+    host[n].configure(misroute_limit);
+    host[n].apb.write(RegProtocol, 32'(protocol));
+    host[n].apb.write(RegBlockedTimeout, 32'(blocked_timeout));
+    host[n].wait_links_up(ports);
+  endtask
+
+  task automatic configure_all();
+    fork
+      begin
+        foreach (host[n]) begin
+          automatic int unsigned node = n;
+          fork
+            configure_node(node);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  task automatic bring_up();
+    build();
+    reset_all();
+    configure_all();
+    manager.enable_interrupts();
+    manager.initial_tables();
+    fork
+      manager.run();
+    join_none
+    $display("[%0d] bench: %s torus of %0d nodes up, protocol %s", current_cycle, torus_name,
+             torus.count, protocol.name());
+  endtask
+
+  // traffic
+
+  task automatic start_traffic();
+    foreach (traffic[n]) begin
+      automatic int unsigned node = n;
+      traffic[node].enabled = !failed[node];
+      fork
+        traffic[node].run();
+      join_none
+    end
+  endtask
+
+  function automatic void stop_traffic();
+    foreach (traffic[n]) traffic[n].enabled = 1'b0;
+  endfunction
+
+  function automatic longint unsigned offered_total();
+    longint unsigned total = 0;
+    foreach (traffic[n]) total += traffic[n].offered_flits;
+    return total;
+  endfunction
+
+  function automatic longint unsigned accepted_total();
+    longint unsigned total = 0;
+    foreach (host[n]) total += eject_beats[n];
+    return total;
+  endfunction
+
+  task automatic wait_delivered(int unsigned limit = 60000);
+    foreach (host[n]) begin
+      if (!failed[n]) host[n].wait_quiet(limit);
+    end
+  endtask
+
+  // accepted over offered flits in every window, windows counted from the first call
+  longint unsigned window_offered[$];
+  longint unsigned window_accepted[$];
+  longint unsigned window_start[$];
+  bit windows_running;
+
+  task automatic measure_windows();
+    longint unsigned offered_before = offered_total();
+    longint unsigned accepted_before = accepted_total();
+    windows_running = 1'b1;
+    while (windows_running) begin
+      longint unsigned start = current_cycle;
+      repeat (WindowCycles) @(posedge clock_if.clk);
+      window_start.push_back(start);
+      window_offered.push_back(offered_total() - offered_before);
+      window_accepted.push_back(accepted_total() - accepted_before);
+      offered_before = offered_total();
+      accepted_before = accepted_total();
+    end
+  endtask
+
+  function automatic real worst_window(longint unsigned from, longint unsigned to);
+    real worst = 1.0e9;
+    foreach (window_start[i]) begin
+      real ratio;
+      if (window_start[i] + WindowCycles < from || window_start[i] > to) continue;
+      ratio = (window_offered[i] == 0) ? 1.0 : real'(window_accepted[i]) / real'(window_offered[i]);
+      $display("bench: window from %0d: offered %0d accepted %0d flits, ratio %0.3f",
+               window_start[i], window_offered[i], window_accepted[i], ratio);
+      if (ratio < worst) worst = ratio;
+    end
+    return worst;
+  endfunction
+
+  // zero-load latency at every router a packet passes, receive to next transmit interface
+  task automatic zero_load(string label, output int unsigned worst);
+    int unsigned source = 0;
+    int unsigned target = 0;
+    agr_tb_packet packet;
+    worst = 0;
+    foreach (host[n]) if (!failed[n] && torus.hops(0, n) > torus.hops(0, target)) target = n;
+    foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
+    packet = host[source].send(torus.coord(target), 1);
+    while (!scoreboard.is_finished(packet.id)) @(posedge clock_if.clk);
+    foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b0;
+    begin
+      agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[packet.id];
+      if (steps.size() < 2) fail_at_cycle($sformatf("zero-load packet took %0d hops", steps.size()));
+      for (int i = 1; i < steps.size(); i++) begin
+        int unsigned cycles = int'(steps[i].cycle - steps[i-1].cycle - latency);
+        $display("bench: zero-load hop at node %s: %0d cycles", torus.label(steps[i].node), cycles);
+        if (cycles > worst) worst = cycles;
+      end
+    end
+    $display("MEASURED zero_load_latency_%s=%0d", label, worst);
+    if (worst != 5) fail_at_cycle($sformatf("zero-load latency %0d cycles, expected 5", worst));
+  endtask
+
+  task automatic check_counters();
+    int unsigned drained_hw = 0;
+    fork
+      begin
+        foreach (host[n]) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              logic [31:0] value;
+              host[node].apb.read(RegNodeCounters + 16'(4 * NodeCountDrained), value);
+              drained_hw += value;
+              host[node].apb.read(RegNodeCounters + 16'(4 * NodeCountPoisonDrop), value);
+              if (value != 0) $display("bench: node %s dropped %0d poisoned packets",
+                                       torus.label(node), value);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    $display("bench: %0d packets drained by the counters, %0d drain events, model %0d",
+             drained_hw, manager.kind_count[EventDrain], agr_model_sb_drained());
+    if (manager.lost_events != 0) begin
+      $display("bench: %0d events lost, drain entries may be missing", manager.lost_events);
+      if (drained_hw < manager.kind_count[EventDrain])
+        fail_at_cycle("more drain entries logged than packets drained");
+    end else if (drained_hw != manager.kind_count[EventDrain] ||
+                 drained_hw != agr_model_sb_drained()) begin
+      fail_at_cycle($sformatf("drain counters %0d, logged %0d, model %0d", drained_hw,
+                              manager.kind_count[EventDrain], agr_model_sb_drained()));
+    end
+  endtask
+
+  task automatic finish_test();
+    int errors;
+    stop_traffic();
+    windows_running = 1'b0;
+    wait_delivered();
+    manager.wait_idle();
+    manager.poll_once();
+    resolve_events();
+    check_counters();
+    repeat (20) @(posedge clock_if.clk);
+    errors = scoreboard.final_check();
+    $display("bench: %0d packets expected, %0d delivered, %0d commits", scoreboard.expected_count,
+             scoreboard.delivered_count, manager.commits);
+    if (errors == 0 && failures == 0) $display("TEST PASSED %s", test_name);
+    else $error("TEST FAILED %s with %0d failures", test_name, failures + errors);
+    $finish;
+  endtask
+
+  // cut and drain entries of the log, tied to packets by identity
+  function automatic void resolve_events();
+    agr_tb_net_event_t entry;
+    while (manager.cuts.try_get(entry)) begin
+      int unsigned far = torus.neighbor(entry.node_index, entry.port);
+      longint id = monitor[far][entry.port^1].cut_packet(entry.info & 7, entry.header);
+      if (id < 0) begin
+        fail_at_cycle($sformatf(
+                      "cut at node %s port %0d channel %0d, header %016h, matches no packet sent on the link",
+                      torus.label(entry.node_index), entry.port, entry.info & 7, entry.header));
+      end else begin
+        void'(agr_model_sb_cut_packet(id, int'(torus.coord(entry.node_index)), int'(entry.port)));
+      end
+    end
+    while (manager.drains.try_get(entry)) begin
+      void'(agr_model_sb_drain_header(int'(torus.coord(entry.node_index)), int'(entry.header.src),
+                                      int'(entry.header.dst)));
+    end
+  endfunction
+
+  // faults
+
+  // loss of signal reaches the receive interface in the cycle after the call, which counts as the
+  // declaration
+  task automatic cut_link(int unsigned node, int unsigned port, bit both = 1'b1,
+                          output longint unsigned declared);
+    int unsigned far = torus.neighbor(node, port);
+    @(posedge clock_if.clk);
+    channel[node][port].cut_cycle = current_cycle;
+    if (both) channel[far][port^1].cut_cycle = current_cycle;
+    declared = current_cycle + 1;
+    $display("[%0d] bench: link %s port %0d cut%s", current_cycle, torus.label(node), port,
+             both ? " both ways" : " one way");
+  endtask
+
+  // tests
+
+  task automatic test_uniform();
+    int unsigned worst;
+    bring_up();
+    zero_load("before", worst);
+    start_traffic();
+    repeat (2500) @(posedge clock_if.clk);
+    stop_traffic();
+    wait_delivered();
+    zero_load("after", worst);
+  endtask
+
+  task automatic wait_commits(int unsigned count, int unsigned limit = 30000);
+    longint unsigned start = current_cycle;
+    while (manager.commits < count) begin
+      @(posedge clock_if.clk);
+      if (current_cycle - start > limit) begin
+        fail_at_cycle($sformatf("only %0d of %0d commits after %0d cycles", manager.commits, count,
+                                limit));
+        return;
+      end
+    end
+  endtask
+
+  // a link whose two ends keep at least four live links each
+  int unsigned cut_count[];
+
+  function automatic void pick_link(output int unsigned node, output int unsigned port);
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    forever begin
+      int unsigned far;
+      node = random.range(0, torus.count - 1);
+      port = random.range(0, NumTorusPorts - 1);
+      if (!torus.port_used(port) || failed[node] || channel[node][port].cut_state != 0) continue;
+      far = torus.neighbor(node, port);
+      if (failed[far] || cut_count[node] >= 2 || cut_count[far] >= 2) continue;
+      cut_count[node]++;
+      cut_count[far]++;
+      return;
+    end
+  endfunction
+
+  task automatic fault_and_flood(int unsigned node, int unsigned port, int unsigned limit = 200);
+    longint unsigned declared;
+    int unsigned far = torus.neighbor(node, port);
+    int ids[$] = '{int'(torus.coord(node)), int'(torus.coord(far))};
+    int unsigned ends[$] = '{node, far};
+    cut_link(node, port, 1'b1, declared);
+    flood.start(declared, ends, ids);
+    for (int i = 0; i < int'(limit) && !flood.complete(); i++) @(posedge clock_if.clk);
+    void'(flood.finish($sformatf("fault at %s port %0d", torus.label(node), port)));
+  endtask
+
+  function automatic longint window_open(int unsigned node);
+    return flood.origin[node] ? longint'(flood.declared_cycle) : flood.arrival[node];
+  endfunction
+
+  // injection during the window of every node, by the protocol's rule
+  function automatic void check_window_injection(longint unsigned commit_cycle);
+    int unsigned rate = 100;
+    int unsigned burst = 2;
+    foreach (host[n]) begin
+      longint open = window_open(n);
+      int unsigned user_heads = 0;
+      int unsigned new_packets = 0;
+      bit seen[longint];
+      if (failed[n] || open < 0) continue;
+      foreach (agr_tb_net_monitor::departures[i]) begin
+        agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+        if (d.node_index != n || d.cycle < longint'(open) + 12 || d.cycle >= commit_cycle) continue;
+        user_heads++;
+        if (d.word.src == torus.coord(n) && !d.word.reinjected && !seen.exists(d.id)) begin
+          seen[d.id] = 1'b1;
+          new_packets++;
+        end
+      end
+      if (protocol == ProtocolStatic && user_heads != 0) begin
+        fail_at_cycle($sformatf("static window at node %s: %0d heads left between %0d and %0d",
+                                torus.label(n), user_heads, open + 12, commit_cycle));
+      end
+      if (protocol == ProtocolThrottle &&
+          new_packets > burst + 2 + int'((commit_cycle - open) / rate)) begin
+        fail_at_cycle($sformatf("throttled window at node %s: %0d new packets in %0d cycles",
+                                torus.label(n), new_packets, commit_cycle - open));
+      end
+    end
+  endfunction
+
+  // link fault under load, and the injection rule of the window
+  task automatic test_link_fault(bit window_checks);
+    int unsigned node;
+    int unsigned port;
+    longint unsigned declared;
+    real worst;
+    // only the fa-sel run is a throughput measurement, the others keep a shorter window
+    if (protocol != ProtocolFaSel) manager_delay = 1000;
+    bring_up();
+    if (protocol == ProtocolThrottle) begin
+      foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
+    end
+    if (window_checks) agr_tb_net_monitor::record_departures = 1'b1;
+    start_traffic();
+    fork
+      measure_windows();
+    join_none
+    repeat (1000) @(posedge clock_if.clk);
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    declared = flood.declared_cycle;
+    wait_commits(2);
+    if (manager.commits < 2) return;
+    repeat (WindowCycles + 100) @(posedge clock_if.clk);
+    windows_running = 1'b0;
+    worst = worst_window(declared - WindowCycles, manager.commit_cycles[1] + WindowCycles);
+    $display("MEASURED throughput_worst_window_%s=%0.3f (offered %0d permille)", protocol.name(),
+             worst, rate_permille);
+    if (protocol == ProtocolFaSel && worst < 0.9) begin
+      fail_at_cycle($sformatf("accepted throughput fell to %0.3f of offered in a window", worst));
+    end
+    if (window_checks) check_window_injection(manager.commit_start[1]);
+    if (window_checks && protocol == ProtocolStatic && manager.kind_count[EventDrain] == 0) begin
+      fail_at_cycle("static window drained no packet");
+    end
+  endtask
+
+  // the reference paper's example, channel 00-10 fails, then 10-20
+  task automatic test_ternary_example();
+    int unsigned n00 = 0, n10 = 1, n20 = 2, n11 = 4, n02 = 6, n22 = 8;
+    longint unsigned declared;
+    int unsigned drained_11_20 = 0;
+    int unsigned drained_22_00 = 0;
+    int unsigned delivered_22_00 = 0;
+    if (torus_name != "3x3x1") $fatal(1, "the example needs the 3x3x1 torus");
+    manager_delay = 800;
+    bring_up();
+    rate_permille = 50;
+    foreach (traffic[n]) traffic[n].rate_permille = rate_permille;
+    start_traffic();
+    repeat (500) @(posedge clock_if.clk);
+    cut_link(n00, PortXPlus, 1'b1, declared);
+    wait_commits(2);
+
+    // packets for 20 back up while 20 stops sinking, and time out into escape at 11
+    host[n20].sink.ready_percent = 0;
+    host[n20].sink.max_stall = 1000000;
+    for (int i = 0; i < 40; i++) void'(host[n11].send(torus.coord(n20)));
+    fork
+      for (int i = 0; i < 40; i++) begin
+        void'(host[n22].send(torus.coord(n00)));
+        repeat (20) @(posedge clock_if.clk);
+      end
+    join_none
+    repeat (600) @(posedge clock_if.clk);
+    cut_link(n10, PortXPlus, 1'b1, declared);
+    repeat (300) @(posedge clock_if.clk);
+    host[n20].sink.ready_percent = 95;
+    host[n20].sink.max_stall = 4;
+    wait_commits(3);
+    repeat (500) @(posedge clock_if.clk);
+    stop_traffic();
+    wait_delivered();
+    manager.wait_idle();
+    manager.poll_once();
+
+    foreach (manager.events[i]) begin
+      agr_tb_net_event_t e = manager.events[i];
+      if (e.kind != EventDrain) continue;
+      if (e.header.src == torus.coord(n11) && e.header.dst == torus.coord(n20) && e.node_index == n10)
+        drained_11_20++;
+      if (e.header.src == torus.coord(n22) && e.header.dst == torus.coord(n00)) drained_22_00++;
+    end
+    $display("bench: %0d packets from 11 to 20 drained at 10, %0d from 22 to 00 drained",
+             drained_11_20, drained_22_00);
+    if (drained_11_20 == 0) fail_at_cycle("no packet from 11 to 20 was drained at node 10");
+    if (drained_22_00 != 0) fail_at_cycle("traffic from 22 to 00 was drained");
+    if (monitor[n22][PortYPlus].new_flits == 0 || monitor[n02][PortYPlus].new_flits == 0) begin
+      fail_at_cycle("nothing went from 22 through 02 to 00");
+    end
+  endtask
+
+  // second fault while the first window is open
+  task automatic test_second_fault();
+    int unsigned node;
+    int unsigned port;
+    manager_delay = 1000;
+    bring_up();
+    start_traffic();
+    repeat (1000) @(posedge clock_if.clk);
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    repeat (300) @(posedge clock_if.clk);
+    if (manager.commits != 1) fail_at_cycle("the first window closed before the second fault");
+    pick_link(node, port);
+    fault_and_flood(node, port);
+    wait_commits(3);
+    manager.wait_idle();
+    repeat (1000) @(posedge clock_if.clk);
+    if (manager.noticed_epoch != manager.active_epoch) begin
+      fail_at_cycle($sformatf("newest notice epoch %0d, committed %0d", manager.noticed_epoch,
+                              manager.active_epoch));
+    end
+    foreach (host[n]) begin
+      automatic int unsigned node_index = n;
+      logic [31:0] value;
+      host[node_index].apb.read(RegTableEpoch, value);
+      if (int'(value[7:0]) != manager.active_epoch) begin
+        fail_at_cycle($sformatf("node %s active epoch %0d, manager committed %0d",
+                                torus.label(node_index), value[7:0], manager.active_epoch));
+      end
+    end
+  endtask
+
+  function automatic bit touches(agr_tb_packet packet, int unsigned victim);
+    if (packet.dst == torus.coord(victim) || packet.src == torus.coord(victim)) return 1'b1;
+    if (agr_tb_net_monitor::head_trace.exists(packet.id)) begin
+      agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[packet.id];
+      foreach (steps[i]) if (torus.neighbor(steps[i].node, steps[i].port) == victim) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the watchdog stops following packets that the failed node may hold or never receive
+  task automatic unwatch_touched(int unsigned victim);
+    forever begin
+      foreach (agr_tb_traffic::sent[id]) begin
+        if (!scoreboard.is_finished(id) && touches(agr_tb_traffic::sent[id], victim))
+          watchdog.packet_finished(id);
+      end
+      repeat (200) @(posedge clock_if.clk);
+    end
+  endtask
+
+  // every link of one node goes down under load
+  task automatic test_node_fault();
+    int unsigned victim;
+    int unsigned excused = 0;
+    int unsigned waited = 0;
+    manager_delay = 1000;
+    bring_up();
+    victim = torus.count / 2 + 1;
+    foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
+    start_traffic();
+    repeat (1000) @(posedge clock_if.clk);
+
+    // fail the node while one of its worms is half way into a neighbour
+    while (waited < 3000) begin
+      int unsigned open = 0;
+      for (int p = 0; p < NumTorusPorts; p++)
+        if (monitor[victim][p] != null) open += monitor[victim][p].open_worms();
+      if (open != 0) break;
+      @(posedge clock_if.clk);
+      waited++;
+    end
+    failed[victim] = 1'b1;
+    manager.failed[victim] = 1'b1;
+    traffic[victim].enabled = 1'b0;
+    void'(host[victim].source.flush());
+    foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
+    @(posedge clock_if.clk);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!torus.port_used(p)) continue;
+      channel[victim][p].cut_cycle = current_cycle;
+      channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
+    end
+    $display("[%0d] bench: node %s fails", current_cycle, torus.label(victim));
+    fork
+      unwatch_touched(victim);
+    join_none
+    wait_commits(2);
+    repeat (1500) @(posedge clock_if.clk);
+    stop_traffic();
+    repeat (2000) @(posedge clock_if.clk);
+
+    // only packets for, from or through the failed node may be gone
+    foreach (agr_tb_traffic::sent[id]) begin
+      if (scoreboard.is_finished(id) || !touches(agr_tb_traffic::sent[id], victim)) continue;
+      scoreboard.excuse(agr_tb_traffic::sent[id], int'(torus.coord(victim)));
+      excused++;
+    end
+    $display("bench: %0d packets excused for the failed node", excused);
+    if (manager.kind_count[EventCut] == 0) fail_at_cycle("no worm was cut by the node fault");
+  endtask
+
+  // bit errors on every link
+  task automatic test_bit_errors();
+    int unsigned worst;
+    int unsigned injected = 0;
+    bring_up();
+    foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
+    start_traffic();
+    repeat (2500) @(posedge clock_if.clk);
+    foreach (channel[n, p]) begin
+      if (channel[n][p] == null) continue;
+      channel[n][p].set_error_rate(0);
+      injected += channel[n][p].errors_injected;
+    end
+    $display("bench: %0d words corrupted", injected);
+    if (injected == 0) fail_at_cycle("no bit error was injected");
+    stop_traffic();
+    wait_delivered();
+    repeat (200) @(posedge clock_if.clk);
+    zero_load("after_errors", worst);
+  endtask
+
+  // flood time over ten faults at different places
+  task automatic test_flood();
+    int unsigned node;
+    int unsigned port;
+    manager_delay = 500;
+    bring_up();
+    start_traffic();
+    repeat (800) @(posedge clock_if.clk);
+    for (int fault = 0; fault < 10; fault++) begin
+      pick_link(node, port);
+      fault_and_flood(node, port);
+      repeat (250) @(posedge clock_if.clk);
+    end
+    $display("MEASURED flood_time_worst=%0d cycles over %0d faults (target %0d)", flood.worst,
+             flood.faults_measured, 8 * torus.diameter());
+    if (flood.worst < 0 || flood.worst > int'(8 * torus.diameter()))
+      fail_at_cycle($sformatf("flood time %0d cycles", flood.worst));
+    manager.wait_idle();
+    wait_commits(2);
+    manager.wait_idle();
+    repeat (1000) @(posedge clock_if.clk);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string protocol_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
+    if ($value$plusargs("seed=%d", seed)) agr_tb_random::base_seed = seed;
+    else agr_tb_random::base_seed = $urandom;
+    void'($value$plusargs("torus=%s", torus_name));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("rate=%d", rate_permille));
+    void'($value$plusargs("timeout=%d", blocked_timeout));
+    if ($value$plusargs("protocol=%s", protocol_name)) begin
+      case (protocol_name)
+        "static": protocol = ProtocolStatic;
+        "udsel": protocol = ProtocolUdSel;
+        "throttle": protocol = ProtocolThrottle;
+        "fasel": protocol = ProtocolFaSel;
+        default: $fatal(1, "unknown protocol %s", protocol_name);
+      endcase
+    end
+    random = new("bench");
+    $display("agr_tb_net: test %s seed %0d torus %s", test_name, agr_tb_random::base_seed,
+             torus_name);
+    #1ps;
+
+    case (test_name)
+      "uniform": test_uniform();
+      "link_fault": test_link_fault(1'b0);
+      "ternary_example": test_ternary_example();
+      "second_fault": test_second_fault();
+      "node_fault": test_node_fault();
+      "bit_errors": test_bit_errors();
+      "protocol_window": test_link_fault(1'b1);
+      "flood": test_flood();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule
