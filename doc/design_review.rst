@@ -27,7 +27,7 @@ First review
      - high
      - The route of every head is stored beside it in the buffer and loaded
        when it reaches the front.
-     - ``agr_tb_single queued_routes`` and ``queued_channels`` (adaptive and escape channels). The control channel cannot queue until the reconfiguration controller exists.
+     - ``agr_tb_single queued_routes`` and ``queued_channels`` (adaptive and escape channels). Control flits no longer queue, because the controller takes them on arrival (``agr_tb_ctrl channel_zero``).
    * - A2
      - The node holds ejection back for 40 cycles with a 32-cycle time-out. A
        head routed to eject timed out and entered escape away from its own
@@ -75,7 +75,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows need the controller, which is not built.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows run in ``agr_tb_net second_fault``.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -190,6 +190,18 @@ below, numbered on from the second review.
      - Severity
      - Fix
      - Covered by
+   * - C1
+     - Fault F1 opens epoch e+1 and F2 opens e+2. During the commit sweep of
+       e+1, node Y (active e+1) announces a third fault on its link to Z (still
+       at e) as e+3, which a 2-bit comparison at Z reads as one behind. Z only
+       acknowledges it, never applies the far-end rule, and later discards
+       packets Y never accepted.
+     - high
+     - The controller, the table manager, the notices and the commit and epoch
+       registers count epochs with 8-bit numbers. Headers keep the low 2 bits.
+     - ``agr_tb_ctrl epoch_alias`` and ``make model`` (flood model scope
+       ``commit_sweep_two_bit`` reproduces the alias with 2-bit epochs and must
+       fail, the scopes with commits pass).
    * - C2
      - An adaptive head times out in the cycle of a commit. Its escape port
        must be read from the new bank, but back-to-back arriving heads hold the
@@ -208,9 +220,11 @@ below, numbered on from the second review.
      - high
      - Discarded packets pass output 7 without buffer space or credit, and the
        injection input never sends a packet to output 7 for draining.
-     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left)
-       and ``agr_tb_single parity`` (a discard on channel 1). The injection
-       side awaits the injection unit's reinjection arbiter.
+     - ``agr_drain_tb capacity`` (discarded packets pass with no credit left),
+       ``agr_tb_single parity`` (a discard on channel 1) and
+       ``inject_no_drain`` (the injection input keeps a packet that would be
+       drained). No test fills buffer and ring while the injection input holds
+       such a packet.
    * - C4
      - A spilled packet's write burst gets SLVERR and the packet was dropped,
        which breaks exactly-once delivery on an error the block can absorb.

@@ -9,9 +9,7 @@ manager towards node memory for the drain ring, an APB4 register port and one
 interrupt. It implements the Detour-UD scheme of "Performance Evaluation of
 Dynamic Network Reconfiguration using Detour-UD Routing" (sections 2 and 3).
 
-Internal structure is described in ``doc/architecture.rst``. Rules that are
-decided but not built in this release are kept in `Reconfiguration`_, which
-says which parts are built, and no other rule depends on them.
+Internal structure is described in ``doc/architecture.rst``.
 
 Ports
 -----
