@@ -413,7 +413,21 @@ module agr_tb_net #(
     agr_tb_net_event_t entry;
     while (manager.cuts.try_get(entry)) begin
       int unsigned far = torus.neighbor(entry.node_index, entry.port);
-      longint id = monitor[far][entry.port^1].cut_packet(entry.info & 7, entry.header);
+      longint id;
+      // a link's own entry logs a stored packet at recovery, looped back whole or discarded
+      if (entry.source < EventSrcInput) begin
+        if ((entry.info & 8) != 0) continue;
+        id = monitor[entry.node_index][entry.port].cut_packet(entry.info & 7, entry.header);
+        if (id < 0) begin
+          fail_at_cycle($sformatf(
+                        "recovery discard at node %s port %0d channel %0d, header %016h, matches no packet sent on the link",
+                        torus.label(entry.node_index), entry.port, entry.info & 7, entry.header));
+        end else begin
+          void'(agr_model_sb_cut_packet(id, int'(torus.coord(entry.node_index)), int'(entry.port)));
+        end
+        continue;
+      end
+      id = monitor[far][entry.port^1].cut_packet(entry.info & 7, entry.header);
       if (id < 0) begin
         fail_at_cycle($sformatf(
                       "cut at node %s port %0d channel %0d, header %016h, matches no packet sent on the link",
