@@ -71,14 +71,22 @@ module agr_reconfig_record
   // the first free entries, taken from the registered state so the chain starts at the clock
   logic [NumAlloc-1:0][Depth-1:0] free_slot;
   logic [NumAlloc-1:0] free_slot_valid;
+  logic [CountWidth-1:0] free_count_q, free_count_d;
 
   always_comb begin
     logic [Depth-1:0] remaining;
     remaining = ~valid_q;
     for (int k = 0; k < NumAlloc; k++) begin
       free_slot[k] = remaining & (~remaining + 1'b1);
-      free_slot_valid[k] = |remaining;
       remaining &= ~free_slot[k];
+    end
+  end
+
+  // Whether a new entry is granted depends only on the registered count of free entries, so
+  // the grant and the send path behind it do not wait for the slot search above.
+  always_comb begin
+    for (int r = 0; r < NumAlloc; r++) begin
+      free_slot_valid[r] = free_count_q > CountWidth'(r);
     end
   end
 
@@ -198,17 +206,30 @@ module agr_reconfig_record
     end
   end
 
+  // free count, retired entries back and granted ones out
+  always_comb begin
+    free_count_d = free_count_q;
+    for (int i = 0; i < Depth; i++) begin
+      free_count_d += CountWidth'(retire[i]);
+    end
+    for (int k = 0; k < NumAlloc; k++) begin
+      free_count_d -= CountWidth'(alloc_ok_o[k]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       queued_q <= '0;
       expected_q <= '0;
       older_q <= '0;
+      free_count_q <= CountWidth'(Depth);
     end else begin
       valid_q <= valid_d;
       queued_q <= queued_d;
       expected_q <= expected_d;
       older_q <= older_d;
+      free_count_q <= free_count_d;
     end
   end
 
@@ -243,6 +264,9 @@ module agr_reconfig_record
 
   assert property ($onehot0(pick))
   else $error("agr_reconfig_record: two entries selected as oldest");
+
+  assert property (free_count_q == CountWidth'(Depth) - used_o)
+  else $error("agr_reconfig_record: free count differs from the free entries");
 
   assert property (take_i |-> select_valid_o)
   else $error("agr_reconfig_record: take without a selected entry");
