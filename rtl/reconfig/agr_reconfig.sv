@@ -578,17 +578,22 @@ module agr_reconfig
   // the log's holding register for this source must be free, or the event would be lost there
   assign queue_pop = queue_count_q != '0 && event_ready_i;
 
+  // Slots are counted over the staged candidates alone. The pop, which comes late from the
+  // log, then only sets how many of them are stored, so the count stays off its path.
   always_comb begin
     logic [SlotWidth-1:0] space;
-    space  = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
-    pushed = '0;
-    lost   = '0;
+    logic [SlotWidth-1:0] staged;
+    staged = '0;
     for (int c = 0; c < NumCandidates; c++) begin
-      slot[c]   = pushed;
-      stored[c] = staged_valid_q[c] && pushed < space;
-      pushed += SlotWidth'(stored[c]);
-      lost += SlotWidth'(staged_valid_q[c] && !stored[c]);
+      slot[c] = staged;
+      staged += SlotWidth'(staged_valid_q[c]);
     end
+    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
+    for (int c = 0; c < NumCandidates; c++) begin
+      stored[c] = staged_valid_q[c] && slot[c] < space;
+    end
+    pushed = staged < space ? staged : space;
+    lost   = staged - pushed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
