@@ -249,6 +249,7 @@ module agr_reconfig
     logic fixed;
     agr_epoch_t fixed_epoch;
     logic [PortWidth-1:0] port;
+    agr_epoch_t lead;
     fault = FaultSoftware;
     fixed = 1'b0;
     fixed_epoch = '0;
@@ -262,10 +263,13 @@ module agr_reconfig
       end
     end
     // the epoch comes from the registered pending epoch, which keeps the record lookup of the
-    // declared key off the path through this cycle's arrivals
-    declare_merge = !fixed && pending - active >= EpochNumWidth'(2);
+    // declared key off the path through this cycle's arrivals; it is worked out from
+    // pending_q - active directly rather than through the pending mux, to shorten that lookup
+    lead = pending_q - active;
+    declare_merge = !fixed && !lead[EpochNumWidth-1] && lead >= EpochNumWidth'(2);
     declare_notice.epoch = fixed ? fixed_epoch :
-        declare_merge ? pending : pending + EpochNumWidth'(1);
+        declare_merge ? pending_q :
+        window_open ? pending_q + EpochNumWidth'(1) : active + EpochNumWidth'(1);
     declare_notice.origin = cfg_i.node;
     declare_notice.origin_port = port;
     declare_notice.fault = fault;

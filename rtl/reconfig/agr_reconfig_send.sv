@@ -135,7 +135,10 @@ module agr_reconfig_send
   // request register, stage 2
   logic req_valid_q;
   logic req_notice_q;
-  agr_control_flit_t req_flit_q;
+  agr_control_flit_t req_flit;
+  agr_control_flit_t base_flit_q;
+  notice_t [NumNew-1:0] new_notice_q;
+  logic [NumNew-1:0] new_pick_q;
   logic [NumTorusPorts-1:0] req_ports_q;
   logic [NumTorusPorts-1:0] req_ports;
   logic req_done;
@@ -186,22 +189,36 @@ module agr_reconfig_send
     end
   end
 
+  // new notices are kept whole and chosen after the register, which keeps the record
+  // lookup behind new_pick off the path into the flit data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_pick_q <= '0;
+    end else if (load) begin
+      new_pick_q <= choose_new ? new_pick : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load) begin
-      if (choose_record) begin
-        req_flit_q <= control_flit(record_notice_i, ControlNotice);
-      end else if (choose_new) begin
-        for (int k = 0; k < NumNew; k++) begin
-          if (new_pick[k]) begin
-            req_flit_q <= control_flit(new_notice_i[k], ControlNotice);
-          end
-        end
+      new_notice_q <= new_notice_i;
+      if (record_valid_i) begin
+        base_flit_q <= control_flit(record_notice_i, ControlNotice);
       end else begin
         for (int p = 0; p < NumTorusPorts; p++) begin
           if (ack_pick[p]) begin
-            req_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
+            base_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    req_flit = base_flit_q;
+    for (int k = 0; k < NumNew; k++) begin
+      if (new_pick_q[k]) begin
+        req_flit = control_flit(new_notice_q[k], ControlNotice);
       end
     end
   end
@@ -230,7 +247,7 @@ module agr_reconfig_send
 
   always_ff @(posedge clk_i) begin
     if (grant_i.valid) begin
-      xbar_flit_q <= req_flit_q;
+      xbar_flit_q <= req_flit;
     end
   end
 
@@ -281,7 +298,7 @@ module agr_reconfig_send
   assert property (grant_i.valid |-> alloc_req_o.valid)
   else $error("agr_reconfig_send: grant without a request");
 
-  assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit_q))
+  assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit))
   else $error("agr_reconfig_send: request changed before its grant");
 
   assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
@@ -299,6 +316,9 @@ module agr_reconfig_send
 
   assert property ($onehot0(new_pick))
   else $error("agr_reconfig_send: two new notices picked");
+
+  assert property ($onehot0(new_pick_q))
+  else $error("agr_reconfig_send: two new notices held");
 `endif
 
 endmodule
