@@ -4,91 +4,128 @@ agadir-rtr is the router and network interface of one node of a 3D-torus
 fabric: six 256-bit torus ports with five virtual channels each, an
 AXI4-Stream host interface, a 256-bit AXI4 manager for the drain ring and an
 APB4 register block, on one 400 MHz clock in ASAP7. It routes fully
-adaptively, recovers from deadlock over an up*/down* escape channel and is
-built to reconfigure around link and node faults without stopping traffic.
+adaptively, recovers from deadlock over an up*/down* escape channel and
+reconfigures around link and node faults without stopping traffic, with the
+reconfiguration protocol (static, ud-sel, ud-sel/throttle or ud-sel/fa-sel)
+chosen at run time.
 
 ```
             PHY X+ X- Y+ Y- Z+ Z-                            APB4   irq
                   |  (x6)                                      |      |
         +---------v---------+                           +------v------+
         | link layer        |  CRC-32, go-back-N replay, | CSR block   |
-        | retry store       |  credits, training         | event log   |
-        +---------+---------+                           +------+------+
+        | retry store       |  credits, loop-back        | event log   |
+        +---------+---------+  recovery                 +------+------+
                   |                                            | config, tables
         +---------v---------+   +---------------+       +------v------+
         | input unit        |-->| route compute |<------| table       |
         | 48-flit VC buffer |   +---------------+       | manager     |
-        +---------+---------+                           +-------------+
-                  |
-        +---------v--------------------------------------------------+
+        | blocked timers    |                           +------^------+
+        +----+----------+---+                                  | epochs
+             |          | control flits  +-----------------+   |
+             |          +--------------->| reconfiguration |---+
+             |                           | controller      |  window, link
+             |                           +--------+--------+  declarations
+             |                                    | notices, acks (input 7)
+        +----v------------------------------------v------------------+
         | VC and switch allocators, 8x8 crossbar, output units       |
         +----+-------------------------+-------------------+---------+
              | torus outputs (x6)      | port 6            | port 7
              v                         v                   v
-        link layer, PHY          ejection unit        drain (discard
-                                 AXI4-Stream out      in this release)
-  AXI4-Stream in --> injection unit (packetizer, own table copy) --> port 6 input
+        link layer, PHY          ejection unit        drain unit, 96 KB
+                                 AXI4-Stream out      buffer, AXI4 ring spill
+                                                           |
+  AXI4-Stream in --> injection unit (packetizer, throttle, |
+                     reinjection arbiter, own table copy) <+ drained packets
+                     --> port 6 input
 ```
 
-## Features in this release
+## Features
 
 - Link layer per torus port: PHY word framing, per-flit CRC-32, sequence
-  numbers, 128-entry retry store with go-back-N replay on request or
-  acknowledgment time-out, cumulative credit counters, heartbeat, link-down
-  detection and software retrain.
+  numbers, 128-entry retry store with go-back-N replay, cumulative credit
+  counters, heartbeat, link-down detection and software retrain. After a
+  fault the retry store frees what the far end accepted and loops every other
+  stored packet back whole into the port's own input, or discards the packets
+  already sent when the far end's notice does not come (node fault).
 - Input unit: 48-flit buffer shared by five channels (2 reserved each),
   linked-list queues, lookahead table read, per-head route store, wormhole
-  state, poisoned tails for worms cut by a link failure.
+  state, poisoned tails for worms cut by a link failure, and a blocked timer
+  per adaptive channel.
 - Route compute: minimal and bounded non-minimal adaptive candidates with
-  dateline wraparound, live-port masking, misroute limit, escape port and
-  drain, restamp and discard rules by table epoch.
+  dateline wraparound, live-port masking, misroute limit, escape port, table
+  parity check and the drain, restamp and discard rules by table epoch.
+- Deadlock detector: a timed-out adaptive head enters the escape channel on
+  the active table's up*/down* port within 4 cycles, and inside a window the
+  latched protocol decides (drain, wait for commit, or drain every older
+  packet in static mode).
+- Reconfiguration controller: fault declaration by link or software, fault
+  notices flooded and acknowledged hop by hop with deduplication by epoch and
+  origin, the far-end rule (one epoch per link fault), resend on time-out,
+  8-bit epoch numbers, window state and the WINDOW register.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
-  over APB, hardware drain flags, epoch sequencing and an atomic commit;
-  escape heads waiting at a commit are routed again under the new table.
+  over APB, hardware drain flags and an atomic commit.
 - Speculative separable VC and switch allocation in one stage with the
-  specified priority classes, adaptive port choice by downstream credits,
-  an 8x8 crossbar, and the send rule with shared and reserved buffer space.
-- Injection packetizer with range check and epoch stamp, ejection with
-  whole-packet poison discard.
+  specified priority classes, adaptive port choice by downstream credits and
+  an 8x8 crossbar that multicasts control flits.
+- Injection: packetizer with range check and epoch stamp, blocked timer and
+  escape entry of its own, token-bucket throttle and static-mode stop inside a
+  window, and a reinjection arbiter that alternates new and drained packets
+  after commit.
+- Drain unit: 96 KB buffer in two interleaved banks, spill of whole packets to
+  a ring in node memory over AXI4 with error handling, and the reinjection
+  feed. Ejection discards poisoned packets whole.
 - APB4 register block with the C header `sw/include/agr_regs.h`, event log,
   counters and interrupt.
 
 The port-level specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, the review of the plan is in `doc/design_review.rst`,
-and the benches, models and mutants are described in `doc/verification.rst`.
+and the benches, models, proofs, coverage and mutants are described in
+`doc/verification.rst`.
 
 ## Building and testing
 
 ```
-make lint     # Verilator -Wall and slang on the router build
-make elab     # synthesis lint: no latch, loop, undriven or multiply driven net
-make test     # C model self-test, then every line of dv/tests/cases/regression.list
-make model    # rumur models of the link replay and the flood (outside CI)
-make synth    # full-size synthesis at the ASAP7 slow corner
+make lint      # Verilator -Wall and slang on the router build
+make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
+make test      # C model self-test, then every line of dv/tests/cases/regression.list
+make mutants   # one-line faults of dv/mutants/mutants.tsv, each on a copy of the tree
+make coverage  # line and branch coverage in Verilator, with the cover points
+make formal    # SymbiYosys proofs of dv/formal
+make model     # rumur models of the link replay and the flood (outside CI)
+make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 ```
 
 CI runs `.ci/run`, which installs its packages and runs `make lint`,
-`make elab`, `make test` and `make mutants` (one-line faults from
-`dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against
-the test that must catch it). The tools that run each step, and their
-versions, are listed in `tools/README.rst`.
+`make elab`, `make test`, `make mutants`, `make coverage` and `make formal`.
+The tools that run each step, and their versions, are listed in
+`tools/README.rst`.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_pair latency) |
+| Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_net uniform on 4x4x2 and 3x3x1) |
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
-| Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors) |
-| Clock at the ASAP7 slow corner | 400 MHz | met, worst slack +90 ps, 263,857 cells | `make synth` |
+| Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors, agr_tb_net bit_errors) |
+| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each, 3 with the commit on the expiry cycle | `make test` (agr_tb_single escape_entry, swap_on_timeout) |
+| Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood, which fails as a known issue after the figure is taken) |
+| Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward) |
+| Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
+| Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
+| Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
+| Clock at the ASAP7 slow corner | 400 MHz, no negative slack | missed: worst slack -100.7 ps, total -4.74 ns, 408,347 cells. The synthesis tool's layout estimate meets the clock with 73 ps to spare | `make synth` |
+| Line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
+| Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
 
-The slack is from synthesis with estimated wires and ideal clocks. Across
-synthesis runs during timing closure it moved between -108 ps and +105 ps with
-small RTL changes, even with changes away from the worst path (from the link
-transmitter's ready through allocation into the input unit's channel state),
-so the margin is thin. Layout (`make pnr`) has not been run.
-The escape-entry, flood-time and throughput targets need units that are not
-built yet and have not been measured.
+The synthesis slacks are by ideal clocks and fan-out wires before repair. The
+failing paths run from the controller's record (the free-entry search, and the
+lookup of an arriving notice, into the record's expected and queued bits) and
+from the link retry store's scan into its freed count. Two rounds of RTL
+changes in the controller took the worst slack from -283 ps to -101 ps. The
+next step, a balanced search for the free record entries and the allocation
+taken off the data input of the record bits, is not built. Layout (`make pnr`), equivalence checking and
+gate-level simulation have not been run.
 
 ## Known issues
 
@@ -97,44 +134,24 @@ Tests that fail against this release stay in the regression list marked
 
 | Test | Reason |
 |---|---|
-| `agr_tb_pair reset_traffic 1`, `reset_traffic 2` | After a neighbour's reset under traffic, the retry store still holds flits the reset node lost. Training waits for an empty store, which only loop-back recovery (not built) can empty, so the link never comes back. |
-| `agr_tb_pair retrain 1` | The same for a software retrain of a link that carries traffic. |
-| `agr_tb_pair link_cut 1 +busy +recovery` | Expects intact delivery across a cut under load, which needs loop-back recovery. |
+| `agr_tb_pair retrain 1` | Every packet is delivered, but the far end goes down by the specification's rule when this end retrains, and the test never retrains the far end within its limit. The test or the rule must change. |
+| `agr_tb_net flood 1` | The flood figure is taken, then the watchdog finds a packet (121 to 110) older than its 3,500-cycle bound after ten faults in 2,800 cycles. Not yet diagnosed whether the bound is too tight for ten chained windows or a packet is held. |
+| `agr_tb_net_ternary protocol_window 1 +protocol=static` | One head leaves node 12 during its static window, where the bench expects none. Not yet diagnosed, including whether the bench's window edges (first notice to commit) are too wide. |
+| `agr_tb_net_ternary ternary_example 1` | The bench's scenario does not put a packet from 11 to 20 on the escape channel at node 10 when channel 10-20 fails, so the drain it checks for never happens. The other checks of the use case pass. |
 
-Not built in this release, with their top-level ports held inactive:
+Other weaknesses found by tests, review and the benches:
 
-| Unit or feature | Effect |
-|---|---|
-| Deadlock detector (blocked timers, escape entry, fa-sel drainage) | No packet enters the escape channel by itself. An adaptive head whose every candidate port is down waits until a link returns. |
-| Reconfiguration controller (fault notices, flood and acknowledgment, windows, protocol modes, commit sequencing) | Control flits are consumed at the input. Software declares faults and commits tables itself. |
-| Loop-back recovery of the retry store after a link fault | Packets caught in a cut link are lost, their fragments are discarded as poisoned and logged. |
-| Drain buffer, ring spill and reinjection | Drained and discarded packets leave through output 7 and are dropped there, counted and logged. `ring_req_o` is idle. |
-| Token-bucket throttle | The throttle register has no effect. |
-| Coverage, formal and layout targets (`make coverage`, `make formal`, `make pnr`) | Not set up. The tests build in Verilator, but line and branch coverage has not been measured. |
-
-Other weaknesses found by tests and review:
-
-- After a commit, an escape head waiting to be routed again reads its table
-  entry only in cycles without a new head on the same input, so back-to-back
-  single-flit packets on that input can delay it without bound.
-- Table entry parity is written and read back but not checked on routing reads.
-- A held packet is sent without downstream credit on any port that is not
-  live. A port also stops being live when software sets its dimension's size
-  to one while the link is up, and flits sent then can overrun the neighbour's
-  buffer.
-- `rtl/input/agr_input_unit.sv` still holds about 700 lines of logic, over
-  the team's limit of about 600 for one module. A deeper split that moved the
-  grant handling and header rewrite out cost 12 ps of slack at the slow corner
-  and waits for a fix of the grant path.
-- The event log takes one entry per cycle round robin over its sources, so
-  entries of different sources are not in arrival order. The time stamp in
-  `EVENT_DATA3` orders them.
-- The testbench matches poisoned fragments to logged cuts by source and
-  destination only.
-- The escape-channel turn between escape heads and new escape entries is
-  tested at the top level only through escape heads, because no escape entry
-  is made until the deadlock detector exists.
-- The control channel's queueing of several packets, and the crossbar's
-  multicast of one control flit to several ports, are untested at the top
-  level, because no control flit is kept until the reconfiguration controller
-  exists.
+- Synthesis misses the 400 MHz clock by 101 ps on the controller's record and the retry store's freed count (see the measured results).
+- A software `FAULT_DECLARE` puts the origin's notice on the transmit interface 6 cycles after the register write, against the 4 cycles the design has after a link goes down, because the write passes the register block and the record first. The flood figure above counts from loss of signal.
+- A chosen control flit waits until every port it names has channel-0 credit, so a port whose far end stops returning credit holds other control traffic until that link is declared down.
+- A port's queue of owed acknowledgments holds 4. When it is full an acknowledgment is dropped, and the sender resends the notice after `RESEND_TIMEOUT`.
+- The manager must commit an epoch only after the flood of its notices and the far-end declarations they cause are over (found by the flood model). The manager model of the network bench follows this rule, and the router does not check it.
+- After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
+- While a drain-unit event waits for the log, a second event of the same kind replaces it. The log entry is lost without counting in `EVENT_LOST`, and the counters still count both.
+- The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
+- No test fills the drain buffer and the ring while the injection input holds a packet that would be drained, and a commit on the exact time-out cycle at the injection input is covered only by an assertion.
+- `agr_tb_pair reset_traffic 2` passes in the simulator and fails under Verilator (the model reports interleaved flits after node 0's reset). Coverage runs start every register at zero, unlike `make test`.
+- The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
+- The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
+- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB, and the whole of `.ci/run` takes longer than half an hour on this machine.
