@@ -58,7 +58,6 @@ module agr_router
   end
 
   // between the reconfiguration controller, the links, the inputs, injection and drain
-  // verilator lint_off UNUSEDSIGNAL
   agr_window_t window;
   logic [NumTorusPorts-1:0] link_declare;
   logic [NumTorusPorts-1:0] far_notice;
@@ -66,7 +65,6 @@ module agr_router
   logic reinject_valid;
   agr_flit_t reinject_flit;
   logic reinject_ready;
-  // verilator lint_on UNUSEDSIGNAL
 
   // tables
   agr_table_read_t [NumTableCopies-1:0] table_read;
