@@ -39,7 +39,7 @@ mutants:
 
 # line and branch coverage of the regression benches in verilator, per unit
 coverage:
-	COVERAGE_DIR=$(BUILD)/coverage dv/coverage/run.sh dv/tests/cases/regression.list
+	COVERAGE_DIR=$(BUILD)/coverage COVERAGE_ENFORCE=--enforce dv/coverage/run.sh dv/tests/cases/regression.list
 
 # symbiyosys proofs, one per file of dv/formal
 formal:

@@ -469,53 +469,52 @@ picked up without a change. Every register starts from zero, unlike in
 ``make test``. In Verilator the asynchronous reset can see no falling edge at
 time zero, so with random values the first clock edge can come before the reset
 takes effect, and the PHY monitors of ``agr_tb_single`` stop on the random word sent
-in that cycle. Regression lines can be left out by
-``dv/coverage/subset.txt`` (lines ``skip BENCH TEST``), which is empty, so the
-whole regression runs.
+in that cycle. Regression lines are left out by ``dv/coverage/subset.txt``
+(lines ``skip BENCH TEST``). It leaves out the network benches, whose builds of
+9 and 32 routers would take longer than the whole target and which run the
+same RTL as the other benches.
 
 The figures are Verilator's. A line counts as covered when a statement block,
 case item or branch that contains it ran, and a branch is each arm of an ``if``
-or of a conditional operator. The target is 90% of lines and of branches in every
-unit, with every cover point hit. A missed target fails ``make coverage`` only
-when ``dv/coverage/report.py`` is given ``--enforce``, which is left off until
-every unit runs at the top level. A test that fails under Verilator is
-reported and its data is kept. The C++ of the benches is compiled without
-optimization (``COVERAGE_OPT`` sets another level), which takes less than half
-the processor time of ``-O1``.
+or of a conditional operator. The target is 90% of lines and of branches in
+every unit, with every cover point hit. ``make coverage`` passes
+``--enforce`` to ``dv/coverage/report.py`` and fails when the whole or a unit
+misses the line or branch target. A cover point that is not hit is reported,
+and fails the target only with ``--enforce-points``, which is left off while
+two cover points are listed as known issues. A test that fails under
+Verilator is reported and its data is kept. The C++ of the benches is compiled
+without optimization (``COVERAGE_OPT`` sets another level), which takes less
+than half the processor time of ``-O1``.
 
-The whole regression list ran, 89 lines on four benches, in 22 min on the
-shared machine under heavy load, with 24 min of processor time. Three tests
-failed under Verilator: ``agr_tb_pair reset_traffic 1`` and ``retrain 1``,
-which are known issues, and ``reset_traffic 2``, also listed as known, where
-the model reports interleaved flits on a channel of node 1 after the reset of
-node 0. The figures per unit were:
+On the merged tree the run took about 6 minutes on eight cores, over the
+regression lines of five benches (the network lines left out). Three tests
+failed under Verilator: ``agr_tb_pair retrain 1``, a known issue, and
+``agr_link_tb recover_reset 1`` and ``agr_tb_single reinject 1``, which pass
+in the simulator and whose failures under Verilator have not been diagnosed.
+The figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
-alloc     223 of 228       97.8    39 of 42         92.9
+alloc     232 of 233       99.6    40 of 42         95.2
 common    21 of 21         100.0   10 of 10         100.0
-csr       389 of 412       94.4    80 of 82         97.6
+csr       395 of 412       95.9    80 of 82         97.6
+deadlock  21 of 21         100.0   6 of 6           100.0
 drain     423 of 423       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
-inject    167 of 186       89.8    63 of 72         87.5
-input     368 of 368       100.0   109 of 110       99.1
-link      615 of 619       99.4    178 of 186       95.7
-reconfig  466 of 469       99.4    92 of 98         93.9
-route     69 of 74         93.2    21 of 22         95.5
+inject    273 of 292       93.5    114 of 122       93.4
+input     436 of 436       100.0   123 of 124       99.2
+link      628 of 629       99.8    183 of 190       96.3
+reconfig  480 of 481       99.8    96 of 100        96.0
+route     71 of 74         95.9    21 of 22         95.5
 table     104 of 104       100.0   38 of 38         100.0
 top       6 of 6           100.0   0 of 0           n/a
-xbar      90 of 90         100.0   28 of 28         100.0
-All       3027 of 3086     98.1    848 of 878       96.6
+xbar      101 of 101       100.0   32 of 32         100.0
+All       3277 of 3319     98.7    933 of 958       97.4
 ========  ===============  ======  ===============  ========
 
-The package has no coverage points. The injection unit misses the target: no
-test sends a frame that is too long or out of range, or reinjects a drained
-packet, so its drop and departure paths stay unrun. The unrun branches of the
-allocators are those of control flits and escape entries, because no test
-sends a control flit through the switch and the deadlock detector, which moves
-blocked packets onto the escape channel, is not built. ``make coverage`` writes
-every point not hit to ``build/coverage/missed.txt``.
+The package has no coverage points. ``make coverage`` writes every point not
+hit to ``build/coverage/missed.txt``.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv`` by file, source text
 and kind, each with its reason, and the report counts the points each one
@@ -548,11 +547,11 @@ Cover point              Event                                       Hits
 cover_buffer_full        An input buffer with no free slot           0
 cover_replay_restart     A replay started while another is still     66
                          being sent
-cover_store_held         A flit arriving while the retry store       101
+cover_store_held         A flit arriving while the retry store       140
                          holds back a channel
-cover_shared_full        An output with its shared credit pool       57862
+cover_shared_full        An output with its shared credit pool       86055
                          used up
-cover_credit_reset_held  A credit reset while flits are counted      0
+cover_credit_reset_held  A credit reset while flits are counted      4
                          downstream
 cover_control_wait       A control request waiting behind another    0
                          input

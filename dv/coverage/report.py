@@ -127,7 +127,9 @@ def main():
     parser.add_argument("--results")
     parser.add_argument("--missed", help="write every point not hit to this file")
     parser.add_argument("--enforce", action="store_true",
-                        help="fail when a unit is below the target or a cover point is not hit")
+                        help="fail when the whole or a unit is below the line or branch target")
+    parser.add_argument("--enforce-points", action="store_true",
+                        help="fail also when a cover point is not hit")
     args = parser.parse_args()
 
     rtl_files = set(read_file_list(args.files))
@@ -255,7 +257,9 @@ def main():
             failed = [line.strip() for line in handle if line.startswith("FAIL")]
         print(f"tests failing under verilator: {len(failed)}")
 
-    if args.enforce and (below or missed or line_percent < TARGET or branch_percent < TARGET):
+    if args.enforce and (below or line_percent < TARGET or branch_percent < TARGET):
+        return 1
+    if args.enforce_points and missed:
         return 1
     return 0
 

@@ -95,5 +95,6 @@ fi
 verilator_coverage --write "$out/merged.dat" "${dats[@]}" || exit 1
 python3 dv/coverage/report.py --data "$out/merged.dat" --files rtl/agr_router.f \
   --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
-  --skipped "$out/skipped.txt" --results "$out/results.txt" --missed "$out/missed.txt" || status=1
+  --skipped "$out/skipped.txt" --results "$out/results.txt" --missed "$out/missed.txt" \
+  ${COVERAGE_ENFORCE:-} || status=1
 exit $status

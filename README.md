@@ -115,7 +115,8 @@ The tools that run each step, and their versions, are listed in
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner | 400 MHz, no negative slack | missed: worst slack -100.7 ps, total -4.74 ns, 408,347 cells. The synthesis tool's layout estimate meets the clock with 73 ps to spare | `make synth` |
-| Line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
+| Line and branch coverage, every unit | 90% | 98.7% of lines and 97.4% of branches, every unit at 93.4% or more | `make coverage` |
+| Cover points of the test plan | every point hit | 4 of 6 | `make coverage` |
 | Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
 
 The synthesis slacks are by ideal clocks and fan-out wires before repair. The
@@ -150,7 +151,8 @@ Other weaknesses found by tests, review and the benches:
 - While a drain-unit event waits for the log, a second event of the same kind replaces it. The log entry is lost without counting in `EVENT_LOST`, and the counters still count both.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
 - No test fills the drain buffer and the ring while the injection input holds a packet that would be drained, and a commit on the exact time-out cycle at the injection input is covered only by an assertion.
-- `agr_tb_pair reset_traffic 2` passes in the simulator and fails under Verilator (the model reports interleaved flits after node 0's reset). Coverage runs start every register at zero, unlike `make test`.
+- `agr_link_tb recover_reset 1` and `agr_tb_single reinject 1` pass in the simulator and fail under Verilator in the coverage run, not yet diagnosed. Coverage runs start every register at zero, unlike `make test`.
+- Two cover points of the test plan are never hit: an input buffer with no free slot, and a control request waiting behind another input. `make coverage` reports them and does not fail on them.
 - The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
 - The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized.
