@@ -60,7 +60,7 @@ First review
        end's notice carries its last accepted sequence number, and every packet
        the far end did not fully accept is looped back and routed again. On a
        node fault only packets whose head was never sent are looped back.
-     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once.
+     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once, and ``agr_tb_net link_fault`` does so on the 4x4x2 torus in every protocol.
    * - A6
      - Retrain after a cut reset the credits while the far input still held 30
        flits, and 22 flits overwrote others. The same after a router reset.
@@ -92,7 +92,7 @@ First review
      - The controller takes control flits from stage 1, only first-seen notices
        are forwarded, and they win every output. Output 7 carries the drain
        channel.
-     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). The flood time on the 4x4x2 torus has not been measured.
+     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). ``agr_tb_net flood`` measures the flood time on the 4x4x2 torus (worst 32 cycles over ten faults).
    * - A10
      - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
        the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
