@@ -156,4 +156,4 @@ Other weaknesses found by tests, review and the benches:
 - The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
 - The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB, and the whole of `.ci/run` takes longer than half an hour on this machine.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB. The whole of `.ci/run` took 17 minutes on eight cores in a clean clone, and was not timed on two cores.
