@@ -486,7 +486,8 @@ Verilator is reported and its data is kept. The C++ of the benches is compiled
 without optimization (``COVERAGE_OPT`` sets another level), which takes less
 than half the processor time of ``-O1``.
 
-On the merged tree the run took about 6 minutes on eight cores, over the
+On the merged tree, in the CI run of a clean clone, the run took about 6 minutes
+on eight cores, over the
 regression lines of five benches (the network lines left out). Three tests
 failed under Verilator: ``agr_tb_pair retrain 1``, a known issue, and
 ``agr_link_tb recover_reset 1`` and ``agr_tb_single reinject 1``, which pass
@@ -505,12 +506,12 @@ eject     86 of 86         100.0   28 of 28         100.0
 inject    273 of 292       93.5    114 of 122       93.4
 input     436 of 436       100.0   123 of 124       99.2
 link      628 of 629       99.8    183 of 190       96.3
-reconfig  480 of 481       99.8    96 of 100        96.0
+reconfig  490 of 491       99.8    103 of 108       95.4
 route     71 of 74         95.9    21 of 22         95.5
 table     104 of 104       100.0   38 of 38         100.0
 top       6 of 6           100.0   0 of 0           n/a
 xbar      101 of 101       100.0   32 of 32         100.0
-All       3277 of 3319     98.7    933 of 958       97.4
+All       3287 of 3329     98.7    940 of 966       97.3
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not

@@ -115,7 +115,7 @@ The tools that run each step, and their versions, are listed in
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner | 400 MHz, no negative slack | missed: worst slack -100.7 ps, total -4.74 ns, 408,347 cells. The synthesis tool's layout estimate meets the clock with 73 ps to spare | `make synth` |
-| Line and branch coverage, every unit | 90% | 98.7% of lines and 97.4% of branches, every unit at 93.4% or more | `make coverage` |
+| Line and branch coverage, every unit | 90% | 98.7% of lines and 97.3% of branches, every unit at 93.4% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 4 of 6 | `make coverage` |
 | Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
 
