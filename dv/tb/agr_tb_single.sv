@@ -1936,7 +1936,6 @@ module agr_tb_single;
     agr_tb_event_t events[$];
     int unsigned received;
     int unsigned full;
-    bit accepted;
     host.apb.write(RegResendTimeout, 32'd0);
     cycles(100);
     host.read_events(events);
@@ -1968,11 +1967,7 @@ module agr_tb_single;
       fail($sformatf("%0d notices recorded and %0d refused", received, full));
 
     // after the commit a notice of the next epoch finds room
-    void'(agr_model_build(int'(active_epoch + 1)));
-    host.tables.load(active_epoch + 1);
-    host.tables.commit(active_epoch + 1, accepted);
-    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
-    active_epoch++;
+    commit_next_table(active_epoch + 1);
     host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
     void'(push_notice(InPort, 0, active_epoch + 1));
     cycles(100);
@@ -2014,13 +2009,8 @@ module agr_tb_single;
   endtask
 
   task automatic close_window();
-    bit accepted;
     logic [31:0] window;
-    void'(agr_model_build(active_epoch + 1));
-    host.tables.load(active_epoch + 1);
-    host.tables.commit(active_epoch + 1, accepted);
-    if (!accepted) $fatal(1, "commit of epoch %0d refused", active_epoch + 1);
-    active_epoch++;
+    commit_next_table(active_epoch + 1);
     host.apb.read(RegWindow, window);
     if (window[0]) fail($sformatf("window still open after the commit, WINDOW 0x%08h", window));
   endtask
