@@ -51,8 +51,8 @@ grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "
 # a network bench of 9 or 32 routers needs up to 5 GB, so only a few of them run at once
 net_jobs=${NET_JOBS:-3}
 [ "$net_jobs" -lt "$jobs" ] || net_jobs=$jobs
-grep -v '^agr_tb_net' "$out/lines.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
-grep '^agr_tb_net' "$out/lines.txt" | xargs -P "$net_jobs" -L 1 bash -c 'run_one "$@"' _
+grep -v '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+grep '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$net_jobs" -L 1 bash -c 'run_one "$@"' _
 
 passed=0
 failed=0
