@@ -683,16 +683,38 @@ module agr_tb_pair;
     drain_traffic();
   endtask
 
-  // link A is retrained from node 0, then link B from node 1, each under traffic
+  // link A is retrained from node 0, then link B from node 1, each under traffic. The far end
+  // of each link sees the training words and goes down, and is retrained from its own node on
+  // that link-down entry, as the fabric manager does it.
   task automatic test_retrain();
-    agr_tb_event_t events[$];
+    agr_tb_event_t events[NumNodes][$];
     int unsigned link_ups[NumNodes][NumTorusPorts];
+    int unsigned link_downs[NumNodes][NumTorusPorts];
+    bit far_down;
+    int unsigned far;
     bring_up();
     for (int round = 0; round < 2; round++) begin
+      far = 1 - round;
       offer(packets_per_node / 2, 0, 0);
       repeat (random.range(100, 600)) @(posedge clock_if.clk);
       host[round].apb.write(RegLinkRetrain, 32'(1 << PortXPlus));
       $display("[%0d] node%0d: retrain of X+ written", current_cycle, round);
+
+      // the far end's own retrain follows its link-down entry
+      far_down = 1'b0;
+      for (int waited = 0; waited < 200 && !far_down; waited++) begin
+        agr_tb_event_t entries[$];
+        host[far].read_events(entries);
+        foreach (entries[i]) begin
+          events[far].push_back(entries[i]);
+          if (entries[i].kind == EventLinkDown && entries[i].port == PortXMinus) far_down = 1'b1;
+        end
+        repeat (10) @(posedge clock_if.clk);
+      end
+      if (!far_down) fail_at_cycle($sformatf("node%0d: X- did not go down at the retrain", far));
+      host[far].apb.write(RegLinkRetrain, 32'(1 << PortXMinus));
+      $display("[%0d] node%0d: retrain of X- written", current_cycle, far);
+
       repeat (20) @(posedge clock_if.clk);
       fork
         host[0].wait_links_up(link_ports[0], 20000, 20000);
@@ -702,14 +724,29 @@ module agr_tb_pair;
     end
     check_node_counters();
 
-    // each end of both links came up once after reset and once after its retrain
+    // every end came up once after reset and once after its own retrain, and went down once,
+    // the retrained end by software and the far end because the other end left the up state
     foreach (host[n]) begin
-      events.delete();
-      host[n].read_events(events);
-      foreach (events[i]) if (events[i].kind == EventLinkUp) link_ups[n][events[i].port]++;
+      host[n].read_events(events[n]);
+      foreach (events[n][i]) begin
+        if (events[n][i].kind == EventLinkUp) link_ups[n][events[n][i].port]++;
+        if (events[n][i].kind != EventLinkDown) continue;
+        link_downs[n][events[n][i].port]++;
+        if (events[n][i].port == PortXPlus && events[n][i].info[2:0] != 3'(FaultSoftware) ||
+            events[n][i].port == PortXMinus && events[n][i].info[2:0] != 3'b100)
+          fail_at_cycle($sformatf(
+                        "node %0d port %0d link down with info 0x%02h",
+                        n,
+                        events[n][i].port,
+                        events[n][i].info
+                        ));
+      end
       for (int p = 0; p < NumTorusPorts; p++) begin
         if (link_ports[n][p] && link_ups[n][p] != 2) begin
           fail_at_cycle($sformatf("node %0d port %0d came up %0d times", n, p, link_ups[n][p]));
+        end
+        if (link_ports[n][p] && link_downs[n][p] != 1) begin
+          fail_at_cycle($sformatf("node %0d port %0d went down %0d times", n, p, link_downs[n][p]));
         end
       end
     end

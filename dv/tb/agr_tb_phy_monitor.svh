@@ -169,9 +169,10 @@ class agr_tb_phy_monitor;
       rx_bad_words++;
       return;
     end
+    // The occupancy restarts when this end goes up, which can be before the far end does, so
+    // the far end's training words end neither the count of flits sent nor the freed counters.
     if (word.ctrl.train != TrainUp) begin
       rx_synced = 1'b0;
-      credit_restart();
     end else begin
       foreach (credit_freed[v]) credit_freed[v] = word.ctrl.freed[v];
     end
