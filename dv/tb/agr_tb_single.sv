@@ -2246,6 +2246,273 @@ module agr_tb_single;
     if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
   endtask
 
+  // Fill one port's far buffer so that none of its adaptive channels is available: three
+  // packets hold the three channels at once and two more take the rest of the shared slots,
+  // 44 flits in all, with every channel at its two reserved flits or more. The first three
+  // arrive slowly, because a head only gets a channel in a cycle in which no body flit of a
+  // held packet takes the output.
+  task automatic fill_port(int unsigned port, int unsigned inputs[3]);
+    int unsigned shared;
+    bfm[port].hold_buffer = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      bfm[inputs[i]].send_one_in = 4;
+      void'(neighbour_packet(inputs[i], neighbour(port), VcAdaptive0 + i, MaxPacketFlits));
+      cycles(6);
+    end
+    cycles(100);
+    for (int i = 0; i < 3; i++) bfm[inputs[i]].send_one_in = 1;
+    void'(neighbour_packet(inputs[0], neighbour(port), VcAdaptive1, MaxPacketFlits));
+    void'(neighbour_packet(inputs[1], neighbour(port), VcAdaptive2, MaxPacketFlits - 1));
+    cycles(200);
+    shared = 0;
+    for (int v = 0; v < NumVcs; v++)
+      if (bfm[port].rx_buffer[v].size() > Cfg.BufReserved)
+        shared += bfm[port].rx_buffer[v].size() - Cfg.BufReserved;
+    for (int v = VcAdaptive0; v <= VcAdaptive2; v++)
+      if (bfm[port].rx_buffer[v].size() < Cfg.BufReserved)
+        $fatal(1, "port %0d channel %0d holds %0d flits after the fill", port, v,
+               bfm[port].rx_buffer[v].size());
+    if (shared != Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+      $fatal(1, "port %0d has %0d shared flits in use after the fill", port, shared);
+  endtask
+
+  // Drain buffer and ring full inside an fa-sel window, while the injection input holds an
+  // unreachable packet and then two packets that time out with every adaptive port full. The
+  // unreachable one passes output 7 without credit, the timed-out ones are never drained: the
+  // first leaves on its own port once that frees, the second enters escape after the commit,
+  // and every drained packet is then reinjected.
+  task automatic test_drain_full_inject();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0002_4680_0000;
+    localparam int unsigned RingSlots = 2;
+    localparam int unsigned DrainPackets = 370;
+    localparam int unsigned HoldCycles = 300;
+    int unsigned dead;
+    int unsigned first_port;
+    int unsigned second_port;
+    int unsigned second_escape;
+    int unsigned decision;
+    int unsigned dst;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned drains;
+    int unsigned fill_waited;
+    logic [31:0] status;
+    logic [31:0] last_status;
+    logic [31:0] value;
+    logic [31:0] write_ptr;
+    logic [31:0] read_ptr;
+    logic [31:0] drained_before;
+    logic [31:0] unreachable_before;
+    logic [31:0] lost;
+    agr_tb_event_t events[$];
+    agr_tb_event_t unreachable_events[$];
+    agr_route_word_t word;
+    agr_tb_packet unreachable;
+    agr_tb_packet first;
+    agr_tb_packet second;
+    agr_tb_packet packet;
+    sent_record_t record;
+    bit full_logged;
+    bit accepted;
+
+    // packets wait in the drain buffer and the ring for the whole window
+    watchdog.age_limit = 40_000;
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    host.apb.write(RegRing, RingBase[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+
+    // epoch 1 loses a node two hops away in x and y, which makes it unreachable, and epoch 2,
+    // the table of the window, is the same and written ahead
+    dead = agr_model_node((HereX + 2) % SizeX, (HereY + 2) % SizeY, HereZ);
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(int'(dead), p, 0));
+    commit_next_table(1);
+    if (agr_model_live_ports(int'(here_id)) != 6'h3F) $fatal(1, "the dead node is a neighbour");
+    if (agr_model_entry(1, int'(here_id), int'(dead), 0) & 32'h80)
+      $fatal(1, "node %03h is still reachable", dead);
+    void'(agr_model_build(2));
+    host.tables.load(2);
+
+    // two ports, each the only minimal port of its neighbour, and the escape port of the second,
+    // which can be the second port itself because channel 1 keeps its reserved slots there
+    first_port = NumTorusPorts;
+    for (int p = 0; p < NumTorusPorts && first_port == NumTorusPorts; p++)
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q == p) continue;
+        decision = agr_model_escape_route(int'(here_id), int'(neighbour(q)), 2, 0, -1);
+        if (decision[7:6] != 0 || decision[2:0] == p) continue;
+        if (agr_model_min_ports(int'(here_id), int'(neighbour(p)), -1) != (1 << p) ||
+            agr_model_min_ports(int'(here_id), int'(neighbour(q)), -1) != (1 << q))
+          continue;
+        first_port = p;
+        second_port = q;
+        second_escape = decision[2:0];
+        break;
+      end
+    if (first_port == NumTorusPorts) $fatal(1, "no two ports for the test");
+    for (int p = 0; p < NumTorusPorts; p++)
+      if (p != first_port && p != second_port) others.push_back(p);
+    inputs = '{others[0], others[1], others[2]};
+    fill_port(first_port, inputs);
+    fill_port(second_port, inputs);
+    $display("ports %0d and %0d full, escape port %0d, node %03h unreachable", first_port,
+             second_port, second_escape, dead);
+
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    open_window(ProtocolFaSel);
+
+    // escape packets in the down phase with no down-phase port here are drained, and come back
+    // through the injection input after the commit as adaptive packets under epoch 2
+    read_node_counter(NodeCountDrained, drained_before);
+    drains = 0;
+    while (drains < DrainPackets) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id || dst == dead) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] != 1) continue;
+      packet = neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, MaxPacketFlits,
+                                0, 1'b1, 1'b1);
+      record = records[packet.id];
+      record.in_port = PortNode;
+      record.word.epoch = EpochWidth'(2);
+      record.word.escape = 1'b0;
+      record.word.phase_down = 1'b0;
+      record.word.misroute = '0;
+      record.word.reinjected = 1'b1;
+      records[packet.id] = record;
+      drains++;
+    end
+
+    // the buffer and the ring fill, and then nothing moves on the drain channel
+    full_logged = 1'b0;
+    last_status = '0;
+    fill_waited = 0;
+    do begin
+      cycles(200);
+      fill_waited += 200;
+      events.delete();
+      host.read_events(events);
+      foreach (events[i])
+        if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain) &&
+            events[i].info == 7'd2)
+          full_logged = 1'b1;
+      last_status = status;
+      host.apb.read(RegDrainStatus, status);
+      if (fill_waited > 20_000) $fatal(1, "drain buffer not full, DRAIN_STATUS 0x%08h", status);
+    end while (!status[30] || status != last_status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    $display("[%0d] drain full: DRAIN_STATUS 0x%08h, ring pointers %0d and %0d", current_cycle,
+             status, write_ptr, read_ptr);
+    if (status[11:0] + MaxPacketFlits <= Cfg.DrainFlits && status[21:12] != 10'(Cfg.DrainDepth))
+      fail($sformatf("DRAIN_STATUS 0x%08h with the drain channel stopped", status));
+    if (!status[31]) fail($sformatf("spill off with the buffer full, DRAIN_STATUS 0x%08h", status));
+    if (write_ptr != read_ptr) fail($sformatf("ring pointers %0d and %0d when full", write_ptr,
+                                              read_ptr));
+    if (host.memory.write_bursts != RingSlots)
+      fail($sformatf("%0d write bursts into a ring of %0d slots", host.memory.write_bursts,
+                     RingSlots));
+
+    // the log is emptied, so that the injection unit's entry finds room
+    do begin
+      events.delete();
+      host.read_events(events);
+      foreach (events[i])
+        if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain) &&
+            events[i].info == 7'd2)
+          full_logged = 1'b1;
+    end while (events.size() != 0);
+    host.apb.read(RegEventLost, lost);
+    if (!full_logged && lost[15:0] == 0) fail("no drain event for the drain channel out of credit");
+    host.apb.write(RegEventLost, 32'h0);
+    read_node_counter(NodeCountDrained, value);
+    read_node_counter(NodeCountUnreachable, unreachable_before);
+
+    // the unreachable packet is discarded at once, without drain credit
+    unreachable = host_packet(dead, 4);
+    cycles(100);
+    read_node_counter(NodeCountUnreachable, status);
+    if (status - unreachable_before != 1)
+      fail($sformatf("%0d packets discarded at the injection input with the drain buffer full",
+                     status - unreachable_before));
+    if (head_sent(unreachable.id)) fail("the unreachable packet was sent");
+    scoreboard.excuse(unreachable, here_id);
+    host.read_events(events);
+    foreach (events[i]) if (events[i].kind == EventUnreachable) unreachable_events.push_back(events[i]);
+    word = records[unreachable.id].word;
+    word.epoch = EpochWidth'(active_epoch);
+    if (unreachable_events.size() != 1)
+      fail($sformatf("%0d unreachable events, expected 1", unreachable_events.size()));
+    else if (unreachable_events[0].source != 5'(EventSrcInject) ||
+             unreachable_events[0].port != PortNode || unreachable_events[0].info != 0 ||
+             unreachable_events[0].epoch != word.epoch || unreachable_events[0].header != word)
+      fail($sformatf(
+           "unreachable event source %0d port %0d epoch %0d info %0d header %h, expected %h",
+           unreachable_events[0].source,
+           unreachable_events[0].port,
+           unreachable_events[0].epoch,
+           unreachable_events[0].info,
+           unreachable_events[0].header,
+           word
+           ));
+
+    // a head that a torus input would drain at its time-out keeps bidding for its port
+    first = host_packet(neighbour(first_port), 3);
+    cycles(HoldCycles);
+    if (head_sent(first.id)) fail("the first blocked packet left while its port was full");
+    if (listed(drained_ids, first.id)) fail("the first blocked packet was drained");
+    bfm[first_port].hold_buffer = 1'b0;
+    cycles(100);
+    if (!arrived(first_port, first.id))
+      fail($sformatf("%s did not leave on port %0d once it had room", first.describe(),
+                     first_port));
+    if (escape_entries.exists(first.id)) fail("the first blocked packet entered escape");
+
+    // the second waits for the commit and then enters escape
+    second = host_packet(neighbour(second_port), 2);
+    cycles(HoldCycles);
+    if (head_sent(second.id)) fail("the second blocked packet left inside the window");
+    if (listed(drained_ids, second.id)) fail("the second blocked packet was drained");
+    read_node_counter(NodeCountDrained, status);
+    if (status != value)
+      fail($sformatf("%0d packets drained while the drain channel was stopped", status - value));
+    host.apb.read(RegDrainStatus, status);
+    if (!status[30]) fail($sformatf("ring no longer full inside the window, 0x%08h", status));
+
+    host.tables.commit(2, accepted);
+    if (!accepted) $fatal(1, "commit of epoch 2 refused");
+    active_epoch = 2;
+    commit_cycle = current_cycle;
+    wait_window(1'b0);
+    cycles(100);
+    if (!escape_entries.exists(second.id) || !arrived(second_escape, second.id))
+      fail($sformatf("%s did not enter escape on port %0d after the commit", second.describe(),
+                     second_escape));
+
+    // every drained packet is reinjected and leaves once
+    bfm[second_port].hold_buffer = 1'b0;
+    wait_delivered(40_000);
+    cycles(200);
+    read_node_counter(NodeCountDrained, status);
+    if (status - drained_before != drains)
+      fail($sformatf("%0d packets drained, %0d sent to be drained", status - drained_before,
+                     drains));
+    if (listed(drained_ids, first.id) || listed(drained_ids, second.id))
+      fail("a packet of the injection input reached the drain channel");
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    if (status[30:0] != 0 || write_ptr != read_ptr)
+      fail($sformatf("DRAIN_STATUS 0x%08h, ring pointers %0d and %0d after reinjection", status,
+                     write_ptr, read_ptr));
+    if (host.memory.read_bursts != host.memory.write_bursts)
+      fail($sformatf("%0d ring reads for %0d writes", host.memory.read_bursts,
+                     host.memory.write_bursts));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2282,6 +2549,7 @@ module agr_tb_single;
       "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
+      "drain_full_inject": test_drain_full_inject();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
