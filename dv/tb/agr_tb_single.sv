@@ -2513,6 +2513,165 @@ module agr_tb_single;
                      host.memory.write_bursts));
   endtask
 
+  // The commit takes effect on the cycle the injection input's blocked timer expires, and in a
+  // second round one cycle before it. The head's minimal ports are full and misrouting is off,
+  // so it times out, and its entry must be read again under the new table, whose escape port
+  // differs from the old one. A commit written with its access phase in cycle s takes effect in
+  // s + 1. The expiry cycle follows from the first offer, three cycles before the head would be
+  // on the transmit interface at zero load (allocation, crossbar and link transmit), and that
+  // zero-load time is measured first.
+  task automatic test_inject_swap_on_timeout();
+    localparam int unsigned Rounds = 2;
+    int unsigned timeout;
+    int unsigned blocked_ports;
+    int unsigned free_port;
+    int unsigned target;
+    int unsigned old_escape;
+    int unsigned new_escape;
+    int unsigned decision;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned epoch;
+    int unsigned zero_load;
+    int unsigned worst;
+    int offset;
+    int latency;
+    bit torus_head;
+    longint expiry;
+    longint swap_cycle;
+    longint left;
+    logic [31:0] status;
+    logic [31:0] unused;
+    bit error;
+    agr_tb_packet packet;
+    agr_tb_packet head;
+
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+    torus_head = $test$plusargs("torus_head");
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    host.apb.max_idle = 0;
+    host.source.gap_percent = 0;
+
+    // A fault of node 0 moves the root in epoch 1 and its repair moves it back in epoch 2. The
+    // target is a node with at most two minimal ports whose escape port moves both times.
+    for (int round = 0; round < Rounds; round++) begin
+      for (int p = 0; p < NumTorusPorts; p++)
+        void'(agr_model_link_set(agr_model_node(0, 0, 0), p, round == 0 ? 0 : 1));
+      void'(agr_model_build(round + 1));
+    end
+    target = here_id;
+    for (int d = 0; d < 4096 && target == here_id; d++) begin
+      bit moves = 1'b1;
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      blocked_ports = agr_model_min_ports(int'(here_id), d, -1);
+      if ($countones(blocked_ports) > 2) continue;
+      for (int e = 0; e < Rounds; e++) begin
+        int unsigned older;
+        int unsigned newer;
+        older = agr_model_entry(e, int'(here_id), d, e);
+        newer = agr_model_entry(e + 1, int'(here_id), d, e);
+        if (!older[7] || !newer[7] || older[2:0] == newer[2:0] || newer[2:0] >= NumTorusPorts)
+          moves = 1'b0;
+      end
+      if (moves) target = d;
+    end
+    if (target == here_id) $fatal(1, "no destination whose escape port moves with the root");
+    for (int p = 0; p < NumTorusPorts; p++) if (!blocked_ports[p]) others.push_back(p);
+    free_port = others[3];
+    inputs = '{others[0], others[1], others[2]};
+    $display("target %03h, minimal ports %06b, time-out %0d", target, blocked_ports[5:0], timeout);
+
+    // zero-load time from the last beat to the transmit interface
+    packet = host_packet(neighbour(free_port), 1);
+    for (int waited = 0; waited < 500 && head_cycle(free_port, packet.id) < 0; waited++) cycles(1);
+    if (head_cycle(free_port, packet.id) < 0) $fatal(1, "the zero-load packet did not leave");
+    zero_load = int'(head_cycle(free_port, packet.id) - longint'(packet.last_accept_cycle));
+    $display("MEASURED inject_zero_load_from_last_beat=%0d", zero_load);
+
+    worst = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      epoch = active_epoch + 1;
+      offset = -round;
+      host.tables.load(epoch);
+      host.apb.write(RegBlockedTimeout, 32'hFFFF);
+      for (int p = 0; p < NumTorusPorts; p++) if (blocked_ports[p]) fill_port(p, inputs);
+      host.apb.write(RegBlockedTimeout, 32'(timeout));
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+      old_escape = decision[2:0];
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(epoch), 0, -1);
+      new_escape = decision[2:0];
+
+      // the blocked head, and single-flit frames behind it that keep the injection input busy;
+      // with +torus_head the head comes from a neighbour instead, first offered two cycles after
+      // it was on the receive interface
+      if (torus_head) begin
+        longint arrival = -1;
+        head = neighbour_packet(free_port, target, VcAdaptive2, 2);
+        while (arrival < 0) begin
+          cycles(1);
+          foreach (monitor[free_port].rx_heads[i])
+            if (agr_tb_packet::id_of(monitor[free_port].rx_heads[i].data) == head.id)
+              arrival = longint'(monitor[free_port].rx_heads[i].cycle);
+        end
+        expiry = arrival + 2 + timeout;
+      end else begin
+        head = host_packet(target, 2);
+        for (int i = 0; i < 8; i++) void'(host_packet(neighbour(free_port), 1));
+        while (head.last_accept_cycle == 0) cycles(1);
+        expiry = longint'(head.last_accept_cycle) + zero_load - 3 + timeout;
+      end
+      if (longint'(current_cycle) + 4 > expiry + offset)
+        $fatal(1, "the head was taken too late to commit");
+      while (longint'(current_cycle) < expiry + offset - 2) @(posedge clock_if.clk);
+
+      // the commit's access phase is in the cycle before expiry + offset
+      void'(agr_model_node_commit(int'(here_id), int'(epoch)));
+      swap_cycle = 0;
+      fork
+        host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error, '1, 1'b1);
+        repeat (4) begin
+          @(posedge clock_if.clk);
+          if (dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
+        end
+      join
+      active_epoch = epoch;
+      commit_cycle = current_cycle;
+
+      // the earliest read that must see the commit has its access phase two cycles after it
+      host.apb.transfer(1'b0, RegTableStatus, '0, status, error, '1, 1'b1);
+      if (error || status[16] || status[5:4] != 2'(epoch))
+        fail($sformatf("commit of epoch %0d not seen two cycles later, TABLE_STATUS 0x%08h",
+                       epoch, status));
+
+      for (int waited = 0; waited < 500 && head_cycle(new_escape, head.id) < 0; waited++) cycles(1);
+      hold_all(1'b0);
+      wait_delivered();
+      left = head_cycle(new_escape, head.id);
+      latency = int'(left - 2 - expiry);
+      $display("round %0d: expiry %0d, commit in effect from %0d, swap seen %0d, left port %0d at %0d, entry latency %0d",
+               round, expiry, expiry + offset, swap_cycle, new_escape, left, latency);
+      if (left < 0 || !escape_entries.exists(head.id)) begin
+        fail($sformatf("%s did not enter escape on port %0d of epoch %0d (old port %0d)",
+                       head.describe(), new_escape, epoch, old_escape));
+        continue;
+      end
+      foreach (monitor[new_escape].tx_heads[i])
+        if (agr_tb_packet::id_of(monitor[new_escape].tx_heads[i].data) == head.id) begin
+          agr_route_word_t word = monitor[new_escape].tx_heads[i].data[RouteWordWidth-1:0];
+          if (monitor[new_escape].tx_heads[i].vc != VcEscape || word.epoch != EpochWidth'(epoch))
+            fail($sformatf("%s left on channel %0d with epoch %0d, expected 1 and %0d",
+                           head.describe(), monitor[new_escape].tx_heads[i].vc, word.epoch, epoch));
+        end
+      if (latency > int'(EscapeEntryTarget))
+        fail($sformatf("escape entry %0d cycles after the time-out at the commit, bound %0d",
+                       latency, EscapeEntryTarget));
+      if (latency > int'(worst)) worst = latency;
+    end
+    $display("MEASURED inject_escape_entry_at_commit timeout=%0d worst=%0d", timeout, worst);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2550,6 +2709,7 @@ module agr_tb_single;
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
       "drain_full_inject": test_drain_full_inject();
+      "inject_swap_on_timeout": test_inject_swap_on_timeout();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
