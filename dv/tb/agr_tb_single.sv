@@ -2672,6 +2672,168 @@ module agr_tb_single;
     $display("MEASURED inject_escape_entry_at_commit timeout=%0d worst=%0d", timeout, worst);
   endtask
 
+  // One input's buffer is filled to the send rule's limit: every packet on it waits for a port
+  // whose far buffer is full, so nothing leaves while the far end sends into the reserved slots
+  // of every channel and all 38 shared ones. Control flits then arrive on channel 0, which the
+  // controller takes at once. Nothing may be lost or reordered once the port frees.
+  task automatic test_buffer_full();
+    localparam int unsigned InPort = PortZPlus;
+    localparam int unsigned BlockedPort = PortXPlus;
+    localparam int unsigned Shared = 38;
+    int unsigned escape_dst;
+    int unsigned decision;
+    int unsigned in_use;
+    int unsigned shared;
+    int unsigned freed_before[NumVcs];
+    logic [31:0] flits_in;
+    agr_tb_packet packets[$];
+    if (Cfg.BufDepth - NumVcs * Cfg.BufReserved != Shared) $fatal(1, "buffer sizes changed");
+
+    // the waiting heads must not time out into escape
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+
+    // an escape destination whose table port is the blocked one
+    escape_dst = here_id;
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == BlockedPort) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", BlockedPort);
+
+    // the blocked port's far buffer is full on the adaptive channels and on channel 1
+    fill_port(BlockedPort, '{PortXMinus, PortYPlus, PortYMinus});
+    void'(neighbour_packet(PortZMinus, escape_dst, VcEscape, 2, 0, 1'b1));
+    cycles(100);
+    if (bfm[BlockedPort].rx_buffer[VcEscape].size() != Cfg.BufReserved)
+      $fatal(1, "channel 1 of the blocked port holds %0d flits",
+             bfm[BlockedPort].rx_buffer[VcEscape].size());
+
+    // packets on every data channel of the input, each waiting for the blocked port
+    packets.push_back(neighbour_packet(InPort, escape_dst, VcEscape, MaxPacketFlits, 0, 1'b1));
+    packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive1, MaxPacketFlits,
+                                       misroute_limit));
+    packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive2, MaxPacketFlits,
+                                       misroute_limit));
+    for (int i = 0; i < 5; i++)
+      packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive0,
+                                         MaxPacketFlits, misroute_limit));
+    cycles(300);
+
+    // the far end holds every credit: two flits per channel and the whole shared part
+    in_use = 0;
+    shared = 0;
+    for (int v = VcEscape; v < NumVcs; v++) begin
+      in_use += bfm[InPort].far_occupancy[v];
+      if (bfm[InPort].far_occupancy[v] < Cfg.BufReserved)
+        fail($sformatf("channel %0d holds %0d flits of the input", v,
+                       bfm[InPort].far_occupancy[v]));
+      else shared += bfm[InPort].far_occupancy[v] - Cfg.BufReserved;
+      freed_before[v] = bfm[InPort].far_freed[v];
+    end
+    if (shared != Shared || bfm[InPort].queued() == 0)
+      fail($sformatf("%0d shared flits in use and %0d still queued at the far end", shared,
+                     bfm[InPort].queued()));
+    host.apb.read(RegPortCounters + 16'(32 * InPort + 4 * PortCountFlitIn), flits_in);
+    if (flits_in < in_use) fail($sformatf("%0d flits accepted, %0d in use", flits_in, in_use));
+
+    // control flits on channel 0 take the last two slots and come back at once
+    for (int i = 0; i < 8; i++) void'(neighbour_packet(InPort, here_id, VcControl, 1, 0, 0, 0, 0));
+    cycles(100);
+    if (bfm[InPort].far_occupancy[VcControl] != 0 || bfm[InPort].tx_queue[VcControl].size() != 0)
+      fail($sformatf("%0d control flits unreturned and %0d unsent with the buffer full",
+                     bfm[InPort].far_occupancy[VcControl],
+                     bfm[InPort].tx_queue[VcControl].size()));
+    for (int v = VcEscape; v < NumVcs; v++)
+      if (bfm[InPort].far_freed[v] != freed_before[v])
+        fail($sformatf("channel %0d freed a slot while its packets were blocked", v));
+    foreach (packets[i])
+      if (head_sent(packets[i].id)) fail($sformatf("%s left on a full port", packets[i].describe()));
+
+    bfm[BlockedPort].hold_buffer = 1'b0;
+    wait_delivered();
+    foreach (packets[i])
+      if (!arrived(BlockedPort, packets[i].id))
+        fail($sformatf("%s did not leave on port %0d", packets[i].describe(), BlockedPort));
+  endtask
+
+  // Every output but the notice's arrival port streams body flits of held packets when a new
+  // notice arrives. The controller's copies win every output in one cycle and still leave 5
+  // cycles after the notice was received, between flits of the streams, which lose nothing.
+  task automatic test_control_priority();
+    localparam int unsigned InPort = PortXMinus;
+    localparam int unsigned Sources[NumTorusPorts] = '{PortYPlus, 0, PortYMinus, PortZPlus,
+                                                       PortZMinus, PortXPlus};
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    longint unsigned rx_cycle;
+    longint unsigned tx_cycle;
+    bit busy_before;
+    bit busy_after;
+    int unsigned copies;
+    cycles(100);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == InPort) continue;
+      monitor[p].record_flits = 1'b1;
+      for (int i = 0; i < 8; i++)
+        void'(neighbour_packet(Sources[p], neighbour(p), VcAdaptive0, MaxPacketFlits,
+                               misroute_limit));
+    end
+    cycles(40);
+
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % SizeX;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[InPort].push_packet(flits);
+    wait_delivered();
+
+    rx_cycle = 0;
+    foreach (monitor[InPort].rx_heads[i])
+      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+        rx_cycle = monitor[InPort].rx_heads[i].cycle;
+    if (rx_cycle == 0) $fatal(1, "notice never reached the router");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == InPort) continue;
+      copies = 0;
+      tx_cycle = 0;
+      busy_before = 1'b0;
+      busy_after = 1'b0;
+      foreach (monitor[p].tx_flits[i]) begin
+        if (monitor[p].tx_flits[i].vc == VcControl && monitor[p].tx_flits[i].data == notice) begin
+          copies++;
+          if (tx_cycle == 0) tx_cycle = monitor[p].tx_flits[i].cycle;
+        end
+      end
+      foreach (monitor[p].tx_flits[i]) begin
+        if (monitor[p].tx_flits[i].vc == VcControl) continue;
+        if (monitor[p].tx_flits[i].cycle == tx_cycle - 1) busy_before = 1'b1;
+        if (monitor[p].tx_flits[i].cycle == tx_cycle + 1) busy_after = 1'b1;
+      end
+      monitor[p].record_flits = 1'b0;
+      $display("port %0d: notice %0d cycles after it arrived, data flits beside it %0d %0d", p,
+               tx_cycle - rx_cycle, busy_before, busy_after);
+      if (copies != 1) fail($sformatf("port %0d sent %0d copies of the notice", p, copies));
+      else if (tx_cycle - rx_cycle != ZeroLoadTarget)
+        fail($sformatf("notice left port %0d %0d cycles after it arrived under load", p,
+                       tx_cycle - rx_cycle));
+      if (!busy_before || !busy_after)
+        $fatal(1, "port %0d was not streaming when the notice left, before %0d after %0d", p,
+               busy_before, busy_after);
+    end
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2710,6 +2872,8 @@ module agr_tb_single;
       "record_full": test_record_full();
       "drain_full_inject": test_drain_full_inject();
       "inject_swap_on_timeout": test_inject_swap_on_timeout();
+      "buffer_full": test_buffer_full();
+      "control_priority": test_control_priority();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
