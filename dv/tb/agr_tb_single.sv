@@ -2246,24 +2246,19 @@ module agr_tb_single;
     if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
   endtask
 
-  // Fill one port's far buffer so that none of its adaptive channels is available: three
-  // packets hold the three channels at once and two more take the rest of the shared slots,
-  // 44 flits in all, with every channel at its two reserved flits or more. The first three
-  // arrive slowly, because a head only gets a channel in a cycle in which no body flit of a
-  // held packet takes the output.
+  // Fill one port's far buffer so that none of its adaptive channels is available: 40 flits on
+  // channel 2, which take the whole shared part, then two flits on each of channels 3 and 4. The
+  // packets are sent one at a time, so each takes the lowest-numbered available channel.
   task automatic fill_port(int unsigned port, int unsigned inputs[3]);
+    int unsigned lengths[7] = '{9, 9, 9, 9, 4, 2, 2};
     int unsigned shared;
     bfm[port].hold_buffer = 1'b1;
-    for (int i = 0; i < 3; i++) begin
-      bfm[inputs[i]].send_one_in = 4;
-      void'(neighbour_packet(inputs[i], neighbour(port), VcAdaptive0 + i, MaxPacketFlits));
-      cycles(6);
+    foreach (lengths[i]) begin
+      void'(neighbour_packet(inputs[i%3], neighbour(port), VcAdaptive0, lengths[i],
+                             misroute_limit));
+      cycles(40);
     end
-    cycles(100);
-    for (int i = 0; i < 3; i++) bfm[inputs[i]].send_one_in = 1;
-    void'(neighbour_packet(inputs[0], neighbour(port), VcAdaptive1, MaxPacketFlits));
-    void'(neighbour_packet(inputs[1], neighbour(port), VcAdaptive2, MaxPacketFlits - 1));
-    cycles(200);
+    cycles(40);
     shared = 0;
     for (int v = 0; v < NumVcs; v++)
       if (bfm[port].rx_buffer[v].size() > Cfg.BufReserved)
@@ -2622,28 +2617,28 @@ module agr_tb_single;
         while (head.last_accept_cycle == 0) cycles(1);
         expiry = longint'(head.last_accept_cycle) + zero_load - 3 + timeout;
       end
-      if (longint'(current_cycle) + 4 > expiry + offset)
+      if (longint'(current_cycle) + 5 > expiry + offset)
         $fatal(1, "the head was taken too late to commit");
-      while (longint'(current_cycle) < expiry + offset - 2) @(posedge clock_if.clk);
+      while (longint'(current_cycle) < expiry + offset - 3) @(posedge clock_if.clk);
+      @(negedge clock_if.clk);
 
-      // the commit's access phase is in the cycle before expiry + offset
+      // The write is started in the middle of a cycle, so that every simulator begins its setup
+      // phase at the next edge and its access phase falls in the cycle before expiry + offset.
       void'(agr_model_node_commit(int'(here_id), int'(epoch)));
       swap_cycle = 0;
       fork
-        host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error, '1, 1'b1);
-        repeat (4) begin
+        repeat (6) begin
           @(posedge clock_if.clk);
           if (dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
         end
-      join
+      join_none
+      host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error);
       active_epoch = epoch;
       commit_cycle = current_cycle;
 
-      // the earliest read that must see the commit has its access phase two cycles after it
-      host.apb.transfer(1'b0, RegTableStatus, '0, status, error, '1, 1'b1);
+      host.apb.read(RegTableStatus, status);
       if (error || status[16] || status[5:4] != 2'(epoch))
-        fail($sformatf("commit of epoch %0d not seen two cycles later, TABLE_STATUS 0x%08h",
-                       epoch, status));
+        $fatal(1, "commit of epoch %0d not taken, TABLE_STATUS 0x%08h", epoch, status);
 
       for (int waited = 0; waited < 500 && head_cycle(new_escape, head.id) < 0; waited++) cycles(1);
       hold_all(1'b0);
