@@ -584,58 +584,411 @@ module agr_tb_net #(
   endtask
 
   // the reference paper's example, channel 00-10 fails, then 10-20
+
+  localparam int unsigned Node00 = 0;
+  localparam int unsigned Node10 = 1;
+  localparam int unsigned Node20 = 2;
+  localparam int unsigned Node11 = 4;
+  localparam int unsigned Node21 = 5;
+  localparam int unsigned Node02 = 6;
+  localparam int unsigned Node22 = 8;
+  localparam int EscapeForward = 0;
+  localparam int EscapeDrain = 1;
+  localparam int ReasonDrainFlag = 1;
+  localparam int ReasonPortDown = 4;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned id;
+    int unsigned vc;
+    agr_route_word_t word;
+  } agr_tb_link_head_t;
+
+  // links of the example watched at the phy, each one side of one direction
+  typedef enum int unsigned {
+    Watch11To10,
+    Watch11To21,
+    Watch10From11,
+    Watch10XPlus,
+    Watch10XMinus,
+    Watch10YPlus,
+    Watch10YMinus,
+    Watch22To02,
+    Watch22To20,
+    Watch02To00,
+    WatchCount
+  } agr_tb_watch_e;
+
+  agr_tb_link_head_t watched_heads[WatchCount][$];
+  int unsigned watched_sent[WatchCount][NumVcs];
+  int unsigned watched_freed[WatchCount][NumVcs];
+  agr_tb_packet sent_22_to_00[$];
+  bit sending_22_to_00;
+
+  // new head flits of user packets, replayed words skipped, and on a transmit side the flits
+  // sent and the slots the far end has freed, both counted from the start
+  task automatic watch_heads(agr_tb_watch_e slot, int unsigned node, int unsigned port,
+                             bit receive);
+    bit synced = 1'b0;
+    bit counting = 1'b0;
+    logic [SeqWidth-1:0] next_seq = '0;
+    logic [FreedWidth-1:0] freed_last[NumVcs];
+    forever begin
+      agr_phy_word_t word;
+      agr_phy_word_t back;
+      @(posedge clock_if.clk);
+      word = receive ? phy_vif[node][port].rx.word : phy_vif[node][port].tx.word;
+      back = phy_vif[node][port].rx.word;
+      if (!receive && back.valid === 1'b1 && back.ctrl.train == TrainUp) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (counting)
+            watched_freed[slot][v] += int'(FreedWidth'(back.ctrl.freed[v] - freed_last[v]));
+          freed_last[v] = back.ctrl.freed[v];
+        end
+        counting = 1'b1;
+      end
+      if (word.valid !== 1'b1) continue;
+      if (word.ctrl.train != TrainUp) begin
+        synced = 1'b0;
+        continue;
+      end
+      if (!word.ctrl.is_data || (synced && word.ctrl.seq != next_seq)) continue;
+      synced = 1'b1;
+      next_seq = word.ctrl.seq + 1'b1;
+      if (!receive) watched_sent[slot][word.ctrl.vc]++;
+      if (word.ctrl.vc == VcControl || !is_head(word.ctrl.ftype)) continue;
+      watched_heads[slot].push_back('{current_cycle - 1, agr_tb_packet::id_of(word.data),
+                                      int'(word.ctrl.vc), word.data[RouteWordWidth-1:0]});
+    end
+  endtask
+
+  function automatic int watched_index(agr_tb_watch_e slot, int unsigned id);
+    for (int i = 0; i < watched_heads[slot].size(); i++)
+      if (watched_heads[slot][i].id == id) return i;
+    return -1;
+  endfunction
+
+  function automatic int unsigned watched_escapes(agr_tb_watch_e slot);
+    int unsigned count = 0;
+    for (int i = 0; i < watched_heads[slot].size(); i++)
+      count += (watched_heads[slot][i].vc == VcEscape);
+    return count;
+  endfunction
+
+  // the send rule on the far input buffer, by the flits sent and slots freed since the start
+  function automatic bit send_room(agr_tb_watch_e slot, int unsigned vc);
+    int unsigned shared = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      int held = int'(watched_sent[slot][v]) - int'(watched_freed[slot][v]);
+      if (held > int'(NetCfg.BufReserved)) shared += held - NetCfg.BufReserved;
+    end
+    return shared < NetCfg.BufDepth - NumVcs * NetCfg.BufReserved ||
+        int'(watched_sent[slot][vc]) - int'(watched_freed[slot][vc]) < int'(NetCfg.BufReserved);
+  endfunction
+
+  function automatic bit adaptive_room(agr_tb_watch_e slot);
+    for (int v = VcEscape + 1; v < NumVcs; v++) if (send_room(slot, v)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit from_11_to_20(agr_tb_link_head_t head);
+    return head.vc == VcEscape && head.word.src == torus.coord(Node11) &&
+           head.word.dst == torus.coord(Node20);
+  endfunction
+
+  function automatic void hold_ejection(int unsigned node, bit hold);
+    host[node].sink.ready_percent = hold ? 0 : 95;
+    host[node].sink.max_stall = hold ? 32'hffff_ffff : 4;
+  endfunction
+
+  task automatic send_22_to_00();
+    sending_22_to_00 = 1'b1;
+    while (sending_22_to_00) begin
+      sent_22_to_00.push_back(host[Node22].send(torus.coord(Node00)));
+      repeat (25) @(posedge clock_if.clk);
+    end
+  endtask
+
+  // holds and the side traffic end also when the scenario stops at a failure
   task automatic test_ternary_example();
-    int unsigned n00 = 0, n10 = 1, n20 = 2, n11 = 4, n02 = 6, n22 = 8;
+    ternary_example();
+    sending_22_to_00 = 1'b0;
+    hold_ejection(Node20, 1'b0);
+    hold_ejection(Node10, 1'b0);
+    hold_ejection(Node21, 1'b0);
+  endtask
+
+  task automatic ternary_example();
+    int id10, id11, id20;
+    int unsigned epoch_first;
     longint unsigned declared;
-    int unsigned drained_11_20 = 0;
+    longint unsigned cut_cycle;
+    longint unsigned commit_cycle;
+    longint unsigned start;
+    longint unsigned settled;
+    agr_tb_packet filler_10;
+    agr_tb_packet filler_21;
+    agr_tb_packet waiting;
+    agr_tb_link_head_t head;
+    agr_tb_link_head_t escaped[$];
+    int unsigned drained_escape = 0;
+    int unsigned drained_port_down = 0;
     int unsigned drained_22_00 = 0;
-    int unsigned delivered_22_00 = 0;
+    int unsigned crossed_02 = 0;
+    int unsigned via_20 = 0;
+    int route;
+    int entry;
+    int index;
+    int watch_node[WatchCount];
+    int watch_port[WatchCount];
+    bit watch_receive[WatchCount];
     if (torus_name != "3x3x1") $fatal(1, "the example needs the 3x3x1 torus");
     manager_delay = 800;
     bring_up();
+    id10 = int'(torus.coord(Node10));
+    id11 = int'(torus.coord(Node11));
+    id20 = int'(torus.coord(Node20));
+
+    // first fault under light uniform traffic
     rate_permille = 50;
     foreach (traffic[n]) traffic[n].rate_permille = rate_permille;
     start_traffic();
     repeat (500) @(posedge clock_if.clk);
-    cut_link(n00, PortXPlus, 1'b1, declared);
+    cut_link(Node00, PortXPlus, 1'b1, declared);
     wait_commits(2);
-
-    // packets for 20 back up while 20 stops sinking, and time out into escape at 11
-    host[n20].sink.ready_percent = 0;
-    host[n20].sink.max_stall = 1000000;
-    for (int i = 0; i < 40; i++) void'(host[n11].send(torus.coord(n20)));
-    fork
-      for (int i = 0; i < 40; i++) begin
-        void'(host[n22].send(torus.coord(n00)));
-        repeat (20) @(posedge clock_if.clk);
-      end
-    join_none
-    repeat (600) @(posedge clock_if.clk);
-    cut_link(n10, PortXPlus, 1'b1, declared);
-    repeat (300) @(posedge clock_if.clk);
-    host[n20].sink.ready_percent = 95;
-    host[n20].sink.max_stall = 4;
-    wait_commits(3);
-    repeat (500) @(posedge clock_if.clk);
+    if (manager.commits < 2) return;
     stop_traffic();
+    wait_delivered();
+    epoch_first = manager.active_epoch;
+
+    // the model's first table sends 11 to 20 up through 10, and 10 up on to 20
+    route = agr_model_escape_route(id11, id20, int'(epoch_first & 3), 0, -1);
+    if (route[7:6] != EscapeForward || route[2:0] != PortYMinus || route[3])
+      fail_at_cycle($sformatf("model routes escape 11 to 20 at 11 as 0x%03h, not up on Y-", route));
+    route = agr_model_escape_route(id10, id20, int'(epoch_first & 3), 0, -1);
+    if (route[7:6] != EscapeForward || route[2:0] != PortXPlus || route[3])
+      fail_at_cycle($sformatf("model routes escape 11 to 20 at 10 as 0x%03h, not up on X+", route));
+
+    watch_node = '{Node11, Node11, Node10, Node10, Node10, Node10, Node10, Node22, Node22, Node02};
+    watch_port = '{PortYMinus, PortXPlus, PortYPlus, PortXPlus, PortXMinus, PortYPlus, PortYMinus,
+                   PortXPlus, PortYPlus, PortYPlus};
+    watch_receive = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+    for (int w = 0; w < int'(WatchCount); w++) begin
+      automatic agr_tb_watch_e slot = agr_tb_watch_e'(w);
+      automatic int unsigned node = watch_node[w];
+      automatic int unsigned port = watch_port[w];
+      automatic bit receive = watch_receive[w];
+      fork
+        watch_heads(slot, node, port, receive);
+      join_none
+    end
+    host[Node20].keep_delivered = 1'b1;
+    hold_ejection(Node20, 1'b1);
+    hold_ejection(Node10, 1'b1);
+    hold_ejection(Node21, 1'b1);
+    host[Node10].apb.write(RegMisrouteLimit, 0);
+    host[Node11].apb.write(RegMisrouteLimit, 0);
+
+    // single-flit packets from 10 to 20 fill 20 and then time out into escape at 10, until the
+    // escape channel of 10-20 holds two of them and the link stops; its channels then stay out
+    // of credit for as long as 20 takes nothing
+    start = current_cycle;
+    forever begin
+      @(posedge clock_if.clk);
+      if (watched_escapes(Watch10XPlus) >= 2 &&
+          current_cycle > watched_heads[Watch10XPlus][$].cycle + 100)
+        break;
+      if (current_cycle - start > 5000) begin
+        fail_at_cycle($sformatf("link 10-20 not blocked: %0d heads, %0d escape",
+                                watched_heads[Watch10XPlus].size(), watched_escapes(Watch10XPlus)));
+        return;
+      end
+      if (host[Node10].source.pending.num() < 2) void'(host[Node10].send(torus.coord(Node20), 1));
+    end
+    $display("[%0d] bench: link 10-20 blocked after %0d heads, %0d of them escape", current_cycle,
+             watched_heads[Watch10XPlus].size(), watched_escapes(Watch10XPlus));
+
+    // traffic from 22 to 00 runs from here to after the second commit
+    fork
+      send_22_to_00();
+    join_none
+
+    // 11 fills 10 and 21, which take nothing, one packet at a time per link and only while the
+    // send rule leaves an adaptive channel, so that no packet waits at 11
+    start = current_cycle;
+    settled = current_cycle;
+    while (current_cycle - settled < 100) begin
+      @(posedge clock_if.clk);
+      if (current_cycle - start > 3000) begin
+        fail_at_cycle($sformatf("11 still filling 10 and 21 after %0d and %0d packets",
+                                watched_heads[Watch11To10].size(),
+                                watched_heads[Watch11To21].size()));
+        return;
+      end
+      if (adaptive_room(Watch11To10) && (filler_10 == null ||
+                                          watched_index(Watch11To10, filler_10.id) >= 0)) begin
+        filler_10 = host[Node11].send(torus.coord(Node10), 1);
+        settled = current_cycle;
+      end
+      if (adaptive_room(Watch11To21) && (filler_21 == null ||
+                                          watched_index(Watch11To21, filler_21.id) >= 0)) begin
+        filler_21 = host[Node11].send(torus.coord(Node21), 1);
+        settled = current_cycle;
+      end
+    end
+    $display("[%0d] bench: 11 filled 10 with %0d packets and 21 with %0d", current_cycle,
+             watched_heads[Watch11To10].size(), watched_heads[Watch11To21].size());
+    if (watched_index(Watch11To10, filler_10.id) < 0 ||
+        watched_index(Watch11To21, filler_21.id) < 0 ||
+        watched_escapes(Watch11To10) != 0 || watched_escapes(Watch11To21) != 0) begin
+      fail_at_cycle("a packet filling 10 or 21 waited at 11 or entered escape");
+      return;
+    end
+    if (send_room(Watch10XPlus, VcEscape) || adaptive_room(Watch10XPlus) ||
+        !send_room(Watch11To10, VcEscape)) begin
+      fail_at_cycle("link 10-20 has credit, or link 11-10 has no escape credit");
+      return;
+    end
+
+    // the packet from 11 to 20 finds no adaptive channel and times out into escape towards 10
+    waiting = host[Node11].send(torus.coord(Node20), 1);
+    start = current_cycle;
+    while (watched_escapes(Watch11To10) == 0 && current_cycle - start < 1000)
+      @(posedge clock_if.clk);
+    index = watched_index(Watch11To10, waiting.id);
+    if (index < 0) begin
+      fail_at_cycle($sformatf("packet %0d from 11 to 20 did not leave towards 10, %s",
+                              waiting.id,
+                              watched_index(Watch11To21, waiting.id) < 0 ? "nor 21" : "but 21"));
+      return;
+    end
+    head = watched_heads[Watch11To10][index];
+    $display("[%0d] bench: packet %0d from 11 to 20 on channel %0d of link 11-10 at %0d",
+             current_cycle, waiting.id, head.vc, head.cycle);
+    if (head.vc != VcEscape || !head.word.escape || head.word.phase_down ||
+        head.word.epoch != EpochWidth'(epoch_first)) begin
+      fail_at_cycle($sformatf("packet %0d left 11 with routing word %016h on channel %0d",
+                              waiting.id, head.word, head.vc));
+      return;
+    end
+
+    // it reaches 10 and waits there for the escape channel of 10-20
+    repeat (100) @(posedge clock_if.clk);
+    index = watched_index(Watch10From11, waiting.id);
+    if (index < 0 || watched_heads[Watch10From11][index].cycle != head.cycle + latency ||
+        watched_heads[Watch10From11][index].vc != VcEscape) begin
+      fail_at_cycle($sformatf("packet %0d did not reach 10 on the escape channel at %0d",
+                              waiting.id, head.cycle + latency));
+      return;
+    end
+    for (int w = Watch10XPlus; w <= Watch10YMinus; w++) begin
+      if (watched_index(agr_tb_watch_e'(w), waiting.id) >= 0) begin
+        fail_at_cycle($sformatf("packet %0d left 10 before channel 10-20 failed", waiting.id));
+        return;
+      end
+    end
+    route = agr_model_escape_route(id10, id20, int'(epoch_first & 3), 0,
+                                   agr_model_live_ports(id10) & ~(1 << PortXPlus));
+    if (route[7:6] != EscapeDrain || route[11:8] != ReasonPortDown)
+      fail_at_cycle($sformatf("model does not drain 11 to 20 at 10 with X+ down (0x%03h)", route));
+
+    // channel 10-20 fails with the packet waiting for it
+    cut_link(Node10, PortXPlus, 1'b1, declared);
+    cut_cycle = current_cycle;
+    repeat (200) @(posedge clock_if.clk);
+    hold_ejection(Node20, 1'b0);
+    hold_ejection(Node10, 1'b0);
+    hold_ejection(Node21, 1'b0);
+    wait_commits(3);
+    if (manager.commits < 3) return;
+    commit_cycle = manager.commit_cycles[2];
+    host[Node10].apb.write(RegMisrouteLimit, misroute_limit);
+    host[Node11].apb.write(RegMisrouteLimit, misroute_limit);
+
+    // the second table drains 11 to 20 at 10 by its flag, and the hardware's flags were read
+    // back against the model's when the table was written
+    entry = agr_model_entry(manager.active_epoch, id10, id20, int'(epoch_first));
+    if (!entry[8] || entry[2:0] != PortYPlus ||
+        ((agr_model_up_dirs(int'(epoch_first), id10) >> PortYPlus) & 1) != 0 ||
+        ((agr_model_up_dirs(manager.active_epoch, id10) >> PortYPlus) & 1) != 1)
+      fail_at_cycle($sformatf("model entry of 10 for 20 in the second epoch is 0x%03h", entry));
+    route = agr_model_escape_route(id10, id20, int'(epoch_first & 3), 0, -1);
+    if (route[7:6] != EscapeDrain || route[11:8] != ReasonDrainFlag)
+      fail_at_cycle($sformatf("model does not drain 11 to 20 at 10 by its flag (0x%03h)", route));
+
+    repeat (300) @(posedge clock_if.clk);
+    sending_22_to_00 = 1'b0;
     wait_delivered();
     manager.wait_idle();
     manager.poll_once();
 
+    // the one escape packet from 11 to 20 at 10 was drained there for its port, and delivered
+    // after reinjection
+    for (int i = 0; i < watched_heads[Watch11To10].size(); i++) begin
+      head = watched_heads[Watch11To10][i];
+      if (from_11_to_20(head) && !head.word.reinjected) escaped.push_back(head);
+    end
+    if (escaped.size() != 1)
+      fail_at_cycle($sformatf("%0d escape packets from 11 to 20 reached 10", escaped.size()));
+    for (int w = Watch10XPlus; w <= Watch10YMinus; w++) begin
+      index = watched_index(agr_tb_watch_e'(w), waiting.id);
+      if (index >= 0 && !watched_heads[w][index].word.reinjected)
+        fail_at_cycle($sformatf("packet %0d left 10 at %0d undrained", waiting.id,
+                                watched_heads[w][index].cycle));
+    end
+    begin
+      bit reinjected = 1'b0;
+      for (int k = 0; k < host[Node20].delivered.size(); k++) begin
+        agr_tb_packet frame = host[Node20].delivered[k];
+        agr_route_word_t word = frame.beats[0][RouteWordWidth-1:0];
+        if (frame.id == waiting.id) reinjected = word.reinjected;
+      end
+      if (!reinjected)
+        fail_at_cycle($sformatf("packet %0d was not delivered to 20 reinjected", waiting.id));
+    end
     foreach (manager.events[i]) begin
       agr_tb_net_event_t e = manager.events[i];
       if (e.kind != EventDrain) continue;
-      if (e.header.src == torus.coord(n11) && e.header.dst == torus.coord(n20) && e.node_index == n10)
-        drained_11_20++;
-      if (e.header.src == torus.coord(n22) && e.header.dst == torus.coord(n00)) drained_22_00++;
+      if (e.node_index == Node10 && e.port == PortYPlus && (e.info & 7) == VcEscape &&
+          e.epoch == (epoch_first & 3) && e.header.src == torus.coord(Node11) &&
+          e.header.dst == torus.coord(Node20) && e.header.escape) begin
+        drained_escape++;
+        if ((e.info & 8) == 0) drained_port_down++;
+      end
+      if (e.header.src == torus.coord(Node22) && e.header.dst == torus.coord(Node00))
+        drained_22_00++;
     end
-    $display("bench: %0d packets from 11 to 20 drained at 10, %0d from 22 to 00 drained",
-             drained_11_20, drained_22_00);
-    if (drained_11_20 == 0) fail_at_cycle("no packet from 11 to 20 was drained at node 10");
-    if (drained_22_00 != 0) fail_at_cycle("traffic from 22 to 00 was drained");
-    if (monitor[n22][PortYPlus].new_flits == 0 || monitor[n02][PortYPlus].new_flits == 0) begin
-      fail_at_cycle("nothing went from 22 through 02 to 00");
+    $display("bench: packet %0d from 11 to 20 drained at 10 %0d times, %0d for its port",
+             waiting.id, drained_escape, drained_port_down);
+    if (drained_escape != 1 || drained_port_down != 1)
+      fail_at_cycle($sformatf("%0d drain entries at 10 for packet %0d, %0d for its port",
+                              drained_escape, waiting.id, drained_port_down));
+
+    // traffic from 22 to 00 went on through 02 during the second window, none of it drained
+    for (int i = 0; i < watched_heads[Watch02To00].size(); i++) begin
+      head = watched_heads[Watch02To00][i];
+      if (head.word.src == torus.coord(Node22) && head.word.dst == torus.coord(Node00) &&
+          head.cycle > cut_cycle && head.cycle < commit_cycle)
+        crossed_02++;
     end
+    for (int i = 0; i < watched_heads[Watch22To02].size(); i++) begin
+      head = watched_heads[Watch22To02][i];
+      if (head.word.dst == torus.coord(Node00) && watched_index(Watch02To00, head.id) < 0)
+        fail_at_cycle($sformatf("packet %0d from 22 to 00 reached 02 and did not leave for 00",
+                                head.id));
+    end
+    for (int i = 0; i < watched_heads[Watch22To20].size(); i++)
+      via_20 += (watched_heads[Watch22To20][i].word.dst == torus.coord(Node00));
+    foreach (sent_22_to_00[i]) begin
+      if (!scoreboard.is_finished(sent_22_to_00[i].id))
+        fail_at_cycle($sformatf("packet %0d from 22 to 00 not delivered", sent_22_to_00[i].id));
+    end
+    $display("bench: %0d packets from 22 to 00, %0d through 02 in the second window, %0d %s",
+             sent_22_to_00.size(), crossed_02, via_20, "through 20");
+    if (drained_22_00 != 0)
+      fail_at_cycle($sformatf("%0d packets from 22 to 00 drained", drained_22_00));
+    if (crossed_02 < 10)
+      fail_at_cycle($sformatf("%0d packets from 22 to 00 passed 02 in the window", crossed_02));
   endtask
 
   // second fault while the first window is open
