@@ -789,9 +789,9 @@ module agr_tb_net #(
     host[Node10].apb.write(RegMisrouteLimit, 0);
     host[Node11].apb.write(RegMisrouteLimit, 0);
 
-    // single-flit packets from 10 to 20 fill 20 and then time out into escape at 10, until the
-    // escape channel of 10-20 holds two of them and the link stops; its channels then stay out
-    // of credit for as long as 20 takes nothing
+    // single-flit packets from 10 fill 20 and then time out into escape at 10, until the escape
+    // channel of 10-20 holds two of them and the link stops. No channel of 10-20 gets credit
+    // again while 20 takes nothing.
     start = current_cycle;
     forever begin
       @(posedge clock_if.clk);
