@@ -511,6 +511,101 @@ module agr_tb_net #(
     void'(flood.finish($sformatf("fault at %s port %0d", torus.label(node), port)));
   endtask
 
+  // each node's own window and the first beat of every frame its injection input took
+  bit watch_windows;
+  longint window_opened[MaxNodes];
+  longint window_closed[MaxNodes];
+  agr_epoch_t window_pending[MaxNodes];
+  bit frame_open[MaxNodes];
+  longint unsigned frame_started[MaxNodes][int unsigned];
+
+  // the controller's window, as read in WINDOW, and the frames started at injection
+  for (genvar n = 0; n < MaxNodes; n++) begin : g_window_watch
+    always @(posedge clock_if.clk) begin
+      if (watch_windows) begin
+        watch_window(n, g_node[n].router.window, g_node[n].inject_if.req,
+                     g_node[n].inject_if.rsp.tready === 1'b1);
+      end
+    end
+  end
+
+  // a head granted in cycle c is on the transmit interface in cycle c + 3 unless its link replays
+  localparam int unsigned GrantToTransmit = 3;
+
+  function automatic void start_window_watch();
+    foreach (window_opened[n]) begin
+      window_opened[n] = -1;
+      window_closed[n] = -1;
+      frame_open[n] = 1'b0;
+      frame_started[n].delete();
+    end
+    watch_windows = 1'b1;
+  endfunction
+
+  // samples taken at a rising edge belong to the cycle before it
+  function automatic void watch_window(int unsigned n, agr_window_t window, agr_axis_req_t request,
+                                       bit ready);
+    longint unsigned cycle = current_cycle - 1;
+    if (window.open === 1'b1 && window_closed[n] < 0) begin
+      if (window_opened[n] < 0) window_opened[n] = longint'(cycle);
+      window_pending[n] = window.pending;
+    end
+    if (window.open !== 1'b1 && window_opened[n] >= 0 && window_closed[n] < 0) begin
+      window_closed[n] = longint'(cycle);
+    end
+    if (request.tvalid === 1'b1 && ready) begin
+      if (!frame_open[n]) frame_started[n][agr_tb_packet::id_of(request.tdata)] = cycle;
+      frame_open[n] = !request.tlast;
+    end
+  endfunction
+
+  // Static window at one node, open from cycle o and closed again in cycle c. The injection input
+  // starts no frame in cycles o + 1 to c, because it sees the window one cycle late. A torus
+  // input head granted in cycles o + 1 to c is drained, so no head from a torus input leaves in
+  // the matching transmit cycles unless it carries the pending epoch. Packets that the injection
+  // input took before the stop leave as usual and are checked again at the next node.
+  function automatic void check_static_window(int unsigned n);
+    longint opened = window_opened[n];
+    longint closed = window_closed[n];
+    agr_route_word_t last_word[longint];
+    longint unsigned started[int unsigned] = frame_started[n];
+    int unsigned injected_heads = 0;
+    if (opened < 0 || closed < 0) begin
+      fail_at_cycle($sformatf("static window at node %s: opened in cycle %0d, closed in %0d",
+                              torus.label(n), opened, closed));
+      return;
+    end
+    foreach (started[id]) begin
+      if (started[id] > opened && started[id] <= closed) begin
+        fail_at_cycle($sformatf(
+                      "static window at node %s: packet %0d started in cycle %0d, window open from %0d to %0d",
+                      torus.label(n), id, started[id], opened, closed));
+      end
+    end
+
+    // a packet's first head on a torus port leaves its source's injection input, and a head
+    // that newly carries the reinjected bit leaves the injection input of the draining node
+    foreach (agr_tb_net_monitor::departures[i]) begin
+      agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+      bit from_injection = !last_word.exists(d.id) ||
+          (d.word.reinjected && !last_word[d.id].reinjected);
+      bit in_window = d.cycle > longint'(opened + GrantToTransmit) &&
+          d.cycle <= longint'(closed + GrantToTransmit);
+      last_word[d.id] = d.word;
+      if (d.node_index != n || !in_window) continue;
+      if (from_injection) begin
+        injected_heads++;
+      end else if (d.word.epoch != window_pending[n][EpochWidth-1:0]) begin
+        fail_at_cycle($sformatf(
+                      "static window at node %s: packet %0d (%03h to %03h, epoch %0d) left in cycle %0d, window open from %0d to %0d",
+                      torus.label(n), d.id, d.word.src, d.word.dst, d.word.epoch, d.cycle, opened,
+                      closed));
+      end
+    end
+    $display("bench: static window at node %s open from %0d to %0d, %0d heads left from injection",
+             torus.label(n), opened, closed, injected_heads);
+  endfunction
+
   function automatic longint window_open(int unsigned node);
     return flood.origin[node] ? longint'(flood.declared_cycle) : flood.arrival[node];
   endfunction
@@ -521,22 +616,18 @@ module agr_tb_net #(
     int unsigned burst = 2;
     foreach (host[n]) begin
       longint open = window_open(n);
-      int unsigned user_heads = 0;
       int unsigned new_packets = 0;
       bit seen[longint];
-      if (failed[n] || open < 0) continue;
+      if (failed[n]) continue;
+      if (protocol == ProtocolStatic) check_static_window(n);
+      if (open < 0) continue;
       foreach (agr_tb_net_monitor::departures[i]) begin
         agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
         if (d.node_index != n || d.cycle < longint'(open) + 12 || d.cycle >= commit_cycle) continue;
-        user_heads++;
         if (d.word.src == torus.coord(n) && !d.word.reinjected && !seen.exists(d.id)) begin
           seen[d.id] = 1'b1;
           new_packets++;
         end
-      end
-      if (protocol == ProtocolStatic && user_heads != 0) begin
-        fail_at_cycle($sformatf("static window at node %s: %0d heads left between %0d and %0d",
-                                torus.label(n), user_heads, open + 12, commit_cycle));
       end
       if (protocol == ProtocolThrottle &&
           new_packets > burst + 2 + int'((commit_cycle - open) / rate)) begin
@@ -558,7 +649,10 @@ module agr_tb_net #(
     if (protocol == ProtocolThrottle) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
     end
-    if (window_checks) agr_tb_net_monitor::record_departures = 1'b1;
+    if (window_checks) begin
+      agr_tb_net_monitor::record_departures = 1'b1;
+      start_window_watch();
+    end
     start_traffic();
     fork
       measure_windows();
