@@ -2502,6 +2502,14 @@ allocation when the window opened, and heads that become the front later, but
 not packets that already hold an output channel. Every packet drained by the
 window is logged as ``DRAIN`` with bit 4 of ``INFO`` set.
 
+The rule applies to every head that bids in allocation from the cycle after
+the window opens up to and including the cycle it closes. A head granted in the
+cycle the window opens keeps its output channel, and a head drained by the rule
+stays drained after the window closes. Packets that the injection input took
+before its stop (see `New injection in a window`_) leave the node during the
+window as usual, and the next torus input drains them by the same rule unless
+they are ejected there.
+
 An escape packet whose next port is not live is drained in every protocol, as
 in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
 in every protocol.

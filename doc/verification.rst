@@ -153,10 +153,14 @@ Test                       Checks
                            load, exactly-once delivery, zero-load latency of 5
                            cycles once the errors stop
 ``protocol_window``        ``link_fault`` with the injection rule of the
-                           window checked at every node, from its first notice
-                           to its commit (static: no head leaves, and packets
-                           are drained; ud-sel/throttle: new packets within
-                           the token bucket of 2 tokens and 100 cycles)
+                           window checked at every node. Static: from the
+                           node's own window output, no frame is started
+                           while injection is stopped, no head from a torus
+                           input leaves that was granted while the window
+                           rule applied, and packets are drained.
+                           Ud-sel/throttle: from the first notice to the
+                           commit, new packets within the token bucket of 2
+                           tokens and 100 cycles
 ``flood``                  ten link faults at different places under
                            0.25 flit/node/cycle, every node must see a notice
                            of each within 8 cycles per hop of the diameter,
