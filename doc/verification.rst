@@ -116,7 +116,10 @@ Each host offers uniform random traffic at ``+rate`` flits per node and cycle
 (in thousandths) with lengths of 1 to 9 flits and the packet identifier in the
 payload. Its sink always takes frames but holds ``TREADY`` low in about one
 cycle in twenty. A watchdog fails the test on any packet older than the
-manager's delay plus 3,000 cycles.
+manager's delay plus 3,000 cycles. When a fault is declared before the manager
+has committed the previous one, the windows chain and drained packets wait for
+the last commit, so the ``flood`` test adds the time from the first fault of
+the chain to the latest.
 
 The manager model polls the interrupt status and event log of every node over
 APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay

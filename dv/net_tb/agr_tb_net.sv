@@ -766,15 +766,30 @@ module agr_tb_net #(
   task automatic test_flood();
     int unsigned node;
     int unsigned port;
+    longint unsigned one_window_limit;
+    longint unsigned chain_start = 0;
     manager_delay = 500;
     bring_up();
+    one_window_limit = watchdog.age_limit;
     start_traffic();
     repeat (800) @(posedge clock_if.clk);
     for (int fault = 0; fault < 10; fault++) begin
+      bit chained = fault != 0 && manager.work_pending();
       pick_link(node, port);
       fault_and_flood(node, port);
+
+      // a fault declared before the manager has committed the previous one keeps every window
+      // open, and drained packets are reinjected only once it closes. After the last fault at
+      // most two epochs are left to write, since the pending epoch is at most two ahead, which the
+      // one-window bound covers, so the bound grows by the time since the chain's first fault
+      if (!chained) chain_start = flood.declared_cycle;
+      if (one_window_limit + flood.declared_cycle - chain_start > watchdog.age_limit) begin
+        watchdog.age_limit = one_window_limit + flood.declared_cycle - chain_start;
+      end
       repeat (250) @(posedge clock_if.clk);
     end
+    $display("[%0d] bench: watchdog bound %0d cycles for the chained windows", current_cycle,
+             watchdog.age_limit);
     $display("MEASURED flood_time_worst=%0d cycles over %0d faults (target %0d)", flood.worst,
              flood.faults_measured, 8 * torus.diameter());
     if (flood.worst < 0 || flood.worst > int'(8 * torus.diameter()))
