@@ -117,6 +117,7 @@ module agr_eject
   logic [CountWidth-1:0] whole_q;
   logic [CountWidth-1:0] owed_q;
   logic [CountWidth-1:0] dropped_slots;
+  logic pop;
 
   assign dropped_slots = drop_packet ? CountWidth'(packet_flits_q) + 1'b1 : '0;
 
@@ -129,11 +130,12 @@ module agr_eject
       used_q <= used_q + CountWidth'(write) - CountWidth'(read) -
           (drop_packet ? CountWidth'(packet_flits_q) : '0);
       whole_q <= whole_q + (commit ? CountWidth'(packet_flits_q) + 1'b1 : '0) - CountWidth'(read);
-      owed_q <= owed_q + dropped_slots + CountWidth'(read) - CountWidth'(credit_o);
+      owed_q <= owed_q + dropped_slots + CountWidth'(pop) - CountWidth'(credit_o);
     end
   end
 
-  // a discarded packet frees several slots at once, and their credits leave one per cycle
+  // a slot is freed when its beat is taken, so the output queue counts against the buffer's
+  // credit. A discarded packet frees several slots at once, and their credits leave one per cycle
   assign credit_o = owed_q != '0;
 
   // output queue, sized so that reads issued from registered state keep one beat per cycle
@@ -147,7 +149,6 @@ module agr_eject
   agr_route_word_t read_word;
   // verilator lint_on UNUSEDSIGNAL
   agr_node_t read_source;
-  logic pop;
   logic push;
   beat_t push_beat;
 
@@ -249,7 +250,9 @@ module agr_eject
   else $error("agr_eject: packet longer than the largest one");
 
   assert property (whole_q <= used_q);
-  assert property (used_q + owed_q <= CountWidth'(Depth));
+  assert property (used_q + owed_q + CountWidth'(read_pending_q) + CountWidth'(out_count_q) <=
+                   CountWidth'(Depth))
+  else $error("agr_eject: more flits held than the buffer's credit");
 
   assert property (req_o.tvalid && !rsp_i.tready |=> req_o.tvalid && $stable(req_o))
   else $error("agr_eject: beat changed before it was taken");
