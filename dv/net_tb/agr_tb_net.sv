@@ -111,11 +111,25 @@ module agr_tb_net #(
 
   // bench
 
+  // split by hand, because Verilator's $sscanf stops at the letter between the numbers
   function automatic void parse_torus(string text, output int unsigned size[3]);
-    int unsigned x, y, z;
-    if ($sscanf(text, "%dx%dx%d", x, y, z) != 3 || x * y * z > MaxNodes || x * y * z < 2)
+    int unsigned field = 0;
+    int unsigned start = 0;
+    bit ok = text.len() != 0;
+    size = '{0, 0, 0};
+    for (int i = 0; i <= text.len() && ok; i++) begin
+      if (i == text.len() || text[i] == "x") begin
+        ok = field < 3 && i > start;
+        if (ok) size[field] = text.substr(start, i - 1).atoi();
+        field++;
+        start = i + 1;
+      end else begin
+        ok = text[i] >= "0" && text[i] <= "9";
+      end
+    end
+    if (!ok || field != 3 || size[0] * size[1] * size[2] > MaxNodes ||
+        size[0] * size[1] * size[2] < 2)
       $fatal(1, "torus %s is not XxYxZ with 2 to %0d nodes", text, MaxNodes);
-    size = '{x, y, z};
   endfunction
 
   function automatic bit link_used(int unsigned node, int unsigned port);
