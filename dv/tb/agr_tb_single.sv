@@ -1585,16 +1585,29 @@ module agr_tb_single;
   task automatic test_eject_backpressure();
     logic [31:0] drained_before;
     logic [31:0] drained_after;
+    logic [31:0] entered_before;
+    logic [31:0] entered_after;
+    int unsigned offered;
     agr_tb_packet packets[$];
     host.apb.write(RegBlockedTimeout, 32'd32);
     read_node_counter(NodeCountDrained, drained_before);
     for (int round = 0; round < 3; round++) begin
       host.sink.max_stall = 1_000_000;
       host.sink.ready_percent = 0;
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_before);
+      offered = 0;
       for (int q = 0; q < NumTorusPorts; q++)
-        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++) begin
           packets.push_back(neighbour_packet(q, here_id, vc, random.range(1, MaxPacketFlits)));
+          offered += packets[$].length;
+        end
       cycles(200 + 100 * round);
+
+      // with TREADY held low the ejection buffer takes exactly its own depth
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_after);
+      if (offered >= Cfg.EjectDepth && entered_after - entered_before != Cfg.EjectDepth)
+        fail($sformatf("%0d flits entered the ejection buffer while ejection was held, expected %0d",
+                       entered_after - entered_before, Cfg.EjectDepth));
       foreach (packets[i])
         if (scoreboard.is_finished(packets[i].id))
           fail($sformatf("%s delivered while ejection was held", packets[i].describe()));
