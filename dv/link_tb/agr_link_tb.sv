@@ -1574,6 +1574,7 @@ module agr_link_tb;
   task automatic test_recover_reset();
     int ack_index;
     int unsigned downs;
+    bit came_up;
     traffic_for_recovery(100);
     declare_and_cut(DeclareAnyTime, ack_index);
     model_recovery(1'b1, ack_index, ack_index);
@@ -1611,10 +1612,13 @@ module agr_link_tb;
     far_notice = 1'b1;
     far_seq = '0;
     cycles(1);
+    // the far end may retrain within these cycles and then send packets it still holds
+    came_up = 1'b0;
     for (int i = 0; i < 20; i++) begin
       cycles(1);
-      if (rx_valid) fail("flit delivered after reset");
+      if (rx_valid && !came_up) fail("flit delivered after reset before the link came up");
       if (down_pulses != downs) fail("declaration taken in training");
+      came_up |= status.up;
     end
     wait_up(5000);
     if (link_down_events != 0 && down_pulses != downs) fail("link went down after reset");
