@@ -26,6 +26,7 @@ csr/agr_counters.sv
 csr/agr_event_log.sv
 csr/agr_csr.sv
 inject/agr_inject_throttle.sv
+inject/agr_inject_packets.sv
 inject/agr_inject_reinject.sv
 inject/agr_inject.sv
 eject/agr_eject.sv

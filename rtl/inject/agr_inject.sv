@@ -194,42 +194,26 @@ module agr_inject
   end
 
   // whole packets waiting for a route
-  packet_t packets_q[Depth];
-  logic [AddrWidth-1:0] packet_write_q;
-  logic [AddrWidth-1:0] packet_read_q;
-  logic [CountWidth-1:0] packet_count_q;
+  packet_t framed;
   packet_t waiting;
+  logic [CountWidth-1:0] packet_count_q;
   logic lookup;
   logic reinject_take;
 
-  assign waiting = packets_q[packet_read_q];
+  assign framed = '{dst: dst, src: cfg_i.node, length: beats_now, reinjected: 1'b0};
 
-  always_ff @(posedge clk_i) begin
-    if (commit) begin
-      packets_q[packet_write_q] <= '{
-          dst: dst,
-          src: cfg_i.node,
-          length: beats_now,
-          reinjected: 1'b0
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      packet_write_q <= '0;
-      packet_read_q  <= '0;
-      packet_count_q <= '0;
-    end else begin
-      if (commit) begin
-        packet_write_q <= next_addr(packet_write_q);
-      end
-      if (lookup) begin
-        packet_read_q <= next_addr(packet_read_q);
-      end
-      packet_count_q <= packet_count_q + CountWidth'(commit) - CountWidth'(lookup);
-    end
-  end
+  agr_inject_packets #(
+      .Depth   (Depth),
+      .packet_t(packet_t)
+  ) u_packets (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .push_i  (commit),
+      .packet_i(framed),
+      .pop_i   (lookup),
+      .packet_o(waiting),
+      .count_o (packet_count_q)
+  );
 
   // drained packets waiting for reinjection
   logic reinject_read;
@@ -683,7 +667,6 @@ module agr_inject
   assert property (buffer_reading |-> used_q != '0)
   else $error("agr_inject: new-packet buffer read while empty");
 
-  assert property (packet_count_q <= CountWidth'(Depth));
   assert property (pop_head |-> head_count_q != '0);
 
   assert property (req_i.tvalid && !rsp_o.tready |=> req_i.tvalid)

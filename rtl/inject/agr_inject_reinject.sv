@@ -107,40 +107,31 @@ module agr_inject_reinject
   );
 
   // whole packets, oldest first
-  packet_t                  packets_q      [Depth];
-  logic    [ AddrWidth-1:0] packet_write_q;
-  logic    [ AddrWidth-1:0] packet_read_q;
-  logic    [CountWidth-1:0] packet_count_q;
+  packet_t                  arrived;
+  packet_t                  oldest;
+  logic    [CountWidth-1:0] packet_count;
   logic                     push;
 
   assign push = write && tail;
+  assign arrived = '{dst: dst, src: src, length: length};
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      packets_q[packet_write_q] <= '{dst: dst, src: src, length: length};
-    end
-  end
+  agr_inject_packets #(
+      .Depth   (Depth),
+      .packet_t(packet_t)
+  ) u_packets (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .push_i  (push),
+      .packet_i(arrived),
+      .pop_i   (take_i),
+      .packet_o(oldest),
+      .count_o (packet_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      packet_write_q <= '0;
-      packet_read_q  <= '0;
-      packet_count_q <= '0;
-    end else begin
-      if (push) begin
-        packet_write_q <= next_addr(packet_write_q);
-      end
-      if (take_i) begin
-        packet_read_q <= next_addr(packet_read_q);
-      end
-      packet_count_q <= packet_count_q + CountWidth'(push) - CountWidth'(take_i);
-    end
-  end
-
-  assign packet_valid_o = packet_count_q != '0;
-  assign dst_o = packets_q[packet_read_q].dst;
-  assign src_o = packets_q[packet_read_q].src;
-  assign length_o = packets_q[packet_read_q].length;
+  assign packet_valid_o = packet_count != '0;
+  assign dst_o = oldest.dst;
+  assign src_o = oldest.src;
+  assign length_o = oldest.length;
 
 `ifndef SYNTHESIS
   initial begin
@@ -161,9 +152,6 @@ module agr_inject_reinject
 
   assert property (write && !head |-> beats_q < LengthWidth'(MaxPacketFlits))
   else $error("agr_inject_reinject: drained packet longer than nine flits");
-
-  assert property (take_i |-> packet_valid_o)
-  else $error("agr_inject_reinject: packet taken from an empty queue");
 
   assert property (read_next_i |-> used_q != '0)
   else $error("agr_inject_reinject: flit read from an empty buffer");
