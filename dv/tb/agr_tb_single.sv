@@ -2645,8 +2645,12 @@ module agr_tb_single;
     bit ready_seen;
     int unsigned gap_percent;
 
+    // A Verilator build merges the forced net with the drain unit's output port, and the drain
+    // unit then takes the bench's handshakes as its own. Its queue is held still, so it stays
+    // empty in both simulators.
     force dut.reinject_valid = drained_valid;
     force dut.reinject_flit = drained_flit;
+    force dut.u_drain.u_reinject.take = 1'b0;
     fork
       feed_drained();
     join_none
@@ -2726,6 +2730,7 @@ module agr_tb_single;
       end
     release dut.reinject_valid;
     release dut.reinject_flit;
+    release dut.u_drain.u_reinject.take;
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
