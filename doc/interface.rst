@@ -1303,8 +1303,9 @@ Events of the drain unit
 The drain unit reports to the log as source 14 with ``PORT`` = 7, at most one
 event per cycle. When several fall due together, a ``DRAIN`` event goes first,
 then a write error, a read error and a poison drop. While an event of one kind
-waits, a second of the same kind replaces it, so only the log entry is lost
-and the counters still count both.
+waits, a second of the same kind replaces it. The replaced event is lost and
+counted in ``EVENT_LOST`` like an event that finds the holding register
+occupied, and the node counters count both.
 
 Registers
 ---------
@@ -2376,6 +2377,9 @@ next chapter.
      - all kept, order between sources free
    * - event while its source's holding register is occupied
      - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
+   * - drain-unit event while one of its kind waits in the drain unit
+     - the waiting one is replaced, counted in ``EVENT_LOST`` and
+       ``IRQ_STATUS.LOST``
    * - event lost within two cycles of a write to ``EVENT_LOST``
      - may count before or after the clear
    * - ``IRQ_STATUS`` clear and a new event of that kind in one cycle

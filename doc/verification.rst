@@ -83,6 +83,12 @@ are reinjected after the commit. ``agr_tb_single window_timeout`` (fa-sel) and
 under the committed epoch, with misroute, escape and phase cleared and the
 reinjected bit set, and to be delivered exactly once.
 
+``agr_tb_single drain_event_lost`` forces the drain unit's event strobes,
+because no traffic lines events up to the cycle. A spill event is replaced
+while it waits behind a no-credit event, and then 70 poison drops arrive back
+to back at a log that fills. Every event must be either logged or counted in
+``EVENT_LOST``.
+
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using

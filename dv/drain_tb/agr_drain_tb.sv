@@ -26,6 +26,7 @@ module agr_drain_tb;
   logic reinject_ready;
   logic [ApbDataWidth-1:0] status;
   agr_event_t drain_event;
+  logic [2:0] drain_event_lost;
   logic [NumNodeCounters-1:0] count;
 
   agr_tb_axi_if ring_if (
@@ -53,6 +54,7 @@ module agr_drain_tb;
       .req_o           (ring_if.req),
       .rsp_i           (ring_if.rsp),
       .event_o         (drain_event),
+      .event_lost_o    (drain_event_lost),
       .count_o         (count)
   );
 

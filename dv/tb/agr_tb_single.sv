@@ -2246,6 +2246,69 @@ module agr_tb_single;
     if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
   endtask
 
+  // The drain unit's event strobes are forced, because no traffic lines events up to the cycle.
+  // Every event must end in the log or in EVENT_LOST.
+  task automatic drain_events_logged(output int unsigned logged);
+    agr_tb_event_t events[$];
+    logic [31:0] count;
+    logged = 0;
+    do begin
+      events.delete();
+      host.read_events(events);
+      foreach (events[i]) begin
+        if (events[i].source != 5'(EventSrcDrain))
+          fail($sformatf("event of kind %0d from source %0d", events[i].kind, events[i].source));
+        else logged++;
+      end
+      cycles(4);
+      host.apb.read(RegEventCount, count);
+    end while (count[6:0] != 0);
+  endtask
+
+  task automatic test_drain_event_lost();
+    localparam int unsigned Burst = 70;
+    agr_tb_event_t events[$];
+    logic [31:0] value;
+    int unsigned logged;
+
+    host.read_events(events);
+    host.apb.write(RegEventLost, 32'h0);
+    host.apb.write(RegIrqStatus, 32'hFFFF);
+    cycles(10);
+
+    // a spill event waits behind a no-credit event, and a second spill event follows it
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.full_i = 1'b1;
+    force dut.u_drain.u_log.spill_i = 1'b1;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.full_i;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.spill_i;
+    cycles(10);
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != 3)
+      fail($sformatf("3 drain events, %0d logged and %0d lost", logged, value[15:0]));
+    if (value[15:0] != 1) fail($sformatf("EVENT_LOST %0d after a replaced spill event", value[15:0]));
+    host.apb.read(RegIrqStatus, value);
+    if (!value[0]) fail("no lost-event interrupt cause for a replaced spill event");
+
+    // poison drops back to back into a log that fills
+    host.apb.write(RegEventLost, 32'h0);
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.poison_i = 1'b1;
+    repeat (Burst) @(negedge clock_if.clk);
+    release dut.u_drain.u_log.poison_i;
+    cycles(10);
+    host.apb.read(RegEventCount, value);
+    if (value[6:0] != 7'd64) fail($sformatf("EVENT_COUNT %0d after %0d events", value[6:0], Burst));
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != Burst)
+      fail($sformatf("%0d poison drops, %0d logged and %0d lost", Burst, logged, value[15:0]));
+    $display("drain events: %0d poison drops, %0d logged, %0d lost", Burst, logged, value[15:0]);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2282,6 +2345,7 @@ module agr_tb_single;
       "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
+      "drain_event_lost": test_drain_event_lost();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -39,6 +39,7 @@ module agr_csr
     // verilator lint_on UNUSEDSIGNAL
     input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
     input  logic             [                 4:0]                      event_dropped_i,
+    input  logic             [                 2:0]                      drain_event_lost_i,
     output logic             [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                  window_i,
     input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
@@ -535,8 +536,11 @@ module agr_csr
   );
 
   // event log
+  logic [5:0] dropped;
+
   assign log_pop = write_done && decode_q.sel == SelEventPop;
   assign lost_clear = write_done && decode_q.sel == SelEventLost;
+  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i);
 
   agr_event_log #(
       .Cfg(Cfg)
@@ -544,7 +548,7 @@ module agr_csr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .event_i     (event_i),
-      .dropped_i   (event_dropped_i),
+      .dropped_i   (dropped),
       .free_o      (event_free_o),
       .read_i      (apb_req_i.psel),
       .pop_i       (log_pop),

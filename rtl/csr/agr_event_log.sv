@@ -10,7 +10,7 @@ module agr_event_log
     input  logic                                             rst_ni,
     input  agr_event_t [ NumEventSrcs-1:0]                   event_i,
     // events a source dropped before they reached the log
-    input  logic       [              4:0]                   dropped_i,
+    input  logic       [              5:0]                   dropped_i,
     // holding registers that can take an event now
     output logic       [ NumEventSrcs-1:0]                   free_o,
     input  logic                                             read_i,
@@ -172,7 +172,7 @@ module agr_event_log
   end
 
   // lost events, registered to keep the arbiter out of the count
-  logic [4:0] dropped_q;
+  logic [5:0] dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,6 +1,8 @@
 module agr_drain_log
   import agr_pkg::*;
-(
+#(
+    localparam int unsigned LostWidth = 3
+) (
     input  logic                   clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
@@ -18,9 +20,11 @@ module agr_drain_log
     input  logic                   poison_i,
     input  agr_route_word_t        poison_header_i,
     input  logic [LengthWidth-1:0] poison_flits_i,
-    output agr_event_t             event_o
+    output agr_event_t             event_o,
+    output logic [  LostWidth-1:0] lost_o
 );
 
+  localparam int unsigned NumKinds = 5;
   localparam logic [6:0] InfoSpill = 7'd1;
   localparam logic [6:0] InfoNoCredit = 7'd2;
 
@@ -45,6 +49,26 @@ module agr_drain_log
   assign emit_read = read_pending_q && !emit_full && !emit_spill && !emit_write;
   assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write && !emit_read;
 
+  // An event that arrives while one of its kind still waits takes its place, so the waiting
+  // one is never logged and is counted as lost instead.
+  logic [NumKinds-1:0] replaced;
+  logic [LostWidth-1:0] replaced_count;
+
+  assign replaced = {
+    full_i && full_pending_q && !emit_full,
+    spill_i && spill_pending_q && !emit_spill,
+    write_error_i && write_pending_q && !emit_write,
+    read_error_i && read_pending_q && !emit_read,
+    poison_i && poison_pending_q && !emit_poison
+  };
+
+  always_comb begin
+    replaced_count = '0;
+    for (int kind = 0; kind < NumKinds; kind++) begin
+      replaced_count = replaced_count + LostWidth'(replaced[kind]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_pending_q <= 1'b0;
@@ -56,7 +80,9 @@ module agr_drain_log
       read_event_q <= '0;
       poison_event_q <= '0;
       event_o <= '0;
+      lost_o <= '0;
     end else begin
+      lost_o <= replaced_count;
       full_pending_q <= (full_pending_q && !emit_full) || full_i;
       spill_pending_q <= (spill_pending_q && !emit_spill) || spill_i;
       write_pending_q <= (write_pending_q && !emit_write) || write_error_i;
@@ -128,6 +154,9 @@ module agr_drain_log
   assert property (event_o.valid |-> $past(full_pending_q || spill_pending_q ||
                    write_pending_q || read_pending_q || poison_pending_q))
   else $error("agr_drain_log: event reported that was not waiting");
+
+  cover_drain_event_replaced :
+  cover property (replaced != '0);
 `endif
 
 endmodule

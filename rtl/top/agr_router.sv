@@ -275,6 +275,7 @@ module agr_router
   logic [RingPtrWidth-1:0] ring_write_ptr;
   logic [RingPtrWidth-1:0] ring_read_ptr;
   logic [ApbDataWidth-1:0] drain_status;
+  logic [2:0] drain_events_lost;
 
   agr_drain #(
       .Cfg      (Cfg),
@@ -298,6 +299,7 @@ module agr_router
       .req_o           (ring_req_o),
       .rsp_i           (ring_rsp_i),
       .event_o         (events[EventSrcDrain]),
+      .event_lost_o    (drain_events_lost),
       .count_o         (node_count[NodeCountSrcDrain])
   );
 
@@ -400,6 +402,7 @@ module agr_router
       .table_state_i         (table_state),
       .event_i               (events),
       .event_dropped_i       (control_events_dropped),
+      .drain_event_lost_i    (drain_events_lost),
       .event_free_o          (event_free),
       .window_i              (window),
       .port_count_i          (port_count),
