@@ -265,7 +265,10 @@ epoch. It has its own table copy, route compute and blocked timer. A static
 window stops new frames at the stream and a ud-sel/throttle window meters them
 with a token bucket (``agr_inject_throttle``). Drained packets are stored whole
 in a 16-flit reinjection buffer between windows and take turns with new packets
-at packet boundaries (``agr_inject_reinject``). The injection input never
+at packet boundaries (``agr_inject_reinject``). The new-packet buffer and the
+reinjection buffer share one packet queue design (``agr_inject_packets``),
+which keeps the destination, source and length of every whole packet until it
+is routed. The injection input never
 drains: a head that would be drained there keeps bidding for its adaptive
 ports until it advances or the next commit routes it again, so a full drain
 buffer can never block reinjection. The ejection unit presents
