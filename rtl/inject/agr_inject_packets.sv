@@ -3,16 +3,16 @@ module agr_inject_packets #(
     parameter type packet_t = logic,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                  clk_i,
+    input  logic                     clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
-    input  logic                  rst_ni,
+    input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                  push_i,
-    input  packet_t               packet_i,
-    input  logic                  pop_i,
-    output packet_t               packet_o,
-    output logic [CountWidth-1:0] count_o
+    input  logic                     push_i,
+    input  packet_t                  packet_i,
+    input  logic                     pop_i,
+    output packet_t                  packet_o,
+    output logic    [CountWidth-1:0] count_o
 );
 
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1;
