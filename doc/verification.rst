@@ -83,6 +83,12 @@ are reinjected after the commit. ``agr_tb_single window_timeout`` (fa-sel) and
 under the committed epoch, with misroute, escape and phase cleared and the
 reinjected bit set, and to be delivered exactly once.
 
+``agr_tb_single drain_event_lost`` forces the drain unit's event strobes,
+because no traffic lines events up to the cycle. A spill event is replaced
+while it waits behind a no-credit event, and then 70 poison drops arrive back
+to back at a log that fills. Every event must be either logged or counted in
+``EVENT_LOST``.
+
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using
@@ -116,7 +122,10 @@ Each host offers uniform random traffic at ``+rate`` flits per node and cycle
 (in thousandths) with lengths of 1 to 9 flits and the packet identifier in the
 payload. Its sink always takes frames but holds ``TREADY`` low in about one
 cycle in twenty. A watchdog fails the test on any packet older than the
-manager's delay plus 3,000 cycles.
+manager's delay plus 3,000 cycles. When a fault is declared before the manager
+has committed the previous one, the windows chain and drained packets wait for
+the last commit, so the ``flood`` test adds the time from the first fault of
+the chain to the latest.
 
 The manager model polls the interrupt status and event log of every node over
 APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
@@ -153,10 +162,14 @@ Test                       Checks
                            load, exactly-once delivery, zero-load latency of 5
                            cycles once the errors stop
 ``protocol_window``        ``link_fault`` with the injection rule of the
-                           window checked at every node, from its first notice
-                           to its commit (static: no head leaves, and packets
-                           are drained; ud-sel/throttle: new packets within
-                           the token bucket of 2 tokens and 100 cycles)
+                           window checked at every node. Static: from the
+                           node's own window output, no frame is started
+                           while injection is stopped, no head from a torus
+                           input leaves that was granted while the window
+                           rule applied, and packets are drained.
+                           Ud-sel/throttle: from the first notice to the
+                           commit, new packets within the token bucket of 2
+                           tokens and 100 cycles
 ``flood``                  ten link faults at different places under
                            0.25 flit/node/cycle, every node must see a notice
                            of each within 8 cycles per hop of the diameter,

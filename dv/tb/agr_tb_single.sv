@@ -1585,16 +1585,29 @@ module agr_tb_single;
   task automatic test_eject_backpressure();
     logic [31:0] drained_before;
     logic [31:0] drained_after;
+    logic [31:0] entered_before;
+    logic [31:0] entered_after;
+    int unsigned offered;
     agr_tb_packet packets[$];
     host.apb.write(RegBlockedTimeout, 32'd32);
     read_node_counter(NodeCountDrained, drained_before);
     for (int round = 0; round < 3; round++) begin
       host.sink.max_stall = 1_000_000;
       host.sink.ready_percent = 0;
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_before);
+      offered = 0;
       for (int q = 0; q < NumTorusPorts; q++)
-        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++) begin
           packets.push_back(neighbour_packet(q, here_id, vc, random.range(1, MaxPacketFlits)));
+          offered += packets[$].length;
+        end
       cycles(200 + 100 * round);
+
+      // with TREADY held low the ejection buffer takes exactly its own depth
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_after);
+      if (offered >= Cfg.EjectDepth && entered_after - entered_before != Cfg.EjectDepth)
+        fail($sformatf("%0d flits entered the ejection buffer while ejection was held, expected %0d",
+                       entered_after - entered_before, Cfg.EjectDepth));
       foreach (packets[i])
         if (scoreboard.is_finished(packets[i].id))
           fail($sformatf("%s delivered while ejection was held", packets[i].describe()));
@@ -2246,6 +2259,69 @@ module agr_tb_single;
     if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
   endtask
 
+  // The drain unit's event strobes are forced, because no traffic lines events up to the cycle.
+  // Every event must end in the log or in EVENT_LOST.
+  task automatic drain_events_logged(output int unsigned logged);
+    agr_tb_event_t events[$];
+    logic [31:0] count;
+    logged = 0;
+    do begin
+      events.delete();
+      host.read_events(events);
+      foreach (events[i]) begin
+        if (events[i].source != 5'(EventSrcDrain))
+          fail($sformatf("event of kind %0d from source %0d", events[i].kind, events[i].source));
+        else logged++;
+      end
+      cycles(4);
+      host.apb.read(RegEventCount, count);
+    end while (count[6:0] != 0);
+  endtask
+
+  task automatic test_drain_event_lost();
+    localparam int unsigned Burst = 70;
+    agr_tb_event_t events[$];
+    logic [31:0] value;
+    int unsigned logged;
+
+    host.read_events(events);
+    host.apb.write(RegEventLost, 32'h0);
+    host.apb.write(RegIrqStatus, 32'hFFFF);
+    cycles(10);
+
+    // a spill event waits behind a no-credit event, and a second spill event follows it
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.full_i = 1'b1;
+    force dut.u_drain.u_log.spill_i = 1'b1;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.full_i;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.spill_i;
+    cycles(10);
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != 3)
+      fail($sformatf("3 drain events, %0d logged and %0d lost", logged, value[15:0]));
+    if (value[15:0] != 1) fail($sformatf("EVENT_LOST %0d after a replaced spill event", value[15:0]));
+    host.apb.read(RegIrqStatus, value);
+    if (!value[0]) fail("no lost-event interrupt cause for a replaced spill event");
+
+    // poison drops back to back into a log that fills
+    host.apb.write(RegEventLost, 32'h0);
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.poison_i = 1'b1;
+    repeat (Burst) @(negedge clock_if.clk);
+    release dut.u_drain.u_log.poison_i;
+    cycles(10);
+    host.apb.read(RegEventCount, value);
+    if (value[6:0] != 7'd64) fail($sformatf("EVENT_COUNT %0d after %0d events", value[6:0], Burst));
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != Burst)
+      fail($sformatf("%0d poison drops, %0d logged and %0d lost", Burst, logged, value[15:0]));
+    $display("drain events: %0d poison drops, %0d logged, %0d lost", Burst, logged, value[15:0]);
+  endtask
+
   // Fill one port's far buffer so that none of its adaptive channels is available: 40 flits on
   // channel 2, which take the whole shared part, then two flits on each of channels 3 and 4. The
   // packets are sent one at a time, so each takes the lowest-numbered available channel.
@@ -2865,6 +2941,7 @@ module agr_tb_single;
       "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
+      "drain_event_lost": test_drain_event_lost();
       "drain_full_inject": test_drain_full_inject();
       "inject_swap_on_timeout": test_inject_swap_on_timeout();
       "buffer_full": test_buffer_full();
@@ -3232,8 +3309,12 @@ module agr_tb_single;
     bit ready_seen;
     int unsigned gap_percent;
 
+    // A Verilator build merges the forced net with the drain unit's output port, and the drain
+    // unit then takes the bench's handshakes as its own. Its queue is held still, so it stays
+    // empty in both simulators.
     force dut.reinject_valid = drained_valid;
     force dut.reinject_flit = drained_flit;
+    force dut.u_drain.u_reinject.take = 1'b0;
     fork
       feed_drained();
     join_none
@@ -3313,6 +3394,7 @@ module agr_tb_single;
       end
     release dut.reinject_valid;
     release dut.reinject_flit;
+    release dut.u_drain.u_reinject.take;
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
