@@ -2379,6 +2379,7 @@ module agr_tb_single;
     agr_tb_event_t unreachable_events[$];
     agr_route_word_t word;
     agr_tb_packet unreachable;
+    agr_tb_packet unreachable_torus;
     agr_tb_packet first;
     agr_tb_packet second;
     agr_tb_packet packet;
@@ -2529,6 +2530,15 @@ module agr_tb_single;
            unreachable_events[0].header,
            word
            ));
+
+    // so is one that arrives on a torus input
+    unreachable_torus = neighbour_packet(others[0], dead, VcAdaptive1, 5, 0, 1'b0, 1'b0, 1'b0);
+    cycles(100);
+    read_node_counter(NodeCountUnreachable, status);
+    if (status - unreachable_before != 2)
+      fail($sformatf("%0d packets discarded at a torus input with the drain buffer full",
+                     status - unreachable_before - 1));
+    if (head_sent(unreachable_torus.id)) fail("the unreachable packet of a torus input was sent");
 
     // a head that a torus input would drain at its time-out keeps bidding for its port
     first = host_packet(neighbour(first_port), 3);
