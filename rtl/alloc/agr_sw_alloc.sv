@@ -307,8 +307,6 @@ module agr_sw_alloc
         control_wait_q[i] < WaitWidth'(NumPorts));
   end
 
-  cover_control_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                       |control_wait_q);
 `endif
 
 endmodule

@@ -191,7 +191,8 @@ module agr_input_buffer
   assert property ($countones(in_use_q) + int'(free_count_q) == int'(Depth))
   else $error("agr_input_buffer: slot lost from the free list");
 
-  cover_buffer_full : cover property (free_count_q == '0);
+  // control flits are taken by the controller on arrival, so channel 0's reserved slots stay free
+  cover_buffer_full : cover property (free_count_q == count_t'(Cfg.BufReserved));
 `endif
 
 endmodule
