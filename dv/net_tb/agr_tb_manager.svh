@@ -280,4 +280,51 @@ class agr_tb_manager;
     while (fault_waiting || busy) @(posedge hosts[0].apb.vif.clk);
   endtask
 
+  // one node's commit, for sweeps that commit the nodes of an epoch at different times
+  task commit_node(int unsigned node, int epoch, output longint unsigned done);
+    bit accepted;
+    hosts[node].tables.commit(register_epoch(epoch), accepted);
+    done = current_cycle;
+    if (!accepted) begin
+      fail_at_cycle($sformatf("manager: node %s refused the commit of epoch %0d", torus.label(node),
+                              epoch));
+    end
+  endtask
+
+  // the epoch counts as committed once the last node of a sweep has taken it
+  function void close_sweep(int epoch, longint unsigned started);
+    commit_start.push_back(started);
+    active_epoch = epoch;
+    commits++;
+    commit_cycles.push_back(current_cycle);
+    $display("[%0d] manager: epoch %0d committed at every node, sweep from %0d", current_cycle,
+             epoch, started);
+  endfunction
+
+  // a BEGIN of any epoch but the active one plus one is refused and leaves both banks as they were
+  task try_begin(int unsigned node, int epoch);
+    agr_tb_apb_manager apb = hosts[node].apb;
+    logic [31:0] epochs_before;
+    logic [31:0] epochs_after;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    bit accepted;
+    apb.read(RegTableEpoch, epochs_before);
+    apb.read(RegTableStatus, status_before);
+    hosts[node].tables.start(register_epoch(epoch), accepted);
+    apb.read(RegTableEpoch, epochs_after);
+    apb.read(RegTableStatus, status_after);
+    $display("[%0d] manager: begin of epoch %0d at node %s %s, table epochs 0x%04h", current_cycle,
+             epoch, torus.label(node), status_after[17] ? "refused" : "accepted",
+             epochs_after[15:0]);
+    if (accepted) fail_at_cycle($sformatf("manager: the model takes a begin of epoch %0d", epoch));
+    if (!status_after[17] || epochs_after[15:0] !== epochs_before[15:0] ||
+        status_after[13:0] !== status_before[13:0]) begin
+      fail_at_cycle($sformatf(
+                    "manager: begin of epoch %0d at node %s, table epochs 0x%04h then 0x%04h, status 0x%08h then 0x%08h",
+                    epoch, torus.label(node), epochs_before[15:0], epochs_after[15:0],
+                    status_before, status_after));
+    end
+  endtask
+
 endclass

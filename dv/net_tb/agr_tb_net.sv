@@ -785,6 +785,687 @@ module agr_tb_net #(
     repeat (1000) @(posedge clock_if.clk);
   endtask
 
+  // epoch swap corner cases, with the manager model driven by the test
+
+  // the manager stops reacting to the logs, so that the test decides when to write and commit
+  task automatic take_manager();
+    // the manager's loop sets its flag when it starts, which may be later than bring_up
+    @(posedge clock_if.clk);
+    manager.watching = 1'b0;
+    while (manager.busy) @(posedge clock_if.clk);
+    repeat (manager.poll_interval + 200) @(posedge clock_if.clk);
+    fork
+      keep_polling();
+    join_none
+  endtask
+
+  // one reader of the logs at a time, or two could pop the same entries
+  semaphore log_lock = new(1);
+  bit polling_logs;
+
+  task automatic poll_logs();
+    log_lock.get();
+    manager.poll_once();
+    log_lock.put();
+  endtask
+
+  task automatic keep_polling();
+    polling_logs = 1'b1;
+    while (polling_logs) begin
+      repeat (manager.poll_interval) @(posedge clock_if.clk);
+      if (polling_logs) poll_logs();
+    end
+  endtask
+
+  // the last poll before the bench's own final one, with nothing left for the manager to do
+  task automatic release_manager();
+    polling_logs = 1'b0;
+    poll_logs();
+    if (manager.work_pending()) fail_at_cycle("faults left without a table at the end");
+    manager.fault_waiting = 1'b0;
+  endtask
+
+  task automatic wait_manager_work(int unsigned limit = 3000);
+    longint unsigned start = current_cycle;
+    forever begin
+      repeat (manager.poll_interval) @(posedge clock_if.clk);
+      poll_logs();
+      if (manager.fault_waiting && manager.work_pending() &&
+          current_cycle - manager.fault_cycle >= manager.delay)
+        return;
+      if (current_cycle - start > limit) begin
+        fail_at_cycle($sformatf("manager saw no fault within %0d cycles", limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic write_next_epoch(output int epoch);
+    epoch = manager.active_epoch + 1;
+    manager.apply_faults();
+    manager.write_epoch(epoch);
+    $display("[%0d] bench: epoch %0d ready at every node", current_cycle, epoch);
+  endtask
+
+  // commit cycles of each node in the last sweep, the write's completion and the status read after
+  longint unsigned swap_start[];
+  longint unsigned swap_done[];
+
+  task automatic commit_in_order(int epoch, int unsigned order[$], int unsigned gap);
+    foreach (order[i]) begin
+      if (failed[order[i]]) continue;
+      swap_start[order[i]] = current_cycle;
+      manager.commit_node(order[i], epoch, swap_done[order[i]]);
+      repeat (gap) @(posedge clock_if.clk);
+    end
+  endtask
+
+  task automatic commit_all(int epoch);
+    longint unsigned started = current_cycle;
+    manager.commit_epoch(epoch);
+    foreach (host[n]) begin
+      swap_start[n] = started;
+      swap_done[n]  = current_cycle;
+    end
+  endtask
+
+  // every node reports the expected active epoch
+  task automatic check_table_epochs(int epoch);
+    foreach (host[n]) begin
+      logic [31:0] value;
+      if (failed[n]) continue;
+      host[n].apb.read(RegTableEpoch, value);
+      if (int'(value[7:0]) != (epoch & 255)) begin
+        fail_at_cycle($sformatf("node %s reads active epoch %0d, expected %0d", torus.label(n),
+                                value[7:0], epoch));
+      end
+    end
+    $display("[%0d] bench: every node reads active epoch %0d", current_cycle, epoch);
+  endtask
+
+  // a link that the manager takes out of the tables while it stays up, as before maintenance,
+  // so that the next epoch changes directions without opening a window
+  int excluded_node = -1;
+  int unsigned excluded_port;
+
+  function automatic void exclude_link(int unsigned node, int unsigned port);
+    void'(agr_model_link_set(int'(torus.coord(node)), int'(port), 0));
+    excluded_node = int'(node);
+    excluded_port = port;
+    $display("[%0d] bench: link %s port %0d left out of the next tables", current_cycle,
+             torus.label(node), port);
+  endfunction
+
+  function automatic int live_ports(int unsigned node);
+    int live = agr_model_live_ports(int'(torus.coord(node)));
+    if (excluded_node < 0) return live;
+    if (node == excluded_node) live |= 1 << excluded_port;
+    if (node == torus.neighbor(excluded_node, excluded_port)) live |= 1 << (excluded_port ^ 1);
+    return live;
+  endfunction
+
+  // a destination whose sink stops, with extra packets for it from every other node
+  task automatic stall_sink(int unsigned target, int unsigned packets);
+    host[target].sink.ready_percent = 0;
+    host[target].sink.max_stall = 1000000;
+    foreach (host[n]) begin
+      if (n == target || failed[n]) continue;
+      for (int i = 0; i < int'(packets); i++) void'(host[n].send(torus.coord(target)));
+    end
+    $display("[%0d] bench: node %s stops sinking", current_cycle, torus.label(target));
+  endtask
+
+  // a sink that takes one beat in five, the least the node may sink
+  function automatic void slow_sink(int unsigned target);
+    host[target].sink.ready_percent = 0;
+    host[target].sink.max_stall = 4;
+    $display("[%0d] bench: node %s sinks one beat in five", current_cycle, torus.label(target));
+  endfunction
+
+  function automatic void release_sink(int unsigned target);
+    host[target].sink.ready_percent = 95;
+    host[target].sink.max_stall = 4;
+    $display("[%0d] bench: node %s sinks again", current_cycle, torus.label(target));
+  endfunction
+
+  // every live node, nearest to the target first
+  function automatic void nodes_by_distance(int unsigned target, output int unsigned order[$]);
+    order.delete();
+    for (int unsigned distance = 0; distance <= torus.diameter(); distance++) begin
+      foreach (host[n]) if (!failed[n] && torus.hops(target, n) == distance) order.push_back(n);
+    end
+  endfunction
+
+  typedef enum int {
+    EscapeForward,
+    EscapeDrain,
+    EscapeDiscard
+  } escape_action_e;
+
+  typedef enum int {
+    ReasonNone,
+    ReasonDrainFlag,
+    ReasonNoDownPort,
+    ReasonForeignEpoch,
+    ReasonPortDown,
+    ReasonUnreachable
+  } escape_reason_e;
+
+  typedef struct {
+    escape_action_e action;
+    int port;
+    bit phase_down;
+    int epoch;
+    escape_reason_e reason;
+  } escape_outcome_t;
+
+  // an escape head's outcome by the epoch rules at a node with the given active and ready epochs,
+  // from the model's tables and live ports
+  function automatic escape_outcome_t expect_escape(int unsigned node, agr_route_word_t word,
+                                                   int active, int ready);
+    escape_outcome_t outcome = '{EscapeDrain, 0, word.phase_down, int'(word.epoch), ReasonNone};
+    int id = int'(torus.coord(node));
+    int live = live_ports(node);
+    int table_epoch;
+    int entry;
+    if (word.dst == torus.coord(node)) begin
+      outcome.action = EscapeForward;
+      outcome.port = PortNode;
+      return outcome;
+    end
+    if (int'(word.epoch) == (active & 3)) begin
+      table_epoch = active;
+      entry = agr_model_entry(active, id, int'(word.dst), -1);
+    end else if (ready >= 0 && int'(word.epoch) == (ready & 3)) begin
+      table_epoch = ready;
+      entry = agr_model_entry(ready, id, int'(word.dst), -1);
+    end else if (int'(word.epoch) == ((active + 3) & 3)) begin
+      table_epoch = active;
+      entry = agr_model_entry(active, id, int'(word.dst), active - 1);
+      outcome.epoch = active & 3;
+      if (((entry >> 8) & 1) != 0) begin
+        outcome.reason = ReasonDrainFlag;
+        return outcome;
+      end
+      if (word.phase_down && ((entry >> 6) & 1) == 0) begin
+        outcome.reason = ReasonNoDownPort;
+        return outcome;
+      end
+    end else begin
+      outcome.reason = ReasonForeignEpoch;
+      return outcome;
+    end
+    if (((entry >> 7) & 1) == 0) begin
+      outcome.action = EscapeDiscard;
+      outcome.reason = ReasonUnreachable;
+      return outcome;
+    end
+    if (word.phase_down) begin
+      if (((entry >> 6) & 1) == 0) begin
+        outcome.reason = ReasonNoDownPort;
+        return outcome;
+      end
+      outcome.port = (entry >> 3) & 7;
+    end else begin
+      outcome.port = entry & 7;
+      outcome.phase_down = ((agr_model_up_dirs(table_epoch, id) >> outcome.port) & 1) == 0;
+    end
+    if (outcome.port >= NumTorusPorts || ((live >> outcome.port) & 1) == 0) begin
+      outcome.reason = ReasonPortDown;
+      return outcome;
+    end
+    outcome.action = EscapeForward;
+    return outcome;
+  endfunction
+
+  function automatic bit drain_logged(int unsigned node, agr_route_word_t word);
+    foreach (manager.events[i]) begin
+      agr_tb_net_event_t entry = manager.events[i];
+      if (entry.kind == EventDrain && entry.node_index == node && entry.source >= EventSrcInput &&
+          entry.source < EventSrcInject && entry.header.src == word.src &&
+          entry.header.dst == word.dst && entry.header.epoch == word.epoch)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // hops across the swap from epoch "epoch" - 1 to "epoch", judged at the node each head reached
+  int unsigned old_arrivals_escape;
+  int unsigned old_arrivals_adaptive;
+  int unsigned waiting_escape;
+  int unsigned waiting_drained;
+  int unsigned outcome_checks;
+  bit waiting_nodes[int unsigned];
+  int unsigned waiting_ids[$];
+
+  function automatic void check_swap_hops(int epoch, longint unsigned from_cycle);
+    agr_tb_departure_t by_id[int unsigned][$];
+    int older = (epoch + 3) & 3;
+    foreach (agr_tb_net_monitor::departures[i]) begin
+      agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+      by_id[int'(d.id)].push_back(d);
+    end
+
+    // departures and head steps are recorded together, so the k-th of each is the same hop
+    foreach (by_id[id]) begin
+      agr_tb_head_step_t steps[$];
+      if (!agr_tb_net_monitor::head_trace.exists(id)) continue;
+      steps = agr_tb_net_monitor::head_trace[id];
+      if (steps.size() != by_id[id].size()) continue;
+      for (int i = 0; i < by_id[id].size(); i++) begin
+        agr_tb_departure_t d = by_id[id][i];
+        agr_tb_departure_t next;
+        int unsigned node = torus.neighbor(d.node_index, steps[i].port);
+        longint unsigned arrival = d.cycle + latency;
+        int unsigned next_port = 0;
+        bit after;
+        bit waited;
+        bit early;
+        bit forwarded = 1'b0;
+        escape_outcome_t expected;
+        if (i + 1 < by_id[id].size()) begin
+          next = by_id[id][i + 1];
+          next_port = steps[i + 1].port;
+          // a packet looped back at the sender leaves from there again
+          if (next.node_index != node) continue;
+          forwarded = next.word.escape && next.word.reinjected == d.word.reinjected;
+        end else if (d.word.dst == torus.coord(node)) begin
+          continue;
+        end
+        after = arrival >= swap_done[node] + 2;
+
+        // a head routed after the swap leaves with the new epoch, whatever its channel
+        if (after && i + 1 < by_id[id].size() && int'(next.word.epoch) != (epoch & 3)) begin
+          fail_at_cycle($sformatf("packet %0d reached node %s at %0d after its swap and left with epoch %0d",
+                                  id, torus.label(node), arrival, next.word.epoch));
+        end
+        waited = arrival + 10 < swap_start[node] && (!forwarded || next.cycle >= swap_done[node] + 8);
+        if (int'(d.word.epoch) == older && after) begin
+          if (d.word.escape) old_arrivals_escape++;
+          else old_arrivals_adaptive++;
+        end
+        early = forwarded && arrival > from_cycle && next.cycle + 2 < swap_start[node];
+        if (!d.word.escape || !(after || waited || early)) continue;
+        if (waited) begin
+          waiting_escape++;
+          waiting_nodes[node] = 1'b1;
+          waiting_ids.push_back(id);
+        end
+        expected = early ? expect_escape(node, d.word, epoch - 1, epoch) :
+            expect_escape(node, d.word, epoch, -1);
+        outcome_checks++;
+        if (forwarded) begin
+          if (expected.action != EscapeForward || int'(next_port) != expected.port ||
+              int'(next.word.epoch) != expected.epoch ||
+              next.word.phase_down != expected.phase_down) begin
+            fail_at_cycle($sformatf(
+                          "escape packet %0d (epoch %0d, phase %0d) at node %s from %0d: left on port %0d epoch %0d phase %0d, expected %s (%s) port %0d epoch %0d phase %0d",
+                          id, d.word.epoch, d.word.phase_down, torus.label(node), arrival,
+                          next_port, next.word.epoch, next.word.phase_down, expected.action.name(),
+                          expected.reason.name(), expected.port, expected.epoch,
+                          expected.phase_down));
+          end
+        end else if (i + 1 < by_id[id].size()) begin
+          // drained at the node and reinjected there, before the swap only for a dead port
+          escape_outcome_t old_table = expect_escape(node, d.word, epoch - 1, epoch);
+          if (waited) waiting_drained++;
+          if (expected.action != EscapeDrain && !(waited && old_table.action == EscapeDrain)) begin
+            fail_at_cycle($sformatf(
+                          "escape packet %0d (epoch %0d, phase %0d) drained at node %s after %0d, expected %s port %0d",
+                          id, d.word.epoch, d.word.phase_down, torus.label(node), arrival,
+                          expected.action.name(), expected.port));
+          end else if (!drain_logged(node, d.word)) begin
+            fail_at_cycle($sformatf("escape packet %0d drained at node %s without a DRAIN entry",
+                                    id, torus.label(node)));
+          end
+        end
+      end
+    end
+    $display("bench: %0d escape and %0d adaptive heads arrived with epoch %0d after their node took epoch %0d",
+             old_arrivals_escape, old_arrivals_adaptive, epoch - 1, epoch);
+    $display("bench: %0d escape heads waited across the swap at %0d nodes, %0d of them drained, %0d outcomes checked",
+             waiting_escape, waiting_nodes.num(), waiting_drained, outcome_checks);
+  endfunction
+
+  function automatic int unsigned escape_heads_seen();
+    int unsigned count = 0;
+    foreach (monitor[n, p]) if (monitor[n][p] != null) count += monitor[n][p].escape_heads;
+    return count;
+  endfunction
+
+  task automatic report_progress(int unsigned target, int unsigned interval, int unsigned count);
+    repeat (count) begin
+      $display("[%0d] bench: %0d packets outstanding, %0d beats ejected at node %s, %0d escape hops",
+               current_cycle, scoreboard.outstanding(), eject_beats[target], torus.label(target),
+               escape_heads_seen());
+      repeat (interval) @(posedge clock_if.clk);
+    end
+  endtask
+
+  task automatic record_hops();
+    foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
+    agr_tb_net_monitor::record_departures = 1'b1;
+  endtask
+
+  // an old-epoch packet reaches a node that has already committed the next epoch
+  task automatic test_old_epoch();
+    int unsigned order[$];
+    longint unsigned started;
+    longint unsigned sweep_start;
+    int epoch;
+    int unsigned slow[$] = '{5, 10, 23};
+    protocol = ProtocolUdSel;
+    blocked_timeout = 8;
+    misroute_limit = 0;
+    rate_permille = 250;
+    manager_delay = 64;
+    bring_up();
+    swap_start = new[torus.count];
+    swap_done = new[torus.count];
+    take_manager();
+    exclude_link(0, PortXPlus);
+    record_hops();
+
+    // slow sinks keep escape traffic going, and no window stops escape entry
+    foreach (slow[i]) slow_sink(slow[i]);
+    start_traffic();
+    started = current_cycle;
+    repeat (300) @(posedge clock_if.clk);
+    write_next_epoch(epoch);
+
+    // a slow sweep, so that escape packets of the old epoch reach nodes that have the new one
+    nodes_by_distance(0, order);
+    sweep_start = current_cycle;
+    commit_in_order(epoch, order, 16);
+    manager.close_sweep(epoch, sweep_start);
+    foreach (slow[i]) release_sink(slow[i]);
+    check_table_epochs(epoch);
+    repeat (300) @(posedge clock_if.clk);
+    $display("bench: sweep of epoch %0d from %0d to %0d, %0d escape hops in all", epoch,
+             sweep_start, manager.commit_cycles[manager.commit_cycles.size()-1],
+             escape_heads_seen());
+    poll_logs();
+    check_swap_hops(epoch, started);
+    if (old_arrivals_escape == 0 || old_arrivals_adaptive == 0)
+      fail_at_cycle("no escape or no adaptive head arrived with the old epoch after the commit");
+    release_manager();
+  endtask
+
+  // escape heads wait at several nodes when the commit lands
+  task automatic test_escape_commit();
+    int unsigned target = 2;
+    longint unsigned started;
+    longint unsigned committed;
+    int epoch;
+    protocol = ProtocolUdSel;
+    blocked_timeout = 16;
+    misroute_limit = 0;
+    manager_delay = 64;
+    bring_up();
+    swap_start = new[torus.count];
+    swap_done = new[torus.count];
+    take_manager();
+    exclude_link(0, PortXPlus);
+    record_hops();
+    start_traffic();
+    started = current_cycle;
+    repeat (200) @(posedge clock_if.clk);
+
+    // escape packets for the stalled node back up while the tables are written
+    fork
+      begin
+        repeat (350) @(posedge clock_if.clk);
+        stall_sink(target, 1);
+        report_progress(target, 250, 12);
+      end
+    join_none
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    committed = current_cycle;
+    check_table_epochs(epoch);
+    repeat (100) @(posedge clock_if.clk);
+    release_sink(target);
+    repeat (300) @(posedge clock_if.clk);
+    stop_traffic();
+
+    // the escape channels must empty within the watchdog's age limit of the commit
+    wait_delivered(int'(watchdog.age_limit));
+    $display("[%0d] bench: commit at %0d, everything delivered %0d cycles after it", current_cycle,
+             committed, current_cycle - committed);
+    $display("MEASURED escape_commit_delivered_after=%0d cycles", current_cycle - committed);
+    poll_logs();
+    check_swap_hops(epoch, started);
+    if (waiting_nodes.num() < 2)
+      fail_at_cycle($sformatf("escape heads waited across the commit at %0d nodes",
+                              waiting_nodes.num()));
+    release_manager();
+  endtask
+
+  // active epochs read back at every node, which may only step by one
+  bit sampling_epochs;
+  int sampled_epoch[];
+
+  task automatic sample_table_epochs();
+    sampled_epoch = new[torus.count];
+    foreach (sampled_epoch[n]) sampled_epoch[n] = -1;
+    while (sampling_epochs) begin
+      fork
+        begin
+          foreach (host[n]) begin
+            automatic int unsigned node = n;
+            if (failed[node]) continue;
+            fork
+              begin
+                logic [31:0] value;
+                int now;
+                host[node].apb.read(RegTableEpoch, value);
+                now = int'(value[7:0]);
+                if (sampled_epoch[node] >= 0 && now != sampled_epoch[node]) begin
+                  if (now != ((sampled_epoch[node] + 1) & 255)) begin
+                    fail_at_cycle($sformatf("node %s went from epoch %0d to %0d",
+                                            torus.label(node), sampled_epoch[node], now));
+                  end
+                end
+                sampled_epoch[node] = now;
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      repeat (50) @(posedge clock_if.clk);
+    end
+  endtask
+
+  function automatic int unsigned count_events(int unsigned node, agr_event_kind_e kind, int epoch);
+    int unsigned count = 0;
+    foreach (manager.events[i]) begin
+      if (manager.events[i].node_index == node && manager.events[i].kind == kind &&
+          int'(manager.events[i].epoch) == (epoch & 255))
+        count++;
+    end
+    return count;
+  endfunction
+
+  task automatic try_begin_everywhere(int epoch);
+    fork
+      begin
+        foreach (host[n]) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            manager.try_begin(node, epoch);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // second and third faults in open windows, and begins of a skipped epoch
+  task automatic test_no_skip();
+    int unsigned probe = 17;
+    int first;
+    int epoch;
+    manager_delay = 64;
+    bring_up();
+    take_manager();
+    sampling_epochs = 1'b1;
+    fork
+      sample_table_epochs();
+    join_none
+    start_traffic();
+    repeat (200) @(posedge clock_if.clk);
+    first = manager.active_epoch;
+    fault_and_flood(0, PortXPlus);
+    repeat (100) @(posedge clock_if.clk);
+    fault_and_flood(10, PortYPlus);
+    repeat (100) @(posedge clock_if.clk);
+    fault_and_flood(23, PortXMinus);
+    wait_manager_work();
+    if (manager.noticed_epoch != first + 2) begin
+      fail_at_cycle($sformatf("three faults gave notices up to epoch %0d, expected %0d",
+                              manager.noticed_epoch, first + 2));
+    end
+
+    // the pending epoch two ahead may not be begun, neither before nor beside the ready one
+    try_begin_everywhere(first + 2);
+    write_next_epoch(epoch);
+    manager.try_begin(probe, first + 2);
+    commit_all(epoch);
+    check_table_epochs(epoch);
+    try_begin_everywhere(first + 3);
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(epoch);
+    sampling_epochs = 1'b0;
+    repeat (200) @(posedge clock_if.clk);
+    poll_logs();
+
+    foreach (host[n]) begin
+      int unsigned expected = (n == probe) ? 2 : 1;
+      if (count_events(n, EventBeginRefused, first + 2) != expected ||
+          count_events(n, EventBeginRefused, first + 3) != 1) begin
+        fail_at_cycle($sformatf("node %s logged %0d and %0d refused begins of epochs %0d and %0d",
+                                torus.label(n), count_events(n, EventBeginRefused, first + 2),
+                                count_events(n, EventBeginRefused, first + 3), first + 2,
+                                first + 3));
+      end
+    end
+    $display("bench: epochs %0d to %0d committed in order, %0d merges logged", first, epoch,
+             manager.kind_count[EventMerge]);
+    if (manager.kind_count[EventMerge] == 0) fail_at_cycle("the third fault merged nowhere");
+    release_manager();
+  endtask
+
+  // during the sweep of e+1, a node at e+1 announces a fault on its link to a node still at e
+  task automatic test_commit_sweep();
+    int unsigned near = 9;
+    int unsigned far = 10;
+    int unsigned near_port = PortXPlus;
+    int unsigned far_port = PortXMinus;
+    int unsigned order[$];
+    int unsigned looped = 0;
+    int unsigned discarded = 0;
+    longint unsigned sweep_start;
+    longint unsigned cut;
+    longint unsigned declared_far = 0;
+    logic [31:0] status;
+    int first;
+    int epoch;
+    manager_delay = 64;
+    bring_up();
+    swap_start = new[torus.count];
+    swap_done = new[torus.count];
+    if (torus.neighbor(near, near_port) != far) $fatal(1, "the sweep test needs its two neighbours");
+    take_manager();
+    start_traffic();
+    repeat (200) @(posedge clock_if.clk);
+    first = manager.active_epoch;
+    fault_and_flood(0, PortXPlus);
+    repeat (100) @(posedge clock_if.clk);
+    fault_and_flood(23, PortYPlus);
+    wait_manager_work();
+    write_next_epoch(epoch);
+
+    // every node but the far end takes e+1
+    foreach (host[n]) if (n != far) order.push_back(n);
+    sweep_start = current_cycle;
+    commit_in_order(epoch, order, 0);
+
+    // the far end neither sees loss of signal nor any word from the near end
+    @(posedge clock_if.clk);
+    channel[far][far_port].cut_kind = agr_tb_phy_channel::CutLossOfSignal;
+    channel[far][far_port].cut_cycle = current_cycle;
+    channel[near][near_port].cut_kind = agr_tb_phy_channel::CutSilent;
+    channel[near][near_port].cut_cycle = current_cycle;
+    cut = current_cycle + 1;
+    $display("[%0d] bench: link %s port %0d cut, silent towards %s", current_cycle,
+             torus.label(near), near_port, torus.label(far));
+    flood.start(cut, '{near, far}, '{int'(torus.coord(near)), int'(torus.coord(far))});
+    while (current_cycle < cut + 400) begin
+      host[far].apb.read(RegLinkStatus + 16'(4 * far_port), status);
+      if (!status[0] && declared_far == 0) declared_far = current_cycle;
+      if (declared_far != 0 && flood.complete()) break;
+    end
+    void'(flood.finish("third fault"));
+    $display("[%0d] bench: far end %s down %0d cycles after the cut, cause %0d", current_cycle,
+             torus.label(far), declared_far - cut, status[3:2]);
+    if (declared_far == 0 || status[3:2] != 2'd3) begin
+      fail_at_cycle($sformatf("far end %s did not declare its link by the far-end rule (status 0x%08h)",
+                              torus.label(far), status));
+    end
+    host[far].apb.read_expect(RegTableEpoch, 32'(first), 32'hFF);
+
+    commit_in_order(epoch, '{far}, 0);
+    manager.close_sweep(epoch, sweep_start);
+    check_table_epochs(epoch);
+    while (manager.work_pending()) begin
+      write_next_epoch(epoch);
+      commit_all(epoch);
+      check_table_epochs(epoch);
+      poll_logs();
+    end
+    if (epoch != first + 3) fail_at_cycle($sformatf("epochs ended at %0d, expected %0d", epoch, first + 3));
+    repeat (300) @(posedge clock_if.clk);
+    poll_logs();
+
+    // the far end took the near end's notice as new and declared with its epoch
+    begin
+      bit received = 1'b0;
+      bit declared = 1'b0;
+      foreach (manager.events[i]) begin
+        agr_tb_net_event_t entry = manager.events[i];
+        agr_control_flit_t notice = FlitWidth'(entry.header);
+        if (entry.node_index != far || entry.kind != EventNotice) continue;
+        if (entry.info == 1 && notice.origin == torus.coord(near) &&
+            notice.origin_port == near_port && int'(entry.epoch) == first + 3)
+          received = 1'b1;
+        if (entry.info == 0 && entry.port == far_port && int'(entry.epoch) == first + 3 &&
+            notice.fault == FaultSoftware)
+          declared = 1'b1;
+      end
+      if (!received || !declared) begin
+        fail_at_cycle($sformatf("far end %s: notice of epoch %0d %s, own declaration %s",
+                                torus.label(far), first + 3, received ? "taken" : "not taken",
+                                declared ? "logged" : "not logged with that epoch"));
+      end
+    end
+    foreach (manager.events[i]) begin
+      agr_tb_net_event_t entry = manager.events[i];
+      if (entry.kind != EventCut || entry.source >= EventSrcInput) continue;
+      if (!((entry.node_index == far && entry.port == far_port) ||
+            (entry.node_index == near && entry.port == near_port)))
+        continue;
+      if ((entry.info & 8) != 0) looped++;
+      else discarded++;
+    end
+    $display("bench: %0d packets looped back and %0d discarded at the two ends", looped, discarded);
+    if (discarded != 0 || looped == 0)
+      fail_at_cycle("the two ends did not recover every stored packet by the notices");
+    release_manager();
+  endtask
+
   initial begin
     int unsigned seed;
     string protocol_name;
@@ -818,6 +1499,10 @@ module agr_tb_net #(
       "bit_errors": test_bit_errors();
       "protocol_window": test_link_fault(1'b1);
       "flood": test_flood();
+      "old_epoch": test_old_epoch();
+      "escape_commit": test_escape_commit();
+      "no_skip": test_no_skip();
+      "commit_sweep": test_commit_sweep();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
