@@ -904,28 +904,22 @@ module agr_tb_net #(
     return live;
   endfunction
 
-  // a destination whose sink stops, with extra packets for it from every other node
-  task automatic stall_sink(int unsigned target, int unsigned packets);
-    host[target].sink.ready_percent = 0;
-    host[target].sink.max_stall = 1000000;
+  // sinks that take one beat in five, the least a node may sink, so that escape traffic keeps
+  // going where no window stops escape entry
+  function automatic void slow_sinks();
     foreach (host[n]) begin
-      if (n == target || failed[n]) continue;
-      for (int i = 0; i < int'(packets); i++) void'(host[n].send(torus.coord(target)));
+      host[n].sink.ready_percent = 0;
+      host[n].sink.max_stall = 4;
     end
-    $display("[%0d] bench: node %s stops sinking", current_cycle, torus.label(target));
-  endtask
-
-  // a sink that takes one beat in five, the least the node may sink
-  function automatic void slow_sink(int unsigned target);
-    host[target].sink.ready_percent = 0;
-    host[target].sink.max_stall = 4;
-    $display("[%0d] bench: node %s sinks one beat in five", current_cycle, torus.label(target));
+    $display("[%0d] bench: every sink takes one beat in five", current_cycle);
   endfunction
 
-  function automatic void release_sink(int unsigned target);
-    host[target].sink.ready_percent = 95;
-    host[target].sink.max_stall = 4;
-    $display("[%0d] bench: node %s sinks again", current_cycle, torus.label(target));
+  function automatic void full_sinks();
+    foreach (host[n]) begin
+      host[n].sink.ready_percent = 95;
+      host[n].sink.max_stall = 4;
+    end
+    $display("[%0d] bench: every sink back at full rate", current_cycle);
   endfunction
 
   // every live node, nearest to the target first
@@ -1133,15 +1127,6 @@ module agr_tb_net #(
     return count;
   endfunction
 
-  task automatic report_progress(int unsigned target, int unsigned interval, int unsigned count);
-    repeat (count) begin
-      $display("[%0d] bench: %0d packets outstanding, %0d beats ejected at node %s, %0d escape hops",
-               current_cycle, scoreboard.outstanding(), eject_beats[target], torus.label(target),
-               escape_heads_seen());
-      repeat (interval) @(posedge clock_if.clk);
-    end
-  endtask
-
   task automatic record_hops();
     foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
     agr_tb_net_monitor::record_departures = 1'b1;
@@ -1153,7 +1138,6 @@ module agr_tb_net #(
     longint unsigned started;
     longint unsigned sweep_start;
     int epoch;
-    int unsigned slow[$] = '{5, 10, 23};
     protocol = ProtocolUdSel;
     blocked_timeout = 8;
     misroute_limit = 0;
@@ -1166,8 +1150,7 @@ module agr_tb_net #(
     exclude_link(0, PortXPlus);
     record_hops();
 
-    // slow sinks keep escape traffic going, and no window stops escape entry
-    foreach (slow[i]) slow_sink(slow[i]);
+    slow_sinks();
     start_traffic();
     started = current_cycle;
     repeat (300) @(posedge clock_if.clk);
@@ -1178,7 +1161,7 @@ module agr_tb_net #(
     sweep_start = current_cycle;
     commit_in_order(epoch, order, 16);
     manager.close_sweep(epoch, sweep_start);
-    foreach (slow[i]) release_sink(slow[i]);
+    full_sinks();
     check_table_epochs(epoch);
     repeat (300) @(posedge clock_if.clk);
     $display("bench: sweep of epoch %0d from %0d to %0d, %0d escape hops in all", epoch,
@@ -1193,13 +1176,13 @@ module agr_tb_net #(
 
   // escape heads wait at several nodes when the commit lands
   task automatic test_escape_commit();
-    int unsigned target = 2;
     longint unsigned started;
     longint unsigned committed;
     int epoch;
     protocol = ProtocolUdSel;
-    blocked_timeout = 16;
+    blocked_timeout = 8;
     misroute_limit = 0;
+    rate_permille = 250;
     manager_delay = 64;
     bring_up();
     swap_start = new[torus.count];
@@ -1207,24 +1190,15 @@ module agr_tb_net #(
     take_manager();
     exclude_link(0, PortXPlus);
     record_hops();
+    slow_sinks();
     start_traffic();
     started = current_cycle;
     repeat (200) @(posedge clock_if.clk);
-
-    // escape packets for the stalled node back up while the tables are written
-    fork
-      begin
-        repeat (350) @(posedge clock_if.clk);
-        stall_sink(target, 1);
-        report_progress(target, 250, 12);
-      end
-    join_none
     write_next_epoch(epoch);
     commit_all(epoch);
     committed = current_cycle;
     check_table_epochs(epoch);
-    repeat (100) @(posedge clock_if.clk);
-    release_sink(target);
+    full_sinks();
     repeat (300) @(posedge clock_if.clk);
     stop_traffic();
 
