@@ -922,6 +922,13 @@ module agr_tb_net #(
     $display("[%0d] bench: every sink back at full rate", current_cycle);
   endfunction
 
+  function automatic void hold_sink(int unsigned target, bit hold);
+    host[target].sink.ready_percent = hold ? 0 : 95;
+    host[target].sink.max_stall = hold ? 1000000 : 4;
+    $display("[%0d] bench: node %s %s", current_cycle, torus.label(target),
+             hold ? "stops sinking" : "sinks again");
+  endfunction
+
   // every live node, nearest to the target first
   function automatic void nodes_by_distance(int unsigned target, output int unsigned order[$]);
     order.delete();
@@ -1127,6 +1134,35 @@ module agr_tb_net #(
     return count;
   endfunction
 
+  // where the undelivered packets were last seen, for a test whose traffic does not drain
+  task automatic report_undelivered(int unsigned after);
+    int unsigned shown = 0;
+    repeat (after) @(posedge clock_if.clk);
+    if (scoreboard.outstanding() == 0) return;
+    $display("[%0d] bench: %0d packets outstanding, %0d escape hops", current_cycle,
+             scoreboard.outstanding(), escape_heads_seen());
+    foreach (agr_tb_net_monitor::head_trace[id]) begin
+      agr_tb_head_step_t last;
+      if (scoreboard.is_finished(id) || shown >= 12) continue;
+      last = agr_tb_net_monitor::head_trace[id][$];
+      $display("bench: packet %0d last left node %s on port %0d at %0d%s after %0d hops", id,
+               torus.label(last.node), last.port, last.cycle, last.escape ? " on escape" : "",
+               agr_tb_net_monitor::head_trace[id].size());
+      if (shown == 0) begin
+        int unsigned node = torus.neighbor(last.node, last.port);
+        logic [31:0] value;
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (monitor[node][p] == null) continue;
+          host[node].apb.read(RegLinkStatus + 16'(4 * p), value);
+          $display("bench: node %s port %0d link status 0x%08h, %0d flits sent, %0d escape heads",
+                   torus.label(node), p, value, monitor[node][p].new_flits,
+                   monitor[node][p].escape_heads);
+        end
+      end
+      shown++;
+    end
+  endtask
+
   task automatic record_hops();
     foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
     agr_tb_net_monitor::record_departures = 1'b1;
@@ -1174,15 +1210,26 @@ module agr_tb_net #(
     release_manager();
   endtask
 
+  // single-flit packets for a node that stops sinking fill its neighbours, so that heads at the
+  // front time out and enter escape
+  task automatic back_up(int unsigned target, int unsigned burst);
+    hold_sink(target, 1'b1);
+    foreach (host[n]) begin
+      if (n == target || failed[n]) continue;
+      for (int i = 0; i < int'(burst); i++) void'(host[n].send(torus.coord(target), 1));
+    end
+  endtask
+
   // escape heads wait at several nodes when the commit lands
   task automatic test_escape_commit();
+    // the new table flags the entry of this node at its neighbour 001, which loses its parent
+    int unsigned target = 2;
     longint unsigned started;
     longint unsigned committed;
     int epoch;
     protocol = ProtocolUdSel;
     blocked_timeout = 8;
     misroute_limit = 0;
-    rate_permille = 250;
     manager_delay = 64;
     bring_up();
     swap_start = new[torus.count];
@@ -1190,22 +1237,33 @@ module agr_tb_net #(
     take_manager();
     exclude_link(0, PortXPlus);
     record_hops();
-    slow_sinks();
     start_traffic();
     started = current_cycle;
     repeat (200) @(posedge clock_if.clk);
+
+    // escape packets back up while the tables are written
+    fork
+      begin
+        repeat (300) @(posedge clock_if.clk);
+        back_up(target, 6);
+      end
+    join_none
     write_next_epoch(epoch);
     commit_all(epoch);
     committed = current_cycle;
     check_table_epochs(epoch);
-    full_sinks();
+    repeat (100) @(posedge clock_if.clk);
+    hold_sink(target, 1'b0);
+    fork
+      report_undelivered(1500);
+    join_none
     repeat (300) @(posedge clock_if.clk);
     stop_traffic();
 
     // the escape channels must empty within the watchdog's age limit of the commit
     wait_delivered(int'(watchdog.age_limit));
-    $display("[%0d] bench: commit at %0d, everything delivered %0d cycles after it", current_cycle,
-             committed, current_cycle - committed);
+    $display("[%0d] bench: commit at %0d, everything delivered %0d cycles after it, %0d escape hops",
+             current_cycle, committed, current_cycle - committed, escape_heads_seen());
     $display("MEASURED escape_commit_delivered_after=%0d cycles", current_cycle - committed);
     poll_logs();
     check_swap_hops(epoch, started);
@@ -1213,6 +1271,29 @@ module agr_tb_net #(
       fail_at_cycle($sformatf("escape heads waited across the commit at %0d nodes",
                               waiting_nodes.num()));
     release_manager();
+  endtask
+
+  // the same back-up without any table change, released after 750 cycles
+  task automatic test_sink_hold();
+    int unsigned target = 2;
+    blocked_timeout = 8;
+    misroute_limit = 0;
+    manager_delay = 64;
+    bring_up();
+    record_hops();
+    start_traffic();
+    repeat (500) @(posedge clock_if.clk);
+    back_up(target, 20);
+    repeat (750) @(posedge clock_if.clk);
+    hold_sink(target, 1'b0);
+    fork
+      report_undelivered(1500);
+    join_none
+    repeat (300) @(posedge clock_if.clk);
+    stop_traffic();
+    wait_delivered(int'(watchdog.age_limit));
+    $display("[%0d] bench: everything delivered, %0d escape hops", current_cycle,
+             escape_heads_seen());
   endtask
 
   // active epochs read back at every node, which may only step by one
@@ -1367,8 +1448,13 @@ module agr_tb_net #(
     sweep_start = current_cycle;
     commit_in_order(epoch, order, 0);
 
-    // the far end neither sees loss of signal nor any word from the near end
-    @(posedge clock_if.clk);
+    // packets on the link in both directions when it is cut, then the far end neither sees loss
+    // of signal nor any word from the near end
+    for (int i = 0; i < 4; i++) begin
+      void'(host[near].send(torus.coord(far)));
+      void'(host[far].send(torus.coord(near)));
+    end
+    repeat (14) @(posedge clock_if.clk);
     channel[far][far_port].cut_kind = agr_tb_phy_channel::CutLossOfSignal;
     channel[far][far_port].cut_cycle = current_cycle;
     channel[near][near_port].cut_kind = agr_tb_phy_channel::CutSilent;
@@ -1477,6 +1563,7 @@ module agr_tb_net #(
       "escape_commit": test_escape_commit();
       "no_skip": test_no_skip();
       "commit_sweep": test_commit_sweep();
+      "sink_hold": test_sink_hold();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
