@@ -847,7 +847,7 @@ module agr_tb_net #(
     $display("[%0d] bench: epoch %0d ready at every node", current_cycle, epoch);
   endtask
 
-  // commit cycles of each node in the last sweep, the write's completion and the status read after
+  // per node, the cycles at which its last commit call began and returned
   longint unsigned swap_start[];
   longint unsigned swap_done[];
 
@@ -904,8 +904,7 @@ module agr_tb_net #(
     return live;
   endfunction
 
-  // sinks that take one beat in five, the least a node may sink, so that escape traffic keeps
-  // going where no window stops escape entry
+  // sinks that take one beat in five keep escape traffic going while no window stops escape entry
   function automatic void slow_sinks();
     foreach (host[n]) begin
       host[n].sink.ready_percent = 0;
@@ -1222,8 +1221,8 @@ module agr_tb_net #(
 
   // escape heads wait at several nodes when the commit lands
   task automatic test_escape_commit();
-    // the new table flags the entry of this node at its neighbour 001, which loses its parent
-    int unsigned target = 2;
+    // the new table flags the entry of node 002 at its neighbour 001, which loses its parent
+    int unsigned targets[$] = '{2, 21};
     longint unsigned started;
     longint unsigned committed;
     int epoch;
@@ -1244,8 +1243,8 @@ module agr_tb_net #(
     // escape packets back up while the tables are written
     fork
       begin
-        repeat (300) @(posedge clock_if.clk);
-        back_up(target, 6);
+        repeat (100) @(posedge clock_if.clk);
+        foreach (targets[i]) back_up(targets[i], 12);
       end
     join_none
     write_next_epoch(epoch);
@@ -1253,7 +1252,7 @@ module agr_tb_net #(
     committed = current_cycle;
     check_table_epochs(epoch);
     repeat (100) @(posedge clock_if.clk);
-    hold_sink(target, 1'b0);
+    foreach (targets[i]) hold_sink(targets[i], 1'b0);
     fork
       report_undelivered(1500);
     join_none
