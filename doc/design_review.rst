@@ -147,6 +147,9 @@ Second review
        again under the new table, with its drain and restamp rules, before it
        can be granted one.
      - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
+       ``agr_tb_net escape_commit`` checks every escape head that crosses a
+       commit on the 4x4x2 torus, but its stimulus has not yet left escape
+       heads waiting on the escape channel at two nodes when the commit lands.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -164,7 +167,8 @@ Second review
      - Epoch numbers are never skipped. The table manager refuses to begin a
        bank whose epoch is not the active epoch plus one, and every epoch is
        committed at all nodes before the next is written.
-     - ``agr_tb_pair tables`` and ``table_refusals``.
+     - ``agr_tb_pair tables`` and ``table_refusals``, and ``agr_tb_net no_skip``
+       with chained faults and skipped-epoch begins on the 4x4x2 torus.
    * - B5
      - With channel 0 down to its reserved slots, new notices on a ring each
        wait for a slot held by another new notice, and nothing moves.
@@ -201,7 +205,8 @@ below, numbered on from the second review.
        registers count epochs with 8-bit numbers. Headers keep the low 2 bits.
      - ``agr_tb_ctrl epoch_alias`` and ``make model`` (flood model scope
        ``commit_sweep_two_bit`` reproduces the alias with 2-bit epochs and must
-       fail, the scopes with commits pass).
+       fail, the scopes with commits pass). ``agr_tb_net commit_sweep`` runs the
+       sequence on the 4x4x2 torus.
    * - C2
      - An adaptive head times out in the cycle of a commit. Its escape port
        must be read from the new bank, but back-to-back arriving heads hold the

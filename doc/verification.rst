@@ -162,6 +162,44 @@ Test                       Checks
                            of each within 8 cycles per hop of the diameter,
                            counted from the cycle loss of signal reaches the
                            first end
+``old_epoch``              the manager leaves link 000-001 out of the next
+                           tables without a fault, so no window opens, and
+                           commits the new epoch node by node, 16 cycles
+                           apart, while every sink takes one beat in five
+                           (time-out 8, misroute limit 0). Escape and
+                           adaptive heads of the old epoch must reach nodes
+                           that have committed, every head routed after its
+                           node's swap leaves with the new epoch, and every
+                           escape head is drained or restamped and routed as
+                           the epoch rules give with the model's tables
+``escape_commit``          the same table change committed at every node at
+                           once while nodes 002 and 111 stop sinking and
+                           every other node sends each of them 12
+                           single-flit packets (time-out 8, misroute limit
+                           0). Escape heads must wait on the escape channel
+                           at two or more nodes across the commit, each is
+                           drained or restamped and routed under the new
+                           table, and every packet is delivered within the
+                           watchdog's age limit of the commit
+``no_skip``                three link faults while windows are open, the
+                           third merged into the pending epoch. A ``BEGIN``
+                           of the skipped epoch at every node, and at one
+                           node beside the ready table, is refused and
+                           logged with both banks unchanged, and
+                           ``TABLE_EPOCH`` of every node, read every 50
+                           cycles, never steps by more than one
+``commit_sweep``           faults open e+1 and e+2, and e+1 is committed at
+                           every node but 022. Then 021 (at e+1) loses
+                           signal from 022, which hears nothing more from
+                           021. Node 022, still at e, must take the notice of
+                           e+3 as new, declare its end by the far-end rule
+                           with that epoch and loop back its stored packets,
+                           and the epochs go on to e+3
+``sink_hold``              node 002 stops sinking for 750 cycles while every
+                           other node sends it 20 single-flit packets, with
+                           no fault or table change (time-out 8, misroute
+                           limit 0). Every packet must be delivered within
+                           the watchdog's age limit once the sink resumes
 =========================  ==================================================
 
 Model checking
