@@ -1303,8 +1303,9 @@ Events of the drain unit
 The drain unit reports to the log as source 14 with ``PORT`` = 7, at most one
 event per cycle. When several fall due together, a ``DRAIN`` event goes first,
 then a write error, a read error and a poison drop. While an event of one kind
-waits, a second of the same kind replaces it, so only the log entry is lost
-and the counters still count both.
+waits, a second of the same kind replaces it. The replaced event is lost and
+counted in ``EVENT_LOST`` like an event that finds the holding register
+occupied, and the node counters count both.
 
 Registers
 ---------
@@ -2376,6 +2377,9 @@ next chapter.
      - all kept, order between sources free
    * - event while its source's holding register is occupied
      - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
+   * - drain-unit event while one of its kind waits in the drain unit
+     - the waiting one is replaced, counted in ``EVENT_LOST`` and
+       ``IRQ_STATUS.LOST``
    * - event lost within two cycles of a write to ``EVENT_LOST``
      - may count before or after the clear
    * - ``IRQ_STATUS`` clear and a new event of that kind in one cycle
@@ -2501,6 +2505,14 @@ pending one is older. The rule reaches heads that were already waiting in
 allocation when the window opened, and heads that become the front later, but
 not packets that already hold an output channel. Every packet drained by the
 window is logged as ``DRAIN`` with bit 4 of ``INFO`` set.
+
+The rule applies to every head that bids in allocation from the cycle after
+the window opens up to and including the cycle it closes. A head granted in the
+cycle the window opens keeps its output channel, and a head drained by the rule
+stays drained after the window closes. Packets that the injection input took
+before its stop (see `New injection in a window`_) leave the node during the
+window as usual, and the next torus input drains them by the same rule unless
+they are ejected there.
 
 An escape packet whose next port is not live is drained in every protocol, as
 in `Escape hops and epochs`_. Reinjection of drained packets waits for commit

@@ -1585,16 +1585,29 @@ module agr_tb_single;
   task automatic test_eject_backpressure();
     logic [31:0] drained_before;
     logic [31:0] drained_after;
+    logic [31:0] entered_before;
+    logic [31:0] entered_after;
+    int unsigned offered;
     agr_tb_packet packets[$];
     host.apb.write(RegBlockedTimeout, 32'd32);
     read_node_counter(NodeCountDrained, drained_before);
     for (int round = 0; round < 3; round++) begin
       host.sink.max_stall = 1_000_000;
       host.sink.ready_percent = 0;
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_before);
+      offered = 0;
       for (int q = 0; q < NumTorusPorts; q++)
-        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+        for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++) begin
           packets.push_back(neighbour_packet(q, here_id, vc, random.range(1, MaxPacketFlits)));
+          offered += packets[$].length;
+        end
       cycles(200 + 100 * round);
+
+      // with TREADY held low the ejection buffer takes exactly its own depth
+      host.apb.read(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitOut), entered_after);
+      if (offered >= Cfg.EjectDepth && entered_after - entered_before != Cfg.EjectDepth)
+        fail($sformatf("%0d flits entered the ejection buffer while ejection was held, expected %0d",
+                       entered_after - entered_before, Cfg.EjectDepth));
       foreach (packets[i])
         if (scoreboard.is_finished(packets[i].id))
           fail($sformatf("%s delivered while ejection was held", packets[i].describe()));
@@ -2246,6 +2259,662 @@ module agr_tb_single;
     if (!arrived(blocked, head.id)) fail("the escape head did not leave on its port");
   endtask
 
+  // The drain unit's event strobes are forced, because no traffic lines events up to the cycle.
+  // Every event must end in the log or in EVENT_LOST.
+  task automatic drain_events_logged(output int unsigned logged);
+    agr_tb_event_t events[$];
+    logic [31:0] count;
+    logged = 0;
+    do begin
+      events.delete();
+      host.read_events(events);
+      foreach (events[i]) begin
+        if (events[i].source != 5'(EventSrcDrain))
+          fail($sformatf("event of kind %0d from source %0d", events[i].kind, events[i].source));
+        else logged++;
+      end
+      cycles(4);
+      host.apb.read(RegEventCount, count);
+    end while (count[6:0] != 0);
+  endtask
+
+  task automatic test_drain_event_lost();
+    localparam int unsigned Burst = 70;
+    agr_tb_event_t events[$];
+    logic [31:0] value;
+    int unsigned logged;
+
+    host.read_events(events);
+    host.apb.write(RegEventLost, 32'h0);
+    host.apb.write(RegIrqStatus, 32'hFFFF);
+    cycles(10);
+
+    // a spill event waits behind a no-credit event, and a second spill event follows it
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.full_i = 1'b1;
+    force dut.u_drain.u_log.spill_i = 1'b1;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.full_i;
+    @(negedge clock_if.clk);
+    release dut.u_drain.u_log.spill_i;
+    cycles(10);
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != 3)
+      fail($sformatf("3 drain events, %0d logged and %0d lost", logged, value[15:0]));
+    if (value[15:0] != 1) fail($sformatf("EVENT_LOST %0d after a replaced spill event", value[15:0]));
+    host.apb.read(RegIrqStatus, value);
+    if (!value[0]) fail("no lost-event interrupt cause for a replaced spill event");
+
+    // poison drops back to back into a log that fills
+    host.apb.write(RegEventLost, 32'h0);
+    @(negedge clock_if.clk);
+    force dut.u_drain.u_log.poison_i = 1'b1;
+    repeat (Burst) @(negedge clock_if.clk);
+    release dut.u_drain.u_log.poison_i;
+    cycles(10);
+    host.apb.read(RegEventCount, value);
+    if (value[6:0] != 7'd64) fail($sformatf("EVENT_COUNT %0d after %0d events", value[6:0], Burst));
+    host.apb.read(RegEventLost, value);
+    drain_events_logged(logged);
+    if (logged + value[15:0] != Burst)
+      fail($sformatf("%0d poison drops, %0d logged and %0d lost", Burst, logged, value[15:0]));
+    $display("drain events: %0d poison drops, %0d logged, %0d lost", Burst, logged, value[15:0]);
+  endtask
+
+  // Fill one port's far buffer so that none of its adaptive channels is available: 40 flits on
+  // channel 2, which take the whole shared part, then two flits on each of channels 3 and 4. The
+  // packets are sent one at a time, so each takes the lowest-numbered available channel.
+  task automatic fill_port(int unsigned port, int unsigned inputs[3]);
+    int unsigned lengths[7] = '{9, 9, 9, 9, 4, 2, 2};
+    int unsigned shared;
+    bfm[port].hold_buffer = 1'b1;
+    foreach (lengths[i]) begin
+      void'(neighbour_packet(inputs[i%3], neighbour(port), VcAdaptive0, lengths[i],
+                             misroute_limit));
+      cycles(40);
+    end
+    cycles(40);
+    shared = 0;
+    for (int v = 0; v < NumVcs; v++)
+      if (bfm[port].rx_buffer[v].size() > Cfg.BufReserved)
+        shared += bfm[port].rx_buffer[v].size() - Cfg.BufReserved;
+    for (int v = VcAdaptive0; v <= VcAdaptive2; v++)
+      if (bfm[port].rx_buffer[v].size() < Cfg.BufReserved)
+        $fatal(1, "port %0d channel %0d holds %0d flits after the fill", port, v,
+               bfm[port].rx_buffer[v].size());
+    if (shared != Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+      $fatal(1, "port %0d has %0d shared flits in use after the fill", port, shared);
+  endtask
+
+  // Drain buffer and ring full inside an fa-sel window, while the injection input holds an
+  // unreachable packet and then two packets that time out with every adaptive port full. The
+  // unreachable one passes output 7 without credit, the timed-out ones are never drained: the
+  // first leaves on its own port once that frees, the second enters escape after the commit,
+  // and every drained packet is then reinjected.
+  task automatic test_drain_full_inject();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0002_4680_0000;
+    localparam int unsigned RingSlots = 2;
+    localparam int unsigned DrainPackets = 370;
+    localparam int unsigned HoldCycles = 300;
+    int unsigned dead;
+    int unsigned first_port;
+    int unsigned second_port;
+    int unsigned second_escape;
+    int unsigned decision;
+    int unsigned dst;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned drains;
+    int unsigned fill_waited;
+    logic [31:0] status;
+    logic [31:0] last_status;
+    logic [31:0] value;
+    logic [31:0] write_ptr;
+    logic [31:0] read_ptr;
+    logic [31:0] drained_before;
+    logic [31:0] unreachable_before;
+    logic [31:0] lost;
+    agr_tb_event_t events[$];
+    agr_tb_event_t unreachable_events[$];
+    agr_route_word_t word;
+    agr_tb_packet unreachable;
+    agr_tb_packet unreachable_torus;
+    agr_tb_packet first;
+    agr_tb_packet second;
+    agr_tb_packet packet;
+    sent_record_t record;
+    bit full_logged;
+    bit accepted;
+
+    // packets wait in the drain buffer and the ring for the whole window
+    watchdog.age_limit = 40_000;
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    host.apb.write(RegRing, RingBase[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+
+    // epoch 1 loses a node two hops away in x and y, which makes it unreachable, and epoch 2,
+    // the table of the window, is the same and written ahead
+    dead = agr_model_node((HereX + 2) % SizeX, (HereY + 2) % SizeY, HereZ);
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(int'(dead), p, 0));
+    commit_next_table(1);
+    if (agr_model_live_ports(int'(here_id)) != 6'h3F) $fatal(1, "the dead node is a neighbour");
+    if (agr_model_entry(1, int'(here_id), int'(dead), 0) & 32'h80)
+      $fatal(1, "node %03h is still reachable", dead);
+    void'(agr_model_build(2));
+    host.tables.load(2);
+
+    // two ports, each the only minimal port of its neighbour, and the escape port of the second,
+    // which can be the second port itself because channel 1 keeps its reserved slots there
+    first_port = NumTorusPorts;
+    for (int p = 0; p < NumTorusPorts && first_port == NumTorusPorts; p++)
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q == p) continue;
+        decision = agr_model_escape_route(int'(here_id), int'(neighbour(q)), 2, 0, -1);
+        if (decision[7:6] != 0 || decision[2:0] == p) continue;
+        if (agr_model_min_ports(int'(here_id), int'(neighbour(p)), -1) != (1 << p) ||
+            agr_model_min_ports(int'(here_id), int'(neighbour(q)), -1) != (1 << q))
+          continue;
+        first_port = p;
+        second_port = q;
+        second_escape = decision[2:0];
+        break;
+      end
+    if (first_port == NumTorusPorts) $fatal(1, "no two ports for the test");
+    for (int p = 0; p < NumTorusPorts; p++)
+      if (p != first_port && p != second_port) others.push_back(p);
+    inputs = '{others[0], others[1], others[2]};
+    fill_port(first_port, inputs);
+    fill_port(second_port, inputs);
+    $display("ports %0d and %0d full, escape port %0d, node %03h unreachable", first_port,
+             second_port, second_escape, dead);
+
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    open_window(ProtocolFaSel);
+
+    // escape packets in the down phase with no down-phase port here are drained, and come back
+    // through the injection input after the commit as adaptive packets under epoch 2
+    read_node_counter(NodeCountDrained, drained_before);
+    drains = 0;
+    while (drains < DrainPackets) begin
+      dst = agr_model_node(random.range(0, SizeX - 1), random.range(0, SizeY - 1),
+                           random.range(0, SizeZ - 1));
+      if (dst == here_id || dst == dead) continue;
+      decision = agr_model_escape_route(int'(here_id), int'(dst), int'(active_epoch), 1, -1);
+      if (decision[7:6] != 1) continue;
+      packet = neighbour_packet(random.range(0, NumTorusPorts - 1), dst, VcEscape, MaxPacketFlits,
+                                0, 1'b1, 1'b1);
+      record = records[packet.id];
+      record.in_port = PortNode;
+      record.word.epoch = EpochWidth'(2);
+      record.word.escape = 1'b0;
+      record.word.phase_down = 1'b0;
+      record.word.misroute = '0;
+      record.word.reinjected = 1'b1;
+      records[packet.id] = record;
+      drains++;
+    end
+
+    // the buffer and the ring fill, and then nothing moves on the drain channel
+    full_logged = 1'b0;
+    last_status = '0;
+    fill_waited = 0;
+    do begin
+      cycles(200);
+      fill_waited += 200;
+      events.delete();
+      host.read_events(events);
+      foreach (events[i])
+        if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain) &&
+            events[i].info == 7'd2)
+          full_logged = 1'b1;
+      last_status = status;
+      host.apb.read(RegDrainStatus, status);
+      if (fill_waited > 20_000) $fatal(1, "drain buffer not full, DRAIN_STATUS 0x%08h", status);
+    end while (!status[30] || status != last_status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    $display("[%0d] drain full: DRAIN_STATUS 0x%08h, ring pointers %0d and %0d", current_cycle,
+             status, write_ptr, read_ptr);
+    if (status[11:0] + MaxPacketFlits <= Cfg.DrainFlits && status[21:12] != 10'(Cfg.DrainDepth))
+      fail($sformatf("DRAIN_STATUS 0x%08h with the drain channel stopped", status));
+    if (!status[31]) fail($sformatf("spill off with the buffer full, DRAIN_STATUS 0x%08h", status));
+    if (write_ptr != read_ptr) fail($sformatf("ring pointers %0d and %0d when full", write_ptr,
+                                              read_ptr));
+    if (host.memory.write_bursts != RingSlots)
+      fail($sformatf("%0d write bursts into a ring of %0d slots", host.memory.write_bursts,
+                     RingSlots));
+
+    // the log is emptied, so that the injection unit's entry finds room
+    do begin
+      events.delete();
+      host.read_events(events);
+      foreach (events[i])
+        if (events[i].kind == EventDrain && events[i].source == 5'(EventSrcDrain) &&
+            events[i].info == 7'd2)
+          full_logged = 1'b1;
+    end while (events.size() != 0);
+    host.apb.read(RegEventLost, lost);
+    if (!full_logged && lost[15:0] == 0) fail("no drain event for the drain channel out of credit");
+    host.apb.write(RegEventLost, 32'h0);
+    read_node_counter(NodeCountDrained, value);
+    read_node_counter(NodeCountUnreachable, unreachable_before);
+
+    // the unreachable packet is discarded at once, without drain credit
+    unreachable = host_packet(dead, 4);
+    cycles(100);
+    read_node_counter(NodeCountUnreachable, status);
+    if (status - unreachable_before != 1)
+      fail($sformatf("%0d packets discarded at the injection input with the drain buffer full",
+                     status - unreachable_before));
+    if (head_sent(unreachable.id)) fail("the unreachable packet was sent");
+    scoreboard.excuse(unreachable, here_id);
+    host.read_events(events);
+    foreach (events[i]) if (events[i].kind == EventUnreachable) unreachable_events.push_back(events[i]);
+    word = records[unreachable.id].word;
+    word.epoch = EpochWidth'(active_epoch);
+    if (unreachable_events.size() != 1)
+      fail($sformatf("%0d unreachable events, expected 1", unreachable_events.size()));
+    else if (unreachable_events[0].source != 5'(EventSrcInject) ||
+             unreachable_events[0].port != PortNode || unreachable_events[0].info != 0 ||
+             unreachable_events[0].epoch != word.epoch || unreachable_events[0].header != word)
+      fail($sformatf(
+           "unreachable event source %0d port %0d epoch %0d info %0d header %h, expected %h",
+           unreachable_events[0].source,
+           unreachable_events[0].port,
+           unreachable_events[0].epoch,
+           unreachable_events[0].info,
+           unreachable_events[0].header,
+           word
+           ));
+
+    // so is one that arrives on a torus input
+    unreachable_torus = neighbour_packet(others[0], dead, VcAdaptive1, 5, 0, 1'b0, 1'b0, 1'b0);
+    cycles(100);
+    read_node_counter(NodeCountUnreachable, status);
+    if (status - unreachable_before != 2)
+      fail($sformatf("%0d packets discarded at a torus input with the drain buffer full",
+                     status - unreachable_before - 1));
+    if (head_sent(unreachable_torus.id)) fail("the unreachable packet of a torus input was sent");
+
+    // a head that a torus input would drain at its time-out keeps bidding for its port
+    first = host_packet(neighbour(first_port), 3);
+    cycles(HoldCycles);
+    if (head_sent(first.id)) fail("the first blocked packet left while its port was full");
+    if (listed(drained_ids, first.id)) fail("the first blocked packet was drained");
+    bfm[first_port].hold_buffer = 1'b0;
+    cycles(100);
+    if (!arrived(first_port, first.id))
+      fail($sformatf("%s did not leave on port %0d once it had room", first.describe(),
+                     first_port));
+    if (escape_entries.exists(first.id)) fail("the first blocked packet entered escape");
+
+    // the second waits for the commit and then enters escape
+    second = host_packet(neighbour(second_port), 2);
+    cycles(HoldCycles);
+    if (head_sent(second.id)) fail("the second blocked packet left inside the window");
+    if (listed(drained_ids, second.id)) fail("the second blocked packet was drained");
+    read_node_counter(NodeCountDrained, status);
+    if (status != value)
+      fail($sformatf("%0d packets drained while the drain channel was stopped", status - value));
+    host.apb.read(RegDrainStatus, status);
+    if (!status[30]) fail($sformatf("ring no longer full inside the window, 0x%08h", status));
+
+    host.tables.commit(2, accepted);
+    if (!accepted) $fatal(1, "commit of epoch 2 refused");
+    active_epoch = 2;
+    commit_cycle = current_cycle;
+    wait_window(1'b0);
+    cycles(100);
+    if (!escape_entries.exists(second.id) || !arrived(second_escape, second.id))
+      fail($sformatf("%s did not enter escape on port %0d after the commit", second.describe(),
+                     second_escape));
+
+    // every drained packet is reinjected and leaves once
+    bfm[second_port].hold_buffer = 1'b0;
+    wait_delivered(40_000);
+    cycles(200);
+    read_node_counter(NodeCountDrained, status);
+    if (status - drained_before != drains)
+      fail($sformatf("%0d packets drained, %0d sent to be drained", status - drained_before,
+                     drains));
+    if (listed(drained_ids, first.id) || listed(drained_ids, second.id))
+      fail("a packet of the injection input reached the drain channel");
+    host.apb.read(RegDrainStatus, status);
+    host.apb.read(RegRing + 16'hC, write_ptr);
+    host.apb.read(RegRing + 16'h10, read_ptr);
+    if (status[30:0] != 0 || write_ptr != read_ptr)
+      fail($sformatf("DRAIN_STATUS 0x%08h, ring pointers %0d and %0d after reinjection", status,
+                     write_ptr, read_ptr));
+    if (host.memory.read_bursts != host.memory.write_bursts)
+      fail($sformatf("%0d ring reads for %0d writes", host.memory.read_bursts,
+                     host.memory.write_bursts));
+  endtask
+
+  // The commit takes effect on the cycle the injection input's blocked timer expires, and in a
+  // second round one cycle before it. The head's minimal ports are full and misrouting is off,
+  // so it times out, and its entry must be read again under the new table, whose escape port
+  // differs from the old one. A commit written with its access phase in cycle s takes effect in
+  // s + 1. The expiry cycle follows from the first offer, three cycles before the head would be
+  // on the transmit interface at zero load (allocation, crossbar and link transmit), and that
+  // zero-load time is measured first.
+  task automatic test_inject_swap_on_timeout();
+    localparam int unsigned Rounds = 2;
+    int unsigned timeout;
+    int unsigned blocked_ports;
+    int unsigned free_port;
+    int unsigned target;
+    int unsigned old_escape;
+    int unsigned new_escape;
+    int unsigned decision;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned epoch;
+    int unsigned zero_load;
+    int unsigned worst;
+    int offset;
+    int latency;
+    bit torus_head;
+    longint expiry;
+    longint swap_cycle;
+    longint left;
+    logic [31:0] status;
+    logic [31:0] unused;
+    bit error;
+    agr_tb_packet packet;
+    agr_tb_packet head;
+
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+    torus_head = $test$plusargs("torus_head");
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    host.apb.max_idle = 0;
+    host.source.gap_percent = 0;
+
+    // A fault of node 0 moves the root in epoch 1 and its repair moves it back in epoch 2. The
+    // target is a node with at most two minimal ports whose escape port moves both times.
+    for (int round = 0; round < Rounds; round++) begin
+      for (int p = 0; p < NumTorusPorts; p++)
+        void'(agr_model_link_set(agr_model_node(0, 0, 0), p, round == 0 ? 0 : 1));
+      void'(agr_model_build(round + 1));
+    end
+    target = here_id;
+    for (int d = 0; d < 4096 && target == here_id; d++) begin
+      bit moves = 1'b1;
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      blocked_ports = agr_model_min_ports(int'(here_id), d, -1);
+      if ($countones(blocked_ports) > 2) continue;
+      for (int e = 0; e < Rounds; e++) begin
+        int unsigned older;
+        int unsigned newer;
+        older = agr_model_entry(e, int'(here_id), d, e);
+        newer = agr_model_entry(e + 1, int'(here_id), d, e);
+        if (!older[7] || !newer[7] || older[2:0] == newer[2:0] || newer[2:0] >= NumTorusPorts)
+          moves = 1'b0;
+      end
+      if (moves) target = d;
+    end
+    if (target == here_id) $fatal(1, "no destination whose escape port moves with the root");
+    for (int p = 0; p < NumTorusPorts; p++) if (!blocked_ports[p]) others.push_back(p);
+    free_port = others[3];
+    inputs = '{others[0], others[1], others[2]};
+    $display("target %03h, minimal ports %06b, time-out %0d", target, blocked_ports[5:0], timeout);
+
+    // zero-load time from the last beat to the transmit interface
+    packet = host_packet(neighbour(free_port), 1);
+    for (int waited = 0; waited < 500 && head_cycle(free_port, packet.id) < 0; waited++) cycles(1);
+    if (head_cycle(free_port, packet.id) < 0) $fatal(1, "the zero-load packet did not leave");
+    zero_load = int'(head_cycle(free_port, packet.id) - longint'(packet.last_accept_cycle));
+    $display("MEASURED inject_zero_load_from_last_beat=%0d", zero_load);
+
+    worst = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      epoch = active_epoch + 1;
+      offset = -round;
+      host.tables.load(epoch);
+      host.apb.write(RegBlockedTimeout, 32'hFFFF);
+      for (int p = 0; p < NumTorusPorts; p++) if (blocked_ports[p]) fill_port(p, inputs);
+      host.apb.write(RegBlockedTimeout, 32'(timeout));
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(active_epoch), 0, -1);
+      old_escape = decision[2:0];
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(epoch), 0, -1);
+      new_escape = decision[2:0];
+
+      // the blocked head, and single-flit frames behind it that keep the injection input busy;
+      // with +torus_head the head comes from a neighbour instead, first offered two cycles after
+      // it was on the receive interface
+      if (torus_head) begin
+        longint arrival = -1;
+        head = neighbour_packet(free_port, target, VcAdaptive2, 2);
+        while (arrival < 0) begin
+          cycles(1);
+          foreach (monitor[free_port].rx_heads[i])
+            if (agr_tb_packet::id_of(monitor[free_port].rx_heads[i].data) == head.id)
+              arrival = longint'(monitor[free_port].rx_heads[i].cycle);
+        end
+        expiry = arrival + 2 + timeout;
+      end else begin
+        head = host_packet(target, 2);
+        for (int i = 0; i < 8; i++) void'(host_packet(neighbour(free_port), 1));
+        while (head.last_accept_cycle == 0) cycles(1);
+        expiry = longint'(head.last_accept_cycle) + zero_load - 3 + timeout;
+      end
+      if (longint'(current_cycle) + 5 > expiry + offset)
+        $fatal(1, "the head was taken too late to commit");
+      while (longint'(current_cycle) < expiry + offset - 3) @(posedge clock_if.clk);
+      @(negedge clock_if.clk);
+
+      // The write is started in the middle of a cycle, so that every simulator begins its setup
+      // phase at the next edge and its access phase falls in the cycle before expiry + offset.
+      void'(agr_model_node_commit(int'(here_id), int'(epoch)));
+      swap_cycle = 0;
+      fork
+        repeat (6) begin
+          @(posedge clock_if.clk);
+          if (dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
+        end
+      join_none
+      host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error);
+      active_epoch = epoch;
+      commit_cycle = current_cycle;
+
+      host.apb.read(RegTableStatus, status);
+      if (error || status[16] || status[5:4] != 2'(epoch))
+        $fatal(1, "commit of epoch %0d not taken, TABLE_STATUS 0x%08h", epoch, status);
+
+      for (int waited = 0; waited < 500 && head_cycle(new_escape, head.id) < 0; waited++) cycles(1);
+      hold_all(1'b0);
+      wait_delivered();
+      left = head_cycle(new_escape, head.id);
+      latency = int'(left - 2 - expiry);
+      $display("round %0d: expiry %0d, commit in effect from %0d, swap seen %0d, left port %0d at %0d, entry latency %0d",
+               round, expiry, expiry + offset, swap_cycle, new_escape, left, latency);
+      if (left < 0 || !escape_entries.exists(head.id)) begin
+        fail($sformatf("%s did not enter escape on port %0d of epoch %0d (old port %0d)",
+                       head.describe(), new_escape, epoch, old_escape));
+        continue;
+      end
+      foreach (monitor[new_escape].tx_heads[i])
+        if (agr_tb_packet::id_of(monitor[new_escape].tx_heads[i].data) == head.id) begin
+          agr_route_word_t word = monitor[new_escape].tx_heads[i].data[RouteWordWidth-1:0];
+          if (monitor[new_escape].tx_heads[i].vc != VcEscape || word.epoch != EpochWidth'(epoch))
+            fail($sformatf("%s left on channel %0d with epoch %0d, expected 1 and %0d",
+                           head.describe(), monitor[new_escape].tx_heads[i].vc, word.epoch, epoch));
+        end
+      if (latency > int'(EscapeEntryTarget))
+        fail($sformatf("escape entry %0d cycles after the time-out at the commit, bound %0d",
+                       latency, EscapeEntryTarget));
+      if (latency > int'(worst)) worst = latency;
+    end
+    $display("MEASURED inject_escape_entry_at_commit timeout=%0d worst=%0d", timeout, worst);
+  endtask
+
+  // One input's buffer is filled to the send rule's limit: every packet on it waits for a port
+  // whose far buffer is full, so nothing leaves while the far end sends into the reserved slots
+  // of every channel and all 38 shared ones. Control flits then arrive on channel 0, which the
+  // controller takes at once. Nothing may be lost or reordered once the port frees.
+  task automatic test_buffer_full();
+    localparam int unsigned InPort = PortZPlus;
+    localparam int unsigned BlockedPort = PortXPlus;
+    localparam int unsigned Shared = 38;
+    int unsigned escape_dst;
+    int unsigned decision;
+    int unsigned in_use;
+    int unsigned shared;
+    int unsigned freed_before[NumVcs];
+    logic [31:0] flits_in;
+    agr_tb_packet packets[$];
+    if (Cfg.BufDepth - NumVcs * Cfg.BufReserved != Shared) $fatal(1, "buffer sizes changed");
+
+    // the waiting heads must not time out into escape
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+
+    // an escape destination whose table port is the blocked one
+    escape_dst = here_id;
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == BlockedPort) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", BlockedPort);
+
+    // the blocked port's far buffer is full on the adaptive channels and on channel 1
+    fill_port(BlockedPort, '{PortXMinus, PortYPlus, PortYMinus});
+    void'(neighbour_packet(PortZMinus, escape_dst, VcEscape, 2, 0, 1'b1));
+    cycles(100);
+    if (bfm[BlockedPort].rx_buffer[VcEscape].size() != Cfg.BufReserved)
+      $fatal(1, "channel 1 of the blocked port holds %0d flits",
+             bfm[BlockedPort].rx_buffer[VcEscape].size());
+
+    // packets on every data channel of the input, each waiting for the blocked port
+    packets.push_back(neighbour_packet(InPort, escape_dst, VcEscape, MaxPacketFlits, 0, 1'b1));
+    packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive1, MaxPacketFlits,
+                                       misroute_limit));
+    packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive2, MaxPacketFlits,
+                                       misroute_limit));
+    for (int i = 0; i < 5; i++)
+      packets.push_back(neighbour_packet(InPort, neighbour(BlockedPort), VcAdaptive0,
+                                         MaxPacketFlits, misroute_limit));
+    cycles(300);
+
+    // the far end holds every credit: two flits per channel and the whole shared part
+    in_use = 0;
+    shared = 0;
+    for (int v = VcEscape; v < NumVcs; v++) begin
+      in_use += bfm[InPort].far_occupancy[v];
+      if (bfm[InPort].far_occupancy[v] < Cfg.BufReserved)
+        fail($sformatf("channel %0d holds %0d flits of the input", v,
+                       bfm[InPort].far_occupancy[v]));
+      else shared += bfm[InPort].far_occupancy[v] - Cfg.BufReserved;
+      freed_before[v] = bfm[InPort].far_freed[v];
+    end
+    if (shared != Shared || bfm[InPort].queued() == 0)
+      fail($sformatf("%0d shared flits in use and %0d still queued at the far end", shared,
+                     bfm[InPort].queued()));
+    host.apb.read(RegPortCounters + 16'(32 * InPort + 4 * PortCountFlitIn), flits_in);
+    if (flits_in < in_use) fail($sformatf("%0d flits accepted, %0d in use", flits_in, in_use));
+
+    // control flits on channel 0 take the last two slots and come back at once
+    for (int i = 0; i < 8; i++) void'(neighbour_packet(InPort, here_id, VcControl, 1, 0, 0, 0, 0));
+    cycles(100);
+    if (bfm[InPort].far_occupancy[VcControl] != 0 || bfm[InPort].tx_queue[VcControl].size() != 0)
+      fail($sformatf("%0d control flits unreturned and %0d unsent with the buffer full",
+                     bfm[InPort].far_occupancy[VcControl],
+                     bfm[InPort].tx_queue[VcControl].size()));
+    for (int v = VcEscape; v < NumVcs; v++)
+      if (bfm[InPort].far_freed[v] != freed_before[v])
+        fail($sformatf("channel %0d freed a slot while its packets were blocked", v));
+    foreach (packets[i])
+      if (head_sent(packets[i].id)) fail($sformatf("%s left on a full port", packets[i].describe()));
+
+    bfm[BlockedPort].hold_buffer = 1'b0;
+    wait_delivered();
+    foreach (packets[i])
+      if (!arrived(BlockedPort, packets[i].id))
+        fail($sformatf("%s did not leave on port %0d", packets[i].describe(), BlockedPort));
+  endtask
+
+  // Every output but the notice's arrival port streams body flits of held packets when a new
+  // notice arrives. The controller's copies win every output in one cycle and still leave 5
+  // cycles after the notice was received, between flits of the streams, which lose nothing.
+  task automatic test_control_priority();
+    localparam int unsigned InPort = PortXMinus;
+    localparam int unsigned Sources[NumTorusPorts] = '{PortYPlus, 0, PortYMinus, PortZPlus,
+                                                       PortZMinus, PortXPlus};
+    agr_control_flit_t notice;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    agr_node_t origin;
+    longint unsigned rx_cycle;
+    longint unsigned tx_cycle;
+    bit busy_before;
+    bit busy_after;
+    int unsigned copies;
+    cycles(100);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == InPort) continue;
+      monitor[p].record_flits = 1'b1;
+      for (int i = 0; i < 8; i++)
+        void'(neighbour_packet(Sources[p], neighbour(p), VcAdaptive0, MaxPacketFlits,
+                               misroute_limit));
+    end
+    cycles(40);
+
+    origin = NodeWidth'(here_id);
+    origin.x = (origin.x + 2) % SizeX;
+    notice = '0;
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = origin;
+    notice.origin_port = PortZPlus;
+    notice.fault = FaultTimeout;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[InPort].push_packet(flits);
+    wait_delivered();
+
+    rx_cycle = 0;
+    foreach (monitor[InPort].rx_heads[i])
+      if (monitor[InPort].rx_heads[i].vc == VcControl && monitor[InPort].rx_heads[i].data == notice)
+        rx_cycle = monitor[InPort].rx_heads[i].cycle;
+    if (rx_cycle == 0) $fatal(1, "notice never reached the router");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == InPort) continue;
+      copies = 0;
+      tx_cycle = 0;
+      busy_before = 1'b0;
+      busy_after = 1'b0;
+      foreach (monitor[p].tx_flits[i]) begin
+        if (monitor[p].tx_flits[i].vc == VcControl && monitor[p].tx_flits[i].data == notice) begin
+          copies++;
+          if (tx_cycle == 0) tx_cycle = monitor[p].tx_flits[i].cycle;
+        end
+      end
+      foreach (monitor[p].tx_flits[i]) begin
+        if (monitor[p].tx_flits[i].vc == VcControl) continue;
+        if (monitor[p].tx_flits[i].cycle == tx_cycle - 1) busy_before = 1'b1;
+        if (monitor[p].tx_flits[i].cycle == tx_cycle + 1) busy_after = 1'b1;
+      end
+      monitor[p].record_flits = 1'b0;
+      $display("port %0d: notice %0d cycles after it arrived, data flits beside it %0d %0d", p,
+               tx_cycle - rx_cycle, busy_before, busy_after);
+      if (copies != 1) fail($sformatf("port %0d sent %0d copies of the notice", p, copies));
+      else if (tx_cycle - rx_cycle != ZeroLoadTarget)
+        fail($sformatf("notice left port %0d %0d cycles after it arrived under load", p,
+                       tx_cycle - rx_cycle));
+      if (!busy_before || !busy_after)
+        $fatal(1, "port %0d was not streaming when the notice left, before %0d after %0d", p,
+               busy_before, busy_after);
+    end
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2282,6 +2951,11 @@ module agr_tb_single;
       "reinject_drained": test_reinject_drained();
       "notice_forward": test_notice_forward();
       "record_full": test_record_full();
+      "drain_event_lost": test_drain_event_lost();
+      "drain_full_inject": test_drain_full_inject();
+      "inject_swap_on_timeout": test_inject_swap_on_timeout();
+      "buffer_full": test_buffer_full();
+      "control_priority": test_control_priority();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -2645,8 +3319,12 @@ module agr_tb_single;
     bit ready_seen;
     int unsigned gap_percent;
 
+    // A Verilator build merges the forced net with the drain unit's output port, and the drain
+    // unit then takes the bench's handshakes as its own. Its queue is held still, so it stays
+    // empty in both simulators.
     force dut.reinject_valid = drained_valid;
     force dut.reinject_flit = drained_flit;
+    force dut.u_drain.u_reinject.take = 1'b0;
     fork
       feed_drained();
     join_none
@@ -2726,6 +3404,7 @@ module agr_tb_single;
       end
     release dut.reinject_valid;
     release dut.reinject_flit;
+    release dut.u_drain.u_reinject.take;
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
