@@ -1413,18 +1413,18 @@ module agr_tb_net #(
   endfunction
 
   typedef enum int {
-    EscapeForward,
-    EscapeDrain,
-    EscapeDiscard
+    HopForward,
+    HopDrain,
+    HopDiscard
   } escape_action_e;
 
   typedef enum int {
-    ReasonNone,
-    ReasonDrainFlag,
-    ReasonNoDownPort,
-    ReasonForeignEpoch,
-    ReasonPortDown,
-    ReasonUnreachable
+    HopReasonNone,
+    HopDrainFlag,
+    HopNoDownPort,
+    HopForeignEpoch,
+    HopPortDown,
+    HopUnreachable
   } escape_reason_e;
 
   typedef struct {
@@ -1439,13 +1439,13 @@ module agr_tb_net #(
   // from the model's tables and live ports
   function automatic escape_outcome_t expect_escape(int unsigned node, agr_route_word_t word,
                                                    int active, int ready);
-    escape_outcome_t outcome = '{EscapeDrain, 0, word.phase_down, int'(word.epoch), ReasonNone};
+    escape_outcome_t outcome = '{HopDrain, 0, word.phase_down, int'(word.epoch), HopReasonNone};
     int id = int'(torus.coord(node));
     int live = live_ports(node);
     int table_epoch;
     int entry;
     if (word.dst == torus.coord(node)) begin
-      outcome.action = EscapeForward;
+      outcome.action = HopForward;
       outcome.port = PortNode;
       return outcome;
     end
@@ -1460,25 +1460,25 @@ module agr_tb_net #(
       entry = agr_model_entry(active, id, int'(word.dst), active - 1);
       outcome.epoch = active & 3;
       if (((entry >> 8) & 1) != 0) begin
-        outcome.reason = ReasonDrainFlag;
+        outcome.reason = HopDrainFlag;
         return outcome;
       end
       if (word.phase_down && ((entry >> 6) & 1) == 0) begin
-        outcome.reason = ReasonNoDownPort;
+        outcome.reason = HopNoDownPort;
         return outcome;
       end
     end else begin
-      outcome.reason = ReasonForeignEpoch;
+      outcome.reason = HopForeignEpoch;
       return outcome;
     end
     if (((entry >> 7) & 1) == 0) begin
-      outcome.action = EscapeDiscard;
-      outcome.reason = ReasonUnreachable;
+      outcome.action = HopDiscard;
+      outcome.reason = HopUnreachable;
       return outcome;
     end
     if (word.phase_down) begin
       if (((entry >> 6) & 1) == 0) begin
-        outcome.reason = ReasonNoDownPort;
+        outcome.reason = HopNoDownPort;
         return outcome;
       end
       outcome.port = (entry >> 3) & 7;
@@ -1487,10 +1487,10 @@ module agr_tb_net #(
       outcome.phase_down = ((agr_model_up_dirs(table_epoch, id) >> outcome.port) & 1) == 0;
     end
     if (outcome.port >= NumTorusPorts || ((live >> outcome.port) & 1) == 0) begin
-      outcome.reason = ReasonPortDown;
+      outcome.reason = HopPortDown;
       return outcome;
     end
-    outcome.action = EscapeForward;
+    outcome.action = HopForward;
     return outcome;
   endfunction
 
@@ -1571,7 +1571,7 @@ module agr_tb_net #(
             expect_escape(node, d.word, epoch, -1);
         outcome_checks++;
         if (forwarded) begin
-          if (expected.action != EscapeForward || int'(next_port) != expected.port ||
+          if (expected.action != HopForward || int'(next_port) != expected.port ||
               int'(next.word.epoch) != expected.epoch ||
               next.word.phase_down != expected.phase_down) begin
             fail_at_cycle($sformatf(
@@ -1585,7 +1585,7 @@ module agr_tb_net #(
           // drained at the node and reinjected there, before the swap only for a dead port
           escape_outcome_t old_table = expect_escape(node, d.word, epoch - 1, epoch);
           if (waited) waiting_drained++;
-          if (expected.action != EscapeDrain && !(waited && old_table.action == EscapeDrain)) begin
+          if (expected.action != HopDrain && !(waited && old_table.action == HopDrain)) begin
             fail_at_cycle($sformatf(
                           "escape packet %0d (epoch %0d, phase %0d) drained at node %s after %0d, expected %s port %0d",
                           id, d.word.epoch, d.word.phase_down, torus.label(node), arrival,
