@@ -181,6 +181,24 @@ module agr_retry_store
   entry_t scan_entry;
   side_t scan_side;
 
+  // A scanned entry is freed one cycle after its read, because the read decision comes late
+  // from the recovery unit. The recovery finishes no earlier than two cycles after its last read.
+  logic scan_free_q;
+  entry_t scan_free_entry_q;
+  logic [VcWidth-1:0] scan_free_vc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_free_q <= 1'b0;
+      scan_free_entry_q <= '0;
+      scan_free_vc_q <= '0;
+    end else begin
+      scan_free_q <= scan_read;
+      scan_free_entry_q <= scan_entry;
+      scan_free_vc_q <= scan_side.vc;
+    end
+  end
+
   always_comb begin
     free_mask   = '0;
     freed_count = '0;
@@ -191,10 +209,10 @@ module agr_retry_store
         freed_count[vc] = (CountWidth + 1)'(walked_count_q[vc]) + 1'b1;
       end
     end
-    if (scan_read) begin
-      free_mask[scan_entry] = 1'b1;
+    if (scan_free_q) begin
+      free_mask[scan_free_entry_q] = 1'b1;
       for (int vc = 0; vc < NumVcs; vc++) begin
-        if (scan_side.vc == VcWidth'(vc)) begin
+        if (scan_free_vc_q == VcWidth'(vc)) begin
           freed_count[vc] = freed_count[vc] + 1'b1;
         end
       end
@@ -552,7 +570,7 @@ module agr_retry_store
   end
 
   assign empty_o = (used_q == '0) && (walk_q == ack_q + SeqWidth'(1)) && !walk_valid_q
-                 && (charge_q == '0) && (freed_count_q == '0);
+                 && (charge_q == '0) && (freed_count_q == '0) && !scan_free_q;
 
   // assertions
 `ifndef SYNTHESIS
