@@ -340,37 +340,82 @@ module agr_retry_store
   logic [SeqWidth-1:0] scan_mark_q;
   logic [NumVcs-1:0] scan_open_q;
   logic [SeqWidth-1:0] scan_base;
-  logic [SeqWidth-1:0] scan_reach;
   logic scan_step;
 
+  // the scan starts at the oldest walked head, found by pairwise compares
   always_comb begin
-    scan_reach = '0;
+    logic [NumVcs-1:0][SeqWidth-1:0] reach;
+    logic [NumVcs-1:0] oldest;
     for (int vc = 0; vc < NumVcs; vc++) begin
-      if (walked_count_q[vc] != '0 && (walk_q - walk_head_q[vc]) > scan_reach) begin
-        scan_reach = walk_q - walk_head_q[vc];
+      reach[vc] = walk_q - walk_head_q[vc];
+    end
+    scan_base = walk_q;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      oldest[vc] = walked_count_q[vc] != '0;
+      for (int other = 0; other < NumVcs; other++) begin
+        if (other != vc && walked_count_q[other] != '0 && (reach[other] > reach[vc] ||
+            (reach[other] == reach[vc] && other < vc))) begin
+          oldest[vc] = 1'b0;
+        end
+      end
+      if (oldest[vc]) begin
+        scan_base = walk_head_q[vc];
       end
     end
-    scan_base = walk_q - scan_reach;
   end
 
   assign scan_side = side_q[scan_q[MapIndexWidth-1:0]];
   assign scan_entry = map_q[scan_q[MapIndexWidth-1:0]];
   assign scan_valid_o = scan_q != next_seq_q;
 
+  // Whether the scanned flit is still stored is worked out a cycle ahead for every channel, at
+  // the next scan position, and the flit's channel only picks one. This keeps the compares off
+  // the side-bit read and the read decision. The walk is idle during a scan, so its heads hold.
+  logic [NumVcs-1:0] scan_kept_q;
+  logic scan_below_q;
+  logic [NumVcs-1:0] scan_kept_next;
+  logic scan_below_next;
+
+  // At the start the scan stands at the oldest walked head, so a channel is kept there when its
+  // head is that oldest one, found by pairwise compares rather than through the base.
   always_comb begin
-    logic                open;
-    logic [SeqWidth-1:0] head;
-    open = 1'b0;
-    head = '0;
+    logic [SeqWidth-1:0] offset;
+    logic [NumVcs-1:0] open;
+    logic [NumVcs-1:0][SeqWidth-1:0] distance;
     for (int vc = 0; vc < NumVcs; vc++) begin
-      if (scan_side.vc == VcWidth'(vc)) begin
-        open = scan_open_q[vc];
-        head = walk_head_q[vc];
+      open[vc] = walked_count_q[vc] != '0;
+      distance[vc] = walk_q - walk_head_q[vc];
+    end
+    offset = scan_q + SeqWidth'(1) - scan_base_q;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      scan_kept_next[vc] = scan_open_q[vc] && (offset >= (walk_head_q[vc] - scan_base_q));
+    end
+    scan_below_next = offset < (scan_mark_q - scan_base_q);
+    if (scan_start_i) begin
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        scan_kept_next[vc] = open[vc];
+        for (int other = 0; other < NumVcs; other++) begin
+          if (open[other] && distance[other] > distance[vc]) begin
+            scan_kept_next[vc] = 1'b0;
+          end
+        end
+      end
+      scan_below_next = 1'b0;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        scan_below_next |= open[vc] && distance[vc] != '0;
       end
     end
+  end
+
+  always_comb begin
     scan_stored_o = 1'b1;
-    if ((scan_q - scan_base_q) < (scan_mark_q - scan_base_q)) begin
-      scan_stored_o = open && ((scan_q - scan_base_q) >= (head - scan_base_q));
+    if (scan_below_q) begin
+      scan_stored_o = 1'b0;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        if (scan_side.vc == VcWidth'(vc)) begin
+          scan_stored_o = scan_kept_q[vc];
+        end
+      end
     end
   end
 
@@ -383,6 +428,8 @@ module agr_retry_store
       scan_base_q <= '0;
       scan_mark_q <= '0;
       scan_open_q <= '0;
+      scan_kept_q <= '0;
+      scan_below_q <= 1'b0;
     end else if (scan_start_i) begin
       scan_q <= scan_base;
       scan_base_q <= scan_base;
@@ -390,8 +437,12 @@ module agr_retry_store
       for (int vc = 0; vc < NumVcs; vc++) begin
         scan_open_q[vc] <= walked_count_q[vc] != '0;
       end
+      scan_kept_q  <= scan_kept_next;
+      scan_below_q <= scan_below_next;
     end else if (scan_step) begin
       scan_q <= scan_q + SeqWidth'(1);
+      scan_kept_q <= scan_kept_next;
+      scan_below_q <= scan_below_next;
     end
   end
 
@@ -598,6 +649,25 @@ module agr_retry_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> empty_o)
   else $error("agr_retry_store: numbering cleared with flits stored");
+
+  logic scan_stored_direct;
+
+  always_comb begin
+    scan_stored_direct = 1'b1;
+    if ((scan_q - scan_base_q) < (scan_mark_q - scan_base_q)) begin
+      scan_stored_direct = 1'b0;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        if (scan_side.vc == VcWidth'(vc)) begin
+          scan_stored_direct = scan_open_q[vc] &&
+              ((scan_q - scan_base_q) >= (walk_head_q[vc] - scan_base_q));
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_take_i |-> scan_stored_o == scan_stored_direct)
+  else $error("agr_retry_store: stored flag of the scan out of step with its position");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read |-> used_q[scan_entry])
   else $error("agr_retry_store: recovery read of an entry not in use");
