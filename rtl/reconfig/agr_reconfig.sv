@@ -92,7 +92,6 @@ module agr_reconfig
   agr_epoch_t active;
   agr_epoch_t pending_q, pending_d;
   agr_epoch_t pending;
-  agr_epoch_t pending_mid;
   logic window_open;
   agr_protocol_e protocol_q;
   logic open_q;
@@ -162,11 +161,14 @@ module agr_reconfig
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
   logic [NumTorusPorts-1:0] closed;
+  logic [NumTorusPorts-1:0] closed_early;
   logic [NumTorusPorts-1:0] declare_now;
   logic [NumTorusPorts-1:0] declare_soft;
   logic [NumTorusPorts-1:0] declare_far;
   logic [NumTorusPorts-1:0] declare_link;
   logic [NumTorusPorts-1:0] link_declare_q;
+  logic [NumTorusPorts-1:0] declare_far_q;
+  logic [NumTorusPorts-1:0] declare_drop;
   logic [NumTorusPorts-1:0] settle_q;
   logic [NumTorusPorts-1:0] waiting_q, waiting_d;
   logic [NumTorusPorts-1:0] up_q;
@@ -206,6 +208,14 @@ module agr_reconfig
   assign declare_now = declare_link | declare_soft | declare_far;
   assign closed = closed_q | declare_now;
 
+  // The choice of what to send, the request, the ports of new entries and the drop of queued
+  // notices and owed acknowledgments see this cycle's link and software declarations, but a
+  // far-end declaration only from the next cycle, because it waits for the record lookup. A
+  // control flit granted in that cycle reaches the link after its declaration has taken it
+  // down, so it is never transmitted.
+  assign closed_early = closed_q | declare_link | declare_soft;
+  assign declare_drop = declare_link | declare_soft | declare_far_q;
+
   // a port closes at its declaration and opens again when its link comes up after training
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -229,20 +239,6 @@ module agr_reconfig
   assign declare_ready = waiting_q | settle_q | declare_link;
   assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;
-
-  // pending epoch after this cycle's new notices
-  always_comb begin
-    agr_epoch_t distance;
-    agr_epoch_t newest;
-    newest = pending - active;
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      distance = arrival[p].epoch - active;
-      if (arrival_recorded[p] && distance > newest) begin
-        newest = distance;
-      end
-    end
-    pending_mid = active + newest;
-  end
 
   always_comb begin
     agr_fault_kind_e fault;
@@ -274,7 +270,7 @@ module agr_reconfig
     declare_notice.origin_port = port;
     declare_notice.fault = fault;
     declare_notice.last_seq = last_rx_seq_i[port];
-    declare_ports = live_ports_i & ~closed & ~declare_pick;
+    declare_ports = live_ports_i & ~closed_early & ~declare_pick;
   end
 
   assign declare_done = alloc_ok[DeclareSlot] || declare_held;
@@ -290,6 +286,7 @@ module agr_reconfig
     if (!rst_ni) begin
       closed_q <= '0;
       link_declare_q <= '0;
+      declare_far_q <= '0;
       settle_q <= '0;
       waiting_q <= '0;
       far_done_q <= '0;
@@ -299,6 +296,7 @@ module agr_reconfig
     end else begin
       closed_q <= closed_d;
       link_declare_q <= declare_soft | declare_far;
+      declare_far_q <= declare_far;
       settle_q <= link_declare_q;
       waiting_q <= waiting_d;
       far_done_q <= (far_done_q | far_notice_o) & closed_d;
@@ -345,7 +343,6 @@ module agr_reconfig
   agr_notice_t [NumNew-1:0] alloc_notice;
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_ports;
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_taken;
-  logic [NumNew-1:0][NumTorusPorts-1:0] alloc_queued;
   logic [NumTorusPorts-1:0] ready_ports;
   logic [NumTorusPorts-1:0] ack_seen;
   logic [NumNew-1:0] lookup_hit;
@@ -357,21 +354,18 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] resend_ports;
   logic [CountWidth-1:0] record_used;
 
-  assign ready_ports = control_avail_i & live_ports_i & ~closed;
-  assign ack_seen = arrival_ack & ~closed;
+  assign ready_ports = control_avail_i & live_ports_i & ~closed_early;
+  assign ack_seen = arrival_ack & ~closed_early;
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       alloc_valid[p]  = arrival_new[p];
       alloc_notice[p] = arrival[p];
-      alloc_ports[p]  = live_ports_i & ~closed & ~(NumTorusPorts'(1) << p);
+      alloc_ports[p]  = live_ports_i & ~closed_early & ~(NumTorusPorts'(1) << p);
     end
     alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
     alloc_ports[DeclareSlot]  = declare_ports;
-    for (int k = 0; k < NumNew; k++) begin
-      alloc_queued[k] = alloc_ports[k] & ~alloc_taken[k];
-    end
   end
 
   assign arrival_hit = lookup_hit[NumTorusPorts-1:0];
@@ -393,15 +387,15 @@ module agr_reconfig
       .ack_i           (arrival),
       .alloc_valid_i   (alloc_valid),
       .alloc_notice_i  (alloc_notice),
-      .alloc_queued_i  (alloc_queued),
-      .alloc_expected_i(alloc_taken),
+      .alloc_queued_i  (alloc_ports),
       .alloc_ok_o      (alloc_ok),
+      .alloc_taken_i   (alloc_taken),
       .ready_ports_i   (ready_ports),
       .select_valid_o  (record_valid),
       .select_notice_o (record_notice),
       .select_ports_o  (record_ports),
       .take_i          (record_take),
-      .drop_ports_i    (declare_now),
+      .drop_ports_i    (declare_drop),
       .resend_ports_i  (resend_ports),
       .expected_ports_o(expected_ports),
       .used_o          (record_used)
@@ -411,7 +405,7 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] ack_owed;
   logic [NumTorusPorts-1:0] sent_ports;
 
-  assign ack_owed = arrival_notice & ~arrival_full & ~closed;
+  assign ack_owed = arrival_notice & ~arrival_full & ~closed_early;
 
   agr_reconfig_send #(
       .req_t    (req_t),
@@ -425,7 +419,8 @@ module agr_reconfig
       .live_ports_i    (live_ports_i),
       .ready_ports_i   (ready_ports),
       .closed_ports_i  (closed),
-      .declare_now_i   (declare_now),
+      .request_closed_i(closed_early),
+      .declare_now_i   (declare_drop),
       .ack_owed_i      (ack_owed),
       .ack_notice_i    (arrival),
       .ack_seen_i      (ack_seen),
@@ -446,10 +441,55 @@ module agr_reconfig
   );
 
   // window
+  logic window_opening;
+  logic declare_ahead;
+  logic declare_behind;
+
+  // While the window is closed, the pending epoch moves ahead exactly when a notice is recorded,
+  // unless a recorded declaration's epoch lies behind the active one. Taking the opening from
+  // the grants keeps the protocol register off the pending epoch's compare chain.
   always_comb begin
-    pending_d = pending_mid;
-    if (alloc_ok[DeclareSlot] && declare_notice.epoch - active > pending_mid - active) begin
-      pending_d = declare_notice.epoch;
+    agr_epoch_t lead;
+    lead = declare_notice.epoch - active;
+    declare_ahead = lead != '0 && !lead[EpochNumWidth-1];
+    declare_behind = lead[EpochNumWidth-1];
+    window_opening = !window_open &&
+        ((|arrival_recorded && !(alloc_ok[DeclareSlot] && declare_behind)) ||
+         (alloc_ok[DeclareSlot] && declare_ahead));
+  end
+
+  // The pending epoch after this cycle's new notices is the one furthest ahead of the active
+  // epoch. Every pair of candidates is compared at once, so the grants only gate the choice.
+  localparam int unsigned NumPending = NumTorusPorts + 2;
+
+  always_comb begin
+    agr_epoch_t [NumPending-1:0] choice;
+    agr_epoch_t [NumPending-1:0] ahead_by;
+    logic [NumPending-1:0] counted;
+    logic [NumPending-1:0] furthest;
+    choice[0]  = pending;
+    counted[0] = 1'b1;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      choice[p+1]  = arrival[p].epoch;
+      counted[p+1] = arrival_recorded[p];
+    end
+    choice[NumPending-1]  = declare_notice.epoch;
+    counted[NumPending-1] = alloc_ok[DeclareSlot];
+    for (int c = 0; c < NumPending; c++) begin
+      ahead_by[c] = choice[c] - active;
+    end
+    pending_d = '0;
+    for (int c = 0; c < NumPending; c++) begin
+      furthest[c] = counted[c];
+      for (int other = 0; other < NumPending; other++) begin
+        if (other != c && counted[other] && (ahead_by[other] > ahead_by[c] ||
+            (ahead_by[other] == ahead_by[c] && other < c))) begin
+          furthest[c] = 1'b0;
+        end
+      end
+      if (furthest[c]) begin
+        pending_d |= choice[c];
+      end
     end
   end
 
@@ -461,7 +501,7 @@ module agr_reconfig
     end else begin
       pending_q <= pending_d;
       open_q <= window_open;
-      if (!window_open && epoch_ahead(pending_d, active)) begin
+      if (window_opening) begin
         protocol_q <= cfg_i.protocol;
       end
     end
@@ -587,14 +627,17 @@ module agr_reconfig
   always_comb begin
     logic [SlotWidth-1:0] space;
     logic [SlotWidth-1:0] staged;
-    staged = '0;
+    logic [SlotWidth-1:0] space_kept;
+    staged = SlotWidth'($countones(staged_valid_q));
     for (int c = 0; c < NumCandidates; c++) begin
-      slot[c] = staged;
-      staged += SlotWidth'(staged_valid_q[c]);
+      slot[c] =
+          SlotWidth'($countones(staged_valid_q & ((NumCandidates'(1) << c) - NumCandidates'(1))));
     end
     space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
+    space_kept = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q);
     for (int c = 0; c < NumCandidates; c++) begin
-      stored[c] = staged_valid_q[c] && slot[c] < space;
+      stored[c] = staged_valid_q[c] &&
+          (slot[c] < space_kept || (queue_pop && slot[c] == space_kept));
     end
     pushed = staged < space ? staged : space;
     lost   = staged - pushed;
@@ -630,10 +673,21 @@ module agr_reconfig
     end
   end
 
+  // each queue entry takes the one staged candidate whose slot lands on it
   always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NumCandidates; c++) begin
-      if (stored[c]) begin
-        queue_q[queue_tail_q+QueuePtrWidth'(slot[c])] <= staged_q[c];
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [$bits(entry_t)-1:0] data;
+      logic write;
+      data  = '0;
+      write = 1'b0;
+      for (int c = 0; c < NumCandidates; c++) begin
+        if (staged_valid_q[c] && queue_tail_q + QueuePtrWidth'(slot[c]) == QueuePtrWidth'(e)) begin
+          data |= staged_q[c];
+          write |= stored[c];
+        end
+      end
+      if (write) begin
+        queue_q[e] <= entry_t'(data);
       end
     end
   end
@@ -660,8 +714,32 @@ module agr_reconfig
   assert property ((sent_ports & ~control_avail_i) == '0)
   else $error("agr_reconfig: control flit sent without channel-0 credit");
 
-  assert property ((sent_ports & closed) == '0)
+  assert property ((sent_ports & closed_early) == '0)
   else $error("agr_reconfig: control flit sent on a declared port");
+
+  agr_epoch_t pending_serial;
+
+  always_comb begin
+    agr_epoch_t distance;
+    agr_epoch_t newest;
+    newest = pending - active;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      distance = arrival[p].epoch - active;
+      if (arrival_recorded[p] && distance > newest) begin
+        newest = distance;
+      end
+    end
+    pending_serial = active + newest;
+    if (alloc_ok[DeclareSlot] && declare_notice.epoch - active > newest) begin
+      pending_serial = declare_notice.epoch;
+    end
+  end
+
+  assert property (pending_d == pending_serial)
+  else $error("agr_reconfig: pending epoch not the furthest ahead of the new notices");
+
+  assert property (window_opening == (!window_open && epoch_ahead(pending_d, active)))
+  else $error("agr_reconfig: window opening differs from the pending epoch");
 
   assert property ($onehot0(declare_pick))
   else $error("agr_reconfig: two declarations recorded in one cycle");

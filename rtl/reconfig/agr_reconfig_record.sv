@@ -17,12 +17,13 @@ module agr_reconfig_record
     // arriving acknowledgments
     input  logic       [NumTorusPorts-1:0]                    ack_valid_i,
     input  notice_t    [NumTorusPorts-1:0]                    ack_i,
-    // new entries, in order of age
+    // new entries, in order of age, held one cycle in a stage before they are written
     input  logic       [     NumAlloc-1:0]                    alloc_valid_i,
     input  notice_t    [     NumAlloc-1:0]                    alloc_notice_i,
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
-    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_expected_i,
     output logic       [     NumAlloc-1:0]                    alloc_ok_o,
+    // ports a new entry is sent on in the cycle it is granted
+    input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_taken_i,
     // oldest entry queued on a port that can send
     input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
     output logic                                              select_valid_o,
@@ -37,6 +38,8 @@ module agr_reconfig_record
 );
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [Depth-1:0] mask_t;
+  typedef logic [$clog2(NumAlloc+1)-1:0] rank_t;
 
   logic [Depth-1:0] valid_q, valid_d;
   notice_t [Depth-1:0] notice_q;
@@ -44,6 +47,14 @@ module agr_reconfig_record
   logic [Depth-1:0][NumTorusPorts-1:0] expected_q, expected_d;
   // older_q[i][j] is set when entry i was written before entry j
   logic [Depth-1:0][Depth-1:0] older_q, older_d;
+
+  // A granted notice waits one cycle in the stage, where it is looked up, acknowledged, chosen
+  // and dropped like a held entry, and is written from there. The late grant then only loads
+  // the stage, and the entries are written from registers.
+  logic [NumAlloc-1:0] stage_valid_q;
+  notice_t [NumAlloc-1:0] stage_notice_q;
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_q, stage_queued_d;
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_expected_q, stage_expected_d;
 
   // helpers, each reads only some bits of its argument
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,63 +69,113 @@ module agr_reconfig_record
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // lookup
+  // lookup over held and staged entries
   always_comb begin
     for (int k = 0; k < NumAlloc; k++) begin
       lookup_hit_o[k] = 1'b0;
       for (int i = 0; i < Depth; i++) begin
         lookup_hit_o[k] |= valid_q[i] && same_key(notice_q[i], lookup_i[k]);
       end
-    end
-  end
-
-  // the first free entries, taken from the registered state so the chain starts at the clock
-  logic [NumAlloc-1:0][Depth-1:0] free_slot;
-  logic [NumAlloc-1:0] free_slot_valid;
-  logic [CountWidth-1:0] free_count_q, free_count_d;
-
-  always_comb begin
-    logic [Depth-1:0] remaining;
-    remaining = ~valid_q;
-    for (int k = 0; k < NumAlloc; k++) begin
-      free_slot[k] = remaining & (~remaining + 1'b1);
-      remaining &= ~free_slot[k];
-    end
-  end
-
-  // Whether a new entry is granted depends only on the registered count of free entries, so
-  // the grant and the send path behind it do not wait for the slot search above.
-  always_comb begin
-    for (int r = 0; r < NumAlloc; r++) begin
-      free_slot_valid[r] = free_count_q > CountWidth'(r);
-    end
-  end
-
-  logic [NumAlloc-1:0][Depth-1:0] alloc_slot;
-  logic [NumAlloc-1:0][$clog2(NumAlloc+1)-1:0] alloc_rank;
-
-  always_comb begin
-    for (int k = 0; k < NumAlloc; k++) begin
-      alloc_rank[k] = '0;
-      for (int j = 0; j < k; j++) begin
-        alloc_rank[k] += $clog2(NumAlloc + 1)'(alloc_valid_i[j]);
+      for (int s = 0; s < NumAlloc; s++) begin
+        lookup_hit_o[k] |= stage_valid_q[s] && same_key(stage_notice_q[s], lookup_i[k]);
       end
-      alloc_slot[k] = '0;
-      alloc_ok_o[k] = 1'b0;
-      for (int r = 0; r < NumAlloc; r++) begin
-        if (alloc_valid_i[k] && alloc_rank[k] == $clog2(
-                NumAlloc + 1
-            )'(r) && free_slot_valid[r]) begin
-          alloc_slot[k] = free_slot[r];
-          alloc_ok_o[k] = 1'b1;
+    end
+  end
+
+  // The first free entries are kept ranked in registers, lowest entry first. The next ranks
+  // are worked out for every possible number of staged entries from registered state alone.
+  // An entry dropped in this cycle joins the ranks and the free count in the next.
+  localparam int unsigned BelowWidth = $clog2(2 * NumAlloc + 1);
+
+  typedef logic [BelowWidth-1:0] below_t;
+
+  // set bits below each entry, saturating, by a log-depth prefix network
+  function automatic logic [Depth-1:0][BelowWidth-1:0] count_below(mask_t bits);
+    logic [Depth-1:0][BelowWidth-1:0] sum;
+    logic [Depth-1:0][BelowWidth-1:0] next;
+    logic [BelowWidth:0] wide;
+    sum[0] = '0;
+    for (int i = 1; i < Depth; i++) begin
+      sum[i] = below_t'(bits[i-1]);
+    end
+    for (int step = 1; step < Depth; step = step * 2) begin
+      next = sum;
+      for (int i = step; i < Depth; i++) begin
+        wide = {1'b0, sum[i]} + {1'b0, sum[i-step]};
+        next[i] = wide[BelowWidth] ? '1 : wide[BelowWidth-1:0];
+      end
+      sum = next;
+    end
+    return sum;
+  endfunction
+
+  logic [NumAlloc-1:0][Depth-1:0] free_slot_q;
+  logic [NumAlloc:0][NumAlloc-1:0][Depth-1:0] free_slot_next;
+  logic [CountWidth-1:0] free_count_q, free_count_d;
+  logic [Depth-1:0] retire;
+  logic [Depth-1:0] retired_q;
+  logic [Depth-1:0] ranked;
+
+  assign ranked = ~valid_q & ~retired_q;
+
+  always_comb begin
+    logic [Depth-1:0][BelowWidth-1:0] ranked_below;
+    logic [Depth-1:0][BelowWidth-1:0] joining_below;
+    ranked_below  = count_below(ranked);
+    joining_below = count_below(retired_q);
+    // with m entries written, an entry keeps the ranked entries below it past the first m
+    for (int i = 0; i < Depth; i++) begin
+      logic [BelowWidth:0] both_below;
+      both_below = {1'b0, ranked_below[i]} + {1'b0, joining_below[i]};
+      for (int m = 0; m <= NumAlloc; m++) begin
+        logic past;
+        logic kept;
+        past = ranked_below[i] >= below_t'(m);
+        kept = retired_q[i] || (ranked[i] && past);
+        for (int r = 0; r < NumAlloc; r++) begin
+          free_slot_next[m][r][i] = kept && (past ? both_below == (BelowWidth + 1)'(r + m) :
+              joining_below[i] == below_t'(r));
         end
       end
     end
   end
 
-  // oldest selection
+  // Whether a new entry is granted depends only on the registered count of free entries, so
+  // the grant and the send path behind it do not wait for the slot search above.
+  rank_t [NumAlloc-1:0] alloc_rank;
+
+  always_comb begin
+    for (int k = 0; k < NumAlloc; k++) begin
+      alloc_rank[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        alloc_rank[k] += rank_t'(alloc_valid_i[j]);
+      end
+      alloc_ok_o[k] = alloc_valid_i[k] && free_count_q > CountWidth'(alloc_rank[k]);
+    end
+  end
+
+  // Staged entries take the ranked free entries in order. Their data is gathered by rank, and
+  // every entry picks the rank whose free entry it is, so the per-entry selects are registered.
+  rank_t [NumAlloc-1:0] stage_rank;
+  rank_t stage_count;
+  logic [NumAlloc-1:0] rank_written;
+
+  always_comb begin
+    stage_count = '0;
+    for (int s = 0; s < NumAlloc; s++) begin
+      stage_rank[s] = stage_count;
+      stage_count += rank_t'(stage_valid_q[s]);
+    end
+    for (int r = 0; r < NumAlloc; r++) begin
+      rank_written[r] = stage_count > rank_t'(r);
+    end
+  end
+
+  // oldest selection, held entries before staged ones
   logic [Depth-1:0] eligible;
   logic [Depth-1:0] pick;
+  logic [NumAlloc-1:0] stage_eligible;
+  logic [NumAlloc-1:0] stage_pick;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -128,23 +189,67 @@ module agr_reconfig_record
         end
       end
     end
-    select_valid_o  = |eligible;
+    for (int s = 0; s < NumAlloc; s++) begin
+      stage_eligible[s] = stage_valid_q[s] && |(stage_queued_q[s] & ready_ports_i);
+    end
+    stage_pick = (|eligible) ? '0 : stage_eligible & (~stage_eligible + NumAlloc'(1));
+    select_valid_o = |eligible || |stage_eligible;
     select_notice_o = '0;
-    select_ports_o  = '0;
+    select_ports_o = '0;
     for (int i = 0; i < Depth; i++) begin
       if (pick[i]) begin
         select_notice_o |= notice_q[i];
         select_ports_o |= queued_q[i] & ready_ports_i;
       end
     end
+    for (int s = 0; s < NumAlloc; s++) begin
+      if (stage_pick[s]) begin
+        select_notice_o |= stage_notice_q[s];
+        select_ports_o |= stage_queued_q[s] & ready_ports_i;
+      end
+    end
   end
 
   // entries of the active epoch or behind are dropped
-  logic [Depth-1:0] retire;
-
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       retire[i] = valid_q[i] && !epoch_ahead(notice_q[i].epoch, active_i);
+    end
+  end
+
+  // port bits of a staged entry, as they are written
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_next;
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_expected_next;
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_queued;
+  logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_expected;
+  notice_t [NumAlloc-1:0] rank_notice;
+
+  always_comb begin
+    for (int s = 0; s < NumAlloc; s++) begin
+      logic [NumTorusPorts-1:0] acked;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        acked[p] = ack_valid_i[p] && same_key(stage_notice_q[s], ack_i[p]);
+      end
+      stage_queued_next[s]   = stage_queued_q[s] | (stage_expected_q[s] & resend_ports_i);
+      stage_expected_next[s] = stage_expected_q[s] & ~acked;
+      if (take_i && stage_pick[s]) begin
+        stage_queued_next[s] &= ~ready_ports_i;
+        stage_expected_next[s] |= stage_queued_q[s] & ready_ports_i;
+      end
+      stage_queued_next[s] &= ~drop_ports_i;
+      stage_expected_next[s] &= ~drop_ports_i;
+    end
+    rank_queued   = '0;
+    rank_expected = '0;
+    rank_notice   = '0;
+    for (int r = 0; r < NumAlloc; r++) begin
+      for (int s = 0; s < NumAlloc; s++) begin
+        if (stage_valid_q[s] && stage_rank[s] == rank_t'(r)) begin
+          rank_queued[r] |= stage_queued_next[s];
+          rank_expected[r] |= stage_expected_next[s];
+          rank_notice[r] |= stage_notice_q[s];
+        end
+      end
     end
   end
 
@@ -166,12 +271,12 @@ module agr_reconfig_record
         queued_d[i] &= ~ready_ports_i;
         expected_d[i] |= queued_q[i] & ready_ports_i;
       end
-      for (int k = 0; k < NumAlloc; k++) begin
-        if (alloc_ok_o[k] && alloc_slot[k][i]) begin
+      for (int r = 0; r < NumAlloc; r++) begin
+        if (rank_written[r] && free_slot_q[r][i]) begin
           written[i] = 1'b1;
           valid_d[i] = 1'b1;
-          queued_d[i] = alloc_queued_i[k];
-          expected_d[i] = alloc_expected_i[k];
+          queued_d[i] = rank_queued[r];
+          expected_d[i] = rank_expected[r];
         end
       end
       queued_d[i] &= ~drop_ports_i;
@@ -183,20 +288,22 @@ module agr_reconfig_record
     end
   end
 
-  // ages, a new entry is younger than every entry already held and than earlier new ones
+  // new entries, with the ports taken at their grant already sent and expected
+  always_comb begin
+    for (int k = 0; k < NumAlloc; k++) begin
+      stage_queued_d[k]   = alloc_queued_i[k] & ~alloc_taken_i[k] & ~drop_ports_i;
+      stage_expected_d[k] = alloc_taken_i[k] & ~drop_ports_i;
+    end
+  end
+
+  // ages, a new entry is younger than every entry already held and than earlier new ones,
+  // which were given lower entries
   always_comb begin
     older_d = older_q;
     for (int i = 0; i < Depth; i++) begin
       for (int j = 0; j < Depth; j++) begin
         if (written[i] && written[j]) begin
-          older_d[i][j] = 1'b0;
-          for (int a = 0; a < NumAlloc; a++) begin
-            for (int b = a + 1; b < NumAlloc; b++) begin
-              if (alloc_ok_o[a] && alloc_slot[a][i] && alloc_ok_o[b] && alloc_slot[b][j]) begin
-                older_d[i][j] = 1'b1;
-              end
-            end
-          end
+          older_d[i][j] = i < j;
         end else if (written[i]) begin
           older_d[i][j] = 1'b0;
         end else if (written[j]) begin
@@ -206,11 +313,11 @@ module agr_reconfig_record
     end
   end
 
-  // free count, retired entries back and granted ones out
+  // free count, dropped entries back a cycle later and granted ones out
   always_comb begin
     free_count_d = free_count_q;
     for (int i = 0; i < Depth; i++) begin
-      free_count_d += CountWidth'(retire[i]);
+      free_count_d += CountWidth'(retired_q[i]);
     end
     for (int k = 0; k < NumAlloc; k++) begin
       free_count_d -= CountWidth'(alloc_ok_o[k]);
@@ -224,20 +331,37 @@ module agr_reconfig_record
       expected_q <= '0;
       older_q <= '0;
       free_count_q <= CountWidth'(Depth);
+      retired_q <= '0;
+      stage_valid_q <= '0;
+      stage_queued_q <= '0;
+      stage_expected_q <= '0;
+      for (int r = 0; r < NumAlloc; r++) begin
+        free_slot_q[r] <= mask_t'(1) << r;
+      end
     end else begin
       valid_q <= valid_d;
       queued_q <= queued_d;
       expected_q <= expected_d;
       older_q <= older_d;
       free_count_q <= free_count_d;
+      retired_q <= retire;
+      free_slot_q <= free_slot_next[stage_count];
+      stage_valid_q <= alloc_ok_o;
+      stage_queued_q <= stage_queued_d;
+      stage_expected_q <= stage_expected_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumAlloc; k++) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (alloc_ok_o[k] && alloc_slot[k][i]) begin
-          notice_q[i] <= alloc_notice_i[k];
+      if (alloc_ok_o[k]) begin
+        stage_notice_q[k] <= alloc_notice_i[k];
+      end
+    end
+    for (int i = 0; i < Depth; i++) begin
+      for (int r = 0; r < NumAlloc; r++) begin
+        if (rank_written[r] && free_slot_q[r][i]) begin
+          notice_q[i] <= rank_notice[r];
         end
       end
     end
@@ -249,6 +373,10 @@ module agr_reconfig_record
     for (int i = 0; i < Depth; i++) begin
       expected_ports_o |= expected_q[i];
       used_o += CountWidth'(valid_q[i]);
+    end
+    for (int s = 0; s < NumAlloc; s++) begin
+      expected_ports_o |= stage_expected_q[s];
+      used_o += CountWidth'(stage_valid_q[s]);
     end
   end
 
@@ -262,18 +390,29 @@ module agr_reconfig_record
   assert property (used_o <= CountWidth'(Depth))
   else $error("agr_reconfig_record: more entries than the record holds");
 
-  assert property ($onehot0(pick))
+  assert property ($onehot0({stage_pick, pick}))
   else $error("agr_reconfig_record: two entries selected as oldest");
 
-  assert property (free_count_q == CountWidth'(Depth) - used_o)
+  assert property (free_count_q == CountWidth'(Depth) - used_o - CountWidth'($countones(retired_q)))
   else $error("agr_reconfig_record: free count differs from the free entries");
 
   assert property (take_i |-> select_valid_o)
   else $error("agr_reconfig_record: take without a selected entry");
 
-  for (genvar k = 0; k < NumAlloc; k++) begin : g_alloc_checks
-    assert property (alloc_ok_o[k] |-> $onehot(alloc_slot[k] & ~valid_q))
+  for (genvar r = 0; r < NumAlloc; r++) begin : g_slot_checks
+    assert property ($onehot0(free_slot_q[r]) && (free_slot_q[r] & ~ranked) == '0)
+    else $error("agr_reconfig_record: ranked entry not free");
+    assert property (free_slot_q[r] == '0 |-> $countones(ranked) <= r)
+    else $error("agr_reconfig_record: free entry left out of the ranks");
+  end
+
+  for (genvar s = 0; s < NumAlloc; s++) begin : g_stage_checks
+    assert property (stage_valid_q[s] |-> $onehot(free_slot_q[stage_rank[s]] & ~valid_q))
     else $error("agr_reconfig_record: new entry written over a held one");
+    for (genvar i = 0; i < Depth; i++) begin : g_held
+      assert property (stage_valid_q[s] && valid_q[i] |-> !same_key(stage_notice_q[s], notice_q[i]))
+      else $error("agr_reconfig_record: one notice held twice");
+    end
   end
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry_checks

@@ -16,6 +16,8 @@ module agr_reconfig_send
     input  logic     [NumTorusPorts-1:0]                    ready_ports_i,
     // ports declared now or before
     input  logic     [NumTorusPorts-1:0]                    closed_ports_i,
+    // the same without this cycle's far-end declarations, for the request
+    input  logic     [NumTorusPorts-1:0]                    request_closed_i,
     input  logic     [NumTorusPorts-1:0]                    declare_now_i,
     // acknowledgments owed and received
     input  logic     [NumTorusPorts-1:0]                    ack_owed_i,
@@ -146,7 +148,7 @@ module agr_reconfig_send
   logic choose_record, choose_new, choose_ack;
   logic [NumTorusPorts-1:0] new_ports_taken;
 
-  assign req_ports = req_ports_q & ~closed_ports_i & live_ports_i;
+  assign req_ports = req_ports_q & ~request_closed_i & live_ports_i;
   assign req_done = grant_i.valid || req_ports == '0;
   assign load = !req_valid_q || req_done;
 
