@@ -68,6 +68,7 @@ module agr_link_tx
 
   // store
   logic [NumVcs-1:0] store_ok;
+  logic [NumVcs-1:0] store_ok_next;
   logic store_push;
   agr_flit_t store_flit;
   logic [SeqWidth-1:0] next_seq;
@@ -174,6 +175,7 @@ module agr_link_tx
       .arrive_vc_i    (tx_flit_i.vc),
       .arrive_ftype_i (tx_flit_i.ftype),
       .store_ok_o     (store_ok),
+      .store_ok_next_o(store_ok_next),
       .push_i         (store_push),
       .push_flit_i    (store_flit),
       .next_seq_o     (next_seq),
@@ -291,18 +293,18 @@ module agr_link_tx
 
   // link ready, dropped early enough that the skid takes every flit in flight
   logic ready_q;
-  logic up_q;
+  logic [NumVcs-1:0] store_ok_up_q;
   logic [1:0] quiet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
-      up_q <= 1'b0;
+      store_ok_up_q <= '0;
       quiet_q <= '0;
     end else begin
       ready_q <= ((link_up_i && !replaying && !replay_start) || hold_i)
                && (skid_count_next <= SkidCountWidth'(Cfg.SkidDepth - ReadyMargin));
-      up_q <= link_up_i;
+      store_ok_up_q <= store_ok_next & {NumVcs{link_up_i}};
       if (ready_q) begin
         quiet_q <= '0;
       end else if (quiet_q != 2'(QuietCycles)) begin
@@ -316,10 +318,16 @@ module agr_link_tx
                  && (quiet_q == 2'(QuietCycles));
   assign replay_o = replay_start;
   assign flit_out_o = phy_q.valid && phy_q.ctrl.is_data;
-  assign tx_store_ok_o = store_ok & {NumVcs{up_q}};
+  // the store's space and the link's up state are combined before the flop, because the
+  // allocators read this at the start of their stage
+  assign tx_store_ok_o = store_ok_up_q;
 
   // assertions
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tx_store_ok_o == (store_ok & {NumVcs{$past(link_up_i)}}))
+  else $error("agr_link_tx: store space offered apart from the link state");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    skid_push |-> (skid_count_q < SkidCountWidth'(Cfg.SkidDepth)) || skid_pop)
   else $error("agr_link_tx: skid overflow");

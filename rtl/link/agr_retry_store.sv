@@ -15,6 +15,8 @@ module agr_retry_store
     input  logic           [ VcWidth-1:0] arrive_vc_i,
     input  agr_flit_type_e                arrive_ftype_i,
     output logic           [  NumVcs-1:0] store_ok_o,
+    // the value store_ok_o takes in the next cycle
+    output logic           [  NumVcs-1:0] store_ok_next_o,
     input  logic                          push_i,
     input  agr_flit_t                     push_flit_i,
     output logic           [SeqWidth-1:0] next_seq_o,
@@ -610,6 +612,7 @@ module agr_retry_store
   end
 
   assign store_ok_o = store_ok_q;
+  assign store_ok_next_o = store_ok_next;
   assign next_seq_o = next_seq_q;
   assign unacked_o = (ack_q + SeqWidth'(1) != next_seq_q);
   assign walk_idle_o = (walk_q == ack_q + SeqWidth'(1)) && !walk_valid_q;
