@@ -1086,7 +1086,8 @@ The token bucket counts tokens from 0 to ``THROTTLE.BURST``. Outside a
 ud-sel/throttle window it holds ``BURST`` tokens and its refill counter is
 zero, so a window starts with a full bucket. During the window the refill
 counter counts cycles, and at the end of every ``RATE``-th cycle one token is
-added (every cycle when ``RATE`` is 0 or 1). Every frame costs one token,
+added (every cycle when ``RATE`` is 0 or 1). A ``RATE`` written during the
+window sets the interval that starts after the next token. Every frame costs one token,
 whatever its length, and the token is taken in the cycle its first beat is
 taken, also for a frame that is then dropped. When a token is added and taken
 in the same cycle the count is unchanged, and the count never exceeds

@@ -14,29 +14,32 @@ module agr_inject_throttle
 );
 
   logic [TimeoutWidth-1:0] tokens_q;
-  logic [TimeoutWidth-1:0] timer_q;
+  logic [TimeoutWidth-1:0] remaining_q;
+  logic [TimeoutWidth-1:0] reload;
   logic                    refill;
   logic [  TimeoutWidth:0] tokens_sum;
   logic [TimeoutWidth-1:0] tokens_d;
 
-  // one token at the end of every rate-th cycle, rates 0 and 1 refill every cycle
-  assign refill = timer_q + 1'b1 >= rate_i;
+  // one token at the end of every rate-th cycle, rates 0 and 1 refill every cycle. The timer
+  // counts down to the refill so that the token sum starts from a zero compare of a flop
+  assign reload = (rate_i > TimeoutWidth'(1)) ? rate_i - 1'b1 : '0;
+  assign refill = remaining_q == '0;
 
   // the refill is added before the take, and the sum is capped at the burst
   assign tokens_sum = {1'b0, tokens_q} + (TimeoutWidth + 1)'(refill) - (TimeoutWidth + 1)'(take_i);
   assign tokens_d = (tokens_sum > {1'b0, burst_i}) ? burst_i : tokens_sum[TimeoutWidth-1:0];
 
-  // outside a window the bucket is kept full and the refill timer at zero
+  // outside a window the bucket is kept full and the refill timer loaded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tokens_q <= '0;
-      timer_q  <= '0;
+      tokens_q    <= '0;
+      remaining_q <= '0;
     end else if (!limit_i) begin
-      tokens_q <= burst_i;
-      timer_q  <= '0;
+      tokens_q    <= burst_i;
+      remaining_q <= reload;
     end else begin
-      tokens_q <= tokens_d;
-      timer_q  <= refill ? '0 : timer_q + 1'b1;
+      tokens_q    <= tokens_d;
+      remaining_q <= refill ? reload : remaining_q - 1'b1;
     end
   end
 
