@@ -242,7 +242,7 @@ module agr_csr
   logic table_begin_q;
   logic table_finish_q;
   logic table_dirs_valid_q;
-  logic table_commit_q;
+  logic table_commit;
   agr_epoch_t table_epoch_q;
   logic [NumTorusPorts-1:0] table_dirs_q;
   logic table_readback_q;
@@ -396,6 +396,10 @@ module agr_csr
     end
   end
 
+  // The commit goes to the table manager in its access phase, so the swap is on the edge that
+  // ends it and routing sees the new bank in the next cycle, like any other register write.
+  assign table_commit = write_done && decode_q.sel == SelCommit;
+
   // strobes, one cycle after the access phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +408,6 @@ module agr_csr
       table_begin_q <= 1'b0;
       table_finish_q <= 1'b0;
       table_dirs_valid_q <= 1'b0;
-      table_commit_q <= 1'b0;
       table_write_valid_q <= 1'b0;
       table_addr_q <= '0;
     end else begin
@@ -413,7 +416,6 @@ module agr_csr
       table_begin_q <= 1'b0;
       table_finish_q <= 1'b0;
       table_dirs_valid_q <= 1'b0;
-      table_commit_q <= 1'b0;
       table_write_valid_q <= 1'b0;
       if (write_done) begin
         unique case (decode_q.sel)
@@ -432,7 +434,6 @@ module agr_csr
             table_write_valid_q <= 1'b1;
             table_addr_q <= table_addr_q + PairWidth'(1);
           end
-          SelCommit: table_commit_q <= 1'b1;
           default: ;
         endcase
       end
@@ -444,7 +445,6 @@ module agr_csr
     if (write_done) begin
       unique case (decode_q.sel)
         SelTableCtrl: table_epoch_q <= wdata[15:8];
-        SelCommit:    table_epoch_q <= wdata[EpochNumWidth-1:0];
         SelTableDirs: table_dirs_q <= wdata[NumTorusPorts-1:0];
         SelTableData: begin
           table_write_pair_q <= table_addr_q;
@@ -467,8 +467,8 @@ module agr_csr
   assign table_dirs_valid_o = table_dirs_valid_q;
   assign table_dirs_o = table_dirs_q;
   assign table_finish_o = table_finish_q;
-  assign table_commit_o = table_commit_q;
-  assign table_commit_epoch_o = table_epoch_q;
+  assign table_commit_o = table_commit;
+  assign table_commit_epoch_o = wdata[EpochNumWidth-1:0];
   assign table_readback_o = table_readback_q;
   assign table_readback_pair_o = table_addr_q;
   assign retrain_o = retrain_q;
@@ -693,7 +693,7 @@ module agr_csr
     table_begin_q,
     table_finish_q,
     table_dirs_valid_q,
-    table_commit_q,
+    table_commit,
     table_write_valid_q,
     table_readback_q
   };

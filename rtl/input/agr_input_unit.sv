@@ -404,6 +404,11 @@ module agr_input_unit
                   outcome.out_port = grant_i.out_port;
                   outcome.out_vc = grant_i.out_vc;
                 end
+              end else if (swap && channel_q[v].entering) begin
+                // an entry is read again as an adaptive head, so the new table's drain flag
+                // never applies to it
+                outcome.state = ChanReroute;
+                outcome.head.route.escape = 1'b0;
               end else if (swap && escape_hop(channel_q[v].head.route)) begin
                 outcome.state = ChanReroute;
               end else if (escape_hop(
@@ -617,11 +622,14 @@ module agr_input_unit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       alloc_req_o[v] = '0;
-      alloc_req_o[v].valid = channel_q[v].request.valid;
+      // An entry still holds the route of the old bank in the cycle of a swap. It does not bid
+      // then, because it is read again under the new bank first.
+      alloc_req_o[v].valid = channel_q[v].request.valid &&
+          !(swap && channel_q[v].request.esc_entry);
       alloc_req_o[v].head = channel_q[v].request.head;
       alloc_req_o[v].tail = channel_q[v].request.tail;
       alloc_req_o[v].held = channel_q[v].request.held;
-      alloc_req_o[v].esc_entry = channel_q[v].request.esc_entry;
+      alloc_req_o[v].esc_entry = channel_q[v].request.esc_entry && !swap;
       alloc_req_o[v].route = channel_q[v].head.route;
       alloc_req_o[v].out_port = channel_q[v].out_port;
       alloc_req_o[v].out_vc = channel_q[v].out_vc;
@@ -695,6 +703,10 @@ module agr_input_unit
     assert property (channel.request.esc_entry |-> channel.head.route.escape ||
                      channel.head.route.drain || channel.head.route.discard)
     else $error("agr_input_unit: escape entry without the escape route");
+
+    assert property (alloc_req_o[v].esc_entry |-> channel.head.route.epoch ==
+                     table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0])
+    else $error("agr_input_unit: escape entry under a table that is not active");
 
     assert property (reread_q && reread_vc_q == VcWidth'(v) |-> channel.state == ChanReroute)
     else $error("agr_input_unit: table read for a channel that did not wait for one");
