@@ -75,7 +75,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table. Chained windows run in ``agr_tb_net second_fault``.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table, and ``inject_swap_on_timeout`` does the same at the injection input and a torus input with the commit taking effect on and one cycle before the expiry cycle. Chained windows run in ``agr_tb_net second_fault``.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -212,7 +212,7 @@ below, numbered on from the second review.
        and the arriving head whose read lost is stored unrouted and read when
        it reaches the front of its channel. The 4-cycle escape-entry bound
        holds at a commit.
-     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input) and ``escape_reread``.
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input), ``inject_swap_on_timeout`` and ``escape_reread``.
    * - C3
      - Drain buffer and ring full. The injection input's front packet is routed
        to output 7 and waits for drain credit, while the only way to free drain

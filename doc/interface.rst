@@ -1929,8 +1929,9 @@ committed as follows.
 #. Write ``TABLE_CTRL`` with ``FINISH``. The bank becomes ready.
 #. Write ``COMMIT`` with the epoch of step 1.
 
-An accepted commit swaps the active bank of all seven copies on one clock
-edge. The old active bank becomes idle, ``ACTIVE_EPOCH`` holds the new epoch
+An accepted commit swaps the active bank of all seven copies on the clock
+edge that ends its access phase, so routing uses the new bank from the cycle
+in which the write takes effect. The old active bank becomes idle, ``ACTIVE_EPOCH`` holds the new epoch
 and ``COMMIT_REFUSED`` is cleared. The swap is atomic at packet boundaries,
 because a head keeps the bank and epoch it was routed with until its tail has
 left, apart from the rerouting of waiting escape heads in
@@ -2363,6 +2364,9 @@ next chapter.
    * - commit in the cycle a blocked timer expires
      - both are taken, and the head's entry is read again under the new table
        before it is offered, within the bound of `Escape entry`_
+   * - commit while a timed-out head waits for channel 1 of its escape port
+     - the head makes no request in the cycle of the swap, and its entry is
+       read again under the new table before it bids again
    * - table read of a buffered head and the lookahead of an arriving head in
        one cycle
      - the buffered head reads, and the arriving head is stored unrouted and
