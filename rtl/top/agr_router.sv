@@ -70,6 +70,8 @@ module agr_router
   agr_table_read_t [NumTableCopies-1:0] table_read;
   agr_table_entry_t [NumTableCopies-1:0][1:0] table_entry;
   agr_table_state_t table_state;
+  agr_table_state_t [NumTableCopies-1:0] copy_table_state;
+  agr_table_state_t control_table_state;
   agr_table_write_t table_write;
   logic table_begin;
   agr_epoch_t table_begin_epoch;
@@ -174,7 +176,7 @@ module agr_router
         .link_down_i    (link_down[p]),
         .table_read_o   (table_read[p]),
         .table_entry_i  (table_entry[p]),
-        .table_state_i  (table_state),
+        .table_state_i  (copy_table_state[p]),
         .window_i       (window),
         .alloc_req_o    (alloc_req[p]),
         .grant_i        (grant[p]),
@@ -209,7 +211,7 @@ module agr_router
       .live_ports_i    (live_ports),
       .table_read_o    (table_read[PortNode]),
       .table_entry_i   (table_entry[PortNode]),
-      .table_state_i   (table_state),
+      .table_state_i   (copy_table_state[PortNode]),
       .alloc_req_o     (inject_alloc_req),
       .grant_i         (grant[PortNode]),
       .xbar_o          (xbar_in[PortNode]),
@@ -246,7 +248,7 @@ module agr_router
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
-      .table_state_i  (table_state),
+      .table_state_i  (control_table_state),
       .live_ports_i   (live_ports),
       .link_status_i  (link_status),
       .link_down_i    (link_down),
@@ -352,6 +354,8 @@ module agr_router
       .read_i          (table_read),
       .entry_o         (table_entry),
       .state_o         (table_state),
+      .copy_state_o    (copy_table_state),
+      .control_state_o (control_table_state),
       .write_i         (table_write),
       .begin_i         (table_begin),
       .begin_epoch_i   (table_begin_epoch),
