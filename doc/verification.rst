@@ -89,6 +89,22 @@ while it waits behind a no-credit event, and then 70 poison drops arrive back
 to back at a log that fills. Every event must be either logged or counted in
 ``EVENT_LOST``.
 
+``agr_tb_single drain_full_inject`` fills the drain buffer (3,072 flits) with
+a two-slot ring full behind it, then puts an unreachable packet and a packet
+that times out with its only port full at the injection input. The unreachable
+packets must pass output 7 without drain credit, the timed-out packet must
+never be drained and must leave once its port frees or after the commit, and
+every drained packet must be reinjected and leave once.
+``inject_swap_on_timeout`` lands a commit on the expiry cycle of a blocked
+timer, and one cycle before it, at the injection input (time-outs 32 and 64)
+and at a torus input (``+torus_head``), and requires the new table's escape
+port within the escape-entry bound. ``buffer_full`` fills one torus input to
+the send rule's limit (46 data flits) and ``control_priority`` forwards a
+notice while every output streams body flits. ``agr_tb_pair retrain`` retrains
+the far end of each link on its ``LINK_DOWN`` entry, as the manager must.
+``eject_backpressure`` requires that exactly ``EjectDepth`` flits enter the
+ejection buffer while ``TREADY`` is held low.
+
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using
