@@ -46,19 +46,28 @@ module agr_sw_alloc
   // speculative heads, so without the turn a stream of entries would starve packets that are
   // already on the escape channel, and those have no timer.
   logic [NumPorts-1:0] head_turn_q, head_turn_d;
+  logic [NumPorts-1:0] head_asked_q, head_asked_d;
   logic [NumPorts-1:0][NumVcs-1:0] escape_head;
   logic [NumPorts-1:0][NumVcs-1:0] escape_entry;
   logic [NumPorts-1:0][NumVcs-1:0][NumClasses-1:0] bid_class;
 
+  // An entry refused at the output must not be chosen at its input either, or the input keeps
+  // choosing it and a held flit or escape head behind it at the same input is never sent. The
+  // refusal reads last cycle's escape heads, to keep the bid OR tree off the input arbiter.
   always_comb begin
+    head_asked_d = '0;
     for (int i = 0; i < NumPorts; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
         escape_head[i][v] = escape_i[i][v] && class_i[i][v][ClassSpeculative];
         escape_entry[i][v] = escape_i[i][v] && class_i[i][v][ClassEscEntry];
+        head_asked_d |= escape_head[i][v] ? target_i[i][v] : '0;
         bid_class[i][v] = class_i[i][v];
         if (escape_head[i][v] && |(target_i[i][v] & head_turn_q)) begin
           bid_class[i][v] = '0;
           bid_class[i][v][ClassEscEntry] = 1'b1;
+        end
+        if (escape_entry[i][v] && |(target_i[i][v] & head_turn_q & head_asked_q)) begin
+          bid_class[i][v] = '0;
         end
       end
     end
@@ -141,6 +150,17 @@ module agr_sw_alloc
         .grant_o(output_win[o]),
         .class_o(output_class[o])
     );
+
+    // an input loses its choice to the turn for one cycle at most
+    logic refused;
+    always_comb begin
+      refused = 1'b0;
+      for (int i = 0; i < NumPorts; i++) begin
+        refused |= drop_entries && input_escape_entry[i] && input_target[i][o];
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) refused |=> !refused);
   end
 
   // an input is granted when it won every output it asked for
@@ -266,11 +286,13 @@ module agr_sw_alloc
       output_mask_q <= '1;
       control_mask_q <= '1;
       head_turn_q <= '0;
+      head_asked_q <= '0;
     end else begin
       input_mask_q <= input_mask_d;
       output_mask_q <= output_mask_d;
       control_mask_q <= control_mask_d;
       head_turn_q <= head_turn_d;
+      head_asked_q <= head_asked_d;
     end
   end
 
