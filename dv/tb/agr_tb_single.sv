@@ -2915,6 +2915,76 @@ module agr_tb_single;
     end
   endtask
 
+  // An escape head and escape entries wait on one input for a full channel 1. After the first
+  // entry leaves, the turn is with heads while the input's round robin points at the next entry.
+  // The head must leave before that entry, and nothing may stay behind.
+  task automatic test_escape_turn_input();
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned target;
+    int unsigned others[$];
+    int unsigned fill_inputs[3];
+    int unsigned in_port;
+    int unsigned fill_lengths[$];
+    int unsigned escape_full;
+    int head_departure;
+    int entry_departure[$];
+    agr_tb_packet head;
+    agr_tb_packet entries[$];
+    host.apb.write(RegBlockedTimeout, 32'd8);
+    find_escape_pair(blocked, escape);
+    target = neighbour(blocked);
+    for (int p = 0; p < NumTorusPorts; p++) if (p != blocked && p != escape) others.push_back(p);
+    foreach (fill_inputs[i]) fill_inputs[i] = others[i];
+    in_port = others[3];
+    $display("blocked port %0d, escape port %0d, input %0d", blocked, escape, in_port);
+
+    // no adaptive credit on the blocked port, and channel 1 of the escape port full, which on
+    // the blocked port itself takes only its reserved slots
+    fill_port(blocked, fill_inputs);
+    bfm[escape].hold_buffer = 1'b1;
+    if (escape == blocked) begin
+      fill_lengths = '{2};
+      escape_full = Cfg.BufReserved;
+    end else begin
+      fill_lengths = '{9, 9, 9, 9, 4};
+      escape_full = Cfg.BufDepth - (NumVcs - 1) * Cfg.BufReserved;
+    end
+    foreach (fill_lengths[i]) begin
+      void'(neighbour_packet(others[0], target, VcEscape, fill_lengths[i], 0, 1'b1));
+      cycles(20);
+    end
+    cycles(40);
+    if (bfm[escape].rx_buffer[VcEscape].size() != escape_full)
+      $fatal(1, "channel 1 of port %0d holds %0d flits after the fill", escape,
+             bfm[escape].rx_buffer[VcEscape].size());
+
+    // the head is at the front of channel 1, the entries time out behind it on the input
+    head = neighbour_packet(in_port, target, VcEscape, 1, 0, 1'b1);
+    for (int vc = VcAdaptive0; vc <= VcAdaptive2; vc++)
+      entries.push_back(neighbour_packet(in_port, target, vc, 1, misroute_limit));
+    cycles(100);
+    if (head_sent(head.id)) fail("escape head left on a full channel");
+
+    bfm[escape].hold_buffer = 1'b0;
+    cycles(200);
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered();
+
+    head_departure = -1;
+    foreach (monitor[escape].tx_heads[i]) begin
+      int unsigned id = agr_tb_packet::id_of(monitor[escape].tx_heads[i].data);
+      if (id == head.id) head_departure = i;
+      foreach (entries[e]) if (id == entries[e].id) entry_departure.push_back(i);
+    end
+    if (head_departure < 0 || entry_departure.size() != entries.size())
+      $fatal(1, "escape head or entries not seen on port %0d", escape);
+    entry_departure.sort();
+    if (entry_departure[1] < head_departure)
+      fail($sformatf("two entries of input %0d left on port %0d before its escape head", in_port,
+                     escape));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -2956,6 +3026,7 @@ module agr_tb_single;
       "inject_swap_on_timeout": test_inject_swap_on_timeout();
       "buffer_full": test_buffer_full();
       "control_priority": test_control_priority();
+      "escape_turn_input": test_escape_turn_input();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
