@@ -157,7 +157,8 @@ Second review
      - medium
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
-     - ``agr_tb_single escape_turn_entry`` (entries from the timer) and ``escape_turn``.
+     - ``agr_tb_single escape_turn_entry`` (entries from the timer), ``escape_turn``
+       and ``escape_turn_input`` (head and entries on one input).
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed

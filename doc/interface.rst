@@ -968,8 +968,11 @@ Every torus output keeps a turn for its channel 1 between escape entries and
 escape heads (escape packets that are not entering escape), because escape
 packets have no timer and could otherwise starve. While the turn is with
 heads, an escape head asking for that port ranks in class 3 and escape entries
-for that port are refused at that output for as long as such a head asks. A new
-packet granted on channel 1 gives the turn to heads when it was an escape entry
+for that port are refused at that output for as long as such a head asks. From
+the cycle after such a head first asks, a refused entry is not offered at its
+input either, so that input chooses among its other channels (the escape head
+itself, or a flit of a packet that holds a channel). A new packet granted
+on channel 1 gives the turn to heads when it was an escape entry
 and to entries when it was an escape head. After reset the turn is with
 entries, so an escape head waits for at most one entry's packet on its output
 channel.
