@@ -229,8 +229,9 @@ below, numbered on from the second review.
      - ``agr_drain_tb capacity`` (discarded packets pass with no credit left),
        ``agr_tb_single parity`` (a discard on channel 1) and
        ``inject_no_drain`` (the injection input keeps a packet that would be
-       drained). No test fills buffer and ring while the injection input holds
-       such a packet.
+       drained), and ``drain_full_inject`` (buffer and ring full, an
+       unreachable and a timed-out packet at the injection input, reinjection
+       completing).
    * - C4
      - A spilled packet's write burst gets SLVERR and the packet was dropped,
        which breaks exactly-once delivery on an error the block can absorb.

@@ -108,8 +108,8 @@ The tools that run each step, and their versions, are listed in
 | Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_net uniform on 4x4x2 and 3x3x1) |
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
 | Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors, agr_tb_net bit_errors) |
-| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each, 3 with the commit on the expiry cycle | `make test` (agr_tb_single escape_entry, swap_on_timeout) |
-| Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood, which fails as a known issue after the figure is taken) |
+| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout) |
+| Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
@@ -135,25 +135,21 @@ Tests that fail against this release stay in the regression list marked
 
 | Test | Reason |
 |---|---|
-| `agr_tb_pair retrain 1` | Every packet is delivered, but the far end goes down by the specification's rule when this end retrains, and the test never retrains the far end within its limit. The test or the rule must change. |
-| `agr_tb_net flood 1` | The flood figure is taken, then the watchdog finds a packet (121 to 110) older than its 3,500-cycle bound after ten faults in 2,800 cycles. Not yet diagnosed whether the bound is too tight for ten chained windows or a packet is held. |
-| `agr_tb_net_ternary protocol_window 1 +protocol=static` | One head leaves node 12 during its static window, where the bench expects none. Not yet diagnosed, including whether the bench's window edges (first notice to commit) are too wide. |
-| `agr_tb_net_ternary ternary_example 1` | The bench's scenario does not put a packet from 11 to 20 on the escape channel at node 10 when channel 10-20 fails, so the drain it checks for never happens. The other checks of the use case pass. |
+| `agr_tb_net escape_commit 1` | Every packet is delivered, 1,470 cycles after the commit, and every escape head that crosses the commit is routed as specified. The bench's stimulus does not leave escape heads waiting on the escape channel at two nodes when the commit lands, which the test requires, so the case of waiting escape heads at a commit on the 4x4x2 torus is not yet shown. |
 
 Other weaknesses found by tests, review and the benches:
 
-- Synthesis misses the 400 MHz clock by 101 ps on the controller's record and the retry store's freed count (see the measured results).
 - A software `FAULT_DECLARE` puts the origin's notice on the transmit interface 6 cycles after the register write, against the 4 cycles the design has after a link goes down, because the write passes the register block and the record first. The flood figure above counts from loss of signal.
 - A chosen control flit waits until every port it names has channel-0 credit, so a port whose far end stops returning credit holds other control traffic until that link is declared down.
 - A port's queue of owed acknowledgments holds 4. When it is full an acknowledgment is dropped, and the sender resends the notice after `RESEND_TIMEOUT`.
+- A new record entry is written one cycle after its grant. A notice that arrives in the cycle after a commit frees a full record is refused, and its sender resends it. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
 - The manager must commit an epoch only after the flood of its notices and the far-end declarations they cause are over (found by the flood model). The manager model of the network bench follows this rule, and the router does not check it.
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
-- While a drain-unit event waits for the log, a second event of the same kind replaces it. The log entry is lost without counting in `EVENT_LOST`, and the counters still count both.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
-- No test fills the drain buffer and the ring while the injection input holds a packet that would be drained, and a commit on the exact time-out cycle at the injection input is covered only by an assertion.
-- `agr_link_tb recover_reset 1` and `agr_tb_single reinject 1` pass in the simulator and fail under Verilator in the coverage run, not yet diagnosed. Coverage runs start every register at zero, unlike `make test`.
-- Two cover points of the test plan are never hit: an input buffer with no free slot, and a control request waiting behind another input. `make coverage` reports them and does not fail on them.
+- A commit while a timed-out head waits for a busy escape channel (the head makes no request in the swap cycle and is read again) is covered by assertions only, not by a directed test.
+- The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
+- Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator.
 - The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
 - The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
-- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB. The whole of `.ci/run` took 17 minutes on eight cores in a clean clone, and was not timed on two cores.
+- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator (`agr_tb_net_ternary uniform 1` was built at `-O0` in 16 minutes and passed), but are left out of `make coverage`, which they would make far longer.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB.
