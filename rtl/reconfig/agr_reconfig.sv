@@ -14,10 +14,7 @@ module agr_reconfig
     /* verilator lint_off UNUSEDSIGNAL */
     input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // verilator lint_off UNUSEDSIGNAL
-    // the swap pulse is for the input units only
-    input  agr_table_state_t                                   table_state_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  agr_epoch_t                                         active_epoch_i,
     // links
     input  logic             [NumTorusPorts-1:0]               live_ports_i,
     input  agr_link_status_t [NumTorusPorts-1:0]               link_status_i,
@@ -96,7 +93,7 @@ module agr_reconfig
   agr_protocol_e protocol_q;
   logic open_q;
 
-  assign active = table_state_i.bank[table_state_i.active_bank].epoch;
+  assign active = active_epoch_i;
   assign window_open = epoch_ahead(pending_q, active);
   assign pending = window_open ? pending_q : active;
 

@@ -9,7 +9,7 @@ module agr_table_mgr
     output agr_table_entry_t [NumTableCopies-1:0][1:0] entry_o,
     output agr_table_state_t                           state_o,
     output agr_table_state_t [NumTableCopies-1:0]      copy_state_o,
-    output agr_table_state_t                           control_state_o,
+    output agr_epoch_t                                 active_epoch_o,
     input  agr_table_write_t                           write_i,
     input  logic                                       begin_i,
     input  agr_epoch_t                                 begin_epoch_i,
@@ -119,23 +119,24 @@ module agr_table_mgr
 
   assign state_o = state_q;
 
-  // one copy of the state per table copy and one for the controller, because the active bank
-  // fans out into every route compute and the record, and its buffering alone missed the clock
+  // one copy of the state per table copy, and the active epoch already selected for the
+  // controller, because the active bank fans out into every route compute and the record and
+  // its buffering alone missed the clock
   agr_table_state_t [NumTableCopies-1:0] copy_state_q;
-  agr_table_state_t control_state_q;
+  agr_epoch_t active_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_state_q <= '0;
-      control_state_q <= '0;
+      active_epoch_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumTableCopies; c++) copy_state_q[c] <= state_d;
-      control_state_q <= state_d;
+      active_epoch_q <= state_d.bank[state_d.active_bank].epoch;
     end
   end
 
   assign copy_state_o = copy_state_q;
-  assign control_state_o = control_state_q;
+  assign active_epoch_o = active_epoch_q;
 
   // drain flag and parity of a new pair
   function automatic logic turns_up(logic [PortWidth-1:0] port, logic [NumTorusPorts-1:0] old_dirs,
@@ -336,6 +337,6 @@ module agr_table_mgr
     assert property (copy_state_q[c] == state_q);
   end
 
-  assert property (control_state_q == state_q);
+  assert property (active_epoch_q == state_q.bank[state_q.active_bank].epoch);
 
 endmodule

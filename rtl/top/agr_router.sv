@@ -71,7 +71,7 @@ module agr_router
   agr_table_entry_t [NumTableCopies-1:0][1:0] table_entry;
   agr_table_state_t table_state;
   agr_table_state_t [NumTableCopies-1:0] copy_table_state;
-  agr_table_state_t control_table_state;
+  agr_epoch_t active_epoch;
   agr_table_write_t table_write;
   logic table_begin;
   agr_epoch_t table_begin_epoch;
@@ -248,7 +248,7 @@ module agr_router
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
-      .table_state_i  (control_table_state),
+      .active_epoch_i (active_epoch),
       .live_ports_i   (live_ports),
       .link_status_i  (link_status),
       .link_down_i    (link_down),
@@ -355,7 +355,7 @@ module agr_router
       .entry_o         (table_entry),
       .state_o         (table_state),
       .copy_state_o    (copy_table_state),
-      .control_state_o (control_table_state),
+      .active_epoch_o  (active_epoch),
       .write_i         (table_write),
       .begin_i         (table_begin),
       .begin_epoch_i   (table_begin_epoch),
