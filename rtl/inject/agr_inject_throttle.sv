@@ -18,6 +18,8 @@ module agr_inject_throttle
   logic [TimeoutWidth-1:0] reload;
   logic                    refill;
   logic [  TimeoutWidth:0] tokens_sum;
+  logic [TimeoutWidth-1:0] tokens_kept;
+  logic [TimeoutWidth-1:0] tokens_taken;
   logic [TimeoutWidth-1:0] tokens_d;
 
   // one token at the end of every rate-th cycle, rates 0 and 1 refill every cycle. The timer
@@ -25,9 +27,13 @@ module agr_inject_throttle
   assign reload = (rate_i > TimeoutWidth'(1)) ? rate_i - 1'b1 : '0;
   assign refill = remaining_q == '0;
 
-  // the refill is added before the take, and the sum is capped at the burst
-  assign tokens_sum = {1'b0, tokens_q} + (TimeoutWidth + 1)'(refill) - (TimeoutWidth + 1)'(take_i);
-  assign tokens_d = (tokens_sum > {1'b0, burst_i}) ? burst_i : tokens_sum[TimeoutWidth-1:0];
+  // The refill is added before the take, and the sum is capped at the burst. The take comes
+  // late from the stream, so both sums are formed and capped first and the take only selects.
+  assign tokens_sum = {1'b0, tokens_q} + (TimeoutWidth + 1)'(refill);
+  assign tokens_kept = (tokens_sum > {1'b0, burst_i}) ? burst_i : tokens_sum[TimeoutWidth-1:0];
+  assign tokens_taken = (tokens_sum > {1'b0, burst_i} + 1'b1) ?
+      burst_i : tokens_sum[TimeoutWidth-1:0] - 1'b1;
+  assign tokens_d = take_i ? tokens_taken : tokens_kept;
 
   // outside a window the bucket is kept full and the refill timer loaded
   always_ff @(posedge clk_i or negedge rst_ni) begin
