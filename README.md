@@ -114,19 +114,18 @@ The tools that run each step, and their versions, are listed in
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner | 400 MHz, no negative slack | missed: worst slack -100.7 ps, total -4.74 ns, 408,347 cells. The synthesis tool's layout estimate meets the clock with 73 ps to spare | `make synth` |
+| Clock at the ASAP7 slow corner | 400 MHz, no negative slack | met: worst slack +15.4 ps, total 0, 408,249 cells. The synthesis tool's layout estimate meets the clock with 42 ps to spare | `make synth` |
 | Line and branch coverage, every unit | 90% | 98.7% of lines and 97.3% of branches, every unit at 93.4% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 4 of 6 | `make coverage` |
 | Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
 
 The synthesis slacks are by ideal clocks and fan-out wires before repair. The
-failing paths run from the controller's record (the free-entry search, and the
-lookup of an arriving notice, into the record's expected and queued bits) and
-from the link retry store's scan into its freed count. Two rounds of RTL
-changes in the controller took the worst slack from -283 ps to -101 ps. The
-next step, a balanced search for the free record entries and the allocation
-taken off the data input of the record bits, is not built. Layout (`make pnr`), equivalence checking and
-gate-level simulation have not been run.
+worst paths end in the controller's record. The margin is thin and moves with
+unrelated edits: trees of this release measured between -103 ps and +68 ps on
+the way, on paths from the active table bank, the output credits and the
+throttle. The table state is therefore registered once per table copy, and
+the active epoch once more for the controller. Layout (`make pnr`), equivalence checking
+and gate-level simulation have not been run.
 
 ## Known issues
 
