@@ -2635,6 +2635,9 @@ waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
    * - new notice while the record is full
      - not recorded and not acknowledged, so that the sender resends it,
        and ``NOTICE`` is logged with ``INFO`` 3
+   * - new notice in the cycle after a commit freed entries of a full record
+     - refused as with a full record, because freed entries can be taken one
+       cycle after the commit
 
 No acknowledgment is owed on a declared port. An acknowledgment that finds its
 port's queue full is not sent, and the sender's resend brings the notice
