@@ -760,6 +760,16 @@ int agr_model_sb_drain(long long id, int node) {
   return AGR_SB_OK;
 }
 
+int agr_model_sb_restart_path(long long id) {
+  struct packet *p = find_packet(id);
+  if (p == NULL) {
+    report("unknown id", id, "reinjected but never expected");
+    return AGR_SB_UNKNOWN_ID;
+  }
+  p->went_down = 0;
+  return AGR_SB_OK;
+}
+
 int agr_model_sb_lost(int node, int src, int dst) {
   add_record(&losses, node, 0, src, dst);
   return AGR_SB_OK;

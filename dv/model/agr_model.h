@@ -104,6 +104,8 @@ int agr_model_sb_deliver(long long id, int node, int length, long long hash);
 int agr_model_sb_cut(int node, int port, int src, int dst);
 int agr_model_sb_poison(long long id, int node);
 int agr_model_sb_drain(long long id, int node);
+/* a drained packet leaves again as a new one, so its escape path starts over */
+int agr_model_sb_restart_path(long long id);
 int agr_model_sb_lost(int node, int src, int dst);
 int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down);
 int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id);

@@ -35,6 +35,7 @@ class agr_tb_net_monitor;
   static agr_tb_head_step_t head_trace[int unsigned][$];
   static bit record_departures;
   static agr_tb_departure_t departures[$];
+  static bit reinjected_seen[longint];
 
   local bit synced;
   local bit was_up;
@@ -119,13 +120,19 @@ class agr_tb_net_monitor;
         void'(history_id[flit.vc].pop_front());
         void'(history_word[flit.vc].pop_front());
       end
+      // a reinjected packet starts a new escape path. the drain log is read too late to tell the
+      // model before the next hop, and the routing word shows only a packet's first drain
+      if (word.reinjected && !reinjected_seen.exists(id)) begin
+        reinjected_seen[id] = 1'b1;
+        void'(agr_model_sb_restart_path(id));
+      end
       if (word.escape) begin
         int code;
         escape_heads++;
         code = agr_model_sb_hop(id, int'(node), int'(port), int'(word.epoch), int'(word.phase_down));
         if (code != 0) begin
-          fail_at_cycle($sformatf("%s: escape hop of packet %0d refused by the model (%0d)", name,
-                                  id, code));
+          fail_at_cycle($sformatf("%s: escape hop of packet %0d%s refused by the model (%0d)",
+                                  name, id, word.reinjected ? " (reinjected)" : "", code));
         end
       end
       if (record_departures) departures.push_back('{node_index, flit.cycle, id, word});
