@@ -1699,9 +1699,12 @@ module agr_tb_net #(
   task automatic test_escape_commit();
     // the new table flags the entry of node 002 at its neighbour 001, which loses its parent
     int unsigned targets[$] = '{2, 21};
+    // with 40 packets per source the two sinks take longer than the watchdog's age limit
+    int unsigned burst = 24;
     longint unsigned started;
     longint unsigned committed;
     int epoch;
+    void'($value$plusargs("burst=%d", burst));
     protocol = ProtocolUdSel;
     blocked_timeout = 8;
     misroute_limit = 0;
@@ -1717,17 +1720,15 @@ module agr_tb_net #(
     repeat (200) @(posedge clock_if.clk);
 
     // escape packets back up while the tables are written
-    fork
-      begin
-        repeat (100) @(posedge clock_if.clk);
-        foreach (targets[i]) back_up(targets[i], 12);
-      end
-    join_none
+    foreach (targets[i]) back_up(targets[i], burst);
     write_next_epoch(epoch);
+    $display("[%0d] bench: %0d escape hops before the commit", current_cycle, escape_heads_seen());
     commit_all(epoch);
     committed = current_cycle;
     check_table_epochs(epoch);
-    repeat (100) @(posedge clock_if.clk);
+
+    // the sinks stay held for a while, so that the heads rerouted at the commit still wait
+    while (current_cycle < committed + 300) @(posedge clock_if.clk);
     foreach (targets[i]) hold_sink(targets[i], 1'b0);
     fork
       report_undelivered(1500);
