@@ -148,8 +148,8 @@ Second review
        can be granted one.
      - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
        ``agr_tb_net escape_commit`` checks every escape head that crosses a
-       commit on the 4x4x2 torus, but its stimulus has not yet left escape
-       heads waiting on the escape channel at two nodes when the commit lands.
+       commit on the 4x4x2 torus, with escape heads waiting on the escape
+       channel at three nodes when the commit lands.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,

@@ -203,9 +203,11 @@ Test                       Checks
                            the epoch rules give with the model's tables
 ``escape_commit``          the same table change committed at every node at
                            once while nodes 002 and 111 stop sinking and
-                           every other node sends each of them 12
+                           every other node sends each of them 24
                            single-flit packets (time-out 8, misroute limit
-                           0). Escape heads must wait on the escape channel
+                           0). The sinks stop before the tables are written
+                           and take again 300 cycles after the commit.
+                           Escape heads must wait on the escape channel
                            at two or more nodes across the commit, each is
                            drained or restamped and routed under the new
                            table, and every packet is delivered within the

@@ -131,11 +131,7 @@ gate-level simulation have not been run.
 ## Known issues
 
 Tests that fail against this release stay in the regression list marked
-`known`, and do not fail `make test`:
-
-| Test | Reason |
-|---|---|
-| `agr_tb_net escape_commit 1` | Every packet is delivered, 1,470 cycles after the commit, and every escape head that crosses the commit is routed as specified. The bench's stimulus does not leave escape heads waiting on the escape channel at two nodes when the commit lands, which the test requires, so the case of waiting escape heads at a commit on the 4x4x2 torus is not yet shown. |
+`known`, and do not fail `make test`. No test is marked `known` at present.
 
 Other weaknesses found by tests, review and the benches:
 
