@@ -142,6 +142,8 @@ Other weaknesses found by tests, review and the benches:
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
 - A commit while a timed-out head waits for a busy escape channel (the head makes no request in the swap cycle and is read again) is covered by assertions only, not by a directed test.
+- In `agr_tb_net escape_commit` the escape heads that wait across the commit are all restamped on this seed, so the drain-flag path at a commit is shown on the 4x4x2 torus only by `agr_tb_net old_epoch` and `agr_tb_single escape_swap`. With a burst of 40 packets per source to the two held sinks instead of 24, a packet outlived the watchdog's age limit after the sinks resumed, which was not investigated further.
+- The network monitor starts a packet's up*/down* path again when it first sees the reinjected bit, so a packet drained twice would be refused by the hop check (a false failure, never a missed one).
 - The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
 - Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator.
 - The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
