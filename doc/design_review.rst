@@ -67,7 +67,7 @@ First review
      - high
      - Retrain completes only when the receiving input and the retry store at
        each end are empty.
-     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` fails as a known issue, because it never retrains the far end, which goes down.
+     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` retrains the far end on its ``LINK_DOWN`` entry, as the manager must.
    * - A7
      - With chained windows e1 then e2 in ud-sel, a head routed under e0 timed
        out and entered escape after e2's commit still carrying e0, which aliases

@@ -549,38 +549,33 @@ or of a conditional operator. The target is 90% of lines and of branches in
 every unit, with every cover point hit. ``make coverage`` passes
 ``--enforce`` to ``dv/coverage/report.py`` and fails when the whole or a unit
 misses the line or branch target. A cover point that is not hit is reported,
-and fails the target only with ``--enforce-points``, which is left off while
-two cover points are listed as known issues. A test that fails under
+and fails the target only with ``--enforce-points``, which CI leaves off. A test that fails under
 Verilator is reported and its data is kept. The C++ of the benches is compiled
 without optimization (``COVERAGE_OPT`` sets another level), which takes less
 than half the processor time of ``-O1``.
 
-On the merged tree, in the CI run of a clean clone, the run took about 6 minutes
-on eight cores, over the
-regression lines of five benches (the network lines left out). Three tests
-failed under Verilator: ``agr_tb_pair retrain 1``, a known issue, and
-``agr_link_tb recover_reset 1`` and ``agr_tb_single reinject 1``, which pass
-in the simulator and whose failures under Verilator have not been diagnosed.
+In the CI run of a clean clone of this release, over the regression lines of
+five benches (the network lines left out), no test failed under Verilator.
 The figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
-alloc     232 of 233       99.6    40 of 42         95.2
+alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
-csr       395 of 412       95.9    80 of 82         97.6
+csr       395 of 408       96.8    81 of 82         98.8
 deadlock  21 of 21         100.0   6 of 6           100.0
-drain     423 of 423       100.0   162 of 162       100.0
+drain     429 of 429       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
-inject    273 of 292       93.5    114 of 122       93.4
-input     436 of 436       100.0   123 of 124       99.2
-link      628 of 629       99.8    183 of 190       96.3
-reconfig  490 of 491       99.8    103 of 108       95.4
+inject    267 of 280       95.4    116 of 122       95.1
+input     439 of 439       100.0   123 of 124       99.2
+link      666 of 667       99.9    191 of 198       96.5
+reconfig  584 of 585       99.8    113 of 118       95.8
 route     71 of 74         95.9    21 of 22         95.5
-table     104 of 104       100.0   38 of 38         100.0
+table     111 of 111       100.0   40 of 40         100.0
 top       6 of 6           100.0   0 of 0           n/a
 xbar      101 of 101       100.0   32 of 32         100.0
-All       3287 of 3329     98.7    940 of 966       97.3
+All       3439 of 3471     99.1    965 of 988       97.7
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not
@@ -614,23 +609,22 @@ coverage data, since ``get_coverage()`` gives 0 in Verilator.
 =======================  ==========================================  ======
 Cover point              Event                                       Hits
 =======================  ==========================================  ======
-cover_buffer_full        An input buffer with no free slot           0
+cover_buffer_full        An input buffer with every data slot in     1121
+                         use
 cover_replay_restart     A replay started while another is still     66
                          being sent
 cover_store_held         A flit arriving while the retry store       140
                          holds back a channel
-cover_shared_full        An output with its shared credit pool       86055
+cover_shared_full        An output with its shared credit pool       105266
                          used up
-cover_credit_reset_held  A credit reset while flits are counted      4
+cover_credit_reset_held  A credit reset while flits are counted      7
                          downstream
-cover_control_wait       A control request waiting behind another    0
-                         input
 =======================  ==========================================  ======
 
-Three cover points are not hit. No test fills an input buffer to its last
-slot, no passing test brings a link back up while flits sent before its fault
-are still counted, and no control flit passes the switch allocator in any
-test.
+Control flits are taken by the controller on arrival and never occupy a buffer
+slot, so an input buffer holds at most 46 data flits and its full point counts
+every data slot in use. A point for a control request waiting behind another
+input was dropped, because only the controller issues control requests.
 
 Not yet run
 -----------

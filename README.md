@@ -115,8 +115,8 @@ The tools that run each step, and their versions, are listed in
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner | 400 MHz, no negative slack | met: worst slack +15.4 ps, total 0, 408,249 cells. The synthesis tool's layout estimate meets the clock with 42 ps to spare | `make synth` |
-| Line and branch coverage, every unit | 90% | 98.7% of lines and 97.3% of branches, every unit at 93.4% or more | `make coverage` |
-| Cover points of the test plan | every point hit | 4 of 6 | `make coverage` |
+| Line and branch coverage, every unit | 90% | 99.1% of lines and 97.7% of branches, every unit at 95.1% or more | `make coverage` |
+| Cover points of the test plan | every point hit | 5 of 5 | `make coverage` |
 | Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
 
 The synthesis slacks are by ideal clocks and fan-out wires before repair. The
@@ -149,4 +149,4 @@ Other weaknesses found by tests, review and the benches:
 - The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
 - The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator (`agr_tb_net_ternary uniform 1` was built at `-O0` in 16 minutes and passed), but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB. The whole of `.ci/run` took 27 minutes on eight cores in a clean clone, and was not timed on two cores.
