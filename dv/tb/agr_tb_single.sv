@@ -2846,9 +2846,6 @@ module agr_tb_single;
     localparam int unsigned Sources[NumTorusPorts] = '{PortYPlus, 0, PortYMinus, PortZPlus,
                                                        PortZMinus, PortXPlus};
     agr_control_flit_t notice;
-    agr_flit_t flit;
-    agr_flit_t flits[$];
-    agr_node_t origin;
     longint unsigned rx_cycle;
     longint unsigned tx_cycle;
     bit busy_before;
@@ -2864,20 +2861,7 @@ module agr_tb_single;
     end
     cycles(40);
 
-    origin = NodeWidth'(here_id);
-    origin.x = (origin.x + 2) % SizeX;
-    notice = '0;
-    notice.kind = ControlNotice;
-    notice.epoch = agr_epoch_t'(active_epoch + 1);
-    notice.origin = origin;
-    notice.origin_port = PortZPlus;
-    notice.fault = FaultTimeout;
-    flit.poison = 1'b0;
-    flit.ftype = FlitHeadTail;
-    flit.vc = VcControl;
-    flit.data = notice;
-    flits.push_back(flit);
-    bfm[InPort].push_packet(flits);
+    notice = push_notice(InPort, 16 * PortZPlus, active_epoch + 1);
     wait_delivered();
 
     rx_cycle = 0;
