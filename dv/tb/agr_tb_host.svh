@@ -14,6 +14,11 @@ class agr_tb_host;
   agr_tb_packet delivered[$];
   bit keep_delivered = 1'b0;
 
+  // every cut entry read from the log, with the release cycle of the reset its time counts from
+  agr_tb_reset reset;
+  agr_tb_event_t cuts[$];
+  longint unsigned cut_release[$];
+
   function new(string name, agr_node_t coord, agr_node_t dim_last, virtual agr_tb_apb_if apb_vif,
                virtual agr_tb_axis_if inject_vif, virtual agr_tb_axis_if eject_vif,
                virtual agr_tb_axi_if ring_vif, agr_tb_scoreboard scoreboard);
@@ -89,6 +94,10 @@ class agr_tb_host;
       entry.header = {words[2], words[1]};
       entry.time_stamp = words[3];
       events.push_back(entry);
+      if (entry.kind == EventCut) begin
+        cuts.push_back(entry);
+        cut_release.push_back(reset != null ? reset.release_cycle : 0);
+      end
       apb.write(RegEventPop, 32'h0);
     end
   endtask

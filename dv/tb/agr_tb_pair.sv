@@ -120,6 +120,7 @@ module agr_tb_pair;
   agr_tb_watchdog watchdog;
   agr_tb_phy_channel channel[NumChannels];
   agr_tb_phy_monitor monitor[NumNodes][NumTorusPorts];
+  agr_tb_cut_tracker cut_tracker;
   agr_tb_random random;
   agr_node_t coord[NumNodes];
   agr_node_t dim_last;
@@ -128,6 +129,19 @@ module agr_tb_pair;
   bit single_link;
   int unsigned packets_per_node = 400;
   logic [NumTorusPorts-1:0] link_ports[NumNodes];
+
+  // poisoned fragments that leave on outputs 6 and 7
+  for (genvar n = 0; n < NumNodes; n++) begin : g_output_probe
+    always @(posedge clock_if.clk) begin
+      if (cut_tracker != null && g_node[n].router.eject_valid)
+        cut_tracker.output_flit(coord[n], PortNode, 0, g_node[n].router.eject_flit.ftype,
+                                g_node[n].router.eject_flit.poison, g_node[n].router.eject_flit.data);
+      if (cut_tracker != null && g_node[n].router.drain_valid)
+        cut_tracker.output_flit(coord[n], PortService, g_node[n].router.drain_flit.vc,
+                                g_node[n].router.drain_flit.ftype, g_node[n].router.drain_flit.poison,
+                                g_node[n].router.drain_flit.data);
+    end
+  end
 
   // bench
 
@@ -148,15 +162,18 @@ module agr_tb_pair;
     void'($value$plusargs("cycle_limit=%d", watchdog.cycle_limit));
     void'($value$plusargs("age_limit=%d", watchdog.age_limit));
     scoreboard = new("scoreboard", watchdog);
+    cut_tracker = new("cuts");
     for (int n = 0; n < NumNodes; n++) begin
       string name = $sformatf("node%0d", n);
       reset[n] = new(reset_vif[n], name);
       host[n] = new(name, coord[n], dim_last, apb_vif[n], inject_vif[n], eject_vif[n], ring_vif[n],
                     scoreboard);
+      host[n].reset = reset[n];
       host[n].idle();
       for (int p = 0; p < NumTorusPorts; p++) begin
         monitor[n][p] = new(phy_vif[n][p], $sformatf("node%0d.port%0d", n, p), coord[n], p);
         monitor[n][p].add_listener(scoreboard);
+        monitor[n][p].add_listener(cut_tracker);
         phy_vif[n][p].rx = '0;
         if (!link_ports[n][p]) agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
       end
@@ -268,10 +285,27 @@ module agr_tb_pair;
     end
   endtask
 
+  // cut entries of both logs tied to their packets
+  task automatic resolve_cuts();
+    for (int n = 0; n < NumNodes; n++) begin
+      agr_tb_event_t rest[$];
+      host[n].read_events(rest);
+      while (host[n].cuts.size() != 0) begin
+        agr_tb_event_t entry = host[n].cuts.pop_front();
+        longint unsigned reset_release = host[n].cut_release.pop_front();
+        if (entry.port < NumTorusPorts)
+          cut_tracker.cut_event(coord[n], entry, monitor[n][entry.port], reset_release);
+        else fail_at_cycle($sformatf("node %0d: cut entry on port %0d", n, entry.port));
+      end
+    end
+  endtask
+
   task automatic finish_test();
     int errors;
     repeat (20) @(posedge clock_if.clk);
-    errors = scoreboard.final_check();
+    resolve_cuts();
+    errors = cut_tracker.final_check();
+    errors += scoreboard.final_check();
     for (int n = 0; n < NumNodes; n++) begin
       for (int p = 0; p < NumTorusPorts; p++) begin
         if (link_ports[n][p]) begin

@@ -108,6 +108,7 @@ module agr_tb_single;
   agr_tb_phy_channel to_router[NumTorusPorts];
   agr_tb_phy_channel to_neighbour[NumTorusPorts];
   agr_tb_phy_monitor monitor[NumTorusPorts];
+  agr_tb_cut_tracker cut_tracker;
   agr_tb_random random;
   string test_name;
 
@@ -387,6 +388,28 @@ module agr_tb_single;
                                   agr_tb_packet::id_of(dut.xbar_in[i].flit.data)});
     end
   end
+
+  // poisoned fragments that leave on outputs 6 and 7
+  always @(posedge clock_if.clk) begin
+    if (cut_tracker != null && dut.eject_valid)
+      cut_tracker.output_flit(here_id, PortNode, 0, dut.eject_flit.ftype, dut.eject_flit.poison,
+                              dut.eject_flit.data);
+    if (cut_tracker != null && dut.drain_valid)
+      cut_tracker.output_flit(here_id, PortService, dut.drain_flit.vc, dut.drain_flit.ftype,
+                              dut.drain_flit.poison, dut.drain_flit.data);
+  end
+
+  // cut entries of the log tied to their packets
+  task automatic resolve_cuts();
+    agr_tb_event_t rest[$];
+    host.read_events(rest);
+    while (host.cuts.size() != 0) begin
+      agr_tb_event_t entry = host.cuts.pop_front();
+      longint unsigned reset_release = host.cut_release.pop_front();
+      if (entry.port < NumTorusPorts) cut_tracker.cut_event(here_id, entry, monitor[entry.port], reset_release);
+      else fail($sformatf("cut entry on port %0d", entry.port));
+    end
+  endtask
 
   // heads of drained packets on channel 0 of output 7
   int unsigned drained_ids[$];
@@ -3531,7 +3554,9 @@ module agr_tb_single;
     watchdog = new("single", 400_000);
     watchdog.age_limit = 10_000;
     scoreboard = new("single", watchdog);
+    cut_tracker = new("single");
     host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
+    host.reset = reset;
     host.idle();
     #0;
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -3546,6 +3571,7 @@ module agr_tb_single;
       to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
       monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
       monitor[p].add_listener(scoreboard);
+      monitor[p].add_listener(cut_tracker);
     end
 
     clock.start();
@@ -3585,6 +3611,8 @@ module agr_tb_single;
       $display("%s", bfm[p].summary());
       if (bfm[p].errors != 0) fail($sformatf("%0d errors in %s", bfm[p].errors, bfm[p].name));
     end
+    resolve_cuts();
+    void'(cut_tracker.final_check());
     if (scoreboard.final_check() != 0) fail("scoreboard errors");
     if (agr_tb_pkg::failures != 0) $fatal(1, "%0d failures", agr_tb_pkg::failures);
     $display("TEST PASSED %s", test_name);
