@@ -39,6 +39,17 @@ watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
 A test that fails against the design stays in the list marked ``known``, and
 the README gives the reason.
 
+In ``agr_tb_single`` and ``agr_tb_pair`` a cut tracker follows the open packet
+on every output channel of each router, the torus outputs through the PHY
+monitors and outputs 6 and 7 through probes, and gives every poisoned tail to
+the model by packet identifier. At the end of a test the ``CUT`` entries of
+every event log are tied to the newest head with the logged routing word that
+crossed the cut channel before the entry's time, the received head for an
+input's entry and the sent head for a discarded stored packet. The model
+requires every poisoned fragment to belong to a cut packet, and the tracker
+requires every worm closed at an input to leave its router as exactly one
+poisoned fragment.
+
 The drain unit bench checks against a scoreboard written from the drain unit
 chapter of ``doc/interface.rst``. Every drained packet that is not poisoned
 must be reinjected exactly once, intact and head first, unless its ring slot
@@ -98,7 +109,15 @@ every drained packet must be reinjected and leave once.
 ``inject_swap_on_timeout`` lands a commit on the expiry cycle of a blocked
 timer, and one cycle before it, at the injection input (time-outs 32 and 64)
 and at a torus input (``+torus_head``), and requires the new table's escape
-port within the escape-entry bound. ``buffer_full`` fills one torus input to
+port within the escape-entry bound. ``escape_wait_commit`` commits a new table
+while a timed-out head waits for a full channel 1 of its escape port, at the
+injection input and, with ``+torus_head``, at a torus input. The channel the
+head needs frees 40 cycles after the commit. When the new table keeps the
+port, the head must leave on it with the new epoch. When the port moves, it
+must leave on the new port while the old one stays full. In both cases it must
+cross within 4 cycles of that channel becoming available and leave the router
+once. When the new table makes the destination unreachable, the head must be
+discarded and logged once as ``UNREACHABLE``. ``buffer_full`` fills one torus input to
 the send rule's limit (46 data flits) and ``control_priority`` forwards a
 notice while every output streams body flits. ``agr_tb_pair retrain`` retrains
 the far end of each link on its ``LINK_DOWN`` entry, as the manager must.

@@ -59,8 +59,10 @@ class agr_tb_cut_tracker extends agr_tb_flit_listener;
   // The newest head on the channel with the logged routing word, seen before the event. Once a
   // link is down no head crosses it until it is trained again, long after the entry, so a few
   // cycles of slack on the event's time cannot take a later packet.
-  local function longint find_head(const ref agr_tb_flit_record_t heads[$], int unsigned vc,
+  local function longint find_head(agr_tb_phy_monitor port_monitor, bit received, int unsigned vc,
                                    agr_route_word_t word, longint unsigned latest);
+    agr_tb_flit_record_t heads[$];
+    heads = received ? port_monitor.rx_heads : port_monitor.tx_heads;
     for (int i = heads.size() - 1; i >= 0; i--)
       if (heads[i].cycle <= latest && heads[i].vc == vc &&
           heads[i].data[RouteWordWidth-1:0] == word)
@@ -79,8 +81,7 @@ class agr_tb_cut_tracker extends agr_tb_flit_listener;
     if (entry.kind != EventCut) return;
     from_input = entry.source >= EventSrcInput && entry.source < EventSrcInput + NumTorusPorts;
     if (!from_input && entry.info[3]) return;
-    if (from_input) id = find_head(port_monitor.rx_heads, entry.info[2:0], entry.header, latest);
-    else id = find_head(port_monitor.tx_heads, entry.info[2:0], entry.header, latest);
+    id = find_head(port_monitor, from_input, entry.info[2:0], entry.header, latest);
     if (id < 0) begin
       fail_at_cycle($sformatf("%s: cut on node %03h port %0d channel %0d (source %0d, header %016h) matches no packet on the link",
                               name, node, entry.port, entry.info[2:0], entry.source, entry.header));

@@ -2992,6 +2992,240 @@ module agr_tb_single;
                      escape));
   endtask
 
+  // A timed-out head waits for channel 1 of its escape port, which is full, while the next table
+  // is committed, and the channel it needs frees only 40 cycles after the commit. In the first
+  // round the new table repeats the old one, so the port stays and the head must take the new
+  // epoch. In the second a fault of node 0 moves the root and the escape port with it, and the
+  // old port stays full. The head must be read again under the new table, cross onto channel 1
+  // of the new port within the escape-entry bound of that channel freeing, and leave once. In
+  // the third the new table loses the target, and the head must be discarded and logged. With
+  // +torus_head the head comes from a neighbour, otherwise from the host.
+  task automatic test_escape_wait_commit();
+    localparam int unsigned Timeout = 32;
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned FreeDelay = 40;
+    int unsigned target;
+    int unsigned min_ports;
+    int unsigned escape_port[Rounds+1];
+    int unsigned entry;
+    int unsigned decision;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned in_port;
+    int unsigned epoch;
+    int unsigned old_port;
+    int unsigned new_port;
+    int unsigned worst;
+    int unsigned copies;
+    int unsigned logged;
+    int crossing;
+    longint unsigned arrival;
+    longint unsigned swap_cycle;
+    longint unsigned release_cycle;
+    longint unsigned grant;
+    longint unsigned free_from;
+    longint unsigned counted_from;
+    int latency;
+    bit torus_head;
+    bit accepted;
+    agr_tb_event_t events[$];
+    agr_tb_packet head;
+
+    torus_head = $test$plusargs("torus_head");
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+
+    // epoch 1 repeats epoch 0, and epoch 2 is built with every link of node 0 down
+    void'(agr_model_build(1));
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    void'(agr_model_build(2));
+
+    // a target with at most two minimal ports, reachable in epochs 0 to 2, whose escape port
+    // moves from epoch 1 to epoch 2
+    target = here_id;
+    for (int d = 0; d < 4096 && target == here_id; d++) begin
+      bit fits = 1'b1;
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      min_ports = agr_model_min_ports(int'(here_id), d, -1);
+      if ($countones(min_ports) != 2) continue;
+      for (int e = 0; e < Rounds; e++) begin
+        entry = agr_model_entry(e, int'(here_id), d, e == 0 ? 0 : e - 1);
+        escape_port[e] = entry[2:0];
+        if (!entry[7] || escape_port[e] >= NumTorusPorts) fits = 1'b0;
+      end
+      if (fits && escape_port[0] == escape_port[1] && escape_port[1] != escape_port[2]) target = d;
+    end
+    if (target == here_id) $fatal(1, "no destination whose escape port moves with the root");
+
+    // epoch 3 loses the target, which is no neighbour of this node
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(int'(target), p, 0));
+    void'(agr_model_build(3));
+    entry = agr_model_entry(3, int'(here_id), int'(target), 2);
+    if (entry[7]) $fatal(1, "target %03h reachable in epoch 3", target);
+    escape_port[3] = NumTorusPorts;
+
+    min_ports = agr_model_min_ports(int'(here_id), int'(target), -1);
+    for (int p = 0; p < NumTorusPorts; p++) if (!min_ports[p]) others.push_back(p);
+    inputs = '{others[0], others[1], others[2]};
+    in_port = NumTorusPorts;
+    foreach (others[i])
+      if (others[i] != escape_port[1] && others[i] != escape_port[2]) in_port = others[i];
+    $display("target %03h, minimal ports %06b, escape ports %0d %0d %0d, head from %s", target,
+             min_ports[5:0], escape_port[0], escape_port[1], escape_port[2],
+             torus_head ? $sformatf("port %0d", in_port) : "the host");
+
+    worst = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      epoch = active_epoch + 1;
+      old_port = escape_port[active_epoch];
+      new_port = escape_port[epoch];
+      host.tables.load(epoch);
+
+      // Every minimal port full, and channel 1 of the old and the new escape port full. On a
+      // minimal port the adaptive fill takes the shared slots, and channel 1 has only its own.
+      host.apb.write(RegBlockedTimeout, 32'hFFFF);
+      for (int p = 0; p < NumTorusPorts; p++) if (min_ports[p]) fill_port(p, inputs);
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        int unsigned fill_dst = here_id;
+        int unsigned fill_in = NumTorusPorts;
+        int unsigned lengths[$];
+        if (p != old_port && p != new_port) continue;
+        if (min_ports[p]) lengths = '{2};
+        else lengths = '{9, 9, 9, 9, 4};
+        for (int d = 0; d < 4096 && fill_dst == here_id; d++) begin
+          if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+          decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+          if (decision[7:6] == 0 && decision[2:0] == p) fill_dst = d;
+        end
+        for (int q = NumTorusPorts - 1; q >= 0; q--) if (q != p && q != in_port) fill_in = q;
+        bfm[p].hold_buffer = 1'b1;
+        foreach (lengths[i]) begin
+          void'(neighbour_packet(fill_in, fill_dst, VcEscape, lengths[i], 0, 1'b1));
+          cycles(20);
+        end
+      end
+      cycles(40);
+      for (int p = 0; p < NumTorusPorts; p++)
+        if ((p == old_port || p == new_port) &&
+            bfm[p].rx_buffer[VcEscape].size() != (min_ports[p] ? Cfg.BufReserved :
+                                                  Cfg.BufDepth - (NumVcs - 1) * Cfg.BufReserved))
+          $fatal(1, "channel 1 of port %0d holds %0d flits after the fill", p,
+                 bfm[p].rx_buffer[VcEscape].size());
+      host.apb.write(RegBlockedTimeout, 32'(Timeout));
+      host.read_events(events);
+      events.delete();
+
+      // the head times out well before the commit
+      if (torus_head) begin
+        head = neighbour_packet(in_port, target, VcAdaptive2, 2);
+        arrival = 0;
+        while (arrival == 0) begin
+          cycles(1);
+          foreach (monitor[in_port].rx_heads[i])
+            if (agr_tb_packet::id_of(monitor[in_port].rx_heads[i].data) == head.id)
+              arrival = monitor[in_port].rx_heads[i].cycle;
+        end
+      end else begin
+        head = host_packet(target, 2);
+        while (head.last_accept_cycle == 0) cycles(1);
+        arrival = head.last_accept_cycle;
+      end
+      while (current_cycle < arrival + Timeout + 100) cycles(1);
+      if (head_sent(head.id)) fail($sformatf("%s left before the commit", head.describe()));
+
+      start_probes();
+      swap_cycle = 0;
+      fork
+        begin
+          do @(posedge clock_if.clk); while (!dut.table_state.swap);
+          swap_cycle = current_cycle;
+        end
+      join_none
+      host.tables.commit(epoch, accepted);
+      if (!accepted) $fatal(1, "commit of epoch %0d refused", epoch);
+      active_epoch = epoch;
+      commit_cycle = current_cycle;
+      cycles(FreeDelay);
+      if (head_sent(head.id)) fail($sformatf("%s left before its escape channel freed", head.describe()));
+
+      // an unreachable entry discards the head on output 7, logged with its routing word
+      if (new_port >= NumTorusPorts) begin
+        probing = 1'b0;
+        scoreboard.excuse(head, here_id);
+        host.read_events(events);
+        logged = 0;
+        foreach (events[i])
+          if (events[i].kind == EventUnreachable && events[i].header.src == records[head.id].word.src &&
+              events[i].header.dst == records[head.id].word.dst &&
+              events[i].header.length == records[head.id].word.length) begin
+            logged++;
+            if (events[i].port != (torus_head ? in_port : PortNode) ||
+                events[i].source != (torus_head ? EventSrcInput + in_port : EventSrcInject))
+              fail($sformatf("%s discarded with port %0d source %0d", head.describe(),
+                             events[i].port, events[i].source));
+          end
+        $display("round %0d: epoch %0d, target unreachable, swap %0d, %0d unreachable events",
+                 round, epoch, swap_cycle, logged);
+        if (logged != 1)
+          fail($sformatf("%s: %0d unreachable events after the commit, expected 1", head.describe(),
+                         logged));
+        hold_all(1'b0);
+        wait_delivered();
+        if (head_sent(head.id)) fail($sformatf("%s left on a torus port", head.describe()));
+        continue;
+      end
+
+      bfm[new_port].hold_buffer = 1'b0;
+      release_cycle = current_cycle;
+      for (int waited = 0; waited < 500 && head_cycle(new_port, head.id) < 0; waited++) cycles(1);
+      probing = 1'b0;
+      hold_all(1'b0);
+      wait_delivered();
+
+      // exactly one departure, on channel 1 of the new port with the new epoch and phase
+      copies = 0;
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(epoch), 0, -1);
+      for (int p = 0; p < NumTorusPorts; p++)
+        foreach (monitor[p].tx_heads[i])
+          if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == head.id) begin
+            agr_route_word_t word = monitor[p].tx_heads[i].data[RouteWordWidth-1:0];
+            copies++;
+            if (p != new_port || monitor[p].tx_heads[i].vc != VcEscape || !word.escape ||
+                word.epoch != EpochWidth'(epoch) || word.phase_down != decision[3])
+              fail($sformatf(
+                   "%s left on port %0d channel %0d escape %0d epoch %0d phase %0d, expected port %0d channel 1 epoch %0d phase %0d",
+                   head.describe(), p, monitor[p].tx_heads[i].vc, word.escape, word.epoch,
+                   word.phase_down, new_port, epoch, decision[3]));
+          end
+      if (copies != 1) fail($sformatf("%s left the router %0d times", head.describe(), copies));
+
+      // from the later of the swap and channel 1 of the new port being available to the crossing
+      crossing = probe_crossing(head.id);
+      if (crossing < 0) begin
+        fail($sformatf("%s not seen crossing onto channel 1", head.describe()));
+        continue;
+      end
+      grant = probe_cross[crossing].cycle - 1;
+      free_from = grant;
+      while (free_from > probe_start && escape_avail[new_port][free_from-1-probe_start]) free_from--;
+      if (!escape_avail[new_port][grant-probe_start])
+        fail($sformatf("%s crossed with channel 1 of port %0d unavailable", head.describe(), new_port));
+      counted_from = free_from > swap_cycle ? free_from : swap_cycle;
+      latency = int'(probe_cross[crossing].cycle - counted_from);
+      $display("round %0d: epoch %0d, ports %0d to %0d, swap %0d, released %0d, available from %0d, crossed %0d, entry latency %0d",
+               round, epoch, old_port, new_port, swap_cycle, release_cycle, free_from,
+               probe_cross[crossing].cycle, latency);
+      if (free_from <= swap_cycle)
+        fail($sformatf("channel 1 of port %0d was available before the commit", new_port));
+      if (latency > int'(EscapeEntryTarget))
+        fail($sformatf("escape entry %0d cycles after its channel freed, bound %0d", latency,
+                       EscapeEntryTarget));
+      if (latency > int'(worst)) worst = latency;
+    end
+    $display("MEASURED escape_entry_after_commit_wait input=%s worst=%0d",
+             torus_head ? "torus" : "inject", worst);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3034,6 +3268,7 @@ module agr_tb_single;
       "buffer_full": test_buffer_full();
       "control_priority": test_control_priority();
       "escape_turn_input": test_escape_turn_input();
+      "escape_wait_commit": test_escape_wait_commit();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
