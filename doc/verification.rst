@@ -39,10 +39,13 @@ watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
 A test that fails against the design stays in the list marked ``known``, and
 the README gives the reason.
 
-In ``agr_tb_single`` and ``agr_tb_pair`` a cut tracker follows the open packet
-on every output channel of each router, the torus outputs through the PHY
-monitors and outputs 6 and 7 through probes, and gives every poisoned tail to
-the model by packet identifier. At the end of a test the ``CUT`` entries of
+``agr_tb_single`` and ``agr_tb_pair`` build every router through one node
+harness. The module ``agr_tb_node`` holds the router, its bus interfaces and
+the router's side of every torus link, and the class ``agr_tb_node_env`` holds
+its reset, host and port monitors. In both benches a cut tracker follows the
+open packet on every output channel of each router, the torus outputs through
+the PHY monitors and outputs 6 and 7 through probes in the harness, and gives
+every poisoned tail to the model by packet identifier. At the end of a test the ``CUT`` entries of
 every event log are tied to the newest head with the logged routing word that
 crossed the cut channel before the entry's time, the received head for an
 input's entry and the sent head for a discarded stored packet. The model

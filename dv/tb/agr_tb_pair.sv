@@ -14,51 +14,9 @@ module agr_tb_pair;
   virtual agr_tb_axis_if eject_vif[NumNodes];
   virtual agr_tb_axi_if ring_vif[NumNodes];
   virtual agr_tb_phy_if phy_vif[NumNodes][NumTorusPorts];
-  logic [NumNodes-1:0] irq;
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
-    agr_tb_reset_if reset_if (.clk(clock_if.clk));
-    agr_tb_apb_if apb_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axis_if inject_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axis_if eject_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axi_if ring_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
-    agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
-
-    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-      agr_tb_phy_if phy_if (.clk(clock_if.clk));
-      assign phy_if.tx = phy_tx[p];
-      assign phy_rx[p] = phy_if.rx;
-      initial phy_vif[n][p] = phy_if;
-    end
-
-    agr_router router (
-        .clk_i       (clock_if.clk),
-        .rst_ni      (reset_if.rst_n),
-        .phy_tx_o    (phy_tx),
-        .phy_rx_i    (phy_rx),
-        .inject_req_i(inject_if.req),
-        .inject_rsp_o(inject_if.rsp),
-        .eject_req_o (eject_if.req),
-        .eject_rsp_i (eject_if.rsp),
-        .ring_req_o  (ring_if.req),
-        .ring_rsp_i  (ring_if.rsp),
-        .apb_req_i   (apb_if.req),
-        .apb_rsp_o   (apb_if.rsp),
-        .irq_o       (irq[n])
-    );
+    agr_tb_node node (.clk(clock_if.clk));
 
     // the logic is in reset until the second rising edge with rst_ni high; checks start after
     // the first rising edge, because a reset synchronizer that starts at zero gives its
@@ -66,34 +24,37 @@ module agr_tb_pair;
     int unsigned edges_high;
     bit started;
     always @(posedge clock_if.clk) started <= 1'b1;
-    always @(posedge clock_if.clk or negedge reset_if.rst_n) begin
-      if (!reset_if.rst_n) edges_high <= 0;
+    always @(posedge clock_if.clk or negedge node.reset_if.rst_n) begin
+      if (!node.reset_if.rst_n) edges_high <= 0;
       else if (edges_high < 3) edges_high <= edges_high + 1;
     end
 
     for (genvar p = 0; p < NumTorusPorts; p++) begin : g_reset_phy
-      assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !phy_tx[p].word.valid)
+      assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !node.phy_tx[p].word.valid)
       else fail_at_cycle($sformatf("node %0d port %0d sends a PHY word in reset", n, p));
     end
-    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !inject_if.rsp.tready)
+    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !node.inject_if.rsp.tready)
     else
       fail_at_cycle($sformatf(
                     "node %0d: injection tready in reset or in the first cycle after it", n));
-    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !eject_if.req.tvalid)
+    assert property (@(posedge clock_if.clk) started && edges_high < 3 |-> !node.eject_if.req.tvalid)
     else
       fail_at_cycle($sformatf("node %0d: ejection tvalid in reset or in the first cycle after it", n
                     ));
-    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !apb_if.rsp.pready && !irq[n])
+    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> !node.apb_if.rsp.pready && !node.irq)
     else fail_at_cycle($sformatf("node %0d: pready or irq in reset", n));
-    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> ring_if.req == '0)
+    assert property (@(posedge clock_if.clk) started && edges_high < 2 |-> node.ring_if.req == '0)
     else fail_at_cycle($sformatf("node %0d: drain ring request in reset or in the first cycle after it", n));
 
     initial begin
-      reset_vif[n] = reset_if;
-      apb_vif[n] = apb_if;
-      inject_vif[n] = inject_if;
-      eject_vif[n] = eject_if;
-      ring_vif[n] = ring_if;
+      reset_vif[n] = node.reset_if;
+      apb_vif[n] = node.apb_if;
+      inject_vif[n] = node.inject_if;
+      eject_vif[n] = node.eject_if;
+      ring_vif[n] = node.ring_if;
+    end
+    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+      initial phy_vif[n][p] = node.g_port[p].phy_if;
     end
   end
 
@@ -121,6 +82,7 @@ module agr_tb_pair;
   agr_tb_phy_channel channel[NumChannels];
   agr_tb_phy_monitor monitor[NumNodes][NumTorusPorts];
   agr_tb_cut_tracker cut_tracker;
+  agr_tb_node_env env[NumNodes];
   agr_tb_random random;
   agr_node_t coord[NumNodes];
   agr_node_t dim_last;
@@ -130,16 +92,12 @@ module agr_tb_pair;
   int unsigned packets_per_node = 400;
   logic [NumTorusPorts-1:0] link_ports[NumNodes];
 
-  // poisoned fragments that leave on outputs 6 and 7
-  for (genvar n = 0; n < NumNodes; n++) begin : g_output_probe
-    always @(posedge clock_if.clk) begin
-      if (cut_tracker != null && g_node[n].router.eject_valid)
-        cut_tracker.output_flit(coord[n], PortNode, 0, g_node[n].router.eject_flit.ftype,
-                                g_node[n].router.eject_flit.poison, g_node[n].router.eject_flit.data);
-      if (cut_tracker != null && g_node[n].router.drain_valid)
-        cut_tracker.output_flit(coord[n], PortService, g_node[n].router.drain_flit.vc,
-                                g_node[n].router.drain_flit.ftype, g_node[n].router.drain_flit.poison,
-                                g_node[n].router.drain_flit.data);
+  // the tracker and coordinates reach each node harness once the bench is built
+  for (genvar n = 0; n < NumNodes; n++) begin : g_tracker
+    initial begin
+      wait (cut_tracker != null);
+      g_node[n].node.node_id = coord[n];
+      g_node[n].node.cut_tracker = cut_tracker;
     end
   end
 
@@ -165,15 +123,16 @@ module agr_tb_pair;
     cut_tracker = new("cuts");
     for (int n = 0; n < NumNodes; n++) begin
       string name = $sformatf("node%0d", n);
-      reset[n] = new(reset_vif[n], name);
-      host[n] = new(name, coord[n], dim_last, apb_vif[n], inject_vif[n], eject_vif[n], ring_vif[n],
-                    scoreboard);
-      host[n].reset = reset[n];
+      env[n] = new(name, name, {name, "."}, coord[n], dim_last, reset_vif[n], apb_vif[n],
+                   inject_vif[n], eject_vif[n], ring_vif[n], scoreboard);
+      env[n].add_listener(scoreboard);
+      env[n].add_listener(cut_tracker);
+      reset[n] = env[n].reset;
+      host[n] = env[n].host;
       host[n].idle();
       for (int p = 0; p < NumTorusPorts; p++) begin
-        monitor[n][p] = new(phy_vif[n][p], $sformatf("node%0d.port%0d", n, p), coord[n], p);
-        monitor[n][p].add_listener(scoreboard);
-        monitor[n][p].add_listener(cut_tracker);
+        env[n].attach_port(p, phy_vif[n][p]);
+        monitor[n][p] = env[n].monitor[p];
         phy_vif[n][p].rx = '0;
         if (!link_ports[n][p]) agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
       end
@@ -205,16 +164,7 @@ module agr_tb_pair;
       reset[0].apply();
       reset[1].apply();
     join
-    for (int n = 0; n < NumNodes; n++) begin
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        automatic int node = n;
-        automatic int port = p;
-        if (link_ports[node][port])
-          fork
-            monitor[node][port].run();
-          join_none
-      end
-    end
+    for (int n = 0; n < NumNodes; n++) env[n].run_monitors(link_ports[n]);
   endtask
 
   task automatic configure_all();
@@ -285,25 +235,10 @@ module agr_tb_pair;
     end
   endtask
 
-  // cut entries of both logs tied to their packets
-  task automatic resolve_cuts();
-    for (int n = 0; n < NumNodes; n++) begin
-      agr_tb_event_t rest[$];
-      host[n].read_events(rest);
-      while (host[n].cuts.size() != 0) begin
-        agr_tb_event_t entry = host[n].cuts.pop_front();
-        longint unsigned reset_release = host[n].cut_release.pop_front();
-        if (entry.port < NumTorusPorts)
-          cut_tracker.cut_event(coord[n], entry, monitor[n][entry.port], reset_release);
-        else fail_at_cycle($sformatf("node %0d: cut entry on port %0d", n, entry.port));
-      end
-    end
-  endtask
-
   task automatic finish_test();
     int errors;
     repeat (20) @(posedge clock_if.clk);
-    resolve_cuts();
+    for (int n = 0; n < NumNodes; n++) env[n].resolve_cuts(cut_tracker);
     errors = cut_tracker.final_check();
     errors += scoreboard.final_check();
     for (int n = 0; n < NumNodes; n++) begin
@@ -1102,8 +1037,8 @@ module agr_tb_pair;
     fork
       forever begin
         @(posedge clock_if.clk);
-        if (g_node[0].router.link_down[PortXPlus] === 1'b1) down_cycle[0] = current_cycle - 1;
-        if (g_node[1].router.link_down[PortXMinus] === 1'b1) down_cycle[1] = current_cycle - 1;
+        if (g_node[0].node.dut.link_down[PortXPlus] === 1'b1) down_cycle[0] = current_cycle - 1;
+        if (g_node[1].node.dut.link_down[PortXMinus] === 1'b1) down_cycle[1] = current_cycle - 1;
       end
     join_none
     channel[0].cut(cut_kind);

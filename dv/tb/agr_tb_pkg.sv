@@ -38,6 +38,7 @@ package agr_tb_pkg;
   `include "agr_tb_cut_tracker.svh"
   `include "agr_tb_table_programmer.svh"
   `include "agr_tb_host.svh"
+  `include "agr_tb_node_env.svh"
   `include "agr_tb_ctrl_reference.svh"
 
 endpackage

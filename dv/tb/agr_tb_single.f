@@ -2,4 +2,5 @@
 -F ../../rtl/agr_router.f
 -F agr_tb_pkg.f
 ../link_tb/agr_link_bfm_pkg.sv
+agr_tb_node.sv
 agr_tb_single.sv

@@ -15,46 +15,11 @@ module agr_tb_single;
   localparam int unsigned ZeroLoadTarget = 5;
   localparam int unsigned EscapeEntryTarget = 4;
 
-  // clock, reset and buses
   agr_tb_clock_if clock_if ();
-  agr_tb_reset_if reset_if (.clk(clock_if.clk));
-  agr_tb_apb_if apb_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if inject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if eject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axi_if ring_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-
-  agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
-  agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
-  logic irq;
-
-  agr_router #(
+  agr_tb_node #(
       .Cfg(Cfg)
-  ) dut (
-      .clk_i       (clock_if.clk),
-      .rst_ni      (reset_if.rst_n),
-      .phy_tx_o    (phy_tx),
-      .phy_rx_i    (phy_rx),
-      .inject_req_i(inject_if.req),
-      .inject_rsp_o(inject_if.rsp),
-      .eject_req_o (eject_if.req),
-      .eject_rsp_i (eject_if.rsp),
-      .ring_req_o  (ring_if.req),
-      .ring_rsp_i  (ring_if.rsp),
-      .apb_req_i   (apb_if.req),
-      .apb_rsp_o   (apb_if.rsp),
-      .irq_o       (irq)
+  ) node (
+      .clk(clock_if.clk)
   );
 
   // one emulated neighbour per torus port, each behind its own pair of phy channels
@@ -73,14 +38,10 @@ module agr_tb_single;
   bit logging;
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-    agr_tb_phy_if port_if (.clk(clock_if.clk));
     agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
 
-    assign port_if.tx = phy_tx[p];
-    assign phy_rx[p]  = port_if.rx;
-
     initial begin
-      port_vif[p] = port_if;
+      port_vif[p] = node.g_port[p].phy_if;
       neighbour_vif[p] = neighbour_if;
       neighbour_if.tx = '0;
     end
@@ -92,10 +53,10 @@ module agr_tb_single;
         bfm[p].step(neighbour_if.rx.word, 1'b0, neighbour_if.rx.los, word);
         neighbour_if.tx.word <= word;
       end
-      if (logging && port_if.tx.word.valid && port_if.tx.word.ctrl.is_data)
-        tx_log[p].push_back('{current_cycle - 1, port_if.tx.word});
-      if (logging && port_if.rx.word.valid && port_if.rx.word.ctrl.is_data)
-        rx_log[p].push_back('{current_cycle - 1, port_if.rx.word});
+      if (logging && node.g_port[p].phy_if.tx.word.valid && node.g_port[p].phy_if.tx.word.ctrl.is_data)
+        tx_log[p].push_back('{current_cycle - 1, node.g_port[p].phy_if.tx.word});
+      if (logging && node.g_port[p].phy_if.rx.word.valid && node.g_port[p].phy_if.rx.word.ctrl.is_data)
+        rx_log[p].push_back('{current_cycle - 1, node.g_port[p].phy_if.rx.word});
     end
   end
 
@@ -109,6 +70,7 @@ module agr_tb_single;
   agr_tb_phy_channel to_neighbour[NumTorusPorts];
   agr_tb_phy_monitor monitor[NumTorusPorts];
   agr_tb_cut_tracker cut_tracker;
+  agr_tb_node_env env;
   agr_tb_random random;
   string test_name;
 
@@ -376,47 +338,25 @@ module agr_tb_single;
     if (probing) begin
       if (escape_avail[0].size() == 0) probe_start = current_cycle;
       for (int p = 0; p < NumTorusPorts; p++) begin
-        escape_avail[p].push_back(dut.u_switch.avail[p][VcEscape]);
-        if (phy_rx[p].word.valid && phy_rx[p].word.ctrl.is_data &&
-            is_head(phy_rx[p].word.ctrl.ftype))
-          probe_rx.push_back('{current_cycle, p, agr_tb_packet::id_of(phy_rx[p].word.data)});
+        escape_avail[p].push_back(node.dut.u_switch.avail[p][VcEscape]);
+        if (node.phy_rx[p].word.valid && node.phy_rx[p].word.ctrl.is_data &&
+            is_head(node.phy_rx[p].word.ctrl.ftype))
+          probe_rx.push_back('{current_cycle, p, agr_tb_packet::id_of(node.phy_rx[p].word.data)});
       end
       for (int i = 0; i < NumPorts; i++)
-        if (dut.xbar_in[i].valid && dut.xbar_in[i].flit.vc == VcEscape &&
-            dut.xbar_in[i].out_port < NumTorusPorts && is_head(dut.xbar_in[i].flit.ftype))
-          probe_cross.push_back('{current_cycle, dut.xbar_in[i].out_port,
-                                  agr_tb_packet::id_of(dut.xbar_in[i].flit.data)});
+        if (node.dut.xbar_in[i].valid && node.dut.xbar_in[i].flit.vc == VcEscape &&
+            node.dut.xbar_in[i].out_port < NumTorusPorts && is_head(node.dut.xbar_in[i].flit.ftype))
+          probe_cross.push_back('{current_cycle, node.dut.xbar_in[i].out_port,
+                                  agr_tb_packet::id_of(node.dut.xbar_in[i].flit.data)});
     end
   end
-
-  // poisoned fragments that leave on outputs 6 and 7
-  always @(posedge clock_if.clk) begin
-    if (cut_tracker != null && dut.eject_valid)
-      cut_tracker.output_flit(here_id, PortNode, 0, dut.eject_flit.ftype, dut.eject_flit.poison,
-                              dut.eject_flit.data);
-    if (cut_tracker != null && dut.drain_valid)
-      cut_tracker.output_flit(here_id, PortService, dut.drain_flit.vc, dut.drain_flit.ftype,
-                              dut.drain_flit.poison, dut.drain_flit.data);
-  end
-
-  // cut entries of the log tied to their packets
-  task automatic resolve_cuts();
-    agr_tb_event_t rest[$];
-    host.read_events(rest);
-    while (host.cuts.size() != 0) begin
-      agr_tb_event_t entry = host.cuts.pop_front();
-      longint unsigned reset_release = host.cut_release.pop_front();
-      if (entry.port < NumTorusPorts) cut_tracker.cut_event(here_id, entry, monitor[entry.port], reset_release);
-      else fail($sformatf("cut entry on port %0d", entry.port));
-    end
-  endtask
 
   // heads of drained packets on channel 0 of output 7
   int unsigned drained_ids[$];
 
   always @(posedge clock_if.clk)
-    if (dut.drain_valid && dut.drain_flit.vc == VcControl && is_head(dut.drain_flit.ftype))
-      drained_ids.push_back(agr_tb_packet::id_of(dut.drain_flit.data));
+    if (node.dut.drain_valid && node.dut.drain_flit.vc == VcControl && is_head(node.dut.drain_flit.ftype))
+      drained_ids.push_back(agr_tb_packet::id_of(node.dut.drain_flit.data));
 
   task automatic start_probes();
     for (int p = 0; p < NumTorusPorts; p++) escape_avail[p].delete();
@@ -781,7 +721,7 @@ module agr_tb_single;
     logic [31:0] drained_after;
     int unsigned drains;
     // drained packets stay in the drain buffer, because this test follows no reinjection
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
     read_node_counter(NodeCountDrained, drained_before);
     drains = 0;
     for (int i = 0; i < 200; i++) begin
@@ -827,7 +767,7 @@ module agr_tb_single;
 
     // reinjection is held off for the whole test, so the drained packets stay in the buffer
     // and the ring where the registers can see them
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
     host.apb.write(RegRing, RingBase[31:0]);
     host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
     host.apb.write(RegRing + 16'h8, 32'(RingSlots));
@@ -1048,7 +988,7 @@ module agr_tb_single;
     int unsigned commits;
 
     // drained packets stay in the drain buffer, because this test follows no reinjection
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
 
     // the next table as the manager computes it after a fault of node 0, which moves the root
     for (int p = 0; p < NumTorusPorts; p++)
@@ -1727,12 +1667,12 @@ module agr_tb_single;
       head = neighbour_packet(InPort, neighbour(blocked), VcAdaptive2, 3, misroute_limit);
 
       // single-flit packets for this node arrive back to back on channel 3 of the same input
-      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+      wait (node.dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
             Timeout - 30);
       for (int i = 0; i < 40; i++) void'(neighbour_packet(InPort, here_id, VcAdaptive1, 1));
 
       // the commit is issued so that the swap falls on the expiry cycle
-      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+      wait (node.dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
             Timeout - offset);
       @(negedge clock_if.clk);
       issue_cycle = current_cycle;
@@ -1744,17 +1684,17 @@ module agr_tb_single;
           active_epoch = epoch;
         end
         begin
-          wait (dut.table_state.swap);
+          wait (node.dut.table_state.swap);
           swap_cycle = current_cycle;
         end
         begin
-          wait (dut.g_port[InPort].u_input.enter_escape[VcAdaptive2]);
+          wait (node.dut.g_port[InPort].u_input.enter_escape[VcAdaptive2]);
           expire_cycle = current_cycle;
         end
         // arriving heads that lose the table port to the read of the timed-out head
         repeat (offset + 12) begin
           @(posedge clock_if.clk);
-          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+          if (node.dut.g_port[InPort].u_input.u_route.deferred) deferred++;
         end
       join
       cycles(20);
@@ -1797,13 +1737,13 @@ module agr_tb_single;
     target = neighbour(PortXPlus);
     pair = target >> 1;
     half = target & 1;
-    bank = dut.table_state.active_bank;
-    if (bank == 0) saved = dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair];
-    else saved = dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair];
+    bank = node.dut.table_state.active_bank;
+    if (bank == 0) saved = node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair];
+    else saved = node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair];
     corrupt = saved;
     corrupt[half*TableEntryWidth+TableEntryWidth-1] ^= 1'b1;
-    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = corrupt;
-    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = corrupt;
+    if (bank == 0) node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = corrupt;
+    else node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = corrupt;
     host.read_events(events);
     events.delete();
     read_node_counter(NodeCountUnreachable, unreachable_before);
@@ -1814,8 +1754,8 @@ module agr_tb_single;
     void'(neighbour_packet(InPort, neighbour(PortXMinus), VcAdaptive1, 3));
     wait_delivered();
     cycles(50);
-    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = saved;
-    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = saved;
+    if (bank == 0) node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = saved;
+    else node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = saved;
 
     read_node_counter(NodeCountUnreachable, unreachable_after);
     if (unreachable_after - unreachable_before != lost.size())
@@ -2247,7 +2187,7 @@ module agr_tb_single;
     cycles(300);
     head = neighbour_packet(InPort, target, VcEscape, 2, 0, 1'b1);
     cycles(50);
-    if (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1)
+    if (node.dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1)
       $fatal(1, "the escape head is not waiting at the front of its channel");
 
     // a stream of single-flit packets for this node keeps the lookahead busy
@@ -2261,12 +2201,12 @@ module agr_tb_single;
         active_epoch = NextEpoch;
       end
       begin
-        wait (dut.table_state.swap);
+        wait (node.dut.table_state.swap);
         swap_cycle = current_cycle;
         do begin
           @(posedge clock_if.clk);
-          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
-        end while (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1 ||
+          if (node.dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+        end while (node.dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1 ||
                    current_cycle == swap_cycle + 1);
         routed_cycle = current_cycle;
       end
@@ -2314,12 +2254,12 @@ module agr_tb_single;
 
     // a spill event waits behind a no-credit event, and a second spill event follows it
     @(negedge clock_if.clk);
-    force dut.u_drain.u_log.full_i = 1'b1;
-    force dut.u_drain.u_log.spill_i = 1'b1;
+    force node.dut.u_drain.u_log.full_i = 1'b1;
+    force node.dut.u_drain.u_log.spill_i = 1'b1;
     @(negedge clock_if.clk);
-    release dut.u_drain.u_log.full_i;
+    release node.dut.u_drain.u_log.full_i;
     @(negedge clock_if.clk);
-    release dut.u_drain.u_log.spill_i;
+    release node.dut.u_drain.u_log.spill_i;
     cycles(10);
     host.apb.read(RegEventLost, value);
     drain_events_logged(logged);
@@ -2332,9 +2272,9 @@ module agr_tb_single;
     // poison drops back to back into a log that fills
     host.apb.write(RegEventLost, 32'h0);
     @(negedge clock_if.clk);
-    force dut.u_drain.u_log.poison_i = 1'b1;
+    force node.dut.u_drain.u_log.poison_i = 1'b1;
     repeat (Burst) @(negedge clock_if.clk);
-    release dut.u_drain.u_log.poison_i;
+    release node.dut.u_drain.u_log.poison_i;
     cycles(10);
     host.apb.read(RegEventCount, value);
     if (value[6:0] != 7'd64) fail($sformatf("EVENT_COUNT %0d after %0d events", value[6:0], Burst));
@@ -2738,7 +2678,7 @@ module agr_tb_single;
       fork
         repeat (6) begin
           @(posedge clock_if.clk);
-          if (dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
+          if (node.dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
         end
       join_none
       host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error);
@@ -3137,7 +3077,7 @@ module agr_tb_single;
       swap_cycle = 0;
       fork
         begin
-          do @(posedge clock_if.clk); while (!dut.table_state.swap);
+          do @(posedge clock_if.clk); while (!node.dut.table_state.swap);
           swap_cycle = current_cycle;
         end
       join_none
@@ -3457,7 +3397,7 @@ module agr_tb_single;
   longint unsigned window_edge_cycle;
 
   always @(posedge clock_if.clk) begin
-    if (dut.window.open === !window_seen) begin
+    if (node.dut.window.open === !window_seen) begin
       window_seen = !window_seen;
       window_edge_cycle = current_cycle;
     end
@@ -3614,7 +3554,7 @@ module agr_tb_single;
             vc: '0,
             data: packet.beats[i]
         };
-        while (dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
+        while (node.dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
       end
     end
   endtask
@@ -3635,9 +3575,9 @@ module agr_tb_single;
     // A Verilator build merges the forced net with the drain unit's output port, and the drain
     // unit then takes the bench's handshakes as its own. Its queue is held still, so it stays
     // empty in both simulators.
-    force dut.reinject_valid = drained_valid;
-    force dut.reinject_flit = drained_flit;
-    force dut.u_drain.u_reinject.take = 1'b0;
+    force node.dut.reinject_valid = drained_valid;
+    force node.dut.reinject_flit = drained_flit;
+    force node.dut.u_drain.u_reinject.take = 1'b0;
     fork
       feed_drained();
     join_none
@@ -3652,7 +3592,7 @@ module agr_tb_single;
     ready_seen = 1'b0;
     repeat (Span) begin
       cycles(1);
-      ready_seen |= dut.reinject_ready === 1'b1;
+      ready_seen |= node.dut.reinject_ready === 1'b1;
     end
     if (ready_seen) fail("reinjection ready inside a window");
     foreach (drained[i])
@@ -3715,9 +3655,9 @@ module agr_tb_single;
         if (order[i] < last) fail("drained packets left out of order");
         last = order[i];
       end
-    release dut.reinject_valid;
-    release dut.reinject_flit;
-    release dut.u_drain.u_reinject.take;
+    release node.dut.reinject_valid;
+    release node.dut.reinject_flit;
+    release node.dut.u_drain.u_reinject.take;
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
@@ -3785,13 +3725,18 @@ module agr_tb_single;
     void'(agr_model_reset(SizeX, SizeY, SizeZ));
 
     clock = new(clock_if);
-    reset = new(reset_if, "single");
     watchdog = new("single", 400_000);
     watchdog.age_limit = 10_000;
     scoreboard = new("single", watchdog);
     cut_tracker = new("single");
-    host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
-    host.reset = reset;
+    env = new("single", "host", "", here, dim_last, node.reset_if, node.apb_if, node.inject_if,
+              node.eject_if, node.ring_if, scoreboard);
+    env.add_listener(scoreboard);
+    env.add_listener(cut_tracker);
+    node.cut_tracker = cut_tracker;
+    node.node_id = here_id;
+    reset = env.reset;
+    host = env.host;
     host.idle();
     #0;
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -3804,9 +3749,8 @@ module agr_tb_single;
       bfm[p].ack_timeout = 64;
       to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
       to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
-      monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
-      monitor[p].add_listener(scoreboard);
-      monitor[p].add_listener(cut_tracker);
+      env.attach_port(p, port_vif[p]);
+      monitor[p] = env.monitor[p];
     end
 
     clock.start();
@@ -3819,9 +3763,9 @@ module agr_tb_single;
       fork
         to_router[port].run();
         to_neighbour[port].run();
-        monitor[port].run();
       join_none
     end
+    env.run_monitors('1);
     reset.wait_released();
     host.start();
     for (int p = 0; p < NumTorusPorts; p++) bfm[p].power_up();
@@ -3846,7 +3790,7 @@ module agr_tb_single;
       $display("%s", bfm[p].summary());
       if (bfm[p].errors != 0) fail($sformatf("%0d errors in %s", bfm[p].errors, bfm[p].name));
     end
-    resolve_cuts();
+    env.resolve_cuts(cut_tracker);
     void'(cut_tracker.final_check());
     if (scoreboard.final_check() != 0) fail("scoreboard errors");
     if (agr_tb_pkg::failures != 0) $fatal(1, "%0d failures", agr_tb_pkg::failures);
