@@ -45,13 +45,13 @@ the router's side of every torus link, and the class ``agr_tb_node_env`` holds
 its reset, host and port monitors. In both benches a cut tracker follows the
 open packet on every output channel of each router, the torus outputs through
 the PHY monitors and outputs 6 and 7 through probes in the harness, and gives
-every poisoned tail to the model by packet identifier. At the end of a test the ``CUT`` entries of
-every event log are tied to the newest head with the logged routing word that
-crossed the cut channel before the entry's time, the received head for an
-input's entry and the sent head for a discarded stored packet. The model
-requires every poisoned fragment to belong to a cut packet, and the tracker
-requires every worm closed at an input to leave its router as exactly one
-poisoned fragment.
+every poisoned tail to the model by packet identifier. At the end of a test the
+``CUT`` entries of every event log are tied to the newest head with the logged
+routing word that crossed the cut channel before the entry's time, the received
+head for an input's entry and the sent head for a discarded stored packet. The
+model requires every poisoned fragment to belong to a cut packet, and the
+tracker requires every worm closed at an input to leave its router as exactly
+one poisoned fragment.
 
 The drain unit bench checks against a scoreboard written from the drain unit
 chapter of ``doc/interface.rst``. Every drained packet that is not poisoned
@@ -120,9 +120,11 @@ port, the head must leave on it with the new epoch. When the port moves, it
 must leave on the new port while the old one stays full. In both cases it must
 cross within 4 cycles of that channel becoming available and leave the router
 once. When the new table makes the destination unreachable, the head must be
-discarded and logged once as ``UNREACHABLE``. ``buffer_full`` fills one torus input to
-the send rule's limit (46 data flits) and ``control_priority`` forwards a
-notice while every output streams body flits. ``agr_tb_pair retrain`` retrains
+discarded and logged once as ``UNREACHABLE``.
+
+``buffer_full`` fills one torus input to the send rule's limit (46 data flits)
+and ``control_priority`` forwards a notice while every output streams body
+flits. ``agr_tb_pair retrain`` retrains
 the far end of each link on its ``LINK_DOWN`` entry, as the manager must.
 ``eject_backpressure`` requires that exactly ``EjectDepth`` flits enter the
 ejection buffer while ``TREADY`` is held low.
