@@ -15,46 +15,11 @@ module agr_tb_single;
   localparam int unsigned ZeroLoadTarget = 5;
   localparam int unsigned EscapeEntryTarget = 4;
 
-  // clock, reset and buses
   agr_tb_clock_if clock_if ();
-  agr_tb_reset_if reset_if (.clk(clock_if.clk));
-  agr_tb_apb_if apb_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if inject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if eject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axi_if ring_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-
-  agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
-  agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
-  logic irq;
-
-  agr_router #(
+  agr_tb_node #(
       .Cfg(Cfg)
-  ) dut (
-      .clk_i       (clock_if.clk),
-      .rst_ni      (reset_if.rst_n),
-      .phy_tx_o    (phy_tx),
-      .phy_rx_i    (phy_rx),
-      .inject_req_i(inject_if.req),
-      .inject_rsp_o(inject_if.rsp),
-      .eject_req_o (eject_if.req),
-      .eject_rsp_i (eject_if.rsp),
-      .ring_req_o  (ring_if.req),
-      .ring_rsp_i  (ring_if.rsp),
-      .apb_req_i   (apb_if.req),
-      .apb_rsp_o   (apb_if.rsp),
-      .irq_o       (irq)
+  ) node (
+      .clk(clock_if.clk)
   );
 
   // one emulated neighbour per torus port, each behind its own pair of phy channels
@@ -73,14 +38,10 @@ module agr_tb_single;
   bit logging;
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-    agr_tb_phy_if port_if (.clk(clock_if.clk));
     agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
 
-    assign port_if.tx = phy_tx[p];
-    assign phy_rx[p]  = port_if.rx;
-
     initial begin
-      port_vif[p] = port_if;
+      port_vif[p] = node.g_port[p].phy_if;
       neighbour_vif[p] = neighbour_if;
       neighbour_if.tx = '0;
     end
@@ -92,10 +53,10 @@ module agr_tb_single;
         bfm[p].step(neighbour_if.rx.word, 1'b0, neighbour_if.rx.los, word);
         neighbour_if.tx.word <= word;
       end
-      if (logging && port_if.tx.word.valid && port_if.tx.word.ctrl.is_data)
-        tx_log[p].push_back('{current_cycle - 1, port_if.tx.word});
-      if (logging && port_if.rx.word.valid && port_if.rx.word.ctrl.is_data)
-        rx_log[p].push_back('{current_cycle - 1, port_if.rx.word});
+      if (logging && node.g_port[p].phy_if.tx.word.valid && node.g_port[p].phy_if.tx.word.ctrl.is_data)
+        tx_log[p].push_back('{current_cycle - 1, node.g_port[p].phy_if.tx.word});
+      if (logging && node.g_port[p].phy_if.rx.word.valid && node.g_port[p].phy_if.rx.word.ctrl.is_data)
+        rx_log[p].push_back('{current_cycle - 1, node.g_port[p].phy_if.rx.word});
     end
   end
 
@@ -108,6 +69,8 @@ module agr_tb_single;
   agr_tb_phy_channel to_router[NumTorusPorts];
   agr_tb_phy_channel to_neighbour[NumTorusPorts];
   agr_tb_phy_monitor monitor[NumTorusPorts];
+  agr_tb_cut_tracker cut_tracker;
+  agr_tb_node_env env;
   agr_tb_random random;
   string test_name;
 
@@ -375,16 +338,16 @@ module agr_tb_single;
     if (probing) begin
       if (escape_avail[0].size() == 0) probe_start = current_cycle;
       for (int p = 0; p < NumTorusPorts; p++) begin
-        escape_avail[p].push_back(dut.u_switch.avail[p][VcEscape]);
-        if (phy_rx[p].word.valid && phy_rx[p].word.ctrl.is_data &&
-            is_head(phy_rx[p].word.ctrl.ftype))
-          probe_rx.push_back('{current_cycle, p, agr_tb_packet::id_of(phy_rx[p].word.data)});
+        escape_avail[p].push_back(node.dut.u_switch.avail[p][VcEscape]);
+        if (node.phy_rx[p].word.valid && node.phy_rx[p].word.ctrl.is_data &&
+            is_head(node.phy_rx[p].word.ctrl.ftype))
+          probe_rx.push_back('{current_cycle, p, agr_tb_packet::id_of(node.phy_rx[p].word.data)});
       end
       for (int i = 0; i < NumPorts; i++)
-        if (dut.xbar_in[i].valid && dut.xbar_in[i].flit.vc == VcEscape &&
-            dut.xbar_in[i].out_port < NumTorusPorts && is_head(dut.xbar_in[i].flit.ftype))
-          probe_cross.push_back('{current_cycle, dut.xbar_in[i].out_port,
-                                  agr_tb_packet::id_of(dut.xbar_in[i].flit.data)});
+        if (node.dut.xbar_in[i].valid && node.dut.xbar_in[i].flit.vc == VcEscape &&
+            node.dut.xbar_in[i].out_port < NumTorusPorts && is_head(node.dut.xbar_in[i].flit.ftype))
+          probe_cross.push_back('{current_cycle, node.dut.xbar_in[i].out_port,
+                                  agr_tb_packet::id_of(node.dut.xbar_in[i].flit.data)});
     end
   end
 
@@ -392,8 +355,8 @@ module agr_tb_single;
   int unsigned drained_ids[$];
 
   always @(posedge clock_if.clk)
-    if (dut.drain_valid && dut.drain_flit.vc == VcControl && is_head(dut.drain_flit.ftype))
-      drained_ids.push_back(agr_tb_packet::id_of(dut.drain_flit.data));
+    if (node.dut.drain_valid && node.dut.drain_flit.vc == VcControl && is_head(node.dut.drain_flit.ftype))
+      drained_ids.push_back(agr_tb_packet::id_of(node.dut.drain_flit.data));
 
   task automatic start_probes();
     for (int p = 0; p < NumTorusPorts; p++) escape_avail[p].delete();
@@ -758,7 +721,7 @@ module agr_tb_single;
     logic [31:0] drained_after;
     int unsigned drains;
     // drained packets stay in the drain buffer, because this test follows no reinjection
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
     read_node_counter(NodeCountDrained, drained_before);
     drains = 0;
     for (int i = 0; i < 200; i++) begin
@@ -804,7 +767,7 @@ module agr_tb_single;
 
     // reinjection is held off for the whole test, so the drained packets stay in the buffer
     // and the ring where the registers can see them
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
     host.apb.write(RegRing, RingBase[31:0]);
     host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
     host.apb.write(RegRing + 16'h8, 32'(RingSlots));
@@ -1025,7 +988,7 @@ module agr_tb_single;
     int unsigned commits;
 
     // drained packets stay in the drain buffer, because this test follows no reinjection
-    force dut.reinject_ready = 1'b0;
+    force node.dut.reinject_ready = 1'b0;
 
     // the next table as the manager computes it after a fault of node 0, which moves the root
     for (int p = 0; p < NumTorusPorts; p++)
@@ -1704,12 +1667,12 @@ module agr_tb_single;
       head = neighbour_packet(InPort, neighbour(blocked), VcAdaptive2, 3, misroute_limit);
 
       // single-flit packets for this node arrive back to back on channel 3 of the same input
-      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+      wait (node.dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
             Timeout - 30);
       for (int i = 0; i < 40; i++) void'(neighbour_packet(InPort, here_id, VcAdaptive1, 1));
 
       // the commit is issued so that the swap falls on the expiry cycle
-      wait (dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
+      wait (node.dut.g_port[InPort].u_input.u_deadlock_detector.count_q[VcAdaptive2] ==
             Timeout - offset);
       @(negedge clock_if.clk);
       issue_cycle = current_cycle;
@@ -1721,17 +1684,17 @@ module agr_tb_single;
           active_epoch = epoch;
         end
         begin
-          wait (dut.table_state.swap);
+          wait (node.dut.table_state.swap);
           swap_cycle = current_cycle;
         end
         begin
-          wait (dut.g_port[InPort].u_input.enter_escape[VcAdaptive2]);
+          wait (node.dut.g_port[InPort].u_input.enter_escape[VcAdaptive2]);
           expire_cycle = current_cycle;
         end
         // arriving heads that lose the table port to the read of the timed-out head
         repeat (offset + 12) begin
           @(posedge clock_if.clk);
-          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+          if (node.dut.g_port[InPort].u_input.u_route.deferred) deferred++;
         end
       join
       cycles(20);
@@ -1774,13 +1737,13 @@ module agr_tb_single;
     target = neighbour(PortXPlus);
     pair = target >> 1;
     half = target & 1;
-    bank = dut.table_state.active_bank;
-    if (bank == 0) saved = dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair];
-    else saved = dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair];
+    bank = node.dut.table_state.active_bank;
+    if (bank == 0) saved = node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair];
+    else saved = node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair];
     corrupt = saved;
     corrupt[half*TableEntryWidth+TableEntryWidth-1] ^= 1'b1;
-    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = corrupt;
-    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = corrupt;
+    if (bank == 0) node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = corrupt;
+    else node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = corrupt;
     host.read_events(events);
     events.delete();
     read_node_counter(NodeCountUnreachable, unreachable_before);
@@ -1791,8 +1754,8 @@ module agr_tb_single;
     void'(neighbour_packet(InPort, neighbour(PortXMinus), VcAdaptive1, 3));
     wait_delivered();
     cycles(50);
-    if (bank == 0) dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = saved;
-    else dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = saved;
+    if (bank == 0) node.dut.u_table_mgr.g_copy[InPort].g_bank[0].u_ram.g_flops.memory[pair] = saved;
+    else node.dut.u_table_mgr.g_copy[InPort].g_bank[1].u_ram.g_flops.memory[pair] = saved;
 
     read_node_counter(NodeCountUnreachable, unreachable_after);
     if (unreachable_after - unreachable_before != lost.size())
@@ -2224,7 +2187,7 @@ module agr_tb_single;
     cycles(300);
     head = neighbour_packet(InPort, target, VcEscape, 2, 0, 1'b1);
     cycles(50);
-    if (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1)
+    if (node.dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1)
       $fatal(1, "the escape head is not waiting at the front of its channel");
 
     // a stream of single-flit packets for this node keeps the lookahead busy
@@ -2238,12 +2201,12 @@ module agr_tb_single;
         active_epoch = NextEpoch;
       end
       begin
-        wait (dut.table_state.swap);
+        wait (node.dut.table_state.swap);
         swap_cycle = current_cycle;
         do begin
           @(posedge clock_if.clk);
-          if (dut.g_port[InPort].u_input.u_route.deferred) deferred++;
-        end while (dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1 ||
+          if (node.dut.g_port[InPort].u_input.u_route.deferred) deferred++;
+        end while (node.dut.g_port[InPort].u_input.channel_q[VcEscape].state != 2'd1 ||
                    current_cycle == swap_cycle + 1);
         routed_cycle = current_cycle;
       end
@@ -2291,12 +2254,12 @@ module agr_tb_single;
 
     // a spill event waits behind a no-credit event, and a second spill event follows it
     @(negedge clock_if.clk);
-    force dut.u_drain.u_log.full_i = 1'b1;
-    force dut.u_drain.u_log.spill_i = 1'b1;
+    force node.dut.u_drain.u_log.full_i = 1'b1;
+    force node.dut.u_drain.u_log.spill_i = 1'b1;
     @(negedge clock_if.clk);
-    release dut.u_drain.u_log.full_i;
+    release node.dut.u_drain.u_log.full_i;
     @(negedge clock_if.clk);
-    release dut.u_drain.u_log.spill_i;
+    release node.dut.u_drain.u_log.spill_i;
     cycles(10);
     host.apb.read(RegEventLost, value);
     drain_events_logged(logged);
@@ -2309,9 +2272,9 @@ module agr_tb_single;
     // poison drops back to back into a log that fills
     host.apb.write(RegEventLost, 32'h0);
     @(negedge clock_if.clk);
-    force dut.u_drain.u_log.poison_i = 1'b1;
+    force node.dut.u_drain.u_log.poison_i = 1'b1;
     repeat (Burst) @(negedge clock_if.clk);
-    release dut.u_drain.u_log.poison_i;
+    release node.dut.u_drain.u_log.poison_i;
     cycles(10);
     host.apb.read(RegEventCount, value);
     if (value[6:0] != 7'd64) fail($sformatf("EVENT_COUNT %0d after %0d events", value[6:0], Burst));
@@ -2715,7 +2678,7 @@ module agr_tb_single;
       fork
         repeat (6) begin
           @(posedge clock_if.clk);
-          if (dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
+          if (node.dut.table_state.swap && swap_cycle == 0) swap_cycle = current_cycle - 1;
         end
       join_none
       host.apb.transfer(1'b1, RegCommit, 32'(epoch), unused, error);
@@ -2969,6 +2932,240 @@ module agr_tb_single;
                      escape));
   endtask
 
+  // A timed-out head waits for channel 1 of its escape port, which is full, while the next table
+  // is committed, and the channel it needs frees only 40 cycles after the commit. In the first
+  // round the new table repeats the old one, so the port stays and the head must take the new
+  // epoch. In the second a fault of node 0 moves the root and the escape port with it, and the
+  // old port stays full. The head must be read again under the new table, cross onto channel 1
+  // of the new port within the escape-entry bound of that channel freeing, and leave once. In
+  // the third the new table loses the target, and the head must be discarded and logged. With
+  // +torus_head the head comes from a neighbour, otherwise from the host.
+  task automatic test_escape_wait_commit();
+    localparam int unsigned Timeout = 32;
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned FreeDelay = 40;
+    int unsigned target;
+    int unsigned min_ports;
+    int unsigned escape_port[Rounds+1];
+    int unsigned entry;
+    int unsigned decision;
+    int unsigned others[$];
+    int unsigned inputs[3];
+    int unsigned in_port;
+    int unsigned epoch;
+    int unsigned old_port;
+    int unsigned new_port;
+    int unsigned worst;
+    int unsigned copies;
+    int unsigned logged;
+    int crossing;
+    longint unsigned arrival;
+    longint unsigned swap_cycle;
+    longint unsigned release_cycle;
+    longint unsigned grant;
+    longint unsigned free_from;
+    longint unsigned counted_from;
+    int latency;
+    bit torus_head;
+    bit accepted;
+    agr_tb_event_t events[$];
+    agr_tb_packet head;
+
+    torus_head = $test$plusargs("torus_head");
+    misroute_limit = 0;
+    host.apb.write(RegMisrouteLimit, 32'd0);
+
+    // epoch 1 repeats epoch 0, and epoch 2 is built with every link of node 0 down
+    void'(agr_model_build(1));
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    void'(agr_model_build(2));
+
+    // a target with at most two minimal ports, reachable in epochs 0 to 2, whose escape port
+    // moves from epoch 1 to epoch 2
+    target = here_id;
+    for (int d = 0; d < 4096 && target == here_id; d++) begin
+      bit fits = 1'b1;
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      min_ports = agr_model_min_ports(int'(here_id), d, -1);
+      if ($countones(min_ports) != 2) continue;
+      for (int e = 0; e < Rounds; e++) begin
+        entry = agr_model_entry(e, int'(here_id), d, e == 0 ? 0 : e - 1);
+        escape_port[e] = entry[2:0];
+        if (!entry[7] || escape_port[e] >= NumTorusPorts) fits = 1'b0;
+      end
+      if (fits && escape_port[0] == escape_port[1] && escape_port[1] != escape_port[2]) target = d;
+    end
+    if (target == here_id) $fatal(1, "no destination whose escape port moves with the root");
+
+    // epoch 3 loses the target, which is no neighbour of this node
+    for (int p = 0; p < NumTorusPorts; p++) void'(agr_model_link_set(int'(target), p, 0));
+    void'(agr_model_build(3));
+    entry = agr_model_entry(3, int'(here_id), int'(target), 2);
+    if (entry[7]) $fatal(1, "target %03h reachable in epoch 3", target);
+    escape_port[3] = NumTorusPorts;
+
+    min_ports = agr_model_min_ports(int'(here_id), int'(target), -1);
+    for (int p = 0; p < NumTorusPorts; p++) if (!min_ports[p]) others.push_back(p);
+    inputs = '{others[0], others[1], others[2]};
+    in_port = NumTorusPorts;
+    foreach (others[i])
+      if (others[i] != escape_port[1] && others[i] != escape_port[2]) in_port = others[i];
+    $display("target %03h, minimal ports %06b, escape ports %0d %0d %0d, head from %s", target,
+             min_ports[5:0], escape_port[0], escape_port[1], escape_port[2],
+             torus_head ? $sformatf("port %0d", in_port) : "the host");
+
+    worst = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      epoch = active_epoch + 1;
+      old_port = escape_port[active_epoch];
+      new_port = escape_port[epoch];
+      host.tables.load(epoch);
+
+      // Every minimal port full, and channel 1 of the old and the new escape port full. On a
+      // minimal port the adaptive fill takes the shared slots, and channel 1 has only its own.
+      host.apb.write(RegBlockedTimeout, 32'hFFFF);
+      for (int p = 0; p < NumTorusPorts; p++) if (min_ports[p]) fill_port(p, inputs);
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        int unsigned fill_dst = here_id;
+        int unsigned fill_in = NumTorusPorts;
+        int unsigned lengths[$];
+        if (p != old_port && p != new_port) continue;
+        if (min_ports[p]) lengths = '{2};
+        else lengths = '{9, 9, 9, 9, 4};
+        for (int d = 0; d < 4096 && fill_dst == here_id; d++) begin
+          if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+          decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+          if (decision[7:6] == 0 && decision[2:0] == p) fill_dst = d;
+        end
+        for (int q = NumTorusPorts - 1; q >= 0; q--) if (q != p && q != in_port) fill_in = q;
+        bfm[p].hold_buffer = 1'b1;
+        foreach (lengths[i]) begin
+          void'(neighbour_packet(fill_in, fill_dst, VcEscape, lengths[i], 0, 1'b1));
+          cycles(20);
+        end
+      end
+      cycles(40);
+      for (int p = 0; p < NumTorusPorts; p++)
+        if ((p == old_port || p == new_port) &&
+            bfm[p].rx_buffer[VcEscape].size() != (min_ports[p] ? Cfg.BufReserved :
+                                                  Cfg.BufDepth - (NumVcs - 1) * Cfg.BufReserved))
+          $fatal(1, "channel 1 of port %0d holds %0d flits after the fill", p,
+                 bfm[p].rx_buffer[VcEscape].size());
+      host.apb.write(RegBlockedTimeout, 32'(Timeout));
+      host.read_events(events);
+      events.delete();
+
+      // the head times out well before the commit
+      if (torus_head) begin
+        head = neighbour_packet(in_port, target, VcAdaptive2, 2);
+        arrival = 0;
+        while (arrival == 0) begin
+          cycles(1);
+          foreach (monitor[in_port].rx_heads[i])
+            if (agr_tb_packet::id_of(monitor[in_port].rx_heads[i].data) == head.id)
+              arrival = monitor[in_port].rx_heads[i].cycle;
+        end
+      end else begin
+        head = host_packet(target, 2);
+        while (head.last_accept_cycle == 0) cycles(1);
+        arrival = head.last_accept_cycle;
+      end
+      while (current_cycle < arrival + Timeout + 100) cycles(1);
+      if (head_sent(head.id)) fail($sformatf("%s left before the commit", head.describe()));
+
+      start_probes();
+      swap_cycle = 0;
+      fork
+        begin
+          do @(posedge clock_if.clk); while (!node.dut.table_state.swap);
+          swap_cycle = current_cycle;
+        end
+      join_none
+      host.tables.commit(epoch, accepted);
+      if (!accepted) $fatal(1, "commit of epoch %0d refused", epoch);
+      active_epoch = epoch;
+      commit_cycle = current_cycle;
+      cycles(FreeDelay);
+      if (head_sent(head.id)) fail($sformatf("%s left before its escape channel freed", head.describe()));
+
+      // an unreachable entry discards the head on output 7, logged with its routing word
+      if (new_port >= NumTorusPorts) begin
+        probing = 1'b0;
+        scoreboard.excuse(head, here_id);
+        host.read_events(events);
+        logged = 0;
+        foreach (events[i])
+          if (events[i].kind == EventUnreachable && events[i].header.src == records[head.id].word.src &&
+              events[i].header.dst == records[head.id].word.dst &&
+              events[i].header.length == records[head.id].word.length) begin
+            logged++;
+            if (events[i].port != (torus_head ? in_port : PortNode) ||
+                events[i].source != (torus_head ? EventSrcInput + in_port : EventSrcInject))
+              fail($sformatf("%s discarded with port %0d source %0d", head.describe(),
+                             events[i].port, events[i].source));
+          end
+        $display("round %0d: epoch %0d, target unreachable, swap %0d, %0d unreachable events",
+                 round, epoch, swap_cycle, logged);
+        if (logged != 1)
+          fail($sformatf("%s: %0d unreachable events after the commit, expected 1", head.describe(),
+                         logged));
+        hold_all(1'b0);
+        wait_delivered();
+        if (head_sent(head.id)) fail($sformatf("%s left on a torus port", head.describe()));
+        continue;
+      end
+
+      bfm[new_port].hold_buffer = 1'b0;
+      release_cycle = current_cycle;
+      for (int waited = 0; waited < 500 && head_cycle(new_port, head.id) < 0; waited++) cycles(1);
+      probing = 1'b0;
+      hold_all(1'b0);
+      wait_delivered();
+
+      // exactly one departure, on channel 1 of the new port with the new epoch and phase
+      copies = 0;
+      decision = agr_model_escape_route(int'(here_id), int'(target), int'(epoch), 0, -1);
+      for (int p = 0; p < NumTorusPorts; p++)
+        foreach (monitor[p].tx_heads[i])
+          if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == head.id) begin
+            agr_route_word_t word = monitor[p].tx_heads[i].data[RouteWordWidth-1:0];
+            copies++;
+            if (p != new_port || monitor[p].tx_heads[i].vc != VcEscape || !word.escape ||
+                word.epoch != EpochWidth'(epoch) || word.phase_down != decision[3])
+              fail($sformatf(
+                   "%s left on port %0d channel %0d escape %0d epoch %0d phase %0d, expected port %0d channel 1 epoch %0d phase %0d",
+                   head.describe(), p, monitor[p].tx_heads[i].vc, word.escape, word.epoch,
+                   word.phase_down, new_port, epoch, decision[3]));
+          end
+      if (copies != 1) fail($sformatf("%s left the router %0d times", head.describe(), copies));
+
+      // from the later of the swap and channel 1 of the new port being available to the crossing
+      crossing = probe_crossing(head.id);
+      if (crossing < 0) begin
+        fail($sformatf("%s not seen crossing onto channel 1", head.describe()));
+        continue;
+      end
+      grant = probe_cross[crossing].cycle - 1;
+      free_from = grant;
+      while (free_from > probe_start && escape_avail[new_port][free_from-1-probe_start]) free_from--;
+      if (!escape_avail[new_port][grant-probe_start])
+        fail($sformatf("%s crossed with channel 1 of port %0d unavailable", head.describe(), new_port));
+      counted_from = free_from > swap_cycle ? free_from : swap_cycle;
+      latency = int'(probe_cross[crossing].cycle - counted_from);
+      $display("round %0d: epoch %0d, ports %0d to %0d, swap %0d, released %0d, available from %0d, crossed %0d, entry latency %0d",
+               round, epoch, old_port, new_port, swap_cycle, release_cycle, free_from,
+               probe_cross[crossing].cycle, latency);
+      if (free_from <= swap_cycle)
+        fail($sformatf("channel 1 of port %0d was available before the commit", new_port));
+      if (latency > int'(EscapeEntryTarget))
+        fail($sformatf("escape entry %0d cycles after its channel freed, bound %0d", latency,
+                       EscapeEntryTarget));
+      if (latency > int'(worst)) worst = latency;
+    end
+    $display("MEASURED escape_entry_after_commit_wait input=%s worst=%0d",
+             torus_head ? "torus" : "inject", worst);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3011,6 +3208,7 @@ module agr_tb_single;
       "buffer_full": test_buffer_full();
       "control_priority": test_control_priority();
       "escape_turn_input": test_escape_turn_input();
+      "escape_wait_commit": test_escape_wait_commit();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -3199,7 +3397,7 @@ module agr_tb_single;
   longint unsigned window_edge_cycle;
 
   always @(posedge clock_if.clk) begin
-    if (dut.window.open === !window_seen) begin
+    if (node.dut.window.open === !window_seen) begin
       window_seen = !window_seen;
       window_edge_cycle = current_cycle;
     end
@@ -3356,7 +3554,7 @@ module agr_tb_single;
             vc: '0,
             data: packet.beats[i]
         };
-        while (dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
+        while (node.dut.reinject_ready !== 1'b1) @(negedge clock_if.clk);
       end
     end
   endtask
@@ -3377,9 +3575,9 @@ module agr_tb_single;
     // A Verilator build merges the forced net with the drain unit's output port, and the drain
     // unit then takes the bench's handshakes as its own. Its queue is held still, so it stays
     // empty in both simulators.
-    force dut.reinject_valid = drained_valid;
-    force dut.reinject_flit = drained_flit;
-    force dut.u_drain.u_reinject.take = 1'b0;
+    force node.dut.reinject_valid = drained_valid;
+    force node.dut.reinject_flit = drained_flit;
+    force node.dut.u_drain.u_reinject.take = 1'b0;
     fork
       feed_drained();
     join_none
@@ -3394,7 +3592,7 @@ module agr_tb_single;
     ready_seen = 1'b0;
     repeat (Span) begin
       cycles(1);
-      ready_seen |= dut.reinject_ready === 1'b1;
+      ready_seen |= node.dut.reinject_ready === 1'b1;
     end
     if (ready_seen) fail("reinjection ready inside a window");
     foreach (drained[i])
@@ -3457,9 +3655,9 @@ module agr_tb_single;
         if (order[i] < last) fail("drained packets left out of order");
         last = order[i];
       end
-    release dut.reinject_valid;
-    release dut.reinject_flit;
-    release dut.u_drain.u_reinject.take;
+    release node.dut.reinject_valid;
+    release node.dut.reinject_flit;
+    release node.dut.u_drain.u_reinject.take;
   endtask
 
   // An escape packet whose escape port was cut is drained here while the window is open, and
@@ -3527,11 +3725,18 @@ module agr_tb_single;
     void'(agr_model_reset(SizeX, SizeY, SizeZ));
 
     clock = new(clock_if);
-    reset = new(reset_if, "single");
     watchdog = new("single", 400_000);
     watchdog.age_limit = 10_000;
     scoreboard = new("single", watchdog);
-    host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
+    cut_tracker = new("single");
+    env = new("single", "host", "", here, dim_last, node.reset_if, node.apb_if, node.inject_if,
+              node.eject_if, node.ring_if, scoreboard);
+    env.add_listener(scoreboard);
+    env.add_listener(cut_tracker);
+    node.cut_tracker = cut_tracker;
+    node.node_id = here_id;
+    reset = env.reset;
+    host = env.host;
     host.idle();
     #0;
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -3544,8 +3749,8 @@ module agr_tb_single;
       bfm[p].ack_timeout = 64;
       to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
       to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
-      monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
-      monitor[p].add_listener(scoreboard);
+      env.attach_port(p, port_vif[p]);
+      monitor[p] = env.monitor[p];
     end
 
     clock.start();
@@ -3558,9 +3763,9 @@ module agr_tb_single;
       fork
         to_router[port].run();
         to_neighbour[port].run();
-        monitor[port].run();
       join_none
     end
+    env.run_monitors('1);
     reset.wait_released();
     host.start();
     for (int p = 0; p < NumTorusPorts; p++) bfm[p].power_up();
@@ -3585,6 +3790,8 @@ module agr_tb_single;
       $display("%s", bfm[p].summary());
       if (bfm[p].errors != 0) fail($sformatf("%0d errors in %s", bfm[p].errors, bfm[p].name));
     end
+    env.resolve_cuts(cut_tracker);
+    void'(cut_tracker.final_check());
     if (scoreboard.final_check() != 0) fail("scoreboard errors");
     if (agr_tb_pkg::failures != 0) $fatal(1, "%0d failures", agr_tb_pkg::failures);
     $display("TEST PASSED %s", test_name);
