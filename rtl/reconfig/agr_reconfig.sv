@@ -34,6 +34,7 @@ module agr_reconfig
     output xbar_in_t                                           xbar_o,
     // window, events
     output agr_window_t                                        window_o,
+    output logic                                               flood_busy_o,
     output agr_event_t                                         event_o,
     input  logic                                               event_ready_i,
     output logic             [    LostWidth-1:0]               event_lost_o
@@ -348,7 +349,13 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] record_ports;
   logic record_take;
   logic [NumTorusPorts-1:0] expected_ports;
+  logic [NumTorusPorts-1:0] queued_ports;
   logic [NumTorusPorts-1:0] resend_ports;
+  logic done_valid;
+  agr_notice_t done_notice;
+  logic [NumTorusPorts-1:0] done_sent;
+  logic [NumTorusPorts-1:0] done_return;
+  logic [NumTorusPorts-1:0] busy_ports;
   logic [CountWidth-1:0] record_used;
 
   assign ready_ports = control_avail_i & live_ports_i & ~closed_early;
@@ -392,9 +399,14 @@ module agr_reconfig
       .select_notice_o (record_notice),
       .select_ports_o  (record_ports),
       .take_i          (record_take),
+      .done_valid_i    (done_valid),
+      .done_i          (done_notice),
+      .done_sent_i     (done_sent),
+      .done_return_i   (done_return),
       .drop_ports_i    (declare_drop),
       .resend_ports_i  (resend_ports),
       .expected_ports_o(expected_ports),
+      .queued_ports_o  (queued_ports),
       .used_o          (record_used)
   );
 
@@ -427,6 +439,11 @@ module agr_reconfig
       .record_take_o   (record_take),
       .expected_ports_i(expected_ports),
       .resend_ports_o  (resend_ports),
+      .done_valid_o    (done_valid),
+      .done_notice_o   (done_notice),
+      .done_sent_o     (done_sent),
+      .done_return_o   (done_return),
+      .busy_ports_o    (busy_ports),
       .new_valid_i     (alloc_ok),
       .new_notice_i    (alloc_notice),
       .new_ports_i     (alloc_ports),
@@ -436,6 +453,21 @@ module agr_reconfig
       .xbar_o          (xbar_o),
       .sent_ports_o    (sent_ports)
   );
+
+  // flood busy, a notice of the record still to send or to be acknowledged on an open port, or a
+  // declaration still to be recorded
+  logic flood_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flood_busy_q <= 1'b0;
+    end else begin
+      flood_busy_q <= |((queued_ports | expected_ports | busy_ports) & live_ports_i & ~closed_q) ||
+          |(link_declare_q | settle_q | waiting_q);
+    end
+  end
+
+  assign flood_busy_o = flood_busy_q;
 
   // window
   logic window_opening;

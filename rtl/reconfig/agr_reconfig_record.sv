@@ -22,7 +22,7 @@ module agr_reconfig_record
     input  notice_t    [     NumAlloc-1:0]                    alloc_notice_i,
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
     output logic       [     NumAlloc-1:0]                    alloc_ok_o,
-    // ports a new entry is sent on in the cycle it is granted
+    // ports a new entry is chosen for in the cycle it is granted
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_taken_i,
     // oldest entry queued on a port that can send
     input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
@@ -30,10 +30,16 @@ module agr_reconfig_record
     output notice_t                                           select_notice_o,
     output logic       [NumTorusPorts-1:0]                    select_ports_o,
     input  logic                                              take_i,
+    // the notice in allocation, with the ports it was sent on and those it was not
+    input  logic                                              done_valid_i,
+    input  notice_t                                           done_i,
+    input  logic       [NumTorusPorts-1:0]                    done_sent_i,
+    input  logic       [NumTorusPorts-1:0]                    done_return_i,
     // port state
     input  logic       [NumTorusPorts-1:0]                    drop_ports_i,
     input  logic       [NumTorusPorts-1:0]                    resend_ports_i,
     output logic       [NumTorusPorts-1:0]                    expected_ports_o,
+    output logic       [NumTorusPorts-1:0]                    queued_ports_o,
     output logic       [   CountWidth-1:0]                    used_o
 );
 
@@ -54,7 +60,9 @@ module agr_reconfig_record
   logic [NumAlloc-1:0] stage_valid_q;
   notice_t [NumAlloc-1:0] stage_notice_q;
   logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_q, stage_queued_d;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_expected_q, stage_expected_d;
+  // rank_slot_q[r][s] is set when staged notice s is written to the free entry of rank r
+  logic [NumAlloc-1:0][NumAlloc-1:0] rank_slot_q, rank_slot_d;
+  logic [NumAlloc-1:0] rank_written_q, rank_written_d;
 
   // helpers, each reads only some bits of its argument
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,20 +162,29 @@ module agr_reconfig_record
     end
   end
 
-  // Staged entries take the ranked free entries in order. Their data is gathered by rank, and
-  // every entry picks the rank whose free entry it is, so the per-entry selects are registered.
-  rank_t [NumAlloc-1:0] stage_rank;
-  rank_t stage_count;
-  logic [NumAlloc-1:0] rank_written;
+  // Staged entries take the ranked free entries in order of their slots. The granted slots are a
+  // prefix of the valid ones, so a slot's rank is its grant rank, and the rank of every slot is
+  // registered with the grant. The write then starts at registers and not behind a count.
+  always_comb begin
+    for (int r = 0; r < NumAlloc; r++) begin
+      for (int k = 0; k < NumAlloc; k++) begin
+        rank_slot_d[r][k] = alloc_ok_o[k] && alloc_rank[k] == rank_t'(r);
+      end
+      rank_written_d[r] = |rank_slot_d[r];
+    end
+  end
+
+  // free ranks after this cycle's writes, chosen by the registered count of writes
+  logic [NumAlloc-1:0][Depth-1:0] free_slot_d;
 
   always_comb begin
-    stage_count = '0;
-    for (int s = 0; s < NumAlloc; s++) begin
-      stage_rank[s] = stage_count;
-      stage_count += rank_t'(stage_valid_q[s]);
-    end
-    for (int r = 0; r < NumAlloc; r++) begin
-      rank_written[r] = stage_count > rank_t'(r);
+    free_slot_d = '0;
+    for (int m = 0; m <= NumAlloc; m++) begin
+      logic taken;
+      taken = (m == 0 || rank_written_q[m-1]) && (m == NumAlloc || !rank_written_q[m]);
+      if (taken) begin
+        free_slot_d |= free_slot_next[m];
+      end
     end
   end
 
@@ -224,17 +241,19 @@ module agr_reconfig_record
   logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_expected;
   notice_t [NumAlloc-1:0] rank_notice;
 
+  // a staged notice can only have been sent in this cycle, so nothing is expected of it yet
   always_comb begin
     for (int s = 0; s < NumAlloc; s++) begin
-      logic [NumTorusPorts-1:0] acked;
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        acked[p] = ack_valid_i[p] && same_key(stage_notice_q[s], ack_i[p]);
-      end
-      stage_queued_next[s]   = stage_queued_q[s] | (stage_expected_q[s] & resend_ports_i);
-      stage_expected_next[s] = stage_expected_q[s] & ~acked;
+      logic done;
+      done = done_valid_i && same_key(stage_notice_q[s], done_i);
+      stage_queued_next[s] = stage_queued_q[s];
+      stage_expected_next[s] = '0;
       if (take_i && stage_pick[s]) begin
         stage_queued_next[s] &= ~ready_ports_i;
-        stage_expected_next[s] |= stage_queued_q[s] & ready_ports_i;
+      end
+      if (done) begin
+        stage_queued_next[s] |= done_return_i;
+        stage_expected_next[s] |= done_sent_i;
       end
       stage_queued_next[s] &= ~drop_ports_i;
       stage_expected_next[s] &= ~drop_ports_i;
@@ -244,7 +263,7 @@ module agr_reconfig_record
     rank_notice   = '0;
     for (int r = 0; r < NumAlloc; r++) begin
       for (int s = 0; s < NumAlloc; s++) begin
-        if (stage_valid_q[s] && stage_rank[s] == rank_t'(r)) begin
+        if (rank_slot_q[r][s]) begin
           rank_queued[r] |= stage_queued_next[s];
           rank_expected[r] |= stage_expected_next[s];
           rank_notice[r] |= stage_notice_q[s];
@@ -269,10 +288,13 @@ module agr_reconfig_record
       expected_d[i] = expected_q[i] & ~acked;
       if (take_i && pick[i]) begin
         queued_d[i] &= ~ready_ports_i;
-        expected_d[i] |= queued_q[i] & ready_ports_i;
+      end
+      if (done_valid_i && same_key(notice_q[i], done_i)) begin
+        queued_d[i] |= done_return_i;
+        expected_d[i] |= done_sent_i;
       end
       for (int r = 0; r < NumAlloc; r++) begin
-        if (rank_written[r] && free_slot_q[r][i]) begin
+        if (rank_written_q[r] && free_slot_q[r][i]) begin
           written[i] = 1'b1;
           valid_d[i] = 1'b1;
           queued_d[i] = rank_queued[r];
@@ -288,11 +310,10 @@ module agr_reconfig_record
     end
   end
 
-  // new entries, with the ports taken at their grant already sent and expected
+  // new entries, without the ports chosen at their grant, which the allocation cycle settles
   always_comb begin
     for (int k = 0; k < NumAlloc; k++) begin
-      stage_queued_d[k]   = alloc_queued_i[k] & ~alloc_taken_i[k] & ~drop_ports_i;
-      stage_expected_d[k] = alloc_taken_i[k] & ~drop_ports_i;
+      stage_queued_d[k] = alloc_queued_i[k] & ~alloc_taken_i[k] & ~drop_ports_i;
     end
   end
 
@@ -334,7 +355,8 @@ module agr_reconfig_record
       retired_q <= '0;
       stage_valid_q <= '0;
       stage_queued_q <= '0;
-      stage_expected_q <= '0;
+      rank_slot_q <= '0;
+      rank_written_q <= '0;
       for (int r = 0; r < NumAlloc; r++) begin
         free_slot_q[r] <= mask_t'(1) << r;
       end
@@ -345,10 +367,11 @@ module agr_reconfig_record
       older_q <= older_d;
       free_count_q <= free_count_d;
       retired_q <= retire;
-      free_slot_q <= free_slot_next[stage_count];
+      free_slot_q <= free_slot_d;
       stage_valid_q <= alloc_ok_o;
       stage_queued_q <= stage_queued_d;
-      stage_expected_q <= stage_expected_d;
+      rank_slot_q <= rank_slot_d;
+      rank_written_q <= rank_written_d;
     end
   end
 
@@ -360,7 +383,7 @@ module agr_reconfig_record
     end
     for (int i = 0; i < Depth; i++) begin
       for (int r = 0; r < NumAlloc; r++) begin
-        if (rank_written[r] && free_slot_q[r][i]) begin
+        if (rank_written_q[r] && free_slot_q[r][i]) begin
           notice_q[i] <= rank_notice[r];
         end
       end
@@ -369,13 +392,15 @@ module agr_reconfig_record
 
   always_comb begin
     expected_ports_o = '0;
+    queued_ports_o = '0;
     used_o = '0;
     for (int i = 0; i < Depth; i++) begin
       expected_ports_o |= expected_q[i];
+      queued_ports_o |= queued_q[i];
       used_o += CountWidth'(valid_q[i]);
     end
     for (int s = 0; s < NumAlloc; s++) begin
-      expected_ports_o |= stage_expected_q[s];
+      queued_ports_o |= stage_queued_q[s];
       used_o += CountWidth'(stage_valid_q[s]);
     end
   end
@@ -406,9 +431,24 @@ module agr_reconfig_record
     else $error("agr_reconfig_record: free entry left out of the ranks");
   end
 
-  for (genvar s = 0; s < NumAlloc; s++) begin : g_stage_checks
-    assert property (stage_valid_q[s] |-> $onehot(free_slot_q[stage_rank[s]] & ~valid_q))
+  for (genvar r = 0; r < NumAlloc; r++) begin : g_rank_checks
+    assert property (rank_written_q[r] |-> $onehot(free_slot_q[r] & ~valid_q))
     else $error("agr_reconfig_record: new entry written over a held one");
+    assert property ($onehot0(rank_slot_q[r]) && rank_written_q[r] == |rank_slot_q[r])
+    else $error("agr_reconfig_record: rank taken by two staged notices");
+    if (r > 0) begin : g_prefix
+      assert property (rank_written_q[r] |-> rank_written_q[r-1])
+      else $error("agr_reconfig_record: ranks written out of order");
+    end
+  end
+
+  for (genvar s = 0; s < NumAlloc; s++) begin : g_stage_checks
+    logic [NumAlloc-1:0] ranks;
+    for (genvar r = 0; r < NumAlloc; r++) begin : g_column
+      assign ranks[r] = rank_slot_q[r][s];
+    end
+    assert property (stage_valid_q[s] ? $onehot(ranks) : ranks == '0)
+    else $error("agr_reconfig_record: staged notice without exactly one rank");
     for (genvar i = 0; i < Depth; i++) begin : g_held
       assert property (stage_valid_q[s] && valid_q[i] |-> !same_key(stage_notice_q[s], notice_q[i]))
       else $error("agr_reconfig_record: one notice held twice");

@@ -30,6 +30,12 @@ module agr_reconfig_send
     output logic                                            record_take_o,
     input  logic     [NumTorusPorts-1:0]                    expected_ports_i,
     output logic     [NumTorusPorts-1:0]                    resend_ports_o,
+    // notice in allocation, the ports it was sent on and those it goes back to the record for
+    output logic                                            done_valid_o,
+    output notice_t                                         done_notice_o,
+    output logic     [NumTorusPorts-1:0]                    done_sent_o,
+    output logic     [NumTorusPorts-1:0]                    done_return_o,
+    output logic     [NumTorusPorts-1:0]                    busy_ports_o,
     // notices recorded in this cycle, which may go out at once
     input  logic     [       NumNew-1:0]                    new_valid_i,
     input  notice_t  [       NumNew-1:0]                    new_notice_i,
@@ -60,6 +66,11 @@ module agr_reconfig_send
     return flit;
   endfunction
 
+  // chosen flit, in allocation
+  logic req_valid_q;
+  logic req_notice_q;
+  logic [NumTorusPorts-1:0] req_ports_q;
+
   // acknowledgments owed, one queue per port
   notice_t [NumTorusPorts-1:0][AckDepth-1:0] ack_queue_q;
   logic [NumTorusPorts-1:0][AckPtrWidth-1:0] ack_head_q;
@@ -74,7 +85,9 @@ module agr_reconfig_send
     for (int p = 0; p < NumTorusPorts; p++) begin
       ack_accepted[p] = ack_owed_i[p] && ack_count_q[p] != AckCountWidth'(AckDepth);
       ack_push[p] = ack_accepted[p] && !declare_now_i[p];
-      ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p];
+      // an acknowledgment in allocation leaves its queue only when it is granted
+      ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p] &&
+          !(req_valid_q && !req_notice_q && req_ports_q[p]);
     end
   end
 
@@ -135,38 +148,34 @@ module agr_reconfig_send
   end
 
   // request register, stage 2
-  logic req_valid_q;
-  logic req_notice_q;
   agr_control_flit_t req_flit;
   agr_control_flit_t base_flit_q;
   notice_t [NumNew-1:0] new_notice_q;
   logic [NumNew-1:0] new_pick_q;
-  logic [NumTorusPorts-1:0] req_ports_q;
   logic [NumTorusPorts-1:0] req_ports;
-  logic req_done;
-  logic load;
   logic choose_record, choose_new, choose_ack;
   logic [NumTorusPorts-1:0] new_ports_taken;
 
-  assign req_ports = req_ports_q & ~request_closed_i & live_ports_i;
-  assign req_done = grant_i.valid || req_ports == '0;
-  assign load = !req_valid_q || req_done;
+  // A flit gets one allocation cycle, on the ports that can still send in it. A port that lost
+  // its credit since the choice would hold the flit and every control flit behind it, so its
+  // notice goes back to the record instead and its acknowledgment stays in the queue.
+  assign req_ports = req_valid_q ? req_ports_q & ready_ports_i : '0;
 
   assign choose_record = record_valid_i;
   assign choose_new = !record_valid_i && |new_ready;
   assign choose_ack = !record_valid_i && !(|new_ready) && |ack_waiting;
-  assign record_take_o = load && choose_record;
+  assign record_take_o = choose_record;
 
   always_comb begin
     for (int k = 0; k < NumNew; k++) begin
-      new_taken_o[k] = (load && choose_new && new_pick[k]) ? new_ports_i[k] & ready_ports_i : '0;
+      new_taken_o[k] = (choose_new && new_pick[k]) ? new_ports_i[k] & ready_ports_i : '0;
     end
     new_ports_taken = '0;
     for (int k = 0; k < NumNew; k++) begin
       new_ports_taken |= new_taken_o[k];
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
-      ack_pop[p] = load && choose_ack && ack_pick[p];
+      ack_pop[p] = grant_i.valid && !req_notice_q && req_ports[p];
     end
   end
 
@@ -176,7 +185,7 @@ module agr_reconfig_send
       req_notice_q <= 1'b0;
       req_ports_q  <= '0;
       ack_mask_q   <= '1;
-    end else if (load) begin
+    end else begin
       req_valid_q  <= choose_record || choose_new || choose_ack;
       req_notice_q <= !choose_ack;
       req_ports_q  <= '0;
@@ -196,21 +205,19 @@ module agr_reconfig_send
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_pick_q <= '0;
-    end else if (load) begin
+    end else begin
       new_pick_q <= choose_new ? new_pick : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      new_notice_q <= new_notice_i;
-      if (record_valid_i) begin
-        base_flit_q <= control_flit(record_notice_i, ControlNotice);
-      end else begin
-        for (int p = 0; p < NumTorusPorts; p++) begin
-          if (ack_pick[p]) begin
-            base_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
-          end
+    new_notice_q <= new_notice_i;
+    if (record_valid_i) begin
+      base_flit_q <= control_flit(record_notice_i, ControlNotice);
+    end else begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (ack_pick[p]) begin
+          base_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
         end
       end
     end
@@ -234,6 +241,21 @@ module agr_reconfig_send
   end
 
   assign sent_ports_o = grant_i.valid ? req_ports : '0;
+
+  // the record sets the sent ports expected and queues the others again, except declared ones
+  always_comb begin
+    done_valid_o = req_valid_q && req_notice_q;
+    done_notice_o = '0;
+    done_notice_o.epoch = req_flit.epoch;
+    done_notice_o.origin = req_flit.origin;
+    done_notice_o.origin_port = req_flit.origin_port;
+    done_notice_o.fault = req_flit.fault;
+    done_notice_o.last_seq = req_flit.last_seq;
+    done_sent_o = done_valid_o ? sent_ports_o : '0;
+    done_return_o = done_valid_o ? req_ports_q & ~sent_ports_o & ~request_closed_i : '0;
+  end
+
+  assign busy_ports_o = done_valid_o ? req_ports_q : '0;
 
   // crossbar, stage 3
   logic xbar_valid_q;
@@ -300,8 +322,15 @@ module agr_reconfig_send
   assert property (grant_i.valid |-> alloc_req_o.valid)
   else $error("agr_reconfig_send: grant without a request");
 
-  assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit))
-  else $error("agr_reconfig_send: request changed before its grant");
+  assert property (alloc_req_o.valid |-> (alloc_req_o.route.min_ports & ~ready_ports_i) == '0)
+  else $error("agr_reconfig_send: request names a port that cannot send");
+
+  assert property ((done_sent_o & done_return_o) == '0)
+  else $error("agr_reconfig_send: notice both sent and queued again on a port");
+
+  assert property (done_valid_o |-> (req_ports_q & ~done_sent_o & ~done_return_o &
+                                     ~request_closed_i) == '0)
+  else $error("agr_reconfig_send: port of a notice neither sent nor queued again");
 
   assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
   else $error("agr_reconfig_send: notice taken for a port that cannot send");
