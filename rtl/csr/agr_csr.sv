@@ -42,6 +42,7 @@ module agr_csr
     input  logic             [                 2:0]                      drain_event_lost_i,
     output logic             [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                  window_i,
+    input  logic                                                         flood_busy_i,
     input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
     input  logic             [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
     output logic             [    AxiAddrWidth-1:0]                      ring_base_o,
@@ -627,6 +628,7 @@ module agr_csr
       end
       SelWindow: begin
         rdata[0] = window_i.open;
+        rdata[1] = flood_busy_i;
         rdata[5:4] = window_i.protocol;
         rdata[15:8] = window_i.pending;
       end

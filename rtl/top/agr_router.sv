@@ -59,6 +59,7 @@ module agr_router
 
   // between the reconfiguration controller, the links, the inputs, injection and drain
   agr_window_t window;
+  logic flood_busy;
   logic [NumTorusPorts-1:0] link_declare;
   logic [NumTorusPorts-1:0] far_notice;
   logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq;
@@ -264,6 +265,7 @@ module agr_router
       .grant_i        (grant[PortService]),
       .xbar_o         (xbar_in[PortService]),
       .window_o       (window),
+      .flood_busy_o   (flood_busy),
       .event_o        (events[EventSrcControl]),
       .event_ready_i  (event_free[EventSrcControl]),
       .event_lost_o   (control_events_dropped)
@@ -409,6 +411,7 @@ module agr_router
       .drain_event_lost_i    (drain_events_lost),
       .event_free_o          (event_free),
       .window_i              (window),
+      .flood_busy_i          (flood_busy),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
       .ring_base_o           (ring_base),

@@ -175,6 +175,8 @@
 /* WINDOW, reconfiguration window state */
 #define AGR_WINDOW_OPEN_SHIFT           0u
 #define AGR_WINDOW_OPEN_MASK            0x00000001u
+#define AGR_WINDOW_FLOOD_BUSY_SHIFT     1u
+#define AGR_WINDOW_FLOOD_BUSY_MASK      0x00000002u
 #define AGR_WINDOW_PROTOCOL_SHIFT       4u
 #define AGR_WINDOW_PROTOCOL_MASK        0x00000030u
 #define AGR_WINDOW_PENDING_SHIFT        8u
