@@ -642,8 +642,6 @@ module agr_reconfig
   logic [QueuePtrWidth-1:0] queue_head_q;
   logic [QueuePtrWidth-1:0] queue_tail_q;
   logic [QueueCountWidth-1:0] queue_count_q;
-  logic [NumCandidates-1:0][SlotWidth-1:0] slot;
-  logic [NumCandidates-1:0] stored;
   logic [SlotWidth-1:0] pushed;
   logic [SlotWidth-1:0] lost;
   logic queue_pop;
@@ -651,25 +649,77 @@ module agr_reconfig
   // the log's holding register for this source must be free, or the event would be lost there
   assign queue_pop = queue_count_q != '0 && event_ready_i;
 
-  // Slots are counted over the staged candidates alone. The pop, which comes late from the
-  // log, then only sets how many of them are stored, so the count stays off its path.
+  // A candidate's slot is the number of staged candidates below it, kept as a thermometer that
+  // saturates at the queue depth (bit j set for at least j), so that a log-depth prefix builds it
+  // without adders. Queue entry e takes the candidate whose slot is e less the tail, and only the
+  // late pop chooses between two counts worked out beforehand.
+  typedef logic [QueueDepth:0] level_t;
+
+  function automatic level_t level_add(level_t a, level_t b);
+    level_t sum;
+    sum = '0;
+    for (int j = 0; j <= QueueDepth; j++) begin
+      for (int i = 0; i <= j; i++) begin
+        sum[j] |= a[i] && b[j-i];
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic level_t [NumCandidates:0] levels_below(logic [NumCandidates-1:0] bits);
+    level_t [NumCandidates:0] sum;
+    level_t [NumCandidates:0] next;
+    sum[0] = level_t'(1);
+    for (int c = 1; c <= NumCandidates; c++) begin
+      sum[c] = {{(QueueDepth - 1) {1'b0}}, bits[c-1], 1'b1};
+    end
+    for (int step = 1; step <= NumCandidates; step = step * 2) begin
+      next = sum;
+      for (int c = step; c <= NumCandidates; c++) begin
+        next[c] = level_add(sum[c], sum[c-step]);
+      end
+      sum = next;
+    end
+    return sum;
+  endfunction
+
+  level_t [NumCandidates:0] below;
+  logic [NumCandidates-1:0][QueueDepth-1:0] at_slot;
+  logic [QueueDepth-1:0] slot_used;
+  logic [QueueDepth-1:0][QueuePtrWidth-1:0] offset;
+  logic [QueueDepth-1:0] write;
+
   always_comb begin
-    logic [SlotWidth-1:0] space;
+    logic [QueueCountWidth-1:0] space_kept;
+    below = levels_below(staged_valid_q);
+    for (int c = 0; c < NumCandidates; c++) begin
+      for (int k = 0; k < QueueDepth; k++) begin
+        at_slot[c][k] = staged_valid_q[c] && below[c][k] && !below[c][k+1];
+      end
+    end
+    for (int k = 0; k < QueueDepth; k++) begin
+      slot_used[k] = below[NumCandidates][k+1];
+    end
+    space_kept = QueueCountWidth'(QueueDepth) - queue_count_q;
+    for (int e = 0; e < QueueDepth; e++) begin
+      offset[e] = QueuePtrWidth'(e) - queue_tail_q;
+      write[e] = slot_used[offset[e]] && (QueueCountWidth'(offset[e]) < space_kept ||
+          (queue_pop && QueueCountWidth'(offset[e]) == space_kept));
+    end
+  end
+
+  // counts with and without this cycle's pop
+  always_comb begin
     logic [SlotWidth-1:0] staged;
     logic [SlotWidth-1:0] space_kept;
+    logic [SlotWidth-1:0] pushed_kept;
+    logic [SlotWidth-1:0] pushed_popped;
     staged = SlotWidth'($countones(staged_valid_q));
-    for (int c = 0; c < NumCandidates; c++) begin
-      slot[c] =
-          SlotWidth'($countones(staged_valid_q & ((NumCandidates'(1) << c) - NumCandidates'(1))));
-    end
-    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
     space_kept = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q);
-    for (int c = 0; c < NumCandidates; c++) begin
-      stored[c] = staged_valid_q[c] &&
-          (slot[c] < space_kept || (queue_pop && slot[c] == space_kept));
-    end
-    pushed = staged < space ? staged : space;
-    lost   = staged - pushed;
+    pushed_kept = staged < space_kept ? staged : space_kept;
+    pushed_popped = staged < space_kept + SlotWidth'(1) ? staged : space_kept + SlotWidth'(1);
+    pushed = queue_pop ? pushed_popped : pushed_kept;
+    lost = staged - pushed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -702,20 +752,16 @@ module agr_reconfig
     end
   end
 
-  // each queue entry takes the one staged candidate whose slot lands on it
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [$bits(entry_t)-1:0] data;
-      logic write;
-      data  = '0;
-      write = 1'b0;
+      data = '0;
       for (int c = 0; c < NumCandidates; c++) begin
-        if (staged_valid_q[c] && queue_tail_q + QueuePtrWidth'(slot[c]) == QueuePtrWidth'(e)) begin
+        if (at_slot[c][offset[e]]) begin
           data |= staged_q[c];
-          write |= stored[c];
         end
       end
-      if (write) begin
+      if (write[e]) begin
         queue_q[e] <= entry_t'(data);
       end
     end
@@ -730,6 +776,9 @@ module agr_reconfig
 
   assert property (queue_count_q <= QueueCountWidth'(QueueDepth))
   else $error("agr_reconfig: event queue overrun");
+
+  assert property ($countones(write) == int'(pushed))
+  else $error("agr_reconfig: event queue entries written differ from the events pushed");
 
   assert property (record_used <= CountWidth'(Cfg.RecordDepth))
   else $error("agr_reconfig: record over capacity");

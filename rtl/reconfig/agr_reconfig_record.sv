@@ -400,7 +400,7 @@ module agr_reconfig_record
       used_o += CountWidth'(valid_q[i]);
     end
     for (int s = 0; s < NumAlloc; s++) begin
-      queued_ports_o |= stage_queued_q[s];
+      queued_ports_o |= stage_valid_q[s] ? stage_queued_q[s] : '0;
       used_o += CountWidth'(stage_valid_q[s]);
     end
   end

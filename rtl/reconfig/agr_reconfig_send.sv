@@ -153,22 +153,29 @@ module agr_reconfig_send
   notice_t [NumNew-1:0] new_notice_q;
   logic [NumNew-1:0] new_pick_q;
   logic [NumTorusPorts-1:0] req_ports;
+  logic [NumTorusPorts-1:0] req_failed;
+  logic req_done;
+  logic load;
   logic choose_record, choose_new, choose_ack;
   logic [NumTorusPorts-1:0] new_ports_taken;
 
-  // A flit gets one allocation cycle, on the ports that can still send in it. A port that lost
-  // its credit since the choice would hold the flit and every control flit behind it, so its
-  // notice goes back to the record instead and its acknowledgment stays in the queue.
-  assign req_ports = req_valid_q ? req_ports_q & ready_ports_i : '0;
+  // The request names the chosen ports from registers, because the allocator's arbiters all wait
+  // on it. A port that lost its credit since the choice stops the grant for one cycle. It leaves
+  // the request, its notice goes back to the record and its acknowledgment stays in the queue,
+  // and the rest is asked for again in the next cycle, so no port holds the others longer.
+  assign req_ports = req_valid_q ? req_ports_q & ~request_closed_i & live_ports_i : '0;
+  assign req_failed = req_ports & ~ready_ports_i;
+  assign req_done = grant_i.valid || (req_ports & ready_ports_i) == '0;
+  assign load = !req_valid_q || req_done;
 
   assign choose_record = record_valid_i;
   assign choose_new = !record_valid_i && |new_ready;
   assign choose_ack = !record_valid_i && !(|new_ready) && |ack_waiting;
-  assign record_take_o = choose_record;
+  assign record_take_o = load && choose_record;
 
   always_comb begin
     for (int k = 0; k < NumNew; k++) begin
-      new_taken_o[k] = (choose_new && new_pick[k]) ? new_ports_i[k] & ready_ports_i : '0;
+      new_taken_o[k] = (load && choose_new && new_pick[k]) ? new_ports_i[k] & ready_ports_i : '0;
     end
     new_ports_taken = '0;
     for (int k = 0; k < NumNew; k++) begin
@@ -185,6 +192,8 @@ module agr_reconfig_send
       req_notice_q <= 1'b0;
       req_ports_q  <= '0;
       ack_mask_q   <= '1;
+    end else if (!load) begin
+      req_ports_q <= req_ports_q & ~req_failed;
     end else begin
       req_valid_q  <= choose_record || choose_new || choose_ack;
       req_notice_q <= !choose_ack;
@@ -205,19 +214,21 @@ module agr_reconfig_send
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_pick_q <= '0;
-    end else begin
+    end else if (load) begin
       new_pick_q <= choose_new ? new_pick : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    new_notice_q <= new_notice_i;
-    if (record_valid_i) begin
-      base_flit_q <= control_flit(record_notice_i, ControlNotice);
-    end else begin
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        if (ack_pick[p]) begin
-          base_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
+    if (load) begin
+      new_notice_q <= new_notice_i;
+      if (record_valid_i) begin
+        base_flit_q <= control_flit(record_notice_i, ControlNotice);
+      end else begin
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (ack_pick[p]) begin
+            base_flit_q <= control_flit(ack_queue_q[p][ack_head_q[p]], ControlAck);
+          end
         end
       end
     end
@@ -252,7 +263,7 @@ module agr_reconfig_send
     done_notice_o.fault = req_flit.fault;
     done_notice_o.last_seq = req_flit.last_seq;
     done_sent_o = done_valid_o ? sent_ports_o : '0;
-    done_return_o = done_valid_o ? req_ports_q & ~sent_ports_o & ~request_closed_i : '0;
+    done_return_o = done_valid_o && !grant_i.valid ? req_failed : '0;
   end
 
   assign busy_ports_o = done_valid_o ? req_ports_q : '0;
@@ -322,15 +333,17 @@ module agr_reconfig_send
   assert property (grant_i.valid |-> alloc_req_o.valid)
   else $error("agr_reconfig_send: grant without a request");
 
-  assert property (alloc_req_o.valid |-> (alloc_req_o.route.min_ports & ~ready_ports_i) == '0)
-  else $error("agr_reconfig_send: request names a port that cannot send");
+  assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit))
+  else $error("agr_reconfig_send: request changed before its grant");
+
+  assert property (alloc_req_o.valid && req_failed == '0 |-> grant_i.valid)
+  else $error("agr_reconfig_send: request refused while every port it names can send");
+
+  assert property (req_valid_q && !load |=> (req_ports_q & ~$past(req_ports_q)) == '0)
+  else $error("agr_reconfig_send: port added to a waiting request");
 
   assert property ((done_sent_o & done_return_o) == '0)
   else $error("agr_reconfig_send: notice both sent and queued again on a port");
-
-  assert property (done_valid_o |-> (req_ports_q & ~done_sent_o & ~done_return_o &
-                                     ~request_closed_i) == '0)
-  else $error("agr_reconfig_send: port of a notice neither sent nor queued again");
 
   assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
   else $error("agr_reconfig_send: notice taken for a port that cannot send");
