@@ -156,6 +156,39 @@ module agr_tb_ctrl;
     return flit;
   endfunction
 
+  // first cycle a notice with this key was on a receive interface, 0 for a notice of this node
+  function automatic longint unsigned first_arrival(agr_tb_key_t key);
+    longint unsigned first = 0;
+    for (int p = 0; p < NumTorusPorts; p++)
+    for (int i = 0; i < monitor[p].rx_heads.size(); i++)
+    if (monitor[p].rx_heads[i].vc == VcControl &&
+        agr_control_flit_t'(monitor[p].rx_heads[i].data).kind == ControlNotice &&
+        agr_tb_notice_key(agr_control_flit_t'(monitor[p].rx_heads[i].data)) == key &&
+        (first == 0 || monitor[p].rx_heads[i].cycle < first))
+      first = monitor[p].rx_heads[i].cycle;
+    return first;
+  endfunction
+
+  // on every port a first send goes out oldest first among the notices queued there
+  function automatic void check_notice_order(int unsigned port, agr_control_flit_t flit);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    longint unsigned arrived;
+    longint unsigned other;
+    bit queued = 1'b0;
+    foreach (reference.queued[port][i]) if (reference.queued[port][i] == key) queued = 1'b1;
+    if (!queued) return;
+    arrived = first_arrival(key);
+    if (arrived == 0) return;
+    foreach (reference.queued[port][i]) begin
+      if (reference.queued[port][i] == key) continue;
+      other = first_arrival(reference.queued[port][i]);
+      if (other != 0 && other < arrived)
+        fail($sformatf("port %0d: %s (arrived in cycle %0d) sent before %s (arrived in cycle %0d)",
+                       port, agr_tb_key_text(key), arrived,
+                       agr_tb_key_text(reference.queued[port][i]), other));
+    end
+  endfunction
+
   function automatic void take_controls(int unsigned port);
     agr_flit_t flit;
     agr_control_flit_t control;
@@ -166,6 +199,7 @@ module agr_tb_ctrl;
       if (flit.vc != VcControl) continue;
       control = flit.data;
       control_log[port].push_back('{current_cycle, control});
+      if (control.kind == ControlNotice) check_notice_order(port, control);
       reference.sent(port, control, current_cycle);
       if (control.kind == ControlNotice && auto_ack[port]) begin
         answer = control;
@@ -797,6 +831,188 @@ module agr_tb_ctrl;
     check_window("after a merged declaration");
   endtask
 
+  task automatic check_busy(string when);
+    logic [31:0] value;
+    host.apb.read(RegWindow, value);
+    if (value[1] !== reference.flood_busy())
+      fail($sformatf("%s: WINDOW reads 0x%08h, expected FLOOD_BUSY %0b", when, value,
+                     reference.flood_busy()));
+  endtask
+
+  // one neighbour returns no credit while a flood passes, with the shared buffer there full, so
+  // that channel 0 has its two reserved slots and no more
+  task automatic test_credit_hold();
+    int unsigned held = random.range(0, NumTorusPorts - 1);
+    int unsigned in_port = (held + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    int unsigned data_port = in_port;
+    agr_control_flit_t burst[4];
+    agr_control_flit_t flood[3];
+    agr_control_flit_t from_held[2];
+    agr_control_flit_t expected[$];
+    agr_control_flit_t answer;
+    agr_tb_packet packet;
+    agr_flit_t data[$];
+    agr_flit_t flit;
+    longint unsigned arrival;
+    longint unsigned departure;
+    longint unsigned released;
+    int unsigned held_sent;
+    while (data_port == in_port || data_port == held) data_port = random.range(0, NumTorusPorts - 1);
+    $display("held port %0d, notices on port %0d, data from port %0d", held, in_port, data_port);
+
+    bfm[held].hold_buffer = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
+      packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
+                                     NodeWidth'(neighbour(held)), MaxPacketFlits);
+      data.delete();
+      for (int b = 0; b < packet.length; b++) begin
+        flit.poison = 1'b0;
+        flit.vc = VcWidth'(vc);
+        flit.data = packet.beats[b];
+        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
+        data.push_back(flit);
+      end
+      bfm[data_port].push_packet(data);
+    end
+    cycles(300);
+    $display("held neighbour buffers %0d flits, %0d of them shared, %0d on channel 0",
+             bfm[held].buffered(), bfm[held].buffer_shared(), bfm[held].rx_buffer[VcControl].size());
+    if (bfm[held].buffer_shared() != Cfg.BufDepth - NumVcs * Cfg.BufReserved ||
+        bfm[held].rx_buffer[VcControl].size() != 0)
+      fail("the held neighbour's shared slots are not all in use");
+
+    // a burst while the held port still has its two credits, the third notice is chosen in the
+    // cycle the second takes the last one
+    for (int i = 0; i < 4; i++) begin
+      burst[i] = notice(1, distant_origin(), i % NumTorusPorts);
+      send_control(in_port, burst[i]);
+    end
+    cycles(60);
+    for (int i = 0; i < 4; i++) begin
+      arrival = rx_cycle(in_port, burst[i]);
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (p == in_port || p == held) continue;
+        departure = tx_cycle(p, burst[i]);
+        $display("MEASURED ctrl burst forward beside a held port, notice %0d port %0d to %0d: %0d cycles (target %0d, %0d behind a lost credit)",
+                 i, in_port, p, departure - arrival, ForwardTarget, ForwardTarget + 1);
+        if (arrival == 0 || departure == 0 || departure - arrival > ForwardTarget + 1 ||
+            (i < 2 && departure - arrival != ForwardTarget))
+          fail($sformatf("burst notice %0d from port %0d left port %0d after %0d cycles", i,
+                         in_port, p, longint'(departure) - longint'(arrival)));
+      end
+    end
+
+    // spaced notices from one neighbour, then two from the held one
+    for (int i = 0; i < 3; i++) begin
+      flood[i] = notice(1, distant_origin(), i % NumTorusPorts);
+      send_control(in_port, flood[i]);
+      cycles(12);
+    end
+    for (int i = 0; i < 2; i++) begin
+      from_held[i] = notice(1, distant_origin(), i);
+      send_control(held, from_held[i]);
+      cycles(12);
+    end
+    cycles(60);
+    for (int i = 0; i < 3; i++) begin
+      arrival = rx_cycle(in_port, flood[i]);
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (p == in_port || p == held) continue;
+        departure = tx_cycle(p, flood[i]);
+        $display("MEASURED ctrl forward beside a held port, notice %0d port %0d to %0d: %0d cycles (target %0d)",
+                 i, in_port, p, departure - arrival, ForwardTarget);
+        if (arrival == 0 || departure == 0 || departure - arrival != ForwardTarget)
+          fail($sformatf("notice %0d from port %0d left port %0d after %0d cycles", i, in_port, p,
+                         longint'(departure) - longint'(arrival)));
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      arrival = rx_cycle(held, from_held[i]);
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (p == held) continue;
+        departure = tx_cycle(p, from_held[i]);
+        if (arrival == 0 || departure == 0 || departure - arrival != ForwardTarget)
+          fail($sformatf("notice %0d from the held port left port %0d after %0d cycles", i, p,
+                         longint'(departure) - longint'(arrival)));
+      end
+    end
+    held_sent = control_log[held].size();
+    if (held_sent != 2 || agr_tb_notice_key(control_log[held][0].flit) != agr_tb_notice_key(burst[0]) ||
+        agr_tb_notice_key(control_log[held][1].flit) != agr_tb_notice_key(burst[1]))
+      fail($sformatf("the held port sent %0d control flits on its two credits", held_sent));
+    check_busy("while notices wait for the held port");
+
+    // credit returns, queued notices go first and oldest first, then the owed acknowledgments
+    released = current_cycle;
+    bfm[held].hold_buffer = 1'b0;
+    settle();
+    for (int i = 0; i < 4; i++) expected.push_back(burst[i]);
+    for (int i = 0; i < 3; i++) expected.push_back(flood[i]);
+    for (int i = 0; i < 2; i++) begin
+      answer = from_held[i];
+      answer.kind = ControlAck;
+      expected.push_back(answer);
+    end
+    if (control_log[held].size() != expected.size())
+      fail($sformatf("the held port sent %0d control flits, expected %0d", control_log[held].size(),
+                     expected.size()));
+    foreach (expected[i]) begin
+      if (i >= control_log[held].size()) break;
+      if (control_log[held][i].flit.kind != expected[i].kind ||
+          agr_tb_notice_key(control_log[held][i].flit) != agr_tb_notice_key(expected[i]))
+        fail($sformatf("held port flit %0d: kind %0d %s, expected kind %0d %s", i,
+                       control_log[held][i].flit.kind,
+                       agr_tb_key_text(agr_tb_notice_key(control_log[held][i].flit)),
+                       expected[i].kind, agr_tb_key_text(agr_tb_notice_key(expected[i]))));
+    end
+    if (control_log[held].size() > 2)
+      $display("MEASURED ctrl held port, credit released to first queued notice received: %0d cycles",
+               control_log[held][2].cycle - released);
+    check_busy("after the held port caught up");
+    check_window("after the held port caught up");
+  endtask
+
+  // FLOOD_BUSY follows the record, and a commit while it is set is accepted
+  task automatic test_flood_busy();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + 3) % NumTorusPorts;
+    agr_control_flit_t first = notice(1, distant_origin(), 1);
+    agr_control_flit_t second = notice(1, distant_origin(), 2);
+    agr_control_flit_t answer;
+    host.apb.write(RegResendTimeout, 32'd0);
+    check_busy("before any notice");
+    auto_ack[silent] = 1'b0;
+    send_control(in_port, first);
+    settle();
+    check_busy("with one neighbour not acknowledging");
+    if (!reference.flood_busy()) fail("reference not busy with an unacknowledged notice");
+    answer = first;
+    answer.kind = ControlAck;
+    send_control(silent, answer);
+    settle();
+    check_busy("after the last acknowledgment");
+
+    send_control(in_port, second);
+    settle();
+    check_busy("with the second notice unacknowledged");
+    commit_epoch(1);
+    settle();
+    check_busy("after a commit while busy");
+    check_window("after a commit while busy");
+    if (reference.flood_busy()) fail("reference still busy after the commit");
+
+    // the late acknowledgment matches nothing, and nothing is sent again
+    answer = second;
+    answer.kind = ControlAck;
+    send_control(silent, answer);
+    settle();
+    check_busy("after a late acknowledgment");
+    if (count_sent(silent, ControlNotice, agr_tb_notice_key(second)) != 1)
+      fail("the committed notice was sent again");
+    auto_ack[silent] = 1'b1;
+  endtask
+
   task automatic run_test();
     case (test_name)
       "forward": test_forward();
@@ -814,6 +1030,8 @@ module agr_tb_ctrl;
       "window": test_window();
       "channel_zero": test_channel_zero();
       "epoch_alias": test_epoch_alias();
+      "credit_hold": test_credit_hold();
+      "flood_busy": test_flood_busy();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -116,17 +116,37 @@ class agr_tb_ctrl_reference;
     queue_others(key, port);
   endfunction
 
+  function bit key_ahead(agr_tb_key_t key);
+    int unsigned distance = agr_tb_epoch_ahead(key[EpochNumWidth+NodeWidth+PortWidth-1-:EpochNumWidth],
+                                               active);
+    return distance != 0 && distance < 128;
+  endfunction
+
+  // entries no longer ahead leave the record with their queued and expected ports
   function void commit(agr_epoch_t epoch);
     agr_tb_key_t kept[$];
+    agr_tb_key_t ports_kept[$];
+    agr_tb_key_t gone[$];
     active = epoch;
-    foreach (record[i]) begin
-      int unsigned distance = agr_tb_epoch_ahead(record[i][EpochNumWidth+NodeWidth+PortWidth-1-:EpochNumWidth],
-                                    active);
-      if (distance != 0 && distance < 128) kept.push_back(record[i]);
-    end
+    foreach (record[i]) if (key_ahead(record[i])) kept.push_back(record[i]);
     record = kept;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      ports_kept.delete();
+      foreach (queued[p][i]) if (key_ahead(queued[p][i])) ports_kept.push_back(queued[p][i]);
+      queued[p] = ports_kept;
+      gone.delete();
+      foreach (sent_cycle[p][key]) if (!key_ahead(key)) gone.push_back(key);
+      foreach (gone[i]) sent_cycle[p].delete(gone[i]);
+    end
     if (agr_tb_epoch_ahead(pending, active) == 0 || agr_tb_epoch_ahead(pending, active) >= 128) pending = active;
     open = pending != active;
+  endfunction
+
+  // FLOOD_BUSY, a notice still queued or sent and not acknowledged on a live port
+  function bit flood_busy();
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (live[p] && (queued[p].size() != 0 || sent_cycle[p].size() != 0)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // a control flit the router sent on a port
@@ -138,7 +158,10 @@ class agr_tb_ctrl_reference;
       for (int i = 0; i < owed[port].size(); i++) if (found < 0 && owed[port][i] == key) found = i;
       if (found < 0) fail_at_cycle($sformatf("port %0d: acknowledgment of %s owed nowhere", port,
                                     agr_tb_key_text(key)));
-      else owed[port].delete(found);
+      else if (found != 0)
+        fail_at_cycle($sformatf("port %0d: acknowledgment of %s sent before that of %s, owed earlier",
+                                port, agr_tb_key_text(key), agr_tb_key_text(owed[port][0])));
+      if (found >= 0) owed[port].delete(found);
       return;
     end
     if (flit.kind != ControlNotice) begin
