@@ -91,8 +91,11 @@ module agr_reconfig_record
   end
 
   // The first free entries are kept ranked in registers, lowest entry first. The next ranks
-  // are worked out for every possible number of staged entries from registered state alone.
-  // An entry dropped in this cycle joins the ranks and the free count in the next.
+  // are worked out for every possible number of entries written in this cycle, which the
+  // registered ranks then choose. An entry dropped in this cycle joins the ranks and the free
+  // count in the next. A ranked entry's new rank is the number of free entries below it, joining
+  // ones included, less those written, so it takes a count over the free entries of its own
+  // rather than a sum of two counts.
   localparam int unsigned BelowWidth = $clog2(2 * NumAlloc + 1);
 
   typedef logic [BelowWidth-1:0] below_t;
@@ -117,7 +120,7 @@ module agr_reconfig_record
     return sum;
   endfunction
 
-  logic [NumAlloc-1:0][Depth-1:0] free_slot_q;
+  logic [NumAlloc-1:0][Depth-1:0] free_slot_q, free_slot_d;
   logic [NumAlloc:0][NumAlloc-1:0][Depth-1:0] free_slot_next;
   logic [CountWidth-1:0] free_count_q, free_count_d;
   logic [Depth-1:0] retire;
@@ -129,21 +132,31 @@ module agr_reconfig_record
   always_comb begin
     logic [Depth-1:0][BelowWidth-1:0] ranked_below;
     logic [Depth-1:0][BelowWidth-1:0] joining_below;
+    logic [Depth-1:0][BelowWidth-1:0] free_below;
     ranked_below  = count_below(ranked);
     joining_below = count_below(retired_q);
+    free_below    = count_below(~valid_q);
     // with m entries written, an entry keeps the ranked entries below it past the first m
     for (int i = 0; i < Depth; i++) begin
-      logic [BelowWidth:0] both_below;
-      both_below = {1'b0, ranked_below[i]} + {1'b0, joining_below[i]};
       for (int m = 0; m <= NumAlloc; m++) begin
         logic past;
         logic kept;
         past = ranked_below[i] >= below_t'(m);
         kept = retired_q[i] || (ranked[i] && past);
         for (int r = 0; r < NumAlloc; r++) begin
-          free_slot_next[m][r][i] = kept && (past ? both_below == (BelowWidth + 1)'(r + m) :
+          free_slot_next[m][r][i] = kept && (past ? free_below[i] == below_t'(r + m) :
               joining_below[i] == below_t'(r));
         end
+      end
+    end
+  end
+
+  // the registered ranks give the number of entries written in this cycle
+  always_comb begin
+    free_slot_d = '0;
+    for (int m = 0; m <= NumAlloc; m++) begin
+      if ((m == 0 || rank_written_q[m-1]) && (m == NumAlloc || !rank_written_q[m])) begin
+        free_slot_d |= free_slot_next[m];
       end
     end
   end
@@ -171,20 +184,6 @@ module agr_reconfig_record
         rank_slot_d[r][k] = alloc_ok_o[k] && alloc_rank[k] == rank_t'(r);
       end
       rank_written_d[r] = |rank_slot_d[r];
-    end
-  end
-
-  // free ranks after this cycle's writes, chosen by the registered count of writes
-  logic [NumAlloc-1:0][Depth-1:0] free_slot_d;
-
-  always_comb begin
-    free_slot_d = '0;
-    for (int m = 0; m <= NumAlloc; m++) begin
-      logic taken;
-      taken = (m == 0 || rank_written_q[m-1]) && (m == NumAlloc || !rank_written_q[m]);
-      if (taken) begin
-        free_slot_d |= free_slot_next[m];
-      end
     end
   end
 
@@ -303,7 +302,8 @@ module agr_reconfig_record
       end
       queued_d[i] &= ~drop_ports_i;
       expected_d[i] &= ~drop_ports_i;
-      if (!valid_d[i]) begin
+      // the port bits of a dropped entry are cleared a cycle later, off the epoch compare
+      if (!valid_q[i] && !written[i]) begin
         queued_d[i]   = '0;
         expected_d[i] = '0;
       end
@@ -395,8 +395,8 @@ module agr_reconfig_record
     queued_ports_o = '0;
     used_o = '0;
     for (int i = 0; i < Depth; i++) begin
-      expected_ports_o |= expected_q[i];
-      queued_ports_o |= queued_q[i];
+      expected_ports_o |= valid_q[i] ? expected_q[i] : '0;
+      queued_ports_o |= valid_q[i] ? queued_q[i] : '0;
       used_o += CountWidth'(valid_q[i]);
     end
     for (int s = 0; s < NumAlloc; s++) begin
@@ -456,7 +456,7 @@ module agr_reconfig_record
   end
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
-    assert property (!valid_q[i] |-> queued_q[i] == '0 && expected_q[i] == '0)
+    assert property (!valid_q[i] && !retired_q[i] |-> queued_q[i] == '0 && expected_q[i] == '0)
     else $error("agr_reconfig_record: port bits on a free entry");
     for (genvar j = i + 1; j < Depth; j++) begin : g_pair
       assert property (valid_q[i] && valid_q[j] |-> older_q[i][j] != older_q[j][i])
