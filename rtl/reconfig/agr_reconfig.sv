@@ -342,6 +342,8 @@ module agr_reconfig
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_ports;
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_taken;
   logic [NumTorusPorts-1:0] ready_ports;
+  logic [NumTorusPorts-1:0] send_ports;
+  logic [NumTorusPorts-1:0] avail_q;
   logic [NumTorusPorts-1:0] ack_seen;
   logic [NumNew-1:0] lookup_hit;
   logic record_valid;
@@ -358,7 +360,19 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] busy_ports;
   logic [CountWidth-1:0] record_used;
 
-  assign ready_ports = control_avail_i & live_ports_i & ~closed_early;
+  // The choice takes channel-0 credit as it stood a cycle earlier, so that the output state
+  // drives few loads here. A port chosen without a credit leaves the flit in allocation, which
+  // checks the credit of the cycle itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= control_avail_i;
+    end
+  end
+
+  assign ready_ports = avail_q & live_ports_i & ~closed_early;
+  assign send_ports  = control_avail_i & live_ports_i & ~closed_early;
   assign ack_seen = arrival_ack & ~closed_early;
 
   always_comb begin
@@ -427,6 +441,7 @@ module agr_reconfig
       .resend_timeout_i(cfg_i.resend_timeout),
       .live_ports_i    (live_ports_i),
       .ready_ports_i   (ready_ports),
+      .send_ports_i    (send_ports),
       .closed_ports_i  (closed),
       .request_closed_i(closed_early),
       .declare_now_i   (declare_drop),

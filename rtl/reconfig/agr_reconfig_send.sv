@@ -12,8 +12,9 @@ module agr_reconfig_send
     input  logic                                            rst_ni,
     input  logic     [ TimeoutWidth-1:0]                    resend_timeout_i,
     input  logic     [NumTorusPorts-1:0]                    live_ports_i,
-    // channel 0 free with a credit on a live port that is not declared
+    // channel 0 free with a credit on a live port that is not declared, a cycle ago and now
     input  logic     [NumTorusPorts-1:0]                    ready_ports_i,
+    input  logic     [NumTorusPorts-1:0]                    send_ports_i,
     // ports declared now or before
     input  logic     [NumTorusPorts-1:0]                    closed_ports_i,
     // the same without this cycle's far-end declarations, for the request
@@ -160,12 +161,13 @@ module agr_reconfig_send
   logic [NumTorusPorts-1:0] new_ports_taken;
 
   // The request names the chosen ports from registers, because the allocator's arbiters all wait
-  // on it. A port that lost its credit since the choice stops the grant for one cycle. It leaves
-  // the request, its notice goes back to the record and its acknowledgment stays in the queue,
-  // and the rest is asked for again in the next cycle, so no port holds the others longer.
+  // on it. A port without a credit in this cycle stops the grant for one cycle. It leaves the
+  // request, its notice goes back to the record and its acknowledgment stays in the queue, and
+  // the rest is asked for again in the next cycle, so no port holds the others longer. Nothing
+  // is chosen in that cycle, so that no younger notice can pass the one going back.
   assign req_ports = req_valid_q ? req_ports_q & ~request_closed_i & live_ports_i : '0;
-  assign req_failed = req_ports & ~ready_ports_i;
-  assign req_done = grant_i.valid || (req_ports & ready_ports_i) == '0;
+  assign req_failed = req_ports & ~send_ports_i;
+  assign req_done = grant_i.valid || req_ports == '0;
   assign load = !req_valid_q || req_done;
 
   assign choose_record = record_valid_i;
@@ -348,7 +350,7 @@ module agr_reconfig_send
   assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
   else $error("agr_reconfig_send: notice taken for a port that cannot send");
 
-  assert property ((sent_ports_o & ~ready_ports_i) == '0)
+  assert property ((sent_ports_o & ~send_ports_i) == '0)
   else $error("agr_reconfig_send: control flit sent without channel-0 credit");
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port_checks
