@@ -243,7 +243,38 @@ class agr_tb_manager;
     join
   endtask
 
+  // the flood and its far-end declarations are over once a round of reads, issued to every node
+  // at once, finds FLOOD_BUSY clear everywhere
+  task wait_flood_over();
+    longint unsigned started = current_cycle;
+    bit busy_seen;
+    do begin
+      busy_seen = 1'b0;
+      fork
+        begin
+          for (int unsigned n = 0; n < torus.count; n++) begin
+            automatic int unsigned node = n;
+            if (failed[node]) continue;
+            fork
+              begin
+                logic [31:0] window;
+                hosts[node].apb.read(RegWindow, window);
+                if (window[1]) busy_seen = 1'b1;
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      if (busy_seen && current_cycle - started > 20000) begin
+        fail_at_cycle("manager: FLOOD_BUSY still set after 20000 cycles");
+        busy_seen = 1'b0;
+      end
+    end while (busy_seen);
+  endtask
+
   task commit_epoch(int epoch);
+    wait_flood_over();
     commit_start.push_back(current_cycle);
     fork
       begin
