@@ -231,10 +231,17 @@ origin port) with one queued and one expected bit per port. A new notice is
 written into the record in stage 1, and the controller registers its request
 to input 7 for stage 2, so a forwarded notice leaves in the same 5 cycles as a
 data head and the crossbar multicasts it to every port it is queued for. A
-request waits in allocation until every port it names has channel-0 credit.
-Acknowledgments owed wait in a short queue per port and go after every queued
-notice. The module is split into the window and declaration logic
-(``agr_reconfig``), the record (``agr_reconfig_record``) and the sending side
+request names only the ports that had channel-0 credit when it was chosen, and
+it reaches the allocator from registers, because every output arbiter waits on
+input 7. A port that has lost its credit by the allocation cycle leaves the
+request and has its notice queued again in the record, and the request is
+granted on the other ports one cycle later, so a neighbour that returns no
+credit holds up only its own port. Acknowledgments owed wait in a short queue
+per port and go after every queued notice. The record registers the rank of the
+free entry that each granted notice will take together with the grant, so the
+write one cycle later starts at registers, and the controller reports in
+``FLOOD_BUSY`` whether it still has a notice to send or to see acknowledged.
+The module is split into the window and declaration logic (``agr_reconfig``), the record (``agr_reconfig_record``) and the sending side
 with the acknowledgment queues and resend timers (``agr_reconfig_send``).
 
 When a link goes down, the input unit at each end closes every open worm of

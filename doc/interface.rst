@@ -1705,6 +1705,11 @@ Table registers
      - ``OPEN``
      - 1 while a reconfiguration window is open
    * - ``WINDOW``
+     - 1
+     - ``FLOOD_BUSY``
+     - 1 while this node still has a notice to send or to see acknowledged,
+       see `Flood busy and commit`_
+   * - ``WINDOW``
      - 5:4
      - ``PROTOCOL``
      - protocol latched when the window opened
@@ -1949,6 +1954,9 @@ epoch by one. The table of the pending epoch can be restarted with another
 later fault. The manager of the fabric must write the ready table at every
 node before it commits any node, and commit every epoch at all nodes before it
 writes the next, so the active epochs of any two nodes are at most one apart.
+It must also commit an epoch only once its flood is over, as ``FLOOD_BUSY``
+shows (see `Flood busy and commit`_), and a commit is accepted whatever that
+bit reads.
 The 2-bit epoch in a header is compared with the active epoch of every node the
 packet passes, and needs this bound.
 
@@ -2645,20 +2653,46 @@ again. Two copies of one new notice that arrive in the same cycle are taken as
 one new notice, on the lower port, and one copy already recorded.
 
 The controller sends through input 7 of the switch, one control flit per
-cycle, which the crossbar copies to every port the request names. A port can
-send when it is live, not declared and channel 0 of its output has a credit.
-Each cycle the controller chooses, in this order:
+cycle, which the crossbar copies to every port the flit names. A port can send
+in a cycle when it is live, not declared and channel 0 of its output has a
+credit, as the output's state stands at the start of the cycle. The choice of a
+flit takes the credit as it stood in the cycle before, and the flit's
+allocation cycle takes its own. In a cycle in which no flit is in allocation,
+or the flit in allocation is granted or has no port left, the controller
+chooses one flit, in this order:
 
 1. the oldest recorded notice queued for a port that can send, for every such
    port;
-2. a notice recorded in this cycle, for every other live port that can send;
-3. an owed acknowledgment, round robin over the ports that can send.
+2. a notice recorded in this cycle, for every live port other than its arrival
+   port that can send;
+3. an owed acknowledgment, for the next port in round-robin order that can
+   send and has none in allocation.
 
-A chosen flit stays in allocation until every port it names has a credit and
-is granted then, and no other control flit is chosen in the meantime. A port
-that is declared while a flit waits is removed from the flit. So every port
-sends at most one control flit per cycle, only with a credit, a queued notice
-before an owed acknowledgment and older notices first.
+The chosen flit is in allocation in the next cycle and names only the ports it
+was chosen for. When all of them can send it is granted on all of them in that
+cycle. A port that cannot, because the flit before took its last credit or
+because the port was declared, leaves the flit in that cycle, nothing is chosen
+in that cycle, and the flit is granted on the remaining ports one cycle later.
+A notice is queued again in the record for a port that left it, unless the
+port was declared. An acknowledgment leaves its port's queue only when it is
+granted.
+
+A port whose neighbour returns no credit therefore takes part in no choice, and
+the other ports send every control flit as if that port were absent. Its queued
+notices and owed acknowledgments wait in the record and in its queue, and go
+out when credit returns, or are dropped when the port is declared. Nothing
+else of the node waits for it.
+
+Each port sends control flits in this order:
+
+* the notices queued for it in the order they were recorded, older first.
+  Notices recorded in the same cycle are ordered by arrival port, lowest first,
+  with a declaration after them. A notice queued again, by a resend or because
+  it left a flit, keeps its place.
+* an acknowledgment only when it was chosen in a cycle in which no notice was
+  queued for a port that could send, so a notice queued for a port goes out
+  there before the acknowledgments owed on it.
+* acknowledgments in the order they were owed.
 
 Each port has a resend timer, which runs while a notice is expected on the port
 and restarts at every notice sent on the port and every acknowledgment received
@@ -2669,7 +2703,9 @@ of a notice and its acknowledgment over one link, so a port resends only while
 its link is failing and stops when the link is declared down.
 
 On an idle path a forwarded notice is on the transmit interface 5 cycles after
-it was on the receive interface. The origin's notice is on the transmit
+it was on the receive interface. A flit that loses a port to the flit before it
+reaches its other ports one cycle later, and so does every control flit chosen
+after it. The origin's notice is on the transmit
 interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
 strobe, ``link_declare`` follows in the next cycle and the notice is on the
 transmit interface 6 cycles after the strobe.
@@ -2711,6 +2747,48 @@ is taken as failed at the recovery time-out.
        forwarded again
    * - a far-end declaration names a key the record already holds
      - nothing new is recorded
+   * - a neighbour stops returning channel-0 credit while a flood passes
+     - the other ports send every notice and acknowledgment without delay, the
+       port's own notices and acknowledgments wait and go out in the order
+       above once credit returns
+   * - a commit while ``FLOOD_BUSY`` is set
+     - accepted, see `Flood busy and commit`_
+
+Flood busy and commit
+~~~~~~~~~~~~~~~~~~~~~
+
+``FLOOD_BUSY`` (bit 1 of ``WINDOW``) is set while any of these holds at the
+node:
+
+* a recorded notice is queued for, or in allocation on, a port that is live
+  and not declared;
+* a recorded notice was sent on such a port and is not yet acknowledged there;
+* a declaration of the node waits to be recorded.
+
+The bit is registered, so it rises in the cycle after the first of these
+begins and falls in the cycle after the last one ends. Owed acknowledgments do
+not count, because the neighbour that sent the notice stays busy until they
+arrive. Entries dropped by a commit no longer count.
+
+A forwarded notice keeps its sender busy until the acknowledgment arrives, and
+the receiver records the notice, and is busy, before it sends the
+acknowledgment. While a notice of any epoch is still travelling, at least one
+node is therefore busy, and the sender and receiver of a notice are both busy
+for at least L + 6 cycles, L being the PHY latency of the link. The flood of an
+epoch and the far-end declarations it causes are over when ``FLOOD_BUSY`` is 0
+at every node at once. Software shows this with a round of ``WINDOW`` reads
+whose sampling cycles all lie within L + 6 cycles of each other, reading every
+node at the same time for example, that finds the bit clear at every node. A
+round that finds it set anywhere, or takes longer, is repeated. The manager
+must commit an epoch at any node only after such a round.
+
+The router does not check this rule, and accepts a commit whatever
+``FLOOD_BUSY`` reads. The commit drops the record's entries that are no longer
+ahead of the new active epoch, with their queued and expected ports, so the bit
+can fall through the commit itself, and those notices are neither sent nor
+resent again. A notice of the committed epoch that arrives later is only
+acknowledged, so its flood stops at that node, and a far-end notice among them
+is not passed to its link, whose recovery then ends at the recovery time-out.
 
 Flood model
 ~~~~~~~~~~~
@@ -2764,7 +2842,8 @@ Its scopes, their sizes and what they leave out are listed in
        made that notice an old one, which is only acknowledged, so the node's
        failed link never got the far end's sequence number
      - the manager commits an epoch at any node only once the flood of its
-       notices and the far-end declarations they cause are over
+       notices and the far-end declarations they cause are over, which
+       ``FLOOD_BUSY`` shows
 
 Link replay model
 ~~~~~~~~~~~~~~~~~

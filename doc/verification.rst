@@ -148,7 +148,9 @@ APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
 (``+delay``, 2,000 cycles by default). It then builds the next BFS spanning
 tree and up*/down* tables in the model (root node 0, ties by node identifier),
 writes and reads back the shadow bank of every node, and commits the epoch at
-every node only after all of them are ready. Epochs are committed in order up
+every node only after all of them are ready and a round of ``WINDOW`` reads,
+issued to every node at once, finds ``FLOOD_BUSY`` clear at all of them.
+Epochs are committed in order up
 to the newest one named by a notice, and every node has committed one epoch
 before the next is written. Drain flags and parity read back from the table
 must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
@@ -368,7 +370,19 @@ channel_zero   every other channel of an input is full and the neighbour sends
 epoch_alias    with epochs 1 and 2 pending at active epoch 0, a neighbour's
                notice of epoch 3 for the link between them is taken as new and
                declares the link
+credit_hold    one neighbour returns no credit and its shared slots are full. A
+               burst of four notices and then spaced ones reach the other ports
+               in 5 cycles (6 for the flit that lost the held port's last
+               credit and those behind it), and the held port gets its
+               queued notices oldest first and then its owed acknowledgments
+               once credit returns, with ``FLOOD_BUSY`` set until then
+flood_busy     ``FLOOD_BUSY`` rises with an unacknowledged notice and falls at
+               the last acknowledgment, and a commit while it is set is
+               accepted and clears it
 =============  ================================================================
+
+Every test also checks that each port sends its queued notices in the order
+they arrived and its acknowledgments in the order they were owed.
 
 .. list-table:: Controller figures (``make test``)
    :header-rows: 1
@@ -391,6 +405,9 @@ epoch_alias    with epochs 1 and 2 pending at active epoch 0, a neighbour's
    * - 12 notices on an input whose other channels are full
      - two per credit loop of 15 cycles
      - 12 in 52 cycles
+   * - received notice to forwarded notice beside a port without credit
+     - 5 cycles, 6 behind a flit that lost a port
+     - 5 cycles, and 6 for the third and fourth notice of a burst
 
 Mutants
 -------
