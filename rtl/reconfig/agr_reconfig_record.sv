@@ -429,6 +429,11 @@ module agr_reconfig_record
     else $error("agr_reconfig_record: ranked entry not free");
     assert property (free_slot_q[r] == '0 |-> $countones(ranked) <= r)
     else $error("agr_reconfig_record: free entry left out of the ranks");
+    if (r > 0) begin : g_order
+      assert property (free_slot_q[r] != '0 |-> free_slot_q[r-1] != '0 &&
+                       free_slot_q[r-1] < free_slot_q[r])
+      else $error("agr_reconfig_record: free entries ranked out of order");
+    end
   end
 
   for (genvar r = 0; r < NumAlloc; r++) begin : g_rank_checks
