@@ -159,13 +159,15 @@ module agr_tb_ctrl;
   // first cycle a notice with this key was on a receive interface, 0 for a notice of this node
   function automatic longint unsigned first_arrival(agr_tb_key_t key);
     longint unsigned first = 0;
+    agr_control_flit_t control;
     for (int p = 0; p < NumTorusPorts; p++)
-    for (int i = 0; i < monitor[p].rx_heads.size(); i++)
-    if (monitor[p].rx_heads[i].vc == VcControl &&
-        agr_control_flit_t'(monitor[p].rx_heads[i].data).kind == ControlNotice &&
-        agr_tb_notice_key(agr_control_flit_t'(monitor[p].rx_heads[i].data)) == key &&
-        (first == 0 || monitor[p].rx_heads[i].cycle < first))
-      first = monitor[p].rx_heads[i].cycle;
+    for (int i = 0; i < monitor[p].rx_heads.size(); i++) begin
+      control = monitor[p].rx_heads[i].data;
+      if (monitor[p].rx_heads[i].vc == VcControl && control.kind == ControlNotice &&
+          agr_tb_notice_key(control) == key &&
+          (first == 0 || monitor[p].rx_heads[i].cycle < first))
+        first = monitor[p].rx_heads[i].cycle;
+    end
     return first;
   endfunction
 
