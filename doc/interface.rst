@@ -2703,10 +2703,10 @@ of a notice and its acknowledgment over one link, so a port resends only while
 its link is failing and stops when the link is declared down.
 
 On an idle path a forwarded notice is on the transmit interface 5 cycles after
-it was on the receive interface. A flit that loses a port to the flit before it
-reaches its other ports one cycle later, and so does every control flit chosen
-after it. The origin's notice is on the transmit
-interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
+it was on the receive interface. When the flit before it took the last credit
+of one of its ports, a flit reaches its other ports one cycle later, and the
+control flits waiting behind it are one cycle later as well. The origin's
+notice is on the transmit interface 4 cycles after its link's down pulse. After a ``FAULT_DECLARE``
 strobe, ``link_declare`` follows in the next cycle and the notice is on the
 transmit interface 6 cycles after the strobe.
 
