@@ -34,6 +34,7 @@ module agr_reconfig
     output xbar_in_t                                           xbar_o,
     // window, events
     output agr_window_t                                        window_o,
+    output logic                                               flood_busy_o,
     output agr_event_t                                         event_o,
     input  logic                                               event_ready_i,
     output logic             [    LostWidth-1:0]               event_lost_o
@@ -341,6 +342,8 @@ module agr_reconfig
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_ports;
   logic [NumNew-1:0][NumTorusPorts-1:0] alloc_taken;
   logic [NumTorusPorts-1:0] ready_ports;
+  logic [NumTorusPorts-1:0] send_ports;
+  logic [NumTorusPorts-1:0] avail_q;
   logic [NumTorusPorts-1:0] ack_seen;
   logic [NumNew-1:0] lookup_hit;
   logic record_valid;
@@ -348,10 +351,28 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] record_ports;
   logic record_take;
   logic [NumTorusPorts-1:0] expected_ports;
+  logic [NumTorusPorts-1:0] queued_ports;
   logic [NumTorusPorts-1:0] resend_ports;
+  logic done_valid;
+  agr_notice_t done_notice;
+  logic [NumTorusPorts-1:0] done_sent;
+  logic [NumTorusPorts-1:0] done_return;
+  logic [NumTorusPorts-1:0] busy_ports;
   logic [CountWidth-1:0] record_used;
 
-  assign ready_ports = control_avail_i & live_ports_i & ~closed_early;
+  // The choice takes channel-0 credit as it stood a cycle earlier, so that the output state
+  // drives few loads here. A port chosen without a credit leaves the flit in allocation, which
+  // checks the credit of the cycle itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= control_avail_i;
+    end
+  end
+
+  assign ready_ports = avail_q & live_ports_i & ~closed_early;
+  assign send_ports  = control_avail_i & live_ports_i & ~closed_early;
   assign ack_seen = arrival_ack & ~closed_early;
 
   always_comb begin
@@ -392,9 +413,14 @@ module agr_reconfig
       .select_notice_o (record_notice),
       .select_ports_o  (record_ports),
       .take_i          (record_take),
+      .done_valid_i    (done_valid),
+      .done_i          (done_notice),
+      .done_sent_i     (done_sent),
+      .done_return_i   (done_return),
       .drop_ports_i    (declare_drop),
       .resend_ports_i  (resend_ports),
       .expected_ports_o(expected_ports),
+      .queued_ports_o  (queued_ports),
       .used_o          (record_used)
   );
 
@@ -415,6 +441,7 @@ module agr_reconfig
       .resend_timeout_i(cfg_i.resend_timeout),
       .live_ports_i    (live_ports_i),
       .ready_ports_i   (ready_ports),
+      .send_ports_i    (send_ports),
       .closed_ports_i  (closed),
       .request_closed_i(closed_early),
       .declare_now_i   (declare_drop),
@@ -427,6 +454,11 @@ module agr_reconfig
       .record_take_o   (record_take),
       .expected_ports_i(expected_ports),
       .resend_ports_o  (resend_ports),
+      .done_valid_o    (done_valid),
+      .done_notice_o   (done_notice),
+      .done_sent_o     (done_sent),
+      .done_return_o   (done_return),
+      .busy_ports_o    (busy_ports),
       .new_valid_i     (alloc_ok),
       .new_notice_i    (alloc_notice),
       .new_ports_i     (alloc_ports),
@@ -436,6 +468,21 @@ module agr_reconfig
       .xbar_o          (xbar_o),
       .sent_ports_o    (sent_ports)
   );
+
+  // flood busy, a notice of the record still to send or to be acknowledged on an open port, or a
+  // declaration still to be recorded
+  logic flood_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flood_busy_q <= 1'b0;
+    end else begin
+      flood_busy_q <= |((queued_ports | expected_ports | busy_ports) & live_ports_i & ~closed_q) ||
+          |(link_declare_q | settle_q | waiting_q);
+    end
+  end
+
+  assign flood_busy_o = flood_busy_q;
 
   // window
   logic window_opening;
@@ -610,8 +657,6 @@ module agr_reconfig
   logic [QueuePtrWidth-1:0] queue_head_q;
   logic [QueuePtrWidth-1:0] queue_tail_q;
   logic [QueueCountWidth-1:0] queue_count_q;
-  logic [NumCandidates-1:0][SlotWidth-1:0] slot;
-  logic [NumCandidates-1:0] stored;
   logic [SlotWidth-1:0] pushed;
   logic [SlotWidth-1:0] lost;
   logic queue_pop;
@@ -619,25 +664,77 @@ module agr_reconfig
   // the log's holding register for this source must be free, or the event would be lost there
   assign queue_pop = queue_count_q != '0 && event_ready_i;
 
-  // Slots are counted over the staged candidates alone. The pop, which comes late from the
-  // log, then only sets how many of them are stored, so the count stays off its path.
+  // A candidate's slot is the number of staged candidates below it, kept as a thermometer that
+  // saturates at the queue depth (bit j set for at least j), so that a log-depth prefix builds it
+  // without adders. Queue entry e takes the candidate whose slot is e less the tail, and only the
+  // late pop chooses between two counts worked out beforehand.
+  typedef logic [QueueDepth:0] level_t;
+
+  function automatic level_t level_add(level_t a, level_t b);
+    level_t sum;
+    sum = '0;
+    for (int j = 0; j <= QueueDepth; j++) begin
+      for (int i = 0; i <= j; i++) begin
+        sum[j] |= a[i] && b[j-i];
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic level_t [NumCandidates:0] levels_below(logic [NumCandidates-1:0] bits);
+    level_t [NumCandidates:0] sum;
+    level_t [NumCandidates:0] next;
+    sum[0] = level_t'(1);
+    for (int c = 1; c <= NumCandidates; c++) begin
+      sum[c] = {{(QueueDepth - 1) {1'b0}}, bits[c-1], 1'b1};
+    end
+    for (int step = 1; step <= NumCandidates; step = step * 2) begin
+      next = sum;
+      for (int c = step; c <= NumCandidates; c++) begin
+        next[c] = level_add(sum[c], sum[c-step]);
+      end
+      sum = next;
+    end
+    return sum;
+  endfunction
+
+  level_t [NumCandidates:0] below;
+  logic [NumCandidates-1:0][QueueDepth-1:0] at_slot;
+  logic [QueueDepth-1:0] slot_used;
+  logic [QueueDepth-1:0][QueuePtrWidth-1:0] offset;
+  logic [QueueDepth-1:0] write;
+
   always_comb begin
-    logic [SlotWidth-1:0] space;
+    logic [QueueCountWidth-1:0] space_kept;
+    below = levels_below(staged_valid_q);
+    for (int c = 0; c < NumCandidates; c++) begin
+      for (int k = 0; k < QueueDepth; k++) begin
+        at_slot[c][k] = staged_valid_q[c] && below[c][k] && !below[c][k+1];
+      end
+    end
+    for (int k = 0; k < QueueDepth; k++) begin
+      slot_used[k] = below[NumCandidates][k+1];
+    end
+    space_kept = QueueCountWidth'(QueueDepth) - queue_count_q;
+    for (int e = 0; e < QueueDepth; e++) begin
+      offset[e] = QueuePtrWidth'(e) - queue_tail_q;
+      write[e] = slot_used[offset[e]] && (QueueCountWidth'(offset[e]) < space_kept ||
+          (queue_pop && QueueCountWidth'(offset[e]) == space_kept));
+    end
+  end
+
+  // counts with and without this cycle's pop
+  always_comb begin
     logic [SlotWidth-1:0] staged;
     logic [SlotWidth-1:0] space_kept;
+    logic [SlotWidth-1:0] pushed_kept;
+    logic [SlotWidth-1:0] pushed_popped;
     staged = SlotWidth'($countones(staged_valid_q));
-    for (int c = 0; c < NumCandidates; c++) begin
-      slot[c] =
-          SlotWidth'($countones(staged_valid_q & ((NumCandidates'(1) << c) - NumCandidates'(1))));
-    end
-    space = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q) + SlotWidth'(queue_pop);
     space_kept = SlotWidth'(QueueDepth) - SlotWidth'(queue_count_q);
-    for (int c = 0; c < NumCandidates; c++) begin
-      stored[c] = staged_valid_q[c] &&
-          (slot[c] < space_kept || (queue_pop && slot[c] == space_kept));
-    end
-    pushed = staged < space ? staged : space;
-    lost   = staged - pushed;
+    pushed_kept = staged < space_kept ? staged : space_kept;
+    pushed_popped = staged < space_kept + SlotWidth'(1) ? staged : space_kept + SlotWidth'(1);
+    pushed = queue_pop ? pushed_popped : pushed_kept;
+    lost = staged - pushed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,20 +767,16 @@ module agr_reconfig
     end
   end
 
-  // each queue entry takes the one staged candidate whose slot lands on it
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [$bits(entry_t)-1:0] data;
-      logic write;
-      data  = '0;
-      write = 1'b0;
+      data = '0;
       for (int c = 0; c < NumCandidates; c++) begin
-        if (staged_valid_q[c] && queue_tail_q + QueuePtrWidth'(slot[c]) == QueuePtrWidth'(e)) begin
+        if (at_slot[c][offset[e]]) begin
           data |= staged_q[c];
-          write |= stored[c];
         end
       end
-      if (write) begin
+      if (write[e]) begin
         queue_q[e] <= entry_t'(data);
       end
     end
@@ -698,6 +791,9 @@ module agr_reconfig
 
   assert property (queue_count_q <= QueueCountWidth'(QueueDepth))
   else $error("agr_reconfig: event queue overrun");
+
+  assert property ($countones(write) == int'(pushed))
+  else $error("agr_reconfig: event queue entries written differ from the events pushed");
 
   assert property (record_used <= CountWidth'(Cfg.RecordDepth))
   else $error("agr_reconfig: record over capacity");

@@ -22,7 +22,7 @@ module agr_reconfig_record
     input  notice_t    [     NumAlloc-1:0]                    alloc_notice_i,
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
     output logic       [     NumAlloc-1:0]                    alloc_ok_o,
-    // ports a new entry is sent on in the cycle it is granted
+    // ports a new entry is chosen for in the cycle it is granted
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_taken_i,
     // oldest entry queued on a port that can send
     input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
@@ -30,10 +30,16 @@ module agr_reconfig_record
     output notice_t                                           select_notice_o,
     output logic       [NumTorusPorts-1:0]                    select_ports_o,
     input  logic                                              take_i,
+    // the notice in allocation, with the ports it was sent on and those it was not
+    input  logic                                              done_valid_i,
+    input  notice_t                                           done_i,
+    input  logic       [NumTorusPorts-1:0]                    done_sent_i,
+    input  logic       [NumTorusPorts-1:0]                    done_return_i,
     // port state
     input  logic       [NumTorusPorts-1:0]                    drop_ports_i,
     input  logic       [NumTorusPorts-1:0]                    resend_ports_i,
     output logic       [NumTorusPorts-1:0]                    expected_ports_o,
+    output logic       [NumTorusPorts-1:0]                    queued_ports_o,
     output logic       [   CountWidth-1:0]                    used_o
 );
 
@@ -54,7 +60,9 @@ module agr_reconfig_record
   logic [NumAlloc-1:0] stage_valid_q;
   notice_t [NumAlloc-1:0] stage_notice_q;
   logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_q, stage_queued_d;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_expected_q, stage_expected_d;
+  // rank_slot_q[r][s] is set when staged notice s is written to the free entry of rank r
+  logic [NumAlloc-1:0][NumAlloc-1:0] rank_slot_q, rank_slot_d;
+  logic [NumAlloc-1:0] rank_written_q, rank_written_d;
 
   // helpers, each reads only some bits of its argument
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,8 +91,11 @@ module agr_reconfig_record
   end
 
   // The first free entries are kept ranked in registers, lowest entry first. The next ranks
-  // are worked out for every possible number of staged entries from registered state alone.
-  // An entry dropped in this cycle joins the ranks and the free count in the next.
+  // are worked out for every possible number of entries written in this cycle, which the
+  // registered ranks then choose. An entry dropped in this cycle joins the ranks and the free
+  // count in the next. A ranked entry's new rank is the number of free entries below it, joining
+  // ones included, less those written, so it takes a count over the free entries of its own
+  // rather than a sum of two counts.
   localparam int unsigned BelowWidth = $clog2(2 * NumAlloc + 1);
 
   typedef logic [BelowWidth-1:0] below_t;
@@ -109,7 +120,7 @@ module agr_reconfig_record
     return sum;
   endfunction
 
-  logic [NumAlloc-1:0][Depth-1:0] free_slot_q;
+  logic [NumAlloc-1:0][Depth-1:0] free_slot_q, free_slot_d;
   logic [NumAlloc:0][NumAlloc-1:0][Depth-1:0] free_slot_next;
   logic [CountWidth-1:0] free_count_q, free_count_d;
   logic [Depth-1:0] retire;
@@ -121,21 +132,31 @@ module agr_reconfig_record
   always_comb begin
     logic [Depth-1:0][BelowWidth-1:0] ranked_below;
     logic [Depth-1:0][BelowWidth-1:0] joining_below;
+    logic [Depth-1:0][BelowWidth-1:0] free_below;
     ranked_below  = count_below(ranked);
     joining_below = count_below(retired_q);
+    free_below    = count_below(~valid_q);
     // with m entries written, an entry keeps the ranked entries below it past the first m
     for (int i = 0; i < Depth; i++) begin
-      logic [BelowWidth:0] both_below;
-      both_below = {1'b0, ranked_below[i]} + {1'b0, joining_below[i]};
       for (int m = 0; m <= NumAlloc; m++) begin
         logic past;
         logic kept;
         past = ranked_below[i] >= below_t'(m);
         kept = retired_q[i] || (ranked[i] && past);
         for (int r = 0; r < NumAlloc; r++) begin
-          free_slot_next[m][r][i] = kept && (past ? both_below == (BelowWidth + 1)'(r + m) :
+          free_slot_next[m][r][i] = kept && (past ? free_below[i] == below_t'(r + m) :
               joining_below[i] == below_t'(r));
         end
+      end
+    end
+  end
+
+  // the registered ranks give the number of entries written in this cycle
+  always_comb begin
+    free_slot_d = '0;
+    for (int m = 0; m <= NumAlloc; m++) begin
+      if ((m == 0 || rank_written_q[m-1]) && (m == NumAlloc || !rank_written_q[m])) begin
+        free_slot_d |= free_slot_next[m];
       end
     end
   end
@@ -154,20 +175,15 @@ module agr_reconfig_record
     end
   end
 
-  // Staged entries take the ranked free entries in order. Their data is gathered by rank, and
-  // every entry picks the rank whose free entry it is, so the per-entry selects are registered.
-  rank_t [NumAlloc-1:0] stage_rank;
-  rank_t stage_count;
-  logic [NumAlloc-1:0] rank_written;
-
+  // Staged entries take the ranked free entries in order of their slots. The granted slots are a
+  // prefix of the valid ones, so a slot's rank is its grant rank, and the rank of every slot is
+  // registered with the grant. The write then starts at registers and not behind a count.
   always_comb begin
-    stage_count = '0;
-    for (int s = 0; s < NumAlloc; s++) begin
-      stage_rank[s] = stage_count;
-      stage_count += rank_t'(stage_valid_q[s]);
-    end
     for (int r = 0; r < NumAlloc; r++) begin
-      rank_written[r] = stage_count > rank_t'(r);
+      for (int k = 0; k < NumAlloc; k++) begin
+        rank_slot_d[r][k] = alloc_ok_o[k] && alloc_rank[k] == rank_t'(r);
+      end
+      rank_written_d[r] = |rank_slot_d[r];
     end
   end
 
@@ -224,17 +240,19 @@ module agr_reconfig_record
   logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_expected;
   notice_t [NumAlloc-1:0] rank_notice;
 
+  // a staged notice can only have been sent in this cycle, so nothing is expected of it yet
   always_comb begin
     for (int s = 0; s < NumAlloc; s++) begin
-      logic [NumTorusPorts-1:0] acked;
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        acked[p] = ack_valid_i[p] && same_key(stage_notice_q[s], ack_i[p]);
-      end
-      stage_queued_next[s]   = stage_queued_q[s] | (stage_expected_q[s] & resend_ports_i);
-      stage_expected_next[s] = stage_expected_q[s] & ~acked;
+      logic done;
+      done = done_valid_i && same_key(stage_notice_q[s], done_i);
+      stage_queued_next[s] = stage_queued_q[s];
+      stage_expected_next[s] = '0;
       if (take_i && stage_pick[s]) begin
         stage_queued_next[s] &= ~ready_ports_i;
-        stage_expected_next[s] |= stage_queued_q[s] & ready_ports_i;
+      end
+      if (done) begin
+        stage_queued_next[s] |= done_return_i;
+        stage_expected_next[s] |= done_sent_i;
       end
       stage_queued_next[s] &= ~drop_ports_i;
       stage_expected_next[s] &= ~drop_ports_i;
@@ -244,7 +262,7 @@ module agr_reconfig_record
     rank_notice   = '0;
     for (int r = 0; r < NumAlloc; r++) begin
       for (int s = 0; s < NumAlloc; s++) begin
-        if (stage_valid_q[s] && stage_rank[s] == rank_t'(r)) begin
+        if (rank_slot_q[r][s]) begin
           rank_queued[r] |= stage_queued_next[s];
           rank_expected[r] |= stage_expected_next[s];
           rank_notice[r] |= stage_notice_q[s];
@@ -269,10 +287,13 @@ module agr_reconfig_record
       expected_d[i] = expected_q[i] & ~acked;
       if (take_i && pick[i]) begin
         queued_d[i] &= ~ready_ports_i;
-        expected_d[i] |= queued_q[i] & ready_ports_i;
+      end
+      if (done_valid_i && same_key(notice_q[i], done_i)) begin
+        queued_d[i] |= done_return_i;
+        expected_d[i] |= done_sent_i;
       end
       for (int r = 0; r < NumAlloc; r++) begin
-        if (rank_written[r] && free_slot_q[r][i]) begin
+        if (rank_written_q[r] && free_slot_q[r][i]) begin
           written[i] = 1'b1;
           valid_d[i] = 1'b1;
           queued_d[i] = rank_queued[r];
@@ -281,18 +302,18 @@ module agr_reconfig_record
       end
       queued_d[i] &= ~drop_ports_i;
       expected_d[i] &= ~drop_ports_i;
-      if (!valid_d[i]) begin
+      // the port bits of a dropped entry are cleared a cycle later, off the epoch compare
+      if (!valid_q[i] && !written[i]) begin
         queued_d[i]   = '0;
         expected_d[i] = '0;
       end
     end
   end
 
-  // new entries, with the ports taken at their grant already sent and expected
+  // new entries, without the ports chosen at their grant, which the allocation cycle settles
   always_comb begin
     for (int k = 0; k < NumAlloc; k++) begin
-      stage_queued_d[k]   = alloc_queued_i[k] & ~alloc_taken_i[k] & ~drop_ports_i;
-      stage_expected_d[k] = alloc_taken_i[k] & ~drop_ports_i;
+      stage_queued_d[k] = alloc_queued_i[k] & ~alloc_taken_i[k] & ~drop_ports_i;
     end
   end
 
@@ -334,7 +355,8 @@ module agr_reconfig_record
       retired_q <= '0;
       stage_valid_q <= '0;
       stage_queued_q <= '0;
-      stage_expected_q <= '0;
+      rank_slot_q <= '0;
+      rank_written_q <= '0;
       for (int r = 0; r < NumAlloc; r++) begin
         free_slot_q[r] <= mask_t'(1) << r;
       end
@@ -345,10 +367,11 @@ module agr_reconfig_record
       older_q <= older_d;
       free_count_q <= free_count_d;
       retired_q <= retire;
-      free_slot_q <= free_slot_next[stage_count];
+      free_slot_q <= free_slot_d;
       stage_valid_q <= alloc_ok_o;
       stage_queued_q <= stage_queued_d;
-      stage_expected_q <= stage_expected_d;
+      rank_slot_q <= rank_slot_d;
+      rank_written_q <= rank_written_d;
     end
   end
 
@@ -360,7 +383,7 @@ module agr_reconfig_record
     end
     for (int i = 0; i < Depth; i++) begin
       for (int r = 0; r < NumAlloc; r++) begin
-        if (rank_written[r] && free_slot_q[r][i]) begin
+        if (rank_written_q[r] && free_slot_q[r][i]) begin
           notice_q[i] <= rank_notice[r];
         end
       end
@@ -369,13 +392,15 @@ module agr_reconfig_record
 
   always_comb begin
     expected_ports_o = '0;
+    queued_ports_o = '0;
     used_o = '0;
     for (int i = 0; i < Depth; i++) begin
-      expected_ports_o |= expected_q[i];
+      expected_ports_o |= valid_q[i] ? expected_q[i] : '0;
+      queued_ports_o |= valid_q[i] ? queued_q[i] : '0;
       used_o += CountWidth'(valid_q[i]);
     end
     for (int s = 0; s < NumAlloc; s++) begin
-      expected_ports_o |= stage_expected_q[s];
+      queued_ports_o |= stage_valid_q[s] ? stage_queued_q[s] : '0;
       used_o += CountWidth'(stage_valid_q[s]);
     end
   end
@@ -404,11 +429,31 @@ module agr_reconfig_record
     else $error("agr_reconfig_record: ranked entry not free");
     assert property (free_slot_q[r] == '0 |-> $countones(ranked) <= r)
     else $error("agr_reconfig_record: free entry left out of the ranks");
+    if (r > 0) begin : g_order
+      assert property (free_slot_q[r] != '0 |-> free_slot_q[r-1] != '0 &&
+                       free_slot_q[r-1] < free_slot_q[r])
+      else $error("agr_reconfig_record: free entries ranked out of order");
+    end
+  end
+
+  for (genvar r = 0; r < NumAlloc; r++) begin : g_rank_checks
+    assert property (rank_written_q[r] |-> $onehot(free_slot_q[r] & ~valid_q))
+    else $error("agr_reconfig_record: new entry written over a held one");
+    assert property ($onehot0(rank_slot_q[r]) && rank_written_q[r] == |rank_slot_q[r])
+    else $error("agr_reconfig_record: rank taken by two staged notices");
+    if (r > 0) begin : g_prefix
+      assert property (rank_written_q[r] |-> rank_written_q[r-1])
+      else $error("agr_reconfig_record: ranks written out of order");
+    end
   end
 
   for (genvar s = 0; s < NumAlloc; s++) begin : g_stage_checks
-    assert property (stage_valid_q[s] |-> $onehot(free_slot_q[stage_rank[s]] & ~valid_q))
-    else $error("agr_reconfig_record: new entry written over a held one");
+    logic [NumAlloc-1:0] ranks;
+    for (genvar r = 0; r < NumAlloc; r++) begin : g_column
+      assign ranks[r] = rank_slot_q[r][s];
+    end
+    assert property (stage_valid_q[s] ? $onehot(ranks) : ranks == '0)
+    else $error("agr_reconfig_record: staged notice without exactly one rank");
     for (genvar i = 0; i < Depth; i++) begin : g_held
       assert property (stage_valid_q[s] && valid_q[i] |-> !same_key(stage_notice_q[s], notice_q[i]))
       else $error("agr_reconfig_record: one notice held twice");
@@ -416,7 +461,7 @@ module agr_reconfig_record
   end
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
-    assert property (!valid_q[i] |-> queued_q[i] == '0 && expected_q[i] == '0)
+    assert property (!valid_q[i] && !retired_q[i] |-> queued_q[i] == '0 && expected_q[i] == '0)
     else $error("agr_reconfig_record: port bits on a free entry");
     for (genvar j = i + 1; j < Depth; j++) begin : g_pair
       assert property (valid_q[i] && valid_q[j] |-> older_q[i][j] != older_q[j][i])

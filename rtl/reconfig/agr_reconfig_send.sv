@@ -12,8 +12,9 @@ module agr_reconfig_send
     input  logic                                            rst_ni,
     input  logic     [ TimeoutWidth-1:0]                    resend_timeout_i,
     input  logic     [NumTorusPorts-1:0]                    live_ports_i,
-    // channel 0 free with a credit on a live port that is not declared
+    // channel 0 free with a credit on a live port that is not declared, a cycle ago and now
     input  logic     [NumTorusPorts-1:0]                    ready_ports_i,
+    input  logic     [NumTorusPorts-1:0]                    send_ports_i,
     // ports declared now or before
     input  logic     [NumTorusPorts-1:0]                    closed_ports_i,
     // the same without this cycle's far-end declarations, for the request
@@ -30,6 +31,12 @@ module agr_reconfig_send
     output logic                                            record_take_o,
     input  logic     [NumTorusPorts-1:0]                    expected_ports_i,
     output logic     [NumTorusPorts-1:0]                    resend_ports_o,
+    // notice in allocation, the ports it was sent on and those it goes back to the record for
+    output logic                                            done_valid_o,
+    output notice_t                                         done_notice_o,
+    output logic     [NumTorusPorts-1:0]                    done_sent_o,
+    output logic     [NumTorusPorts-1:0]                    done_return_o,
+    output logic     [NumTorusPorts-1:0]                    busy_ports_o,
     // notices recorded in this cycle, which may go out at once
     input  logic     [       NumNew-1:0]                    new_valid_i,
     input  notice_t  [       NumNew-1:0]                    new_notice_i,
@@ -60,6 +67,11 @@ module agr_reconfig_send
     return flit;
   endfunction
 
+  // chosen flit, in allocation
+  logic req_valid_q;
+  logic req_notice_q;
+  logic [NumTorusPorts-1:0] req_ports_q;
+
   // acknowledgments owed, one queue per port
   notice_t [NumTorusPorts-1:0][AckDepth-1:0] ack_queue_q;
   logic [NumTorusPorts-1:0][AckPtrWidth-1:0] ack_head_q;
@@ -74,7 +86,9 @@ module agr_reconfig_send
     for (int p = 0; p < NumTorusPorts; p++) begin
       ack_accepted[p] = ack_owed_i[p] && ack_count_q[p] != AckCountWidth'(AckDepth);
       ack_push[p] = ack_accepted[p] && !declare_now_i[p];
-      ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p];
+      // an acknowledgment in allocation leaves its queue only when it is granted
+      ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p] &&
+          !(req_valid_q && !req_notice_q && req_ports_q[p]);
     end
   end
 
@@ -135,20 +149,24 @@ module agr_reconfig_send
   end
 
   // request register, stage 2
-  logic req_valid_q;
-  logic req_notice_q;
   agr_control_flit_t req_flit;
   agr_control_flit_t base_flit_q;
   notice_t [NumNew-1:0] new_notice_q;
   logic [NumNew-1:0] new_pick_q;
-  logic [NumTorusPorts-1:0] req_ports_q;
   logic [NumTorusPorts-1:0] req_ports;
+  logic [NumTorusPorts-1:0] req_failed;
   logic req_done;
   logic load;
   logic choose_record, choose_new, choose_ack;
   logic [NumTorusPorts-1:0] new_ports_taken;
 
-  assign req_ports = req_ports_q & ~request_closed_i & live_ports_i;
+  // The request names the chosen ports from registers, because the allocator's arbiters all wait
+  // on it. A port without a credit in this cycle stops the grant for one cycle. It leaves the
+  // request, its notice goes back to the record and its acknowledgment stays in the queue, and
+  // the rest is asked for again in the next cycle, so no port holds the others longer. Nothing
+  // is chosen in that cycle, so that no younger notice can pass the one going back.
+  assign req_ports = req_valid_q ? req_ports_q & ~request_closed_i & live_ports_i : '0;
+  assign req_failed = req_ports & ~send_ports_i;
   assign req_done = grant_i.valid || req_ports == '0;
   assign load = !req_valid_q || req_done;
 
@@ -166,7 +184,7 @@ module agr_reconfig_send
       new_ports_taken |= new_taken_o[k];
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
-      ack_pop[p] = load && choose_ack && ack_pick[p];
+      ack_pop[p] = grant_i.valid && !req_notice_q && req_ports[p];
     end
   end
 
@@ -176,7 +194,9 @@ module agr_reconfig_send
       req_notice_q <= 1'b0;
       req_ports_q  <= '0;
       ack_mask_q   <= '1;
-    end else if (load) begin
+    end else if (!load) begin
+      req_ports_q <= req_ports_q & ~req_failed;
+    end else begin
       req_valid_q  <= choose_record || choose_new || choose_ack;
       req_notice_q <= !choose_ack;
       req_ports_q  <= '0;
@@ -234,6 +254,21 @@ module agr_reconfig_send
   end
 
   assign sent_ports_o = grant_i.valid ? req_ports : '0;
+
+  // the record sets the sent ports expected and queues the others again, except declared ones
+  always_comb begin
+    done_valid_o = req_valid_q && req_notice_q;
+    done_notice_o = '0;
+    done_notice_o.epoch = req_flit.epoch;
+    done_notice_o.origin = req_flit.origin;
+    done_notice_o.origin_port = req_flit.origin_port;
+    done_notice_o.fault = req_flit.fault;
+    done_notice_o.last_seq = req_flit.last_seq;
+    done_sent_o = done_valid_o ? sent_ports_o : '0;
+    done_return_o = done_valid_o && !grant_i.valid ? req_failed : '0;
+  end
+
+  assign busy_ports_o = done_valid_o ? req_ports_q : '0;
 
   // crossbar, stage 3
   logic xbar_valid_q;
@@ -303,10 +338,19 @@ module agr_reconfig_send
   assert property (alloc_req_o.valid && !grant_i.valid |=> req_valid_q && $stable(req_flit))
   else $error("agr_reconfig_send: request changed before its grant");
 
+  assert property (alloc_req_o.valid && req_failed == '0 |-> grant_i.valid)
+  else $error("agr_reconfig_send: request refused while every port it names can send");
+
+  assert property (req_valid_q && !load |=> (req_ports_q & ~$past(req_ports_q)) == '0)
+  else $error("agr_reconfig_send: port added to a waiting request");
+
+  assert property ((done_sent_o & done_return_o) == '0)
+  else $error("agr_reconfig_send: notice both sent and queued again on a port");
+
   assert property (record_take_o |-> (record_ports_i & ~ready_ports_i) == '0)
   else $error("agr_reconfig_send: notice taken for a port that cannot send");
 
-  assert property ((sent_ports_o & ~ready_ports_i) == '0)
+  assert property ((sent_ports_o & ~send_ports_i) == '0)
   else $error("agr_reconfig_send: control flit sent without channel-0 credit");
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port_checks
