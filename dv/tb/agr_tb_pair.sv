@@ -1065,6 +1065,10 @@ module agr_tb_pair;
     bring_up();
     load_tables(0);
     commit_tables(0);
+`ifdef AGR_GATE_LEVEL
+    // a netlist has no link-down signals to probe
+    fail_at_cycle("cut_epoch needs the RTL hierarchy");
+`else
     fork
       forever begin
         @(posedge clock_if.clk);
@@ -1072,6 +1076,7 @@ module agr_tb_pair;
         if (g_node[1].router.link_down[PortXMinus] === 1'b1) down_cycle[1] = current_cycle - 1;
       end
     join_none
+`endif
     channel[0].cut(cut_kind);
     if (!$test$plusargs("one_way")) channel[1].cut(cut_kind);
     repeat (cut_kind == agr_tb_phy_channel::CutLossOfSignal ? 200 : 1500) @(posedge clock_if.clk);
