@@ -1,6 +1,7 @@
 TOP := agr_router
 BUILD := build
 SYNTH_DIR := $(BUILD)/synth
+GATE_DIR := $(BUILD)/gate
 RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
 FLOW_HOME ?= /opt/orfs/flow
 
@@ -11,7 +12,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test mutants coverage formal tools-check clean
+.PHONY: all lint test elab model synth gatesim model-test mutants coverage formal tools-check clean
 
 all: lint test elab
 
@@ -65,6 +66,10 @@ model:
 
 synth:
 	$(synth_recipe)
+
+# gate-level tests of the netlist of make synth, outside ci
+gatesim:
+	$(gatesim_recipe)
 
 tools-check:
 	for tool in verilator slang sby yosys python3 $(TEAM_TOOLS); do \
