@@ -33,3 +33,21 @@ define synth_recipe
 endef
 
 TEAM_TOOLS := poppy gatesyn
+
+# gate-level simulation of the synthesized netlist, from unknown register values, with the
+# kit's rvt cell models and no timing
+ASAP7_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := \
+	$(ASAP7_CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
+	$(ASAP7_CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	$(ASAP7_CELL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
+	$(ASAP7_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	$(ASAP7_CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+	$(ASAP7_CELL_DIR)/empty.v
+GATE_SIM := poppy sim
+GATE_SIM_FLAGS := -nospecify --threads 4
+
+define gatesim_recipe
+	SIM="$(GATE_SIM)" GATE_SIM_FLAGS="$(GATE_SIM_FLAGS)" GATE_MODELS="$(ASAP7_CELL_MODELS)" \
+	GATE_NETLIST=$(SYNTH_DIR)/$(TOP).v GATE_DIR=$(GATE_DIR) dv/gate/run.sh dv/gate/gate.list
+endef
