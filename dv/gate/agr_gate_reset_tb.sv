@@ -53,54 +53,16 @@ module agr_gate_reset_tb;
   int unsigned cycle;
   bit checking;
   bit released;
-  int unsigned failures;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void expect_known(string name, logic [1023:0] value, int unsigned width);
-    for (int bit_index = 0; bit_index < width; bit_index++) begin
-      if ($isunknown(value[bit_index])) begin
-        failures++;
-        $error("[%0d] %s is unknown (%0s reset)", cycle, name, released ? "after" : "in");
-        return;
-      end
-    end
-  endfunction
-
-  // every control output of the router, sampled half a cycle after each rising edge
+  // nothing is offered or accepted in reset, and the bound check covers every control output
   always @(negedge clk) begin
     if (checking) begin
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        expect_known($sformatf("phy_tx_o[%0d].word.valid", p), phy_tx[p].word.valid, 1);
-        if (phy_tx[p].word.valid === 1'b1)
-          expect_known($sformatf("phy_tx_o[%0d].word.ctrl", p), phy_tx[p].word.ctrl,
-                       $bits(agr_link_ctrl_t));
-      end
-      expect_known("inject_rsp_o.tready", inject_rsp.tready, 1);
-      expect_known("eject_req_o.tvalid", eject_req.tvalid, 1);
-      if (eject_req.tvalid === 1'b1)
-        expect_known("eject_req_o.tlast and tdest", {eject_req.tlast, eject_req.tdest},
-                     1 + NodeWidth);
-      expect_known("ring_req_o.aw_valid", ring_req.aw_valid, 1);
-      expect_known("ring_req_o.w_valid", ring_req.w_valid, 1);
-      expect_known("ring_req_o.b_ready", ring_req.b_ready, 1);
-      expect_known("ring_req_o.ar_valid", ring_req.ar_valid, 1);
-      expect_known("ring_req_o.r_ready", ring_req.r_ready, 1);
-      if (ring_req.aw_valid === 1'b1)
-        expect_known("ring_req_o.aw", ring_req.aw, $bits(agr_axi_addr_t));
-      if (ring_req.w_valid === 1'b1) expect_known("ring_req_o.w.last", ring_req.w.last, 1);
-      if (ring_req.ar_valid === 1'b1)
-        expect_known("ring_req_o.ar", ring_req.ar, $bits(agr_axi_addr_t));
-      expect_known("apb_rsp_o.pready", apb_rsp.pready, 1);
-      expect_known("apb_rsp_o.pslverr", apb_rsp.pslverr, 1);
-      expect_known("irq_o", irq, 1);
-
-      // nothing is offered or accepted in reset
       if (!released && (inject_rsp.tready !== 1'b0 || eject_req.tvalid !== 1'b0 ||
                         apb_rsp.pready !== 1'b0 || ring_req.aw_valid !== 1'b0 ||
                         ring_req.ar_valid !== 1'b0 || ring_req.w_valid !== 1'b0)) begin
-        failures++;
-        $error("[%0d] a port offers or accepts a transfer in reset", cycle);
+        agr_tb_pkg::fail($sformatf("[%0d] a port offers or accepts a transfer in reset", cycle));
       end
     end
   end
@@ -111,7 +73,11 @@ module agr_gate_reset_tb;
     apb_req <= '{paddr: address, psel: 1'b1, pstrb: '0, default: '0};
     @(posedge clk);
     apb_req.penable <= 1'b1;
-    do @(posedge clk); while (apb_rsp.pready !== 1'b1);
+    for (int wait_cycles = 1; wait_cycles <= 16; wait_cycles++) begin
+      @(posedge clk);
+      if (apb_rsp.pready === 1'b1) break;
+      if (wait_cycles == 16) agr_tb_pkg::fail($sformatf("[%0d] no pready for %h", cycle, address));
+    end
     data = apb_rsp.prdata;
     error = apb_rsp.pslverr;
     apb_req <= '0;
@@ -125,9 +91,8 @@ module agr_gate_reset_tb;
     repeat (PowerOnCycles) @(posedge clk);
     #(Period / 4.0);
     if (!$isunknown({phy_tx[0].word.valid, inject_rsp.tready, eject_req.tvalid, irq})) begin
-      failures++;
-      $error("[%0d] control outputs are known before reset, so the run did not start unknown",
-             cycle);
+      agr_tb_pkg::fail($sformatf("[%0d] control outputs known before reset, not an unknown start",
+                                 cycle));
     end
     rst_n = 1'b0;
     $display("[%0d] reset asserted", cycle);
@@ -143,18 +108,16 @@ module agr_gate_reset_tb;
     // one register access, so that pready and pslverr are seen high as well
     apb_read(RegId, data, error);
     if (error !== 1'b0 || data !== IdValue) begin
-      failures++;
-      $error("[%0d] ID register read gave error %b data %h", cycle, error, data);
+      agr_tb_pkg::fail($sformatf("[%0d] ID register read gave error %b data %h", cycle, error, data));
     end
     apb_read(16'hfff0, data, error);
     if (error !== 1'b1) begin
-      failures++;
-      $error("[%0d] unmapped read gave error %b", cycle, error);
+      agr_tb_pkg::fail($sformatf("[%0d] unmapped read gave error %b", cycle, error));
     end
     repeat (CheckCycles / 2) @(posedge clk);
 
-    if (failures == 0) $display("TEST PASSED reset_known");
-    else $display("TEST FAILED reset_known: %0d checks failed", failures);
+    if (agr_tb_pkg::failures == 0) $display("TEST PASSED reset_known");
+    else $display("TEST FAILED reset_known: %0d checks failed", agr_tb_pkg::failures);
     $finish;
   end
 

@@ -25,6 +25,7 @@ for model in $GATE_MODELS; do
   [ -s "$model" ] || error "no cell model $model"
 done
 
+rm -f "$out"/*.log "$out/measured.txt"
 passed=0
 failed=0
 while read -r bench test seed rest; do
