@@ -18,9 +18,11 @@ module agr_gate_x_check
   longint unsigned cycles_checked;
   longint unsigned unknowns;
 
-  // armed from the third rising edge of the first reset on, for the rest of the run
+  // armed from the third rising edge after the first reset began, for the rest of the run,
+  // because a reset of two cycles is released before its third edge
   always @(posedge clk_i) begin
-    if (rst_ni === 1'b0 && reset_edges < CheckFromResetEdge) reset_edges <= reset_edges + 1;
+    if ((rst_ni === 1'b0 || reset_edges > 0) && reset_edges < CheckFromResetEdge)
+      reset_edges <= reset_edges + 1;
   end
 
   function automatic void expect_known(string name, logic [1023:0] value, int unsigned width);
