@@ -626,6 +626,87 @@ slot, so an input buffer holds at most 46 data flits and its full point counts
 every data slot in use. A point for a control request waiting behind another
 input was dropped, because only the controller issues control requests.
 
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the lines of ``dv/gate/gate.list`` against the netlist
+that ``make synth`` writes (``build/synth/agr_router.v``). It is the full-size
+router at its default parameters, flattened into 408,249 standard cells,
+80,985 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
+routers at the default parameters, so its tests run on that netlist
+unchanged. The target runs outside CI, one simulation at a time, after
+``make synth``.
+
+The cells run on the PDK's RVT cell models without timing. The RAM macros
+(``fakeram7_2048x39``, ``fakeram7_64x256``, ``fakeram7_256x256`` and
+``fakeregfile_64x64``) run on behavioural models in
+``dv/gate/agr_gate_macros.sv``, with the pins of the macros' LEF and Liberty
+views. A read gives its data in the next cycle, and the output is unknown
+after every cycle without a read, as the RAM wrappers promise. A write with an
+unknown enable or address makes every entry it could reach unknown, and a
+register file read of the entry written at the same edge is unknown.
+
+Every register and every RAM entry starts unknown, unlike in ``make test``.
+The run fails when the netlist is missing or older than a file of ``rtl`` or
+``syn``, or when a cell model is missing, and a macro without a model stops
+the build.
+
+``dv/gate/agr_gate_x_check.sv`` is bound into every router of a gate-level
+build. From the third rising edge after the first reset begins to the end of
+the run, half a cycle after every rising edge, it requires a known value on
+each of the control outputs below.
+
+============================  ==================================================
+Output                        Checked
+============================  ==================================================
+``phy_tx_o`` valid            every cycle, on each of the six ports
+``phy_tx_o`` control word     while the word is valid, with the returned
+                              credits, acknowledgment, sequence number,
+                              training state and CRC
+``inject_rsp_o.tready``       every cycle
+``eject_req_o.tvalid``        every cycle, with ``tlast`` and ``tdest`` while
+                              it is high
+``ring_req_o`` handshakes     ``aw_valid``, ``w_valid``, ``b_ready``,
+                              ``ar_valid`` and ``r_ready`` every cycle, the
+                              address channels and ``w.last`` while their
+                              valid is high
+``apb_rsp_o.pready``          every cycle
+``apb_rsp_o.pslverr``         every cycle
+``irq_o``                     every cycle
+============================  ==================================================
+
+=================  ============================================================
+Bench              Tests and contents
+=================  ============================================================
+agr_gate_reset_tb  ``reset_known``. Idle inputs. The clock runs 4 cycles before
+                   reset, where the control outputs must still be unknown, so
+                   that a run that does not start unknown fails. Reset is held
+                   16 cycles and the outputs are checked for 400 cycles after
+                   its release. No handshake may be offered in reset, a read of
+                   ``ID`` must return 0x41475231 and a read of the unmapped
+                   address 0xFFF0 must end with ``PSLVERR``.
+agr_tb_pair        ``lengths``, ``latency``, ``random`` and ``reset_traffic``,
+                   each on seed 1, with the scoreboard, model, monitors and
+                   assertions of ``make test``. ``reset_traffic`` resets a node
+                   in mid-traffic, gives it a register read, a link word and an
+                   injection beat in the first cycle after the reset ends, and
+                   retrains both ends.
+=================  ============================================================
+
+The pair bench is built with ``AGR_GATE_LEVEL`` defined. Its ``cut_epoch``
+test looks inside the router, at the link-down signals, and fails in such a
+build.
+
+In the last run every line passed and no control output was unknown in any
+cycle. ``make gatesim`` took 2 min 22 s of wall time with four threads on a
+shared, heavily loaded machine, each line including a compile of a few
+seconds. On the netlist the zero-load latency was 5 cycles with body flits at
+one per cycle (``agr_tb_pair latency``), as at RTL. The other 24 lines of
+``agr_tb_pair`` in the regression list, all but ``cut_epoch``, were also run
+once at gate level with the check bound, outside the target, and passed. None
+of these tests drains a packet, so the drain buffer macros are never written
+at gate level, and no timing was simulated.
+
 Not yet run
 -----------
 
