@@ -648,8 +648,8 @@ register file read of the entry written at the same edge is unknown.
 
 Every register and every RAM entry starts unknown, unlike in ``make test``.
 The run fails when the netlist is missing or older than a file of ``rtl`` or
-``syn``, or when a cell model is missing, and a macro without a model stops
-the build.
+the constraints ``syn/agr_router.sdc``, or when a cell model is missing, and a
+macro without a model stops the build.
 
 ``dv/gate/agr_gate_x_check.sv`` is bound into every router of a gate-level
 build. From the third rising edge after the first reset begins to the end of

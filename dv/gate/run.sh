@@ -18,7 +18,7 @@ error() {
 [ -n "${SIM:-}" ] || error "no simulator command in SIM"
 [ -s "$list" ] || error "no test list $list"
 [ -s "$netlist" ] || error "no netlist $netlist, run make synth first"
-stale=$(find rtl syn -type f -newer "$netlist" | head -1)
+stale=$(find ${GATE_SOURCES:-rtl syn/agr_router.sdc} -type f -newer "$netlist" | head -1)
 [ -z "$stale" ] || error "netlist $netlist is older than $stale, run make synth again"
 [ -n "${GATE_MODELS:-}" ] || error "no cell models in GATE_MODELS"
 for model in $GATE_MODELS; do
