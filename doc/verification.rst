@@ -698,7 +698,7 @@ test looks inside the router, at the link-down signals, and fails in such a
 build.
 
 In the last run every line passed and no control output was unknown in any
-cycle. ``make gatesim`` took 2 min 22 s of wall time with four threads on a
+cycle. ``make gatesim`` took 2 min 27 s of wall time with four threads on a
 shared, heavily loaded machine, each line including a compile of a few
 seconds. On the netlist the zero-load latency was 5 cycles with body flits at
 one per cycle (``agr_tb_pair latency``), as at RTL. The other 24 lines of

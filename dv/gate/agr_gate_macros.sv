@@ -9,8 +9,8 @@ module agr_gate_ram_1p #(
     input  logic                 ce_in,
     input  logic                 we_in,
     input  logic [AddrWidth-1:0] addr_in,
-    input  logic [Width-1:0]     wd_in,
-    output logic [Width-1:0]     rd_out
+    input  logic [    Width-1:0] wd_in,
+    output logic [    Width-1:0] rd_out
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -59,7 +59,7 @@ module fakeram7_2048x39 (
 endmodule
 
 module fakeram7_64x256 (
-    input  logic [5:0]   addr_in,
+    input  logic [  5:0] addr_in,
     input  logic         we_in,
     input  logic [255:0] wd_in,
     input  logic         clk,
@@ -80,7 +80,7 @@ module fakeram7_64x256 (
 endmodule
 
 module fakeram7_256x256 (
-    input  logic [7:0]   addr_in,
+    input  logic [  7:0] addr_in,
     input  logic         we_in,
     input  logic [255:0] wd_in,
     input  logic         clk,
@@ -103,12 +103,12 @@ endmodule
 module fakeregfile_64x64 (
     input  logic        wclk,
     input  logic        wen_in,
-    input  logic [5:0]  waddr_in,
+    input  logic [ 5:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in,
     input  logic        rclk,
     input  logic        ren_in,
-    input  logic [5:0]  raddr_in,
+    input  logic [ 5:0] raddr_in,
     output logic [63:0] rdata_out
 );
   timeunit 1ns; timeprecision 1ps;

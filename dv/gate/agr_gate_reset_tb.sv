@@ -78,7 +78,7 @@ module agr_gate_reset_tb;
       if (apb_rsp.pready === 1'b1) break;
       if (wait_cycles == 16) agr_tb_pkg::fail($sformatf("[%0d] no pready for %h", cycle, address));
     end
-    data = apb_rsp.prdata;
+    data  = apb_rsp.prdata;
     error = apb_rsp.pslverr;
     apb_req <= '0;
   endtask
@@ -91,8 +91,7 @@ module agr_gate_reset_tb;
     repeat (PowerOnCycles) @(posedge clk);
     #(Period / 4.0);
     if (!$isunknown({phy_tx[0].word.valid, inject_rsp.tready, eject_req.tvalid, irq})) begin
-      agr_tb_pkg::fail($sformatf("[%0d] control outputs known before reset, not an unknown start",
-                                 cycle));
+      agr_tb_pkg::fail($sformatf("[%0d] outputs known before reset", cycle));
     end
     rst_n = 1'b0;
     $display("[%0d] reset asserted", cycle);
@@ -108,7 +107,7 @@ module agr_gate_reset_tb;
     // one register access, so that pready and pslverr are seen high as well
     apb_read(RegId, data, error);
     if (error !== 1'b0 || data !== IdValue) begin
-      agr_tb_pkg::fail($sformatf("[%0d] ID register read gave error %b data %h", cycle, error, data));
+      agr_tb_pkg::fail($sformatf("[%0d] ID read: error %b data %h", cycle, error, data));
     end
     apb_read(16'hfff0, data, error);
     if (error !== 1'b1) begin

@@ -3,16 +3,18 @@ module agr_gate_x_check
 #(
     parameter int unsigned CheckFromResetEdge = 3
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
+    input logic                              clk_i,
+    input logic                              rst_ni,
     input agr_phy_req_t  [NumTorusPorts-1:0] phy_tx_o,
-    input agr_axis_rsp_t                       inject_rsp_o,
-    input agr_axis_req_t                       eject_req_o,
-    input agr_axi_req_t                        ring_req_o,
-    input agr_apb_rsp_t                        apb_rsp_o,
-    input logic                                irq_o
+    input agr_axis_rsp_t                     inject_rsp_o,
+    input agr_axis_req_t                     eject_req_o,
+    input agr_axi_req_t                      ring_req_o,
+    input agr_apb_rsp_t                      apb_rsp_o,
+    input logic                              irq_o
 );
   timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned CtrlWidth = $bits(agr_link_ctrl_t);
 
   int unsigned reset_edges;
   longint unsigned cycles_checked;
@@ -30,7 +32,7 @@ module agr_gate_x_check
       if ($isunknown(value[bit_index])) begin
         unknowns++;
         if (unknowns <= 20)
-          agr_tb_pkg::fail($sformatf("%m: %s is unknown at %0t, reset %b", name, $realtime, rst_ni));
+          agr_tb_pkg::fail($sformatf("%m: %s unknown at %0t, reset %b", name, $realtime, rst_ni));
         return;
       end
     end
@@ -43,8 +45,7 @@ module agr_gate_x_check
       for (int p = 0; p < NumTorusPorts; p++) begin
         expect_known($sformatf("phy_tx_o[%0d].word.valid", p), phy_tx_o[p].word.valid, 1);
         if (phy_tx_o[p].word.valid === 1'b1)
-          expect_known($sformatf("phy_tx_o[%0d].word.ctrl", p), phy_tx_o[p].word.ctrl,
-                       $bits(agr_link_ctrl_t));
+          expect_known($sformatf("phy_tx_o[%0d].word.ctrl", p), phy_tx_o[p].word.ctrl, CtrlWidth);
       end
       expect_known("inject_rsp_o.tready", inject_rsp_o.tready, 1);
       expect_known("eject_req_o.tvalid", eject_req_o.tvalid, 1);
