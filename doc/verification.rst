@@ -682,9 +682,10 @@ agr_gate_reset_tb  ``reset_known``. Idle inputs. The clock runs 4 cycles before
                    reset, where the control outputs must still be unknown, so
                    that a run that does not start unknown fails. Reset is held
                    16 cycles and the outputs are checked for 400 cycles after
-                   its release. No handshake may be offered in reset, a read of
-                   ``ID`` must return 0x41475231 and a read of the unmapped
-                   address 0xFFF0 must end with ``PSLVERR``.
+                   its release. No handshake, PHY word or interrupt may be
+                   seen in reset, a read of ``ID`` must return 0x41475231 and a
+                   read of the unmapped address 0xFFF0 must end with
+                   ``PSLVERR``.
 agr_tb_pair        ``lengths``, ``latency``, ``random`` and ``reset_traffic``,
                    each on seed 1, with the scoreboard, model, monitors and
                    assertions of ``make test``. ``reset_traffic`` resets a node

@@ -58,11 +58,15 @@ module agr_gate_reset_tb;
 
   // nothing is offered or accepted in reset, and the bound check covers every control output
   always @(negedge clk) begin
-    if (checking) begin
-      if (!released && (inject_rsp.tready !== 1'b0 || eject_req.tvalid !== 1'b0 ||
-                        apb_rsp.pready !== 1'b0 || ring_req.aw_valid !== 1'b0 ||
-                        ring_req.ar_valid !== 1'b0 || ring_req.w_valid !== 1'b0)) begin
-        agr_tb_pkg::fail($sformatf("[%0d] a port offers or accepts a transfer in reset", cycle));
+    if (checking && !released) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (phy_tx[p].word.valid !== 1'b0)
+          agr_tb_pkg::fail($sformatf("[%0d] port %0d sends a word in reset", cycle, p));
+      end
+      if (inject_rsp.tready !== 1'b0 || eject_req.tvalid !== 1'b0 || apb_rsp.pready !== 1'b0 ||
+          ring_req.aw_valid !== 1'b0 || ring_req.ar_valid !== 1'b0 ||
+          ring_req.w_valid !== 1'b0 || irq !== 1'b0) begin
+        agr_tb_pkg::fail($sformatf("[%0d] a handshake or the interrupt is high in reset", cycle));
       end
     end
   end
