@@ -698,15 +698,16 @@ The pair bench is built with ``AGR_GATE_LEVEL`` defined. Its ``cut_epoch``
 test looks inside the router, at the link-down signals, and fails in such a
 build.
 
-In the last run every line passed and no control output was unknown in any
-cycle. ``make gatesim`` took 2 min 27 s of wall time with four threads on a
-shared, heavily loaded machine, each line including a compile of a few
-seconds. On the netlist the zero-load latency was 5 cycles with body flits at
-one per cycle (``agr_tb_pair latency``), as at RTL. The other 24 lines of
-``agr_tb_pair`` in the regression list, all but ``cut_epoch``, were also run
-once at gate level with the check bound, outside the target, and passed. None
-of these tests drains a packet, so the drain buffer macros are never written
-at gate level, and no timing was simulated.
+In the last run every line passed, and no control output was unknown in any of
+the 38,267 router cycles checked. In three runs ``make gatesim`` took 2 min 17 s
+to 2 min 27 s of wall time with four threads on a shared, heavily loaded
+machine, each line including a compile of a few seconds. On the netlist the
+zero-load latency was 5 cycles with body flits at one per cycle
+(``agr_tb_pair latency``), as at RTL. The other 24 lines of ``agr_tb_pair`` in
+the regression list, all but ``cut_epoch``, were also run once at gate level
+with the check bound, outside the target, and passed. None of these tests
+drains a packet, so the drain buffer macros are never written at gate level,
+and no timing was simulated.
 
 Not yet run
 -----------
