@@ -41,19 +41,20 @@ mutants:
 coverage:
 	COVERAGE_DIR=$(BUILD)/coverage COVERAGE_ENFORCE=--enforce dv/coverage/run.sh dv/tests/cases/regression.list
 
-# symbiyosys proofs, one per file of dv/formal
+# symbiyosys proofs, one per file of dv/formal, FORMAL_JOBS at a time
+FORMAL_JOBS ?= 4
+
 formal:
 	mkdir -p $(BUILD)/formal
-	status=0; \
-	for proof in dv/formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
+	rm -f $(BUILD)/formal/*.result
+	ls dv/formal/*.sby | xargs -n 1 -P $(FORMAL_JOBS) sh -c '\
+	  name=$$(basename $$0 .sby); start=$$(date +%s); \
 	  (cd dv/formal && timeout 600 sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
 	    > $(BUILD)/formal/$$name.log 2>&1; \
 	  result=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
-	  echo "$$name: $${result:-ERROR}"; \
-	  [ "$$result" = PASS ] || status=1; \
-	done; \
-	exit $$status
+	  echo "$$name: $${result:-ERROR} ($$(( $$(date +%s) - start )) s)" | tee $(BUILD)/formal/$$name.result'
+	@test $$(ls dv/formal/*.sby | wc -l) -eq $$(cat $(BUILD)/formal/*.result | wc -l)
+	@! grep -v ": PASS " $(BUILD)/formal/*.result
 
 # rumur models of the link replay and the flood, outside ci
 model:
