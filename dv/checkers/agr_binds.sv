@@ -31,3 +31,29 @@ bind agr_xbar agr_xbar_checker #(
     .out_valid_i(out_valid_o),
     .out_flit_i (out_flit_o)
 );
+
+bind agr_table_mgr agr_table_mgr_checker u_table_mgr_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .commit_i      (commit_i),
+    .commit_epoch_i(commit_epoch_i),
+    .state_i       (state_q),
+    .copy_state_i  (copy_state_q)
+);
+
+bind agr_input_unit agr_input_swap_checker u_input_swap_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .table_state_i(table_state_i),
+    .alloc_req_i  (alloc_req_o),
+    .grant_i      (grant_i)
+);
+
+bind agr_input_route agr_input_route_checker u_input_route_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .table_state_i(table_state_i),
+    .route_used_i (compute_arrival || reread_q),
+    .word_i       (compute_word),
+    .route_i      (computed_route)
+);
