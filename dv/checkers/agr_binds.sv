@@ -19,8 +19,7 @@ bind agr_sw_alloc agr_sw_alloc_checker #(
 
 bind agr_xbar agr_xbar_checker #(
     .NumIn (NumIn),
-    .NumOut(NumOut),
-    .flit_t(flit_t)
+    .NumOut(NumOut)
 ) u_xbar_checker (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -56,4 +55,60 @@ bind agr_input_route agr_input_route_checker u_input_route_checker (
     .route_used_i (compute_arrival || reread_q),
     .word_i       (compute_word),
     .route_i      (computed_route)
+);
+
+bind agr_drain agr_drain_checker #(
+    .WindowDepth(WindowDepth),
+    .SlotWidth  ($bits(slot_t)),
+    .CountWidth (BufCountWidth)
+) u_drain_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .reinject_valid_i(reinject_valid_o),
+    .reinject_flit_i (reinject_flit_o),
+    .reinject_ready_i(reinject_ready_i),
+    .window_i        (window_q),
+    .b_okay_i        (rsp_i.b_valid && req_o.b_ready && rsp_i.b.resp == 2'b00),
+    .flits_i         (flits_q),
+    .window_free_i   (window_free),
+    .poison_drop_i   (stage_pop && drop)
+);
+
+bind agr_input_unit agr_input_control_checker u_input_control_checker (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rx_valid_i     (rx_valid_i),
+    .rx_flit_i      (rx_flit_i),
+    .control_keep_i (control_keep_i),
+    .control_valid_i(control_valid_o),
+    .control_flit_i (control_flit_o),
+    .write_valid_i  (write_valid)
+);
+
+bind agr_reconfig_record agr_record_checker #(
+    .Depth     (Depth),
+    .NumAlloc  (NumAlloc),
+    .CountWidth(CountWidth),
+    .RankWidth ($bits(rank_t))
+) u_record_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .valid_i         (valid_q),
+    .notice_i        (notice_q),
+    .queued_i        (queued_q),
+    .expected_i      (expected_q),
+    .retire_i        (retire),
+    .stage_valid_i   (stage_valid_q),
+    .stage_notice_i  (stage_notice_q),
+    .stage_queued_i  (stage_queued_q),
+    .stage_expected_i(stage_expected_q),
+    .free_slot_i     (free_slot_q),
+    .stage_rank_i    (stage_rank),
+    .alloc_ok_i      (alloc_ok_o),
+    .alloc_notice_i  (alloc_notice_i),
+    .alloc_queued_i  (alloc_queued_i),
+    .drop_ports_i    (drop_ports_i),
+    .ack_valid_i     (ack_valid_i),
+    .ack_i           (ack_i),
+    .used_i          (used_o)
 );

@@ -3,4 +3,7 @@ agr_xbar_checker.sv
 agr_table_mgr_checker.sv
 agr_input_swap_checker.sv
 agr_input_route_checker.sv
+agr_drain_checker.sv
+agr_input_control_checker.sv
+agr_record_checker.sv
 agr_binds.sv

@@ -14,6 +14,7 @@ add -assume env_ok -if rst_ni
 add -assert ok_banks -if rst_ni
 add -assert ok_route_bank -if rst_ni
 add -assert ok_packet -if rst_ni
+add -assert ok_control -if rst_ni
 
 [files]
 ../../rtl/pkg/agr_pkg.sv

@@ -249,4 +249,14 @@ module agr_table_swap_formal
     end
   end
 
+  // an arriving control flit goes to the controller in its cycle and never into the buffer
+  (* keep *) logic ok_control;
+
+  always_comb begin
+    ok_control = 1'b1;
+    if (rx_valid_i && rx_flit_i.vc == VcControl && !control_keep_i) begin
+      ok_control = control_valid && control_flit == rx_flit_i && !u_input.write_valid;
+    end
+  end
+
 endmodule
