@@ -83,7 +83,7 @@ First review
      - Notices are identified by epoch, origin node and origin port. Every
        distinct notice floods everywhere, and an epoch covers all faults
        announced with it.
-     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new) and ``agr_tb_ctrl two_origins``.
+     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new) and ``agr_tb_ctrl two_origins``. The ``agr_record`` proof of ``make formal`` shows that the record holds each key (epoch, origin, origin port) once.
    * - A9
      - Two copies of a notice arrived together and both went to output 7 with
        the forward, which cost a cycle per hop and missed the 40-cycle flood
@@ -92,7 +92,7 @@ First review
      - The controller takes control flits from stage 1, only first-seen notices
        are forwarded, and they win every output. Output 7 carries the drain
        channel.
-     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). ``agr_tb_net flood`` measures the flood time on the 4x4x2 torus (worst 32 cycles over ten faults).
+     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). ``agr_tb_net flood`` measures the flood time on the 4x4x2 torus (worst 32 cycles over ten faults). The ``agr_switch`` proof of ``make formal`` shows that a control flit wins every output it asks for.
    * - A10
      - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
        the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
@@ -149,7 +149,11 @@ Second review
      - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
        ``agr_tb_net escape_commit`` checks every escape head that crosses a
        commit on the 4x4x2 torus, with escape heads waiting on the escape
-       channel at three nodes when the commit lands.
+       channel at three nodes when the commit lands. The ``agr_table_swap``
+       proof of ``make formal`` shows that a packet keeps its head's bank until
+       its tail. The ``agr_table_swap_grant`` proof fails: an escape head can
+       still be granted on its old route in the cycle of the swap (known
+       failure in ``doc/verification.rst``).
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -158,7 +162,10 @@ Second review
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
      - ``agr_tb_single escape_turn_entry`` (entries from the timer), ``escape_turn``
-       and ``escape_turn_input`` (head and entries on one input).
+       and ``escape_turn_input`` (head and entries on one input). The
+       ``agr_switch`` proof of ``make formal`` shows that an entry chosen at its
+       input is refused for the turn only in the first cycle a head asks, so an
+       input is never held on a refused entry.
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed
@@ -177,7 +184,7 @@ Second review
      - A new notice is copied into the controller's resend record on arrival
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
-     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival) and ``agr_tb_ctrl channel_zero``.
+     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival) and ``agr_tb_ctrl channel_zero``. In ``make formal``, ``agr_table_swap`` shows that an arriving control flit goes to the controller in its cycle and never into the buffer, and ``agr_record`` that a recorded notice stays pending on every port until that port acknowledges it or is declared.
 
 Third review
 ------------
@@ -240,7 +247,9 @@ below, numbered on from the second review.
        the packet stays in the buffer and is reinjected from there, logged with
        an interrupt. A read-back error is logged, counted and interrupts.
      - ``agr_drain_tb write_error``, ``read_error`` and ``errors``,
-       ``agr_tb_single drain_ring`` (write error and interrupt).
+       ``agr_tb_single drain_ring`` (write error and interrupt). The
+       ``agr_drain_spill`` proof of ``make formal`` (bounded, 20 cycles) shows
+       that a spilled packet's space is freed only after an OKAY response.
    * - C5
      - The requirements give 16 KB of drain buffer per torus input, and the
        plan had 16 KB for the whole node.

@@ -424,67 +424,126 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys job of ``dv/formal`` through Yosys with
-``read_slang``, each against one module at a small size, and fails unless every
-job ends in PASS. A harness drives the module through its named ports, models
-what the rest of the router guarantees as assumptions, and states its
-properties as immediate assertions. Where an induction needs them, the harness
-also states invariants on registers inside the module. The RTL is read with
-``SYNTHESIS`` defined, so the concurrent assertions of the modules stay out of
-the proof. Ownership, counter bounds and control fairness also have concurrent
-counterparts in the assertion sections, listed below, which run in every
-simulation. Channel order, resent data, exact credit counts and the fairness of
-the output and input arbiters need a model of the surrounding traffic, and in
-simulation they are checked by the scoreboards of the benches instead.
+``read_slang``, each against one module or a small group of modules at a small
+size, and fails unless every job ends in PASS. Four jobs run at a time
+(``FORMAL_JOBS``), each is stopped after 600 s, and a job that is stopped or
+ends undecided counts as failed. Each job prints its result and wall time, and
+leaves its log in ``build/formal``.
 
-=======================  ====================  ============================  ===================
-Job                      Module and size       Properties                    Kind
-=======================  ====================  ============================  ===================
-agr_input_buffer_owner   agr_input_buffer,     A slot handed out by the      k-induction,
-                         6 slots, 5 channels   free list is never in use.    unbounded
-                                               Free slots, slots in use and
-                                               the slot being released add
-                                               up to the depth.
-agr_input_buffer_order   agr_input_buffer,     Every channel reads back its  k-induction,
-                         4 slots, 5 channels   flits in arrival order with   unbounded
-                                               their own data, through the
-                                               buffer's links and RAM, and
-                                               ``second_next_o`` gives the
-                                               slot behind the front.
-agr_retry_store          agr_retry_store,      A push takes an entry not in  bounded, 14 cycles
-                         4 entries in two      use. The unacknowledged
-                         banks                 window maps to distinct
-                                               entries in use. A resent
-                                               flit carries the sequence
-                                               number, channel and type it
-                                               was pushed with.
-agr_output_unit_credit   agr_output_unit       Each channel counter equals   k-induction,
-                         (torus), 12-flit      the flits held downstream,    unbounded
-                         buffer, 2 reserved    so it never goes below zero.
-                         per channel           The downstream buffer and
-                                               its shared pool never
-                                               overflow.
-agr_arbiter              agr_prio_arbiter      At most one grant, to the     k-induction,
-                         with agr_rr_arbiter,  first class with a request    unbounded
-                         8 requesters,         and only to a requester of
-                         5 classes             it. A held request waits at
-                                               most 7 cycles in which its
-                                               class is served.
-=======================  ====================  ============================  ===================
+A harness drives the modules through their named ports, models what the rest
+of the router guarantees as assumptions, and states the properties. The
+arbiter, input buffer, output unit and retry store harnesses state them as
+immediate assertions and read the RTL with ``SYNTHESIS`` defined, so the
+concurrent assertions of the modules stay out of the proof. The allocators,
+crossbar, table manager, input unit, drain unit and record keep concurrent
+assertions outside that guard, which ``read_slang`` refuses, so their jobs read
+the RTL with ``--ignore-assertions``. Their harnesses compute each property as
+a named flag (``ok_*``) and the environment as ``env_ok``, and the job script
+turns them into an assertion and an assumption with ``add -assert`` and ``add
+-assume``, both enabled once the harness has left reset. Where an induction
+needs them, a harness also states invariants on registers inside the module.
 
-Every job passed. The times below were taken on a shared machine under heavy
-load, where the whole target took 9 to 13 min of wall time and about 3 min of
-processor time. The order job takes most of it, and it ends at 600 s like every
-job, so it is the first to fail on an overloaded machine.
+Sizes come from the configuration struct. Where a module has no parameter for
+a size, the proof runs at the size of the package (eight ports, five channels,
+six torus ports and 8-bit sequence numbers).
 
-=======================  ======  ========
-Job                      Result  Time (s)
-=======================  ======  ========
-agr_arbiter              PASS    104
-agr_input_buffer_order   PASS    562
-agr_input_buffer_owner   PASS    29
-agr_output_unit_credit   PASS    1
-agr_retry_store          PASS    53
-=======================  ======  ========
+.. list-table:: Formal jobs
+   :header-rows: 1
+   :widths: 18 20 44 18
+
+   * - Job
+     - Modules and size
+     - Properties
+     - Kind
+   * - ``agr_input_buffer_owner``
+     - ``agr_input_buffer``, 6 slots, 5 channels
+     - A slot handed out by the free list is never in use. Free slots, slots
+       in use and the slot being released add up to the depth.
+     - k-induction, unbounded, smtbmc yices
+   * - ``agr_input_buffer_order``
+     - ``agr_input_buffer``, 4 slots, 5 channels
+     - Every channel reads back its flits in arrival order with their own
+       data, through the buffer's links and RAM, and ``second_next_o`` gives
+       the slot behind the front.
+     - k-induction, unbounded, smtbmc yices
+   * - ``agr_retry_store``
+     - ``agr_retry_store``, 4 entries in two banks
+     - A push takes an entry not in use. The unacknowledged window maps to
+       distinct entries in use. A resent flit carries the sequence number,
+       channel and type it was pushed with.
+     - bounded, 14 cycles, abc bmc3
+   * - ``agr_output_unit_credit``
+     - ``agr_output_unit`` (torus), 12-flit buffer, 2 reserved per channel
+     - Each channel counter equals the flits held downstream, so it never goes
+       below zero. The downstream buffer and its shared pool never overflow.
+     - k-induction, unbounded, smtbmc yices
+   * - ``agr_arbiter``
+     - ``agr_prio_arbiter`` with ``agr_rr_arbiter``, 8 requesters, 5 classes
+     - At most one grant, to the first class with a request and only to a
+       requester of it. A held request waits at most 7 cycles in which its
+       class is served.
+     - k-induction, unbounded, smtbmc yices
+   * - ``agr_switch``
+     - ``agr_switch`` with ``agr_vc_alloc``, ``agr_sw_alloc``, ``agr_xbar``
+       and eight output units, 8 ports, 5 channels
+     - Each output sends for at most one input and each input is granted at
+       most one channel, which requested and was eligible. An input with an
+       eligible control flit (channel 0 of a torus input, or input 7) chooses
+       it, an output that a control flit asks for sends only a control flit,
+       and some control flit is granted in every cycle that one is eligible.
+       An escape entry chosen at its input is refused at an output for the
+       escape turn only in the first cycle an escape head asks for that
+       output, so never in two cycles running. The crossbar gives each output
+       the flit of the input it granted a cycle earlier, on the granted
+       channel.
+     - k-induction, unbounded, smtbmc yices, depth 2
+   * - ``agr_table_swap``
+     - ``agr_table_mgr`` with 4 entries per bank and ``agr_input_unit`` with a
+       12-flit buffer, 2 reserved per channel
+     - The bank roles change only in the cycle after an accepted commit of the
+       ready bank with the named epoch, and then on the same cycle in every
+       table copy. Only one bank is active. A route is read from the active
+       bank, or from the ready bank only for an escape packet of that bank's
+       own epoch. From a head's grant until its tail leaves, the packet keeps
+       the bank, epoch, output port and output channel of its head. An
+       arriving control flit goes to the controller in its cycle and is never
+       written into the buffer.
+     - k-induction, unbounded, smtbmc yices, depth 2
+   * - ``agr_table_swap_grant``
+     - as ``agr_table_swap``
+     - An escape head that holds no output channel is not granted in the cycle
+       of a swap, because its route still comes from the old bank.
+     - fails at step 7 (known, see below), smtbmc yices
+   * - ``agr_drain_order``
+     - ``agr_drain``, 8-flit buffer in two banks, 4 packets, 4-flit staging
+       queue, ring of no slots
+     - Packets of one to four flits are tagged with their number among the
+       good packets and the flit index, and a bad packet has a poisoned tail.
+       Every reinjected flit is the next flit of the next good packet in
+       capture order, head first and tail last, on channel 0 and not
+       poisoned, so no packet leaves in part, twice, out of order or before it
+       was sent, and no poisoned packet leaves.
+     - bounded, 16 cycles, smtbmc bitwuzla
+   * - ``agr_drain_spill``
+     - as ``agr_drain_order``, ring of one slot, writes answered in order with
+       any response, no read-back
+     - A spilled packet's window slot is freed only in the cycle after an
+       OKAY write response, and the buffer count falls only after a started
+       packet was freed or a poisoned one dropped.
+     - bounded, 20 cycles, abc bmc3
+   * - ``agr_record``
+     - ``agr_reconfig_record``, 4 entries, 7 new entries a cycle
+     - A key (epoch, origin, origin port) is held at most once over the held
+       and staged entries. The record never holds more than its entries, and a
+       new entry goes to exactly one free entry. A held entry stays, with its
+       key, until its epoch is no longer ahead of the active one. A port stays
+       pending (queued or sent and expected) for a held entry until that port
+       acknowledges the notice or is declared, and a new entry is pending on
+       every port it was queued for, through the stage and into its entry.
+     - k-induction, unbounded, smtbmc yices, depth 3
+
+Environment
+~~~~~~~~~~~
 
 Each harness assumes what the rest of the router guarantees. The input buffer
 is written only while ``free_count_o`` is above zero and read at most once per
@@ -497,15 +556,130 @@ arbiter masks move past the winner of each class in every cycle, as the switch
 allocator moves them when the grant stands, and a request is held until it is
 granted.
 
+The switch sees any requests, flits and link state, except that a new request
+is a head and a control channel (channel 0 of a torus input, or input 7)
+carries single-flit packets that never hold an output channel. Every input
+sends its flit in the cycle after its grant. The table job takes one manager
+request at a time, writes and reads back only the writing bank, and grants the
+input only channels that request. Its arriving flits, lookahead reads, window
+and link state are free. The drain jobs send flits only against the credits
+that the unit returns, and the node memory answers writes in order and never
+answers a read. The record allocates only notices whose lookup missed, at most
+one copy of a key in a cycle, sends a new notice at its grant only on ports it
+queues, and takes only a selected notice.
+
 Slot order and ownership are the hardest part for the solvers, because a proof
 must know that the free list holds every free slot exactly once. Both input
 buffer jobs state this as an invariant on the free list, and the order job also
 states the links, tail and stored data of every queue, so both close by
-induction. The retry store job has no such invariants and is bounded. Its depth
-of 14 cycles lets an entry be pushed, acknowledged, walked, freed and pushed
-again.
+induction. The record job states, as invariants, the free count and that the
+ranked free entries are the lowest entries neither held nor being dropped.
 
-The concurrent assertions in the RTL that correspond to these properties are:
+Bounded jobs
+~~~~~~~~~~~~
+
+The retry store job has no invariants and is bounded. Its depth of 14 cycles
+lets an entry be pushed, acknowledged, walked, freed and pushed again. An
+unbounded proof was tried on the same harness: abc pdr had not converged after
+15 min, and k-induction with smtbmc was still undecided in its base case at
+step 14 after 5 min. Both fail on the map from sequence numbers to entries,
+which has 128 rows because the sequence number width is a package constant
+(``SeqWidth`` = 8) and not a field of the configuration struct, so it cannot be
+made small for the proof. An unbounded proof needs invariants on the map, the
+walked sets and the read pipeline, which the harness does not have.
+
+The drain jobs are bounded because the tagged data path (staging queue, buffer
+banks and reinjection queue, each 256 bits wide) makes every step of the
+unrolling expensive. A packet is ready once its tail is in the buffer, and its
+head reaches the reinjection port about seven cycles after that, so 16 cycles
+check the first packets to leave, including a poisoned packet dropped before
+them and packets of up to four flits. They do not check a full buffer, the wrap of the buffer addresses or a
+packet that waits for the window. The spill job reaches a freed spill slot at
+step 8, so its 20 cycles cover at least one spill, its response and the
+freeing of its slot. The
+order of packets that come back from the ring, the read-back and a write error
+followed by reinjection from the buffer are left to ``agr_drain_tb``.
+
+Known failure
+~~~~~~~~~~~~~
+
+``agr_table_swap_grant`` fails and is kept, so ``make formal`` fails until the
+fault is fixed. The interface specification routes every escape head that
+holds no output channel again under the new table state before it is offered
+to the allocator. The input unit holds back escape entries in the cycle of a
+swap, but an escape head already on the escape channel still bids with its old
+route in that cycle. In the counterexample (step 7) a head with the escape bit
+arrives and is routed under the active bank in the cycle in which the next
+epoch is committed. In the swap cycle its request is still valid with the old
+bank's escape port and bank, and the grant takes it to that port, so it leaves
+without the new table's drain flag or port. Expected: no such grant in the
+swap cycle. Seen: the head is granted and becomes active on the old route. The
+single-router tests ``escape_swap`` and ``escape_reread`` offer such heads in a
+swap cycle, but none is granted there, so their checker passes. To reproduce,
+run ``cd dv/formal && sby -f agr_table_swap_grant.sby``. The trace is in
+``agr_table_swap_grant/engine_0/trace.vcd``.
+
+Results
+~~~~~~~
+
+FORMAL_TIMES
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+The properties of the newer jobs are written again as concurrent assertions
+in checkers under ``dv/checkers``. ``agr_binds.sv`` binds each into its module
+and ``agr_checkers.f`` lists them. The file lists of ``agr_tb_single``,
+``agr_tb_ctrl``, ``agr_drain_tb`` and ``agr_link_tb`` include it, so the
+checkers run in every test of those benches in the simulator and in Verilator
+(the link bench instantiates none of the bound modules). The pair and network
+benches do not include them. The checkers use ``|->``, ``|=>``, ``##1``,
+``$past`` and ``$stable`` only.
+
+=====================  =====================  ======================================
+Checker                Bound into             Assertions
+=====================  =====================  ======================================
+agr_sw_alloc_checker   agr_sw_alloc           One sender per output and one channel
+                                              per input, a grant only to a picked
+                                              eligible channel, control first at
+                                              inputs and outputs and one control
+                                              grant whenever one is eligible, and
+                                              the escape-turn refusal only in the
+                                              first cycle a head asks.
+agr_xbar_checker       agr_xbar               Each output carries the selected
+                                              input's flit a cycle after the
+                                              select, on the selected channel.
+agr_table_mgr_checker  agr_table_mgr          One active bank, a swap exactly in
+                                              the cycle after an accepted commit,
+                                              and every copy equal to the state.
+agr_input_route_       agr_input_route        A route is read from the active bank,
+checker                                       or from the ready bank for an escape
+                                              packet of its epoch.
+agr_input_swap_        agr_input_unit         A packet keeps the bank, epoch, port
+checker                                       and channel of its head's grant until
+                                              its tail, and no escape head without
+                                              a channel is granted in a swap cycle.
+agr_input_control_     agr_input_unit         An arriving control flit goes to the
+checker                                       controller in its cycle, not into the
+                                              buffer.
+agr_drain_checker      agr_drain              Reinjected packets are whole, head
+                                              first, of a legal length, on channel 0
+                                              and not poisoned. A spilled slot is
+                                              freed only after an OKAY response,
+                                              and the buffer count falls only after
+                                              a free or a poisoned drop.
+agr_record_checker     agr_reconfig_record    Keys held once over held and staged
+                                              entries, at most ``RecordDepth``
+                                              entries, a new entry in exactly one
+                                              free entry, and ports pending until
+                                              acknowledged or declared, through the
+                                              stage into the entry.
+=====================  =====================  ======================================
+
+The tagged order and the no-loss check of ``agr_drain_order`` need tagged
+data, which the drain bench does not send. In simulation the drain bench's
+scoreboard checks them. The older jobs have their concurrent counterparts in
+the modules' own assertion sections:
 
 ================  ========================================================
 Module            Assertions
@@ -524,6 +698,24 @@ agr_sw_alloc      A held control request comes first within 8 cycles, and
 agr_rr_arbiter,   At most one grant, and only to a requester (immediate
 agr_prio_arbiter  assertions).
 ================  ========================================================
+
+Proofs to repeat after design changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record job and ``agr_record_checker`` read the record's registers
+(``valid_q``, ``notice_q``, ``queued_q``, ``expected_q``, ``retire``, the stage
+registers, ``free_slot_q``, ``stage_rank``, ``retired_q`` and ``free_count_q``).
+When the record sends notices port by port, the pending rule must be checked
+again: a notice sent on some ports must stay queued on the others, and the
+pending set must follow the new queued and expected bits. The invariants on the
+free ranks must be stated again if the slot search changes. The switch and
+table jobs read ``send_input_o``, ``input_pick``, ``input_target``,
+``input_class``, the turn registers and the input unit's channel state. If
+allocation or the table read is pipelined, the grant-to-crossbar delay of the
+switch harness (one cycle) and the swap-cycle rule, which is stated for the
+cycle in which the inputs see the new bank, must be checked again. The other
+properties are stated at the ports or on the bank state and stay valid.
+
 
 Coverage
 --------
