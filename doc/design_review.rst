@@ -60,7 +60,7 @@ First review
        end's notice carries its last accepted sequence number, and every packet
        the far end did not fully accept is looped back and routed again. On a
        node fault only packets whose head was never sent are looped back.
-     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once, and ``agr_tb_net link_fault`` does so on the 4x4x2 torus in every protocol.
+     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once, and ``agr_tb_net link_fault`` does so on the 4x4x2 torus in every protocol. The ``agr_retry_store`` proof of ``make formal`` shows that every flit not yet acknowledged stays in an entry of its own and is resent as it was pushed.
    * - A6
      - Retrain after a cut reset the credits while the far input still held 30
        flits, and 22 flits overwrote others. The same after a router reset.

@@ -249,7 +249,7 @@ tests named below) or a rule in the reconfiguration chapter of the interface
 specification.
 
 Flood model
-~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~
 
 The flood model (``dv/murphi/agr_flood.m``) holds routers on a ring of four
 nodes with two torus ports each, or two nodes joined by two links as in a
@@ -471,7 +471,7 @@ six torus ports and 8-bit sequence numbers).
      - A push takes an entry not in use. The unacknowledged window maps to
        distinct entries in use. A resent flit carries the sequence number,
        channel and type it was pushed with.
-     - bounded, 14 cycles, abc bmc3
+     - k-induction, unbounded, smtbmc bitwuzla, depth 3
    * - ``agr_output_unit_credit``
      - ``agr_output_unit`` (torus), 12-flit buffer, 2 reserved per channel
      - Each channel counter equals the flits held downstream, so it never goes
@@ -543,7 +543,7 @@ six torus ports and 8-bit sequence numbers).
      - k-induction, unbounded, smtbmc yices, depth 3
 
 Environment
-~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~
 
 Each harness assumes what the rest of the router guarantees. The input buffer
 is written only while ``free_count_o`` is above zero and read at most once per
@@ -572,21 +572,27 @@ Slot order and ownership are the hardest part for the solvers, because a proof
 must know that the free list holds every free slot exactly once. Both input
 buffer jobs state this as an invariant on the free list, and the order job also
 states the links, tail and stored data of every queue, so both close by
-induction. The record job states, as invariants, the free count and that the
+induction. The retry store job states the same kind of invariant on its
+entries, described below. The record job states, as invariants, the free count and that the
 ranked free entries are the lowest entries neither held nor being dropped.
 
-Bounded jobs
-~~~~~~~~~~~~
+Depths and engines
+~~~~~~~~~~~~~~~~~~
 
-The retry store job has no invariants and is bounded. Its depth of 14 cycles
-lets an entry be pushed, acknowledged, walked, freed and pushed again. An
-unbounded proof was tried on the same harness: abc pdr had not converged after
-15 min, and k-induction with smtbmc was still undecided in its base case at
-step 14 after 5 min. Both fail on the map from sequence numbers to entries,
-which has 128 rows because the sequence number width is a package constant
-(``SeqWidth`` = 8) and not a field of the configuration struct, so it cannot be
-made small for the proof. An unbounded proof needs invariants on the map, the
-walked sets and the read pipeline, which the harness does not have.
+The retry store job was bounded at 14 cycles until its harness stated the
+invariants below, and now closes by k-induction at depth 3. From the walk
+pointer to the next sequence number every number maps to a distinct entry in
+use, and that entry holds the flit pushed with that number, with the side bits
+of its number. The walked fronts of every channel and the entry being walked
+are in use, apart from those entries and from each other, and with the numbers
+from the walk to the next push they account for every entry in use. The free
+entry offered for the next push is not in use, and the walk never passes the
+first unacknowledged number. With smtbmc yices the induction step had not
+finished after 10 min, and abc pdr without the invariants had not converged
+after 15 min, so the job uses bitwuzla. The map from sequence numbers to
+entries keeps 128 rows in the proof, because the sequence number width is a
+package constant (``SeqWidth`` = 8) and not a field of the configuration
+struct.
 
 The drain jobs are bounded because the tagged data path (staging queue, buffer
 banks and reinjection queue, each 256 bits wide) makes every step of the

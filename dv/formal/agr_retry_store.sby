@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS agr_pkg.sv agr_ram_1p.sv agr_retry_store.sv agr_retry_store_formal.sv --top agr_retry_store_formal

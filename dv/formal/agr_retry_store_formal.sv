@@ -171,4 +171,90 @@ module agr_retry_store_formal
     end
   end
 
+  // invariants for the induction: the sequence numbers from the walk to the next push are
+  // stored in distinct entries in use, apart from the walked fronts and the entry being walked,
+  // which together account for every entry in use, and each entry holds the flit of its number
+  localparam int unsigned EntryWidth = $clog2(Depth);
+
+  logic [SeqWidth-1:0] stored;
+  logic [SeqWidth-1:0] acked;
+  logic [Depth-1:0][FlitWidth-1:0] entry_data;
+  logic [Depth-1:0] live_entries;
+  logic [Depth-1:0] walked_entries;
+
+  assign stored = next_seq - u_dut.walk_q;
+  assign acked = first_unacked - u_dut.walk_q;
+
+  always_comb begin
+    entry_data[0] = u_dut.g_bank[0].u_ram.g_flops.memory[0];
+    entry_data[1] = u_dut.g_bank[0].u_ram.g_flops.memory[1];
+    entry_data[2] = u_dut.g_bank[1].u_ram.g_flops.memory[0];
+    entry_data[3] = u_dut.g_bank[1].u_ram.g_flops.memory[1];
+  end
+
+  function automatic logic [SeqWidth-1:0] seq_at(int unsigned offset);
+    return u_dut.walk_q + SeqWidth'(offset);
+  endfunction
+
+  function automatic logic [EntryWidth-1:0] entry_at(int unsigned offset);
+    logic [SeqWidth-1:0] seq;
+    seq = u_dut.walk_q + SeqWidth'(offset);
+    return u_dut.map_q[seq[MapIndexWidth-1:0]];
+  endfunction
+
+  always_comb begin
+    live_entries = '0;
+    for (int k = 0; k < Depth; k++) begin
+      if (k < 32'(stored)) begin
+        live_entries[entry_at(k)] = 1'b1;
+      end
+    end
+    walked_entries = '0;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      walked_entries |= u_dut.walked_q[vc];
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(stored) <= Depth);
+      assert (acked <= stored);
+      assert (!u_dut.free_found_q || !u_dut.used_q[u_dut.free_entry_q]);
+      assert ((live_entries & ~u_dut.used_q) == '0);
+      assert ((walked_entries & ~u_dut.used_q) == '0);
+      assert ((walked_entries & live_entries) == '0);
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        for (int other = vc + 1; other < NumVcs; other++) begin
+          assert ((u_dut.walked_q[vc] & u_dut.walked_q[other]) == '0);
+        end
+      end
+      if (u_dut.walk_valid_q) begin
+        assert (u_dut.used_q[u_dut.walk_entry_q]);
+        assert (!live_entries[u_dut.walk_entry_q] && !walked_entries[u_dut.walk_entry_q]);
+        assert (u_dut.walk_seq_q + SeqWidth'(1) == u_dut.walk_q);
+        assert (u_dut.walk_vc_q < VcWidth'(NumVcs));
+      end
+      assert ($countones(u_dut.used_q) == 32'(stored) + $countones(walked_entries) +
+              32'(u_dut.walk_valid_q));
+      for (int k = 0; k < Depth; k++) begin
+        if (k < 32'(stored)) begin
+          logic [SeqWidth-1:0] seq;
+          logic [EntryWidth-1:0] entry;
+          seq = seq_at(k);
+          entry = u_dut.map_q[seq[MapIndexWidth-1:0]];
+          assert (entry_data[entry][SeqWidth-1:0] == seq);
+          assert (entry_data[entry][SeqWidth+:VcWidth] == u_dut.side_q[seq[MapIndexWidth-1:0]].vc);
+          assert (entry_data[entry][SeqWidth+VcWidth+:2] ==
+                  u_dut.side_q[seq[MapIndexWidth-1:0]].ftype);
+          assert (u_dut.side_q[seq[MapIndexWidth-1:0]].vc < VcWidth'(NumVcs));
+          for (int j = k + 1; j < Depth; j++) begin
+            if (j < 32'(stored)) begin
+              assert (entry != entry_at(j));
+            end
+          end
+        end
+      end
+    end
+  end
+
 endmodule
