@@ -437,7 +437,8 @@ immediate assertions and read the RTL with ``SYNTHESIS`` defined, so the
 concurrent assertions of the modules stay out of the proof. The allocators,
 crossbar, table manager, input unit, drain unit and record keep concurrent
 assertions outside that guard, which ``read_slang`` refuses, so their jobs read
-the RTL with ``--ignore-assertions``. Their harnesses compute each property as
+the RTL with ``--ignore-assertions`` (and ``--ignore-timing``, for the
+default clocking blocks of the table manager and drain unit). Their harnesses compute each property as
 a named flag (``ok_*``) and the environment as ``env_ok``, and the job script
 turns them into an assertion and an assumption with ``add -assert`` and ``add
 -assume``, both enabled once the harness has left reset. Where an induction
