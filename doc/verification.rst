@@ -629,7 +629,33 @@ run ``cd dv/formal && sby -f agr_table_swap_grant.sby``. The trace is in
 Results
 ~~~~~~~
 
-FORMAL_TIMES
+Every job but ``agr_table_swap_grant`` passed. The times below are wall times
+from one run of ``make formal FORMAL_JOBS=2`` on a shared machine whose load
+average stood between 27 and 35 on its eight cores. The whole target took
+3 min 44 s of wall time and 4 min 20 s of processor time. A k-induction job runs
+its base case and its induction step as two solver processes, so
+``FORMAL_JOBS=4`` (the default) can keep eight processes busy.
+
+=========================  ===========  ========
+Job                        Result       Time (s)
+=========================  ===========  ========
+agr_arbiter                PASS         7
+agr_drain_order            PASS         44
+agr_drain_spill            PASS         9
+agr_input_buffer_order     PASS         74
+agr_input_buffer_owner     PASS         21
+agr_output_unit_credit     PASS         1
+agr_record                 PASS         62
+agr_retry_store            PASS         26
+agr_switch                 PASS         108
+agr_table_swap             PASS         8
+agr_table_swap_grant       FAIL, known  13
+=========================  ===========  ========
+
+Under a load average near 50 the same jobs, four at a time, took 9 min of wall
+time, with the input buffer order, switch and record jobs at 393, 382 and 322 s.
+Each job ends at 600 s, so these three are the first to fail on an overloaded
+machine.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
