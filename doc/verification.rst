@@ -652,8 +652,9 @@ agr_table_swap             PASS         8
 agr_table_swap_grant       FAIL, known  13
 =========================  ===========  ========
 
-Under a load average near 50 the same jobs, four at a time, took 9 min of wall
-time, with the input buffer order, switch and record jobs at 393, 382 and 322 s.
+An earlier run of the same jobs, four at a time under a load average near 50,
+took 9 min of wall time, with the input buffer order, switch and record jobs at
+393, 382 and 322 s.
 Each job ends at 600 s, so these three are the first to fail on an overloaded
 machine.
 
