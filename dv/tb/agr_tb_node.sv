@@ -56,6 +56,8 @@ module agr_tb_node #(
   // poisoned fragments that leave on outputs 6 and 7, once the bench names its tracker
   agr_tb_cut_tracker cut_tracker;
   int unsigned node_id;
+`ifndef AGR_GATE_LEVEL
+  // a netlist keeps no names of the outputs behind the crossbar
   always @(posedge clk) begin
     if (cut_tracker != null && dut.eject_valid)
       cut_tracker.output_flit(node_id, PortNode, 0, dut.eject_flit.ftype, dut.eject_flit.poison,
@@ -64,5 +66,6 @@ module agr_tb_node #(
       cut_tracker.output_flit(node_id, PortService, dut.drain_flit.vc, dut.drain_flit.ftype,
                               dut.drain_flit.poison, dut.drain_flit.data);
   end
+`endif
 
 endmodule
