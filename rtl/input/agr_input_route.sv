@@ -161,6 +161,34 @@ module agr_input_route
   assert property (reread_q |-> reread_word_q.dst == heads_i[reread_vc_q].dst &&
                    reread_word_q.epoch == heads_i[reread_vc_q].route.epoch)
   else $error("agr_input_route: head changed while its table read was in flight");
+
+  // cover points
+  logic [EpochWidth-1:0] active_epoch;
+  logic [NumTorusPorts-1:0] wrap_ports;
+
+  assign active_epoch = table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0];
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_wrap
+    localparam int unsigned Dim = p / 2;
+    if (p % 2 == 0) begin : g_plus
+      assign wrap_ports[p] = cfg_i.node[CoordWidth*Dim+:CoordWidth] ==
+          cfg_i.dim_last[CoordWidth*Dim+:CoordWidth];
+    end else begin : g_minus
+      assign wrap_ports[p] = cfg_i.node[CoordWidth*Dim+:CoordWidth] == '0;
+    end
+  end
+
+  cover_old_epoch_arrival :
+  cover property (compute_arrival && arrival_word_i.escape &&
+                                            arrival_word_i.epoch == active_epoch - 1'b1 &&
+                                            !computed_route.discard);
+  cover_misroute_dateline :
+  cover property (compute_arrival && !arrival_word_i.escape &&
+                                            !computed_route.eject && cfg_i.misroute_limit != '0 &&
+                                            arrival_word_i.misroute >= cfg_i.misroute_limit &&
+                                            |(computed_route.min_ports & wrap_ports));
+  cover_read_deferred :
+  cover property (deferred);
 `endif
 
 endmodule

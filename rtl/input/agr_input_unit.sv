@@ -714,6 +714,84 @@ module agr_input_unit
     assert property (channel.state == ChanRouted |-> !channel.head.unrouted)
     else $error("agr_input_unit: unrouted head offered to the allocator");
   end
+
+  // cover points
+  logic [NumVcs-1:0] waiting_head;
+  logic [NumVcs-1:0] queued_head;
+  logic [NumVcs-1:0] port_lost;
+  logic [NumVcs-1:0] escape_port_lost;
+  logic [NumVcs-1:0] entry_at_swap;
+  logic [NumVcs-1:0] entry_reread;
+  logic [NumVcs-1:0] escape_at_swap;
+  logic [NumVcs-1:0] eject_waiting;
+  logic [NumVcs-1:0] static_drained;
+  logic [NumVcs-1:0][TimeoutWidth:0] eject_wait_q;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      waiting_head[v] = channel_q[v].state == ChanRouted && !grant_onehot[v];
+      queued_head[v] = channel_q[v].state == ChanActive && channel_q[v].front_tail &&
+          !channel_q[v].holds_one && grant_onehot[v];
+      port_lost[v] = waiting_head[v] && adaptive_hop(channel_q[v].head.route) &&
+          |((channel_q[v].head.route.min_ports |
+             channel_q[v].head.route.nonmin_ports) & ~live_ports_i);
+      // the allocator drains such a head in the same cycle when output 7 is free
+      escape_port_lost[v] = channel_q[v].state == ChanRouted && escape_hop(channel_q[v].head.route)
+          && !channel_q[v].entering && !live_wide[channel_q[v].head.route.esc_port];
+      entry_at_swap[v] = waiting_head[v] && channel_q[v].entering && swap;
+      entry_reread[v] = waiting_head[v] && enter_escape[v] && channel_q[v].old_table && !swap;
+      escape_at_swap[v] = waiting_head[v] && !channel_q[v].entering &&
+          escape_hop(channel_q[v].head.route) && swap;
+      eject_waiting[v] = waiting_head[v] && channel_q[v].head.route.eject;
+      static_drained[v] = channel_q[v].state == ChanRouted && channel_q[v].head.window_drain &&
+          !adaptive_hop(channel_q[v].head.route) && !channel_q[v].head.route.eject;
+    end
+  end
+
+  // cycles a head routed to eject has waited for its grant, to see it outlast the time-out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eject_wait_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!eject_waiting[v]) begin
+          eject_wait_q[v] <= '0;
+        end else if (!eject_wait_q[v][TimeoutWidth]) begin
+          eject_wait_q[v] <= eject_wait_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  cover_swap_on_expiry :
+  cover property (swap && |(enter_escape & ~grant_onehot));
+  cover_entry_reread :
+  cover property (|entry_reread);
+  cover_commit_busy_escape :
+  cover property (|entry_at_swap);
+  cover_escape_reroute :
+  cover property (|escape_at_swap);
+  cover_queued_head :
+  cover property (|queued_head);
+  cover_candidate_down :
+  cover property (|port_lost);
+  cover_escape_port_down :
+  cover property (|escape_port_lost);
+  cover_window_drain :
+  cover property (|(timeout_drain & ~grant_onehot));
+  cover_static_drain :
+  cover property (static_window && |static_drained);
+  cover_worm_cut :
+  cover property (|cut_start);
+  cover_escape_fault_window :
+  cover property (window_i.open && (|escape_port_lost || write_valid && write_head &&
+                  !rx_control && arrival_info.route.escape && arrival_info.route.drain &&
+                  !arrival_info.stale));
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_eject_wait
+    cover_eject_wait :
+    cover property (eject_wait_q[v] > (TimeoutWidth + 1)'(cfg_i.blocked_timeout));
+  end
 `endif
 
 endmodule
