@@ -671,6 +671,20 @@ module agr_inject
 
   assert property (req_i.tvalid && !rsp_o.tready |=> req_i.tvalid)
   else $error("agr_inject: source withdrew a beat before it was taken");
+
+  // cover points
+  cover_inject_swap_on_expiry :
+  cover property (table_state_i.swap && expired_q && !$past(expired_q) && to_torus);
+  cover_inject_escape_entry :
+  cover property (grant && alloc_req_o.esc_entry);
+  cover_inject_discard :
+  cover property (pop_head && grant_i.out_port == PortService);
+  cover_static_stop :
+  cover property (stopped && req_i.tvalid && first && open_q && !drop_pending_q);
+  cover_reinject_alternate :
+  cover property (reinject_take && packet_count_q != '0);
+  cover_new_over_drained :
+  cover property (lookup && reinject_waiting);
 `endif
 
 endmodule

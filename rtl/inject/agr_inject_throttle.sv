@@ -62,6 +62,9 @@ module agr_inject_throttle
 
   assert property (limit_i |=> tokens_q <= $past(burst_i))
   else $error("agr_inject_throttle: bucket above its burst");
+
+  cover_bucket_empty :
+  cover property (limit_i && tokens_q == '0);
 `endif
 
 endmodule
