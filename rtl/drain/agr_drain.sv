@@ -680,6 +680,14 @@ module agr_drain
 
   assert property (spill_done |-> window_q[response_slot].state == SlotSpill)
   else $error("agr_drain: write response for a packet that was not spilled");
+
+  // cover points
+  cover_high_water :
+  cover property (cfg_i.drain_high_water != '0 && TimeoutWidth'(flits_q) == cfg_i.drain_high_water);
+  cover_drain_buffer_full :
+  cover property (flits_q == BufCountWidth'(BufFlits));
+  cover_discard_no_credit :
+  cover property (valid_i && flit_i.vc != DrainedVc && out_of_credit);
 `endif
 
 endmodule

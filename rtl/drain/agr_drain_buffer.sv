@@ -117,6 +117,9 @@ module agr_drain_buffer
 
   assert property (!(write_go && read_i && candidate.addr[0] == read_addr_i[0]))
   else $error("agr_drain_buffer: read and write on one bank");
+
+  cover_bank_conflict :
+  cover property (candidate_valid && conflict);
 `endif
 
 endmodule

@@ -284,6 +284,20 @@ module agr_drain_ring
 
   assert property (rsp_i.r_valid && fetch_busy_q |-> !ar_valid_q)
   else $error("agr_drain_ring: read data before the read address was taken");
+
+  // cover points
+  cover_spill_aw_stall :
+  cover property (req_o.aw_valid && !rsp_i.aw_ready);
+  cover_spill_w_stall :
+  cover property (req_o.w_valid && !rsp_i.w_ready);
+  cover_ring_wrap :
+  cover property (fetch_done && next_slot(read_ptr_q, ring_slots_i) == '0);
+  cover_ring_full :
+  cover property (full_o && ring_slots_i != '0);
+  cover_ring_write_error :
+  cover property (spill_error_o);
+  cover_ring_read_error :
+  cover property (fetch_beat_o && fetch_resp_o != 2'b00);
 `endif
 
 endmodule
