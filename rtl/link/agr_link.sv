@@ -415,6 +415,16 @@ module agr_link
   assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !link_up)
   else $error("agr_link: loop-back while the link is up");
 
+  // cover points
+  cover_down_on_head :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go_down && tx_valid_i && is_head(
+      tx_flit_i.ftype
+  ));
+  cover_retrain_input_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                             state_q == LinkTrainReset && far_left_q &&
+                                             !rx_empty_i);
+
 `endif
 
 endmodule

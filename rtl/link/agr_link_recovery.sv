@@ -347,6 +347,18 @@ module agr_link_recovery
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read_i |-> state_q == RecoverScan)
   else $error("agr_link_recovery: store read outside the scan");
+
+  // cover points
+  cover_loop_input_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                          state_q == RecoverScan && scan_valid_i &&
+                                          scan_stored_i && scan_loop && !scan_send_ok);
+  cover_timeout_discard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                          scan_read_i && scan_head && !scan_control &&
+                                          !scan_loop && !far_q);
+  cover_recover_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == RecoverSettle && !walk_idle_i);
 `endif
 
 endmodule
