@@ -761,6 +761,32 @@ module agr_reconfig
     assert property (far_notice_o[p] |=> !far_notice_o[p])
     else $error("agr_reconfig: far notice longer than one cycle");
   end
+
+  // cover points
+  logic [NumTorusPorts-1:0] arrival_three_ahead;
+  logic [NumTorusPorts-1:0] arrival_joins;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_three_ahead[p] = arrival_new[p] && arrival[p].epoch - active == agr_epoch_t'(3);
+      arrival_joins[p] = arrival_new[p] && window_open && arrival[p].epoch == pending_q;
+    end
+  end
+
+  cover_record_refused :
+  cover property (|arrival_full);
+  cover_epoch_merge :
+  cover property (alloc_ok[DeclareSlot] && declare_merge);
+  cover_far_end_declare :
+  cover property (|declare_far);
+  cover_both_ends_declared :
+  cover property (|(far_new & closed_q & ~fixed_q));
+  cover_notice_three_ahead :
+  cover property (|arrival_three_ahead);
+  cover_notice_joins_epoch :
+  cover property (|arrival_joins);
+  cover_notice_twins :
+  cover property (|(arrival_notice & arrival_twin));
 `endif
 
 endmodule
