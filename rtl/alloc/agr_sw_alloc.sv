@@ -329,6 +329,38 @@ module agr_sw_alloc
         control_wait_q[i] < WaitWidth'(NumPorts));
   end
 
+  // cover points
+  localparam int unsigned ClassHeld = 3;
+
+  logic turn_to_entry;
+  logic turn_to_head;
+  logic entry_over_held;
+
+  always_comb begin
+    turn_to_entry = 1'b0;
+    turn_to_head = 1'b0;
+    entry_over_held = 1'b0;
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int i = 0; i < NumPorts; i++) begin
+        turn_to_entry |= send_input_o[o][i] && input_escape_entry[i] && head_asked_q[o];
+        turn_to_head |= send_input_o[o][i] && input_escape_head[i] && head_turn_q[o];
+      end
+    end
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        entry_over_held |= input_escape_entry[i] && granted[i] && eligible_i[i][v] &&
+            class_i[i][v][ClassHeld];
+      end
+    end
+  end
+
+  cover_turn_entry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) turn_to_entry);
+  cover_turn_head :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) turn_to_head);
+  cover_entry_over_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entry_over_held);
+
 `endif
 
 endmodule
