@@ -245,4 +245,7 @@ module agr_event_log
   a_log_bounds :
   assert property (!log_overrun);
 
+  cover_event_lost :
+  cover property (lost_sum != '0 || dropped_q != '0);
+
 endmodule

@@ -339,4 +339,7 @@ module agr_table_mgr
 
   assert property (active_epoch_q == state_q.bank[state_q.active_bank].epoch);
 
+  cover_begin_refused :
+  cover property (begin_i && active_valid && !begin_accept);
+
 endmodule
