@@ -2969,6 +2969,119 @@ module agr_tb_single;
                      escape));
   endtask
 
+  // A timed-out head waits for channel 1 of its escape port, which has no credit, when a commit
+  // lands. It must be waiting at the swap, be read again under the new table, and enter escape
+  // on the new table's port.
+  task automatic test_commit_busy_escape();
+    localparam int unsigned Timeout = 32;
+    localparam int unsigned NextEpoch = 1;
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned target;
+    int unsigned others[$];
+    int unsigned fill_inputs[3];
+    int unsigned in_port;
+    int unsigned fill_lengths[$];
+    int unsigned entry;
+    int unsigned decision;
+    int unsigned new_port;
+    bit accepted;
+    bit waited;
+    agr_tb_packet head;
+
+    // a fault of node 0 moves the root, so the next table differs from the first
+    for (int p = 0; p < NumTorusPorts; p++)
+      void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+    void'(agr_model_build(NextEpoch));
+    host.apb.write(RegBlockedTimeout, 32'(Timeout));
+    find_escape_pair(blocked, escape);
+    target = neighbour(blocked);
+    entry = agr_model_entry(NextEpoch, int'(here_id), int'(target), int'(active_epoch));
+    if (!entry[7]) $fatal(1, "%03h is not reachable in epoch %0d", target, NextEpoch);
+    host.tables.load(NextEpoch);
+    for (int p = 0; p < NumTorusPorts; p++) if (p != blocked && p != escape) others.push_back(p);
+    foreach (fill_inputs[i]) fill_inputs[i] = others[i];
+    in_port = others[3];
+    $display("blocked port %0d, escape port %0d, input %0d", blocked, escape, in_port);
+
+    // no adaptive credit on the blocked port and none on channel 1 of the escape port
+    fill_port(blocked, fill_inputs);
+    bfm[escape].hold_buffer = 1'b1;
+    if (escape == blocked) fill_lengths = '{2};
+    else fill_lengths = '{9, 9, 9, 9, 4};
+    foreach (fill_lengths[i]) begin
+      void'(neighbour_packet(others[0], target, VcEscape, fill_lengths[i], 0, 1'b1));
+      cycles(20);
+    end
+    cycles(40);
+
+    head = neighbour_packet(in_port, target, VcAdaptive2, 1, misroute_limit);
+    cycles(Timeout + 40);
+    if (head_sent(head.id)) fail("the head left while every port it may take was full");
+
+    fork
+      begin
+        host.tables.commit(NextEpoch, accepted);
+        if (!accepted) $fatal(1, "commit of epoch %0d refused", NextEpoch);
+        active_epoch = NextEpoch;
+      end
+      begin
+        wait (dut.table_state.swap);
+        case (in_port)
+          0: waited = dut.g_port[0].u_input.channel_q[VcAdaptive2].entering;
+          1: waited = dut.g_port[1].u_input.channel_q[VcAdaptive2].entering;
+          2: waited = dut.g_port[2].u_input.channel_q[VcAdaptive2].entering;
+          3: waited = dut.g_port[3].u_input.channel_q[VcAdaptive2].entering;
+          4: waited = dut.g_port[4].u_input.channel_q[VcAdaptive2].entering;
+          default: waited = dut.g_port[5].u_input.channel_q[VcAdaptive2].entering;
+        endcase
+      end
+    join
+    if (!waited) fail("the timed-out head was not waiting for escape at the swap");
+    decision = agr_model_escape_route(int'(here_id), int'(target), NextEpoch, 0, -1);
+    if (decision[7:6] != 0)
+      $fatal(1, "escape decision 0x%03h to %03h in epoch %0d", decision, target, NextEpoch);
+    new_port = decision[2:0];
+
+    bfm[escape].hold_buffer = 1'b0;
+    cycles(200);
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered();
+    if (!escape_entries.exists(head.id)) fail("the timed-out head did not enter escape");
+    else if (!arrived(new_port, head.id))
+      fail($sformatf("the timed-out head did not leave on port %0d of the new table", new_port));
+  endtask
+
+  // An escape packet arrives while the window of the fault that took its escape port is open.
+  // It must be drained and counted, and never sent on a torus port.
+  task automatic test_escape_fault_window();
+    int unsigned target;
+    int unsigned decision;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    agr_tb_packet escape;
+
+    target = 0;
+    for (int d = 0; d < 4096 && target == 0; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == PortXPlus) target = d;
+    end
+    if (target == 0) $fatal(1, "no escape route uses x+");
+
+    cut_link(PortXPlus);
+    host.apb.read_expect(RegWindow, 32'h1, 32'h1);
+    read_node_counter(NodeCountDrained, drained_before);
+    escape = neighbour_packet(PortYMinus, target, VcEscape, 2, 0, 1'b1, 1'b0, 1'b0);
+    cycles(200);
+    host.apb.read_expect(RegWindow, 32'h1, 32'h1);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != 1)
+      fail($sformatf("%0d packets drained in the window, expected the escape packet only",
+                     drained_after - drained_before));
+    if (head_sent(escape.id)) fail("escape packet for a port that is down was sent");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3011,6 +3124,8 @@ module agr_tb_single;
       "buffer_full": test_buffer_full();
       "control_priority": test_control_priority();
       "escape_turn_input": test_escape_turn_input();
+      "commit_busy_escape": test_commit_busy_escape();
+      "escape_fault_window": test_escape_fault_window();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
