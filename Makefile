@@ -37,9 +37,9 @@ elab:
 mutants:
 	MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh dv/mutants/mutants.tsv
 
-# line and branch coverage of the regression benches in verilator, per unit
+# line and branch coverage of the regression benches in verilator, per unit, and the cover points
 coverage:
-	COVERAGE_DIR=$(BUILD)/coverage COVERAGE_ENFORCE=--enforce dv/coverage/run.sh dv/tests/cases/regression.list
+	COVERAGE_DIR=$(BUILD)/coverage COVERAGE_ENFORCE="--enforce --enforce-points" dv/coverage/run.sh dv/tests/cases/regression.list
 
 # symbiyosys proofs, one per file of dv/formal
 formal:

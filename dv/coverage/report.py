@@ -48,6 +48,26 @@ def read_points(path):
     return points
 
 
+def read_plan(path):
+    # a plan that cannot be read, or that names no point or a point twice, fails the target
+    try:
+        with open(path) as handle:
+            rows = [raw.rstrip("\n").split("\t") for raw in handle
+                    if raw.strip() and not raw.startswith("#")]
+    except OSError as error:
+        sys.exit(f"coverage: cannot read the cover points: {error}")
+    names = []
+    for row in rows:
+        if len(row) < 4 or not all(column.strip() for column in row[:4]):
+            sys.exit(f"coverage: cover point row without name, unit, event and test: {row}")
+        if row[0] in names:
+            sys.exit(f"coverage: cover point {row[0]} listed twice")
+        names.append(row[0].strip())
+    if not names:
+        sys.exit(f"coverage: no cover points in {path}")
+    return names
+
+
 def line_span(span, first):
     lines = set()
     for part in span.split(","):
@@ -134,7 +154,12 @@ def main():
 
     rtl_files = set(read_file_list(args.files))
     rules = read_exclusions(args.exclusions)
-    points = read_points(args.data)
+    try:
+        points = read_points(args.data)
+    except (OSError, ValueError) as error:
+        sys.exit(f"coverage: cannot read the coverage data: {error}")
+    if not any(kind == "user" for (_, _, _, kind, _, _, _) in points):
+        sys.exit(f"coverage: no cover property in {args.data}")
     cache = {}
     checker_lines = {}
 
@@ -229,22 +254,19 @@ def main():
 
     # cover points of the test plan
     missed = []
-    if args.cover_points and os.path.exists(args.cover_points):
+    if args.cover_points:
+        plan = read_plan(args.cover_points)
         print("cover points:")
-        with open(args.cover_points) as handle:
-            for raw in handle:
-                if not raw.strip() or raw.startswith("#"):
-                    continue
-                name = raw.split("\t")[0].strip()
-                hits = sum(count for comment, hier, _, count in user_points
-                           if comment == name or comment.endswith("." + name) or hier.endswith("." + name))
-                found = any(comment == name or comment.endswith("." + name) or hier.endswith("." + name)
-                            for comment, hier, _, _ in user_points)
-                state = "hit" if hits else ("not hit" if found else "not in the build")
-                print(f"  {name:<32} {hits:>8}  {state}")
-                if not hits:
-                    missed.append(name)
-        print(f"MEASURED coverage_points {len(missed) and 'missed ' + str(len(missed)) or 'all hit'}")
+        for name in plan:
+            hits = sum(count for comment, hier, _, count in user_points
+                       if comment == name or comment.endswith("." + name) or hier.endswith("." + name))
+            found = any(comment == name or comment.endswith("." + name) or hier.endswith("." + name)
+                        for comment, hier, _, _ in user_points)
+            state = "hit" if hits else ("not hit" if found else "not in the build")
+            print(f"  {name:<32} {hits:>8}  {state}")
+            if not hits:
+                missed.append(name)
+        print(f"MEASURED coverage_points {len(plan) - len(missed)} of {len(plan)} hit")
 
     if args.skipped and os.path.exists(args.skipped):
         with open(args.skipped) as handle:
