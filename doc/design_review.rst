@@ -5,7 +5,8 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan. Each finding below was worked as a concrete case,
 and the plan was changed. A second set of cases, found by reading the plan and
 the requirements later, follows in the same form. The last column names the
-test or run that covers the case, or says that none exists yet.
+test or run that covers the case, or says that none exists yet, and the cover
+point of the test plan that shows the case was reached in ``make coverage``.
 
 First review
 ------------
@@ -27,14 +28,14 @@ First review
      - high
      - The route of every head is stored beside it in the buffer and loaded
        when it reaches the front.
-     - ``agr_tb_single queued_routes`` and ``queued_channels`` (adaptive and escape channels). Control flits no longer queue, because the controller takes them on arrival (``agr_tb_ctrl channel_zero``).
+     - ``agr_tb_single queued_routes`` and ``queued_channels`` (adaptive and escape channels). Control flits no longer queue, because the controller takes them on arrival (``agr_tb_ctrl channel_zero``). Cover point ``cover_queued_head``.
    * - A2
      - The node holds ejection back for 40 cycles with a 32-cycle time-out. A
        head routed to eject timed out and entered escape away from its own
        destination, or was drained there.
      - high
      - The blocked timer runs only while the head is routed to torus ports.
-     - ``agr_tb_single eject_backpressure`` (torus inputs). The injection input's timer is not covered here.
+     - ``agr_tb_single eject_backpressure`` (torus inputs). The injection input's timer is not covered here. Cover point ``cover_eject_wait``.
    * - A3
      - Misroute limit 0 and the only minimal link of the source down. The
        injected head had no candidate, no timer and no escape port, and blocked
@@ -43,14 +44,14 @@ First review
      - The injection input has its own table copy and blocked timer and enters
        escape like a torus input.
      - ``agr_tb_single inject_escape`` at time-outs 32 and 64, and
-       ``inject_no_drain`` for a head whose escape port is also down.
+       ``inject_no_drain`` for a head whose escape port is also down. Cover point ``cover_inject_escape_entry``.
    * - A4
      - A head routed to X+ waits and X+ goes down. The next allocation granted
        it a freed X+ channel, and it hung or was discarded without a log entry.
      - high
      - The VC allocator masks candidates with the live ports in every cycle.
        An escape head whose port is down is drained at allocation.
-     - ``agr_tb_single cut_waiting`` and ``cut_waiting_log`` (adaptive and escape heads), ``agr_tb_pair link_cut``.
+     - ``agr_tb_single cut_waiting`` and ``cut_waiting_log`` (adaptive and escape heads), ``agr_tb_pair link_cut``. Cover points ``cover_candidate_down`` and ``cover_escape_port_down``.
    * - A5
      - A packet whose head crossed the crossbar to X+ in the cycle X+ went down
        was discarded whole, though it never left the node. A cut under load
@@ -60,14 +61,14 @@ First review
        end's notice carries its last accepted sequence number, and every packet
        the far end did not fully accept is looped back and routed again. On a
        node fault only packets whose head was never sent are looped back.
-     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once, and ``agr_tb_net link_fault`` does so on the 4x4x2 torus in every protocol.
+     - ``agr_link_tb store_full`` shows the store keeping packets until their tails are acknowledged, and ``agr_link_tb recover_notice`` and ``recover_timeout`` show which packets are looped back, freed or discarded for far notices and at the time-out. ``agr_tb_pair link_cut 1 +busy +recovery`` cuts a link under load and delivers every packet intact exactly once, and ``agr_tb_net link_fault`` does so on the 4x4x2 torus in every protocol. Cover points ``cover_down_on_head``, ``cover_loop_input_full`` and ``cover_timeout_discard``.
    * - A6
      - Retrain after a cut reset the credits while the far input still held 30
        flits, and 22 flits overwrote others. The same after a router reset.
      - high
      - Retrain completes only when the receiving input and the retry store at
        each end are empty.
-     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` retrains the far end on its ``LINK_DOWN`` entry, as the manager must.
+     - ``agr_link_tb retrain_busy``, ``retrain_unacked`` and ``recover_retrain``, ``agr_tb_pair reset_traffic``. ``agr_tb_pair retrain`` retrains the far end on its ``LINK_DOWN`` entry, as the manager must. Cover point ``cover_retrain_input_busy``.
    * - A7
      - With chained windows e1 then e2 in ud-sel, a head routed under e0 timed
        out and entered escape after e2's commit still carrying e0, which aliases
@@ -75,7 +76,7 @@ First review
      - high
      - Escape entry always uses the active table and epoch, and an entry read
        under an older epoch is read again.
-     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table, and ``inject_swap_on_timeout`` does the same at the injection input and a torus input with the commit taking effect on and one cycle before the expiry cycle. Chained windows run in ``agr_tb_net second_fault``.
+     - Partly. ``agr_tb_single swap_on_timeout`` commits in the cycle a timer expires and checks the hop's port and epoch under the new table, and ``inject_swap_on_timeout`` does the same at the injection input and a torus input with the commit taking effect on and one cycle before the expiry cycle. Chained windows run in ``agr_tb_net second_fault``. ``agr_tb_single commit_busy_escape`` commits while a timed-out head waits for a full escape channel, and requires it to leave on the new table's escape port. Cover points ``cover_entry_reread`` and ``cover_commit_busy_escape``.
    * - A8
      - Two distant faults were both announced with epoch a+1. Deduplication by
        epoch alone stopped each notice partway, so neither reached every node.
@@ -83,7 +84,7 @@ First review
      - Notices are identified by epoch, origin node and origin port. Every
        distinct notice floods everywhere, and an epoch covers all faults
        announced with it.
-     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new) and ``agr_tb_ctrl two_origins``.
+     - ``make model`` (flood model, scopes ``two_faults_far`` and ``two_faults_near``), ``agr_tb_pair cut_epoch`` (both ends announce epoch 1 and each takes the other's notice as new) and ``agr_tb_ctrl two_origins``. Cover points ``cover_notice_joins_epoch`` and ``cover_both_ends_declared``.
    * - A9
      - Two copies of a notice arrived together and both went to output 7 with
        the forward, which cost a cycle per hop and missed the 40-cycle flood
@@ -92,20 +93,20 @@ First review
      - The controller takes control flits from stage 1, only first-seen notices
        are forwarded, and they win every output. Output 7 carries the drain
        channel.
-     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). ``agr_tb_net flood`` measures the flood time on the 4x4x2 torus (worst 32 cycles over ten faults).
+     - ``agr_tb_single notice_forward`` (forward in 5 cycles on every other live port), ``agr_tb_ctrl same_cycle`` (one forward of two copies) and ``agr_tb_pair cut_epoch`` (origin's notice 4 cycles after the link went down). ``agr_tb_net flood`` measures the flood time on the 4x4x2 torus (worst 32 cycles over ten faults). Cover point ``cover_notice_twins``.
    * - A10
      - Stage 2 did credit sums, a six-way maximum, 33 round-robin arbiters and
        the read-address select in series, about 2.3 to 2.9 ns against 2.5 ns.
      - medium
      - Credit rankings, occupancy sums and head pointers are registered. A stage
        that misses moves logic into its neighbours and never adds a stage.
-     - ``make synth``, worst paths in ``build/synth/synth.log``.
+     - ``make synth``, worst paths in ``build/synth/synth.log``. No cover point, because the case is one of timing.
    * - A11
      - A timed-out head's first request was speculative and lost to a streaming
        body flit at the same input, so escape entry took 5 cycles or more.
      - medium
      - Escape-entry requests are not speculative and rank just below control.
-     - ``agr_tb_single escape_entry`` at time-outs 32 and 64, with escape packets streaming through the same inputs.
+     - ``agr_tb_single escape_entry`` at time-outs 32 and 64, with escape packets streaming through the same inputs. Cover point ``cover_entry_over_held``.
    * - A12
      - Drain writes and spill reads on one-port banks of the same parity
        collided every cycle. Writes won, so the spill starved.
@@ -113,7 +114,7 @@ First review
      - On a conflict the read wins and the write waits one cycle in a skid,
        after which the two streams alternate banks.
      - ``agr_drain_tb spill_backpressure`` (drain channel at one flit per cycle
-       during the spill, with the write channels stalled) and ``random``.
+       during the spill, with the write channels stalled) and ``random``. Cover points ``cover_bank_conflict``, ``cover_spill_aw_stall`` and ``cover_spill_w_stall``.
 
 Second review
 -------------
@@ -137,7 +138,7 @@ Second review
      - A node that receives a notice naming the far end of one of its own links
        declares its end down at once in the same epoch, sends its own notice,
        and recovers with the received sequence number.
-     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts), ``agr_tb_pair fault_declare`` and ``cut_epoch`` with ``+one_way``, ``agr_tb_ctrl far_end`` and ``epoch_alias``.
+     - Rule in the interface specification, ``make model`` (flood model, scope ``one_fault`` with one-way cuts), ``agr_tb_pair fault_declare`` and ``cut_epoch`` with ``+one_way``, ``agr_tb_ctrl far_end`` and ``epoch_alias``. Cover point ``cover_far_end_declare``.
    * - B2
      - Escape heads waiting at a commit keep the route of the old table, skip
        the new drain flag, and with new escape traffic close a cycle of full
@@ -149,7 +150,7 @@ Second review
      - ``agr_tb_single escape_swap``, and ``escape_reread`` for the bound on the read with single-flit packets arriving back to back.
        ``agr_tb_net escape_commit`` checks every escape head that crosses a
        commit on the 4x4x2 torus, with escape heads waiting on the escape
-       channel at three nodes when the commit lands.
+       channel at three nodes when the commit lands. Cover points ``cover_escape_reroute`` and ``cover_old_epoch_arrival``.
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -158,7 +159,7 @@ Second review
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
      - ``agr_tb_single escape_turn_entry`` (entries from the timer), ``escape_turn``
-       and ``escape_turn_input`` (head and entries on one input).
+       and ``escape_turn_input`` (head and entries on one input). Cover points ``cover_turn_entry`` and ``cover_turn_head``.
    * - B4
      - With an epoch skipped, a new fault joins an epoch that is already being
        committed, its window closes with a table that still uses the failed
@@ -169,7 +170,7 @@ Second review
        bank whose epoch is not the active epoch plus one, and every epoch is
        committed at all nodes before the next is written.
      - ``agr_tb_pair tables`` and ``table_refusals``, and ``agr_tb_net no_skip``
-       with chained faults and skipped-epoch begins on the 4x4x2 torus.
+       with chained faults and skipped-epoch begins on the 4x4x2 torus. Cover point ``cover_begin_refused``.
    * - B5
      - With channel 0 down to its reserved slots, new notices on a ring each
        wait for a slot held by another new notice, and nothing moves.
@@ -177,7 +178,7 @@ Second review
      - A new notice is copied into the controller's resend record on arrival
        and its channel-0 slot is freed. It is sent later from the record, port
        by port.
-     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival) and ``agr_tb_ctrl channel_zero``.
+     - Rule in the interface specification, ``make model`` (flood model), ``agr_tb_single record_full`` (33 notices in a row on one port, each slot freed on arrival) and ``agr_tb_ctrl channel_zero``. Cover point ``cover_record_refused`` (the 33rd notice, refused by the full record).
 
 Third review
 ------------
@@ -207,7 +208,7 @@ below, numbered on from the second review.
      - ``agr_tb_ctrl epoch_alias`` and ``make model`` (flood model scope
        ``commit_sweep_two_bit`` reproduces the alias with 2-bit epochs and must
        fail, the scopes with commits pass). ``agr_tb_net commit_sweep`` runs the
-       sequence on the 4x4x2 torus.
+       sequence on the 4x4x2 torus. Cover point ``cover_notice_three_ahead``.
    * - C2
      - An adaptive head times out in the cycle of a commit. Its escape port
        must be read from the new bank, but back-to-back arriving heads hold the
@@ -218,7 +219,7 @@ below, numbered on from the second review.
        and the arriving head whose read lost is stored unrouted and read when
        it reaches the front of its channel. The 4-cycle escape-entry bound
        holds at a commit.
-     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input), ``inject_swap_on_timeout`` and ``escape_reread``.
+     - ``agr_tb_single swap_on_timeout`` (swap on the expiry cycle with single-flit packets arriving back to back on the same input), ``inject_swap_on_timeout`` and ``escape_reread``. Cover points ``cover_swap_on_expiry``, ``cover_inject_swap_on_expiry`` and ``cover_read_deferred``.
    * - C3
      - Drain buffer and ring full. The injection input's front packet is routed
        to output 7 and waits for drain credit, while the only way to free drain
@@ -231,7 +232,7 @@ below, numbered on from the second review.
        ``inject_no_drain`` (the injection input keeps a packet that would be
        drained), and ``drain_full_inject`` (buffer and ring full, an
        unreachable and a timed-out packet at the injection input, reinjection
-       completing).
+       completing). Cover points ``cover_discard_no_credit``, ``cover_inject_discard`` and ``cover_ring_full``.
    * - C4
      - A spilled packet's write burst gets SLVERR and the packet was dropped,
        which breaks exactly-once delivery on an error the block can absorb.
@@ -240,10 +241,10 @@ below, numbered on from the second review.
        the packet stays in the buffer and is reinjected from there, logged with
        an interrupt. A read-back error is logged, counted and interrupts.
      - ``agr_drain_tb write_error``, ``read_error`` and ``errors``,
-       ``agr_tb_single drain_ring`` (write error and interrupt).
+       ``agr_tb_single drain_ring`` (write error and interrupt). Cover points ``cover_ring_write_error`` and ``cover_ring_read_error``.
    * - C5
      - The requirements give 16 KB of drain buffer per torus input, and the
        plan had 16 KB for the whole node.
      - medium
      - 96 KB in one pool, twelve 256x256 macros in two interleaved banks.
-     - ``agr_drain_tb capacity`` (96 KB held without a spill).
+     - ``agr_drain_tb capacity`` (96 KB held without a spill). Cover point ``cover_drain_buffer_full``.

@@ -105,6 +105,13 @@ the far end of each link on its ``LINK_DOWN`` entry, as the manager must.
 ``eject_backpressure`` requires that exactly ``EjectDepth`` flits enter the
 ejection buffer while ``TREADY`` is held low.
 
+``commit_busy_escape`` lets an adaptive head time out while channel 1 of its
+escape port has no credit, then commits the next table. The head must still be
+waiting in the swap cycle and must leave on channel 1 of the escape port that
+the model gives under the new table. ``escape_fault_window`` cuts the link of an
+escape route and, with the window of that fault open, sends an escape packet
+along it. The packet must be drained and counted once and never sent.
+
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using
@@ -546,17 +553,24 @@ same RTL as the other benches.
 The figures are Verilator's. A line counts as covered when a statement block,
 case item or branch that contains it ran, and a branch is each arm of an ``if``
 or of a conditional operator. The target is 90% of lines and of branches in
-every unit, with every cover point hit. ``make coverage`` passes
-``--enforce`` to ``dv/coverage/report.py`` and fails when the whole or a unit
-misses the line or branch target. A cover point that is not hit is reported,
-and fails the target only with ``--enforce-points``, which CI leaves off. A test that fails under
-Verilator is reported and its data is kept. The C++ of the benches is compiled
-without optimization (``COVERAGE_OPT`` sets another level), which takes less
-than half the processor time of ``-O1``.
+every unit, with every cover point of the test plan hit. ``make coverage``
+passes ``--enforce`` and ``--enforce-points`` to ``dv/coverage/report.py``,
+which fails when the whole or a unit misses the line or branch target, when a
+cover point is not hit over the tests that ``make coverage`` runs, when the
+merged data or the test plan cannot be read, when a row of the plan lacks its
+name, unit, event or test, and when the data holds no cover property at all. A
+test that fails under Verilator is reported and its data is kept. The C++ of
+the benches is compiled without optimization (``COVERAGE_OPT`` sets another
+level), which takes less than half the processor time of ``-O1``.
 
-In the CI run of a clean clone of this release, over the regression lines of
-five benches (the network lines left out), no test failed under Verilator.
-The figures per unit were:
+Cover properties are counted in Verilator only. The simulator of ``make test``
+reports nothing when a cover property is hit and writes no coverage data, so
+the network benches, which run only there, add no hits to the count.
+
+``make coverage`` of this release, over the regression lines of five benches
+(the network lines left out), passed with ``JOBS=4`` in 35 min of wall time on
+a shared machine under heavy load, and no test failed under Verilator. The
+figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
@@ -588,7 +602,7 @@ removes.
 ==============================  ======  ===============================================
 Rule                            Points  Reason
 ==============================  ======  ===============================================
-Assertion sections of ``rtl``   22      Checker logic between ```ifndef SYNTHESIS`` and
+Assertion sections of ``rtl``   50      Checker logic between ```ifndef SYNTHESIS`` and
                                         ```endif`` only feeds assertions and cover
                                         properties and is not built into the design.
 ``agr_crc32.sv``, functions     6       The CRC matrix functions run only at
@@ -602,24 +616,144 @@ default of the flit type case
 of the channel state case
 ==============================  ======  ===============================================
 
-The cover points of the test plan are named cover properties in the assertion
-sections, listed in ``dv/coverage/cover_points.tsv``, and counted from the
-coverage data, since ``get_coverage()`` gives 0 in Verilator.
+The test plan is the list of cover points in ``dv/coverage/cover_points.tsv``,
+one named cover property for each corner case of the requirements and for each
+event that a case of ``doc/design_review.rst`` names, with its unit, its event
+and a test that hits it. Each property is written at the end of the module that
+sees the event, in its assertion section, and is counted from the coverage
+data, since ``get_coverage()`` gives 0 in Verilator. The points of the
+controller are written on the refusal of a new notice, the merge and the
+far-end declaration, which do not depend on how the record sends its notices.
+The corner cases of the requirements are covered as follows.
 
-=======================  ==========================================  ======
-Cover point              Event                                       Hits
-=======================  ==========================================  ======
-cover_buffer_full        An input buffer with every data slot in     1121
-                         use
-cover_replay_restart     A replay started while another is still     66
-                         being sent
-cover_store_held         A flit arriving while the retry store       140
-                         holds back a channel
-cover_shared_full        An output with its shared credit pool       105266
-                         used up
-cover_credit_reset_held  A credit reset while flits are counted      7
-                         downstream
-=======================  ==========================================  ======
+===============================================  ==================================
+Corner case                                      Cover points
+===============================================  ==================================
+The epoch swap lands on the cycle a deadlock     ``cover_swap_on_expiry`` (torus
+timer expires                                    input), ``cover_inject_swap_on_expiry``
+                                                 (injection input)
+An old-epoch packet arrives after commit         ``cover_old_epoch_arrival``
+The drain buffer spills while the AXI write      ``cover_spill_aw_stall``,
+channel is backpressured                         ``cover_spill_w_stall``
+An escape packet is blocked directly by a fault  ``cover_escape_fault_window``
+during a window
+The misroute limit is reached at a dateline      ``cover_misroute_dateline``
+===============================================  ==================================
+
+Every point is hit by a test of the five benches that ``make coverage`` builds,
+so no network test was added to it. Two single-router tests were added for the
+plan: ``commit_busy_escape`` and ``escape_fault_window``, described with the
+other single-router tests above. The hits below are from ``make coverage`` over
+the whole regression list, the network lines left out.
+
+============================  ========  ========================================  ========================================  ======
+Cover point                   Unit      Event                                     Test that hits it                         Hits
+============================  ========  ========================================  ========================================  ======
+cover_buffer_full             input     An input buffer with every data slot in   ``agr_tb_single buffer_full``             1121
+                                        use
+cover_queued_head             input     A head queued behind the tail of another  ``agr_tb_single queued_routes``           9653
+                                        packet on its channel reaching the front
+cover_eject_wait              input     A head routed to eject waiting longer     ``agr_tb_single eject_backpressure``      39884
+                                        than the blocked time-out
+cover_candidate_down          input     A waiting adaptive head with a candidate  ``agr_tb_single cut_waiting``             3898
+                                        port whose link is down
+cover_escape_port_down        input     A routed escape head whose port is down   ``agr_tb_single cut_waiting``             2
+cover_swap_on_expiry          input     The table swap on the cycle a torus       ``agr_tb_single swap_on_timeout``         7
+                                        input's blocked timer expires
+cover_entry_reread            input     A timed-out head routed before the last   ``agr_tb_single swap_on_timeout``         1
+                                        swap read again before it enters escape
+cover_commit_busy_escape      input     A commit while a timed-out head waits     ``agr_tb_single commit_busy_escape``      2
+                                        for a busy escape channel
+cover_escape_reroute          input     An escape head without an output channel  ``agr_tb_single escape_swap``             5
+                                        routed again at a swap
+cover_window_drain            input     A timed-out adaptive head drained in a    ``agr_tb_single window_timeout``          5
+                                        window
+cover_static_drain            input     A head drained by the static-window rule  ``agr_tb_single window_static``           70
+cover_escape_fault_window     input     An escape head whose port was taken by a  ``agr_tb_single escape_fault_window``     2
+                                        fault, in the window of that fault
+cover_worm_cut                input     A worm still open when its link goes      ``agr_tb_pair link_cut``                  3
+                                        down, closed with a poisoned tail
+cover_old_epoch_arrival       input     An escape head of the epoch before the    ``agr_tb_single drain_full_inject``       13
+                                        active one arriving after a commit
+cover_misroute_dateline       input     A head at the misroute limit whose        ``agr_tb_single misroute_dateline``       153
+                                        minimal port is a wraparound link
+cover_read_deferred           input     An arriving head's table read deferred    ``agr_tb_single escape_reread``           14
+                                        by the read of a buffered head
+cover_inject_swap_on_expiry   inject    The table swap on the cycle the           ``agr_tb_single inject_swap_on_timeout``  2
+                                        injection input's blocked timer expires
+cover_inject_escape_entry     inject    An injected head entering escape          ``agr_tb_single inject_escape``           13
+cover_inject_discard          inject    An unreachable injected head passing      ``agr_tb_single drain_full_inject``       1
+                                        output 7
+cover_static_stop             inject    A new frame held at the injection         ``agr_tb_single static_stop``             702
+                                        interface in a static window
+cover_bucket_empty            inject    An empty token bucket in a throttled      ``agr_tb_single throttle``                3262
+                                        window
+cover_reinject_alternate      inject    A drained packet routed while new         ``agr_tb_single reinject``                8
+                                        packets wait, after a new one
+cover_new_over_drained        inject    A new packet routed while a drained       ``agr_tb_single reinject``                7
+                                        packet waits
+cover_high_water              drain     The drain buffer at its high-water mark   ``agr_drain_tb random``                   38
+cover_drain_buffer_full       drain     Every flit of the drain buffer in use     ``agr_drain_tb capacity``                 3951
+cover_discard_no_credit       drain     A discarded flit passing output 7 while   ``agr_drain_tb capacity``                 58
+                                        the drain channel has no credit
+cover_bank_conflict           drain     A drain write waiting in the skid for a   ``agr_drain_tb rates``                    1063
+                                        read of its bank
+cover_spill_aw_stall          drain     A spill with AWVALID high and AWREADY     ``agr_drain_tb spill_backpressure``       2152
+                                        low
+cover_spill_w_stall           drain     A spill with WVALID high and WREADY low   ``agr_drain_tb spill_backpressure``       2763
+cover_ring_wrap               drain     A ring read that wraps to slot 0          ``agr_drain_tb random``                   8
+cover_ring_full               drain     Every ring slot holding a packet          ``agr_tb_single drain_full_inject``       54439
+cover_ring_write_error        drain     A spill write response other than OKAY    ``agr_drain_tb write_error``              7
+cover_ring_read_error         drain     A read-back beat with a response other    ``agr_drain_tb read_error``               2
+                                        than OKAY
+cover_event_lost              csr       An event lost at the event log            ``agr_tb_single drain_event_lost``        295
+cover_begin_refused           table     A table begin of a skipped epoch refused  ``agr_tb_pair table_refusals``            3
+cover_replay_restart          link      A replay started while another is still   ``agr_link_tb replay_idle``               66
+                                        being sent
+cover_store_held              link      A flit arriving while the retry store     ``agr_link_tb store_full``                140
+                                        holds back a channel
+cover_down_on_head            link      A link going down in the cycle a head     ``agr_link_tb recover_notice``            6
+                                        reaches its transmit side
+cover_retrain_input_busy      link      A retrain held while the receiving input  ``agr_link_tb retrain_busy``              1029
+                                        still holds flits
+cover_loop_input_full         link      A loop-back waiting for a free slot of    ``agr_link_tb recover_full_input``        709
+                                        the port's input
+cover_timeout_discard         link      A stored packet discarded at the          ``agr_link_tb recover_timeout``           23
+                                        recovery time-out
+cover_recover_replay          link      A recovery waiting for a replay to        ``agr_link_tb recover_notice``            66
+                                        finish
+cover_shared_full             xbar      An output with the shared credit pool     ``agr_tb_single send_rule``               105562
+                                        used up
+cover_credit_reset_held       xbar      A credit reset while flits are counted    ``agr_tb_pair reset_traffic``             7
+                                        downstream
+cover_turn_entry              alloc     The escape turn of an output given to an  ``agr_tb_single escape_turn_input``       2
+                                        entry while an escape head waits
+cover_turn_head               alloc     The escape turn of an output given to an  ``agr_tb_single escape_turn_entry``       6
+                                        escape head
+cover_entry_over_held         alloc     An escape entry granted at an input that  ``agr_tb_single escape_entry``            90
+                                        also has a held flit eligible
+cover_record_refused          reconfig  A new notice refused by a full record     ``agr_tb_ctrl record_full``               3
+cover_epoch_merge             reconfig  A declaration merged into the pending     ``agr_tb_ctrl merge``                     7
+                                        epoch three ahead
+cover_far_end_declare         reconfig  A port declared by the far-end rule       ``agr_tb_ctrl far_end``                   7
+cover_both_ends_declared      reconfig  A new notice naming the far end of a      ``agr_tb_pair cut_epoch``                 22
+                                        port that this node declared itself
+cover_notice_three_ahead      reconfig  A new notice three epochs ahead of the    ``agr_tb_ctrl epoch_alias``               2
+                                        active epoch
+cover_notice_joins_epoch      reconfig  A new notice of another origin joining    ``agr_tb_ctrl record_full``               138
+                                        the pending epoch
+cover_notice_twins            reconfig  Two copies of one notice arriving in one  ``agr_tb_ctrl same_cycle``                2
+                                        cycle
+============================  ========  ========================================  ========================================  ======
+
+``cover_both_ends_declared`` counts every new notice that names the far end of
+a port the node has already declared itself, which is what each end sees when
+both ends declare in one cycle (``agr_tb_pair cut_epoch``), and also when the
+far end declares later for a cause of its own. ``cover_eject_wait`` counts the
+cycles of a waiting head in a register of the assertion section.
+``cover_escape_port_down`` counts a routed escape head in the cycle its port is
+down, whether the allocator or the input drains it, because the allocator
+drains it in that same cycle whenever output 7 is free.
 
 Control flits are taken by the controller on arrival and never occupy a buffer
 slot, so an input buffer holds at most 46 data flits and its full point counts
