@@ -765,11 +765,28 @@ module agr_reconfig
   // cover points
   logic [NumTorusPorts-1:0] arrival_three_ahead;
   logic [NumTorusPorts-1:0] arrival_joins;
+  logic [NumTorusPorts-1:0] both_ends;
+  agr_epoch_t [NumTorusPorts-1:0] declared_epoch_q;
+
+  // epoch of the own notice of each declared port, to tell a far end that declared with it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      declared_epoch_q <= '0;
+    end else begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (declare_done && declare_pick[p]) begin
+          declared_epoch_q[p] <= declare_notice.epoch;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_three_ahead[p] = arrival_new[p] && arrival[p].epoch - active == agr_epoch_t'(3);
       arrival_joins[p] = arrival_new[p] && window_open && arrival[p].epoch == pending_q;
+      both_ends[p] = far_new[p] && closed_q[p] && !fixed_q[p] && !waiting_q[p] &&
+          far_notice[p].epoch == declared_epoch_q[p];
     end
   end
 
@@ -780,7 +797,7 @@ module agr_reconfig
   cover_far_end_declare :
   cover property (|declare_far);
   cover_both_ends_declared :
-  cover property (|(far_new & closed_q & ~fixed_q));
+  cover property (|both_ends);
   cover_notice_three_ahead :
   cover property (|arrival_three_ahead);
   cover_notice_joins_epoch :
