@@ -736,8 +736,9 @@ cover_record_refused          reconfig  A new notice refused by a full record   
 cover_epoch_merge             reconfig  A declaration merged into the pending     ``agr_tb_ctrl merge``                     7
                                         epoch three ahead
 cover_far_end_declare         reconfig  A port declared by the far-end rule       ``agr_tb_ctrl far_end``                   7
-cover_both_ends_declared      reconfig  A new notice naming the far end of a      ``agr_tb_pair cut_epoch``                 22
-                                        port that this node declared itself
+cover_both_ends_declared      reconfig  A new notice from the far end of a port   ``agr_tb_pair cut_epoch``                 9
+                                        that this node declared itself, with the
+                                        epoch of its own notice
 cover_notice_three_ahead      reconfig  A new notice three epochs ahead of the    ``agr_tb_ctrl epoch_alias``               2
                                         active epoch
 cover_notice_joins_epoch      reconfig  A new notice of another origin joining    ``agr_tb_ctrl record_full``               138
@@ -746,10 +747,14 @@ cover_notice_twins            reconfig  Two copies of one notice arriving in one
                                         cycle
 ============================  ========  ========================================  ========================================  ======
 
-``cover_both_ends_declared`` counts every new notice that names the far end of
-a port the node has already declared itself, which is what each end sees when
-both ends declare in one cycle (``agr_tb_pair cut_epoch``), and also when the
-far end declares later for a cause of its own. ``cover_eject_wait`` counts the
+``cover_both_ends_declared`` counts a new notice from the far end of a port
+that the node has already declared itself, carrying the epoch of the node's own
+notice. That is what each end sees when both ends declare in one cycle
+(``agr_tb_pair cut_epoch``), and also when the far end declares a few cycles
+later, before the first notice reaches it. The point was narrowed to this form
+after the full run, so its hits in the table are from ``dv/coverage/run.sh``
+over four pair tests (``cut_epoch`` with both seeds, ``fault_declare`` and
+``retrain``). ``cover_eject_wait`` counts the
 cycles of a waiting head in a register of the assertion section.
 ``cover_escape_port_down`` counts a routed escape head in the cycle its port is
 down, whether the allocator or the input drains it, because the allocator
