@@ -35,9 +35,14 @@ module agr_tb_node #(
     assign phy_rx[p] = phy_if.rx;
   end
 
+  // the netlist is built at the default configuration and keeps no parameters
+`ifdef AGR_GATE_LEVEL
+  agr_router dut (
+`else
   agr_router #(
       .Cfg(Cfg)
   ) dut (
+`endif
       .clk_i       (clk),
       .rst_ni      (reset_if.rst_n),
       .phy_tx_o    (phy_tx),

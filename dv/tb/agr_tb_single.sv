@@ -3223,14 +3223,14 @@ module agr_tb_single;
         active_epoch = NextEpoch;
       end
       begin
-        wait (dut.table_state.swap);
+        wait (node.dut.table_state.swap);
         case (in_port)
-          0: waited = dut.g_port[0].u_input.channel_q[VcAdaptive2].entering;
-          1: waited = dut.g_port[1].u_input.channel_q[VcAdaptive2].entering;
-          2: waited = dut.g_port[2].u_input.channel_q[VcAdaptive2].entering;
-          3: waited = dut.g_port[3].u_input.channel_q[VcAdaptive2].entering;
-          4: waited = dut.g_port[4].u_input.channel_q[VcAdaptive2].entering;
-          default: waited = dut.g_port[5].u_input.channel_q[VcAdaptive2].entering;
+          0: waited = node.dut.g_port[0].u_input.channel_q[VcAdaptive2].entering;
+          1: waited = node.dut.g_port[1].u_input.channel_q[VcAdaptive2].entering;
+          2: waited = node.dut.g_port[2].u_input.channel_q[VcAdaptive2].entering;
+          3: waited = node.dut.g_port[3].u_input.channel_q[VcAdaptive2].entering;
+          4: waited = node.dut.g_port[4].u_input.channel_q[VcAdaptive2].entering;
+          default: waited = node.dut.g_port[5].u_input.channel_q[VcAdaptive2].entering;
         endcase
       end
     join
