@@ -66,6 +66,7 @@ module agr_input_unit
     logic tail;
     logic held;
     logic esc_entry;
+    logic swap_reread;
   } request_flags_t;
 
   // next state of one channel
@@ -503,6 +504,8 @@ module agr_input_unit
           outcome.request.tail = !outcome.nonempty || outcome.front_tail;
           outcome.request.held = outcome.state == ChanActive;
           outcome.request.esc_entry = outcome.state == ChanRouted && outcome.entering;
+          outcome.request.swap_reread = outcome.state == ChanRouted &&
+              (outcome.entering || escape_hop(outcome.head.route));
           next_case[g][w][v] = outcome;
         end
       end
@@ -622,10 +625,10 @@ module agr_input_unit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       alloc_req_o[v] = '0;
-      // An entry still holds the route of the old bank in the cycle of a swap. It does not bid
-      // then, because it is read again under the new bank first.
+      // An entry or an escape head still holds the route of the old bank in the cycle of a swap.
+      // It does not bid then, because it is read again under the new bank first.
       alloc_req_o[v].valid = channel_q[v].request.valid &&
-          !(swap && channel_q[v].request.esc_entry);
+          !(swap && channel_q[v].request.swap_reread);
       alloc_req_o[v].head = channel_q[v].request.head;
       alloc_req_o[v].tail = channel_q[v].request.tail;
       alloc_req_o[v].held = channel_q[v].request.held;
@@ -707,6 +710,10 @@ module agr_input_unit
     assert property (alloc_req_o[v].esc_entry |-> channel.head.route.epoch ==
                      table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0])
     else $error("agr_input_unit: escape entry under a table that is not active");
+
+    assert property (swap && channel.state == ChanRouted && escape_hop(channel.head.route) |->
+                     !alloc_req_o[v].valid)
+    else $error("agr_input_unit: escape head bids on the old bank's route in a swap cycle");
 
     assert property (reread_q && reread_vc_q == VcWidth'(v) |-> channel.state == ChanReroute)
     else $error("agr_input_unit: table read for a channel that did not wait for one");
