@@ -3166,6 +3166,190 @@ module agr_tb_single;
              torus_head ? "torus" : "inject", worst);
   endtask
 
+  // Single-flit escape packets arrive back to back on one input while the next table is
+  // committed, so that one head is routed in the commit cycle and first offered in the swap
+  // cycle. Heads offered from the swap cycle on must leave by the new table, on its escape port
+  // and epoch, or with +drain drained by its flag and reinjected. Every earlier head leaves by
+  // the old table.
+  task automatic test_escape_swap_grant();
+    localparam int unsigned NextEpoch = 1;
+    localparam int unsigned Packets = 40;
+    localparam int unsigned CommitAfter = 12;
+    bit drain_flag;
+    bit accepted;
+    int unsigned old_epoch;
+    int unsigned target;
+    int unsigned in_port;
+    int unsigned old_port;
+    int unsigned new_port;
+    int unsigned old_decision;
+    int unsigned new_decision;
+    int unsigned decision;
+    int unsigned entry;
+    int unsigned renewed;
+    int unsigned offered_at_swap;
+    int unsigned fault_node;
+    int unsigned fault_port;
+    longint unsigned cycle;
+    longint unsigned swap_cycle;
+    longint unsigned arrival[int unsigned];
+    longint rx_cycle;
+    longint tx_cycle;
+    logic [31:0] drained_before;
+    logic [31:0] value;
+    sent_record_t record;
+    agr_tb_packet stream[$];
+
+    drain_flag = $test$plusargs("drain");
+    old_epoch  = active_epoch;
+
+    // The loss of node 0 moves the root and drains some destinations here. Single links are
+    // tried in turn for one that moves the escape port of a destination.
+    target = here_id;
+    for (int fault = -1; fault < int'(SizeX * SizeY * SizeZ * NumTorusPorts) && target == here_id;
+         fault++) begin
+      if (drain_flag != (fault < 0)) continue;
+      if (fault < 0) begin
+        for (int p = 0; p < NumTorusPorts; p++)
+          void'(agr_model_link_set(agr_model_node(0, 0, 0), p, 0));
+      end else begin
+        fault_port = fault % NumTorusPorts;
+        fault_node = agr_model_node(fault / NumTorusPorts % SizeX,
+                                    fault / NumTorusPorts / SizeX % SizeY,
+                                    fault / NumTorusPorts / (SizeX * SizeY));
+        if (fault_node == here_id || agr_model_neighbor(fault_node, fault_port) == here_id)
+          continue;
+        void'(agr_model_link_set(fault_node, fault_port, 0));
+      end
+      void'(agr_model_build(NextEpoch));
+
+      for (int d = 0; d < 4096 && target == here_id; d++) begin
+        if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+        decision = agr_model_escape_route(int'(here_id), d, int'(old_epoch), 0, -1);
+        if (decision[7:6] != 0) continue;
+        entry = agr_model_entry(NextEpoch, int'(here_id), d, int'(old_epoch));
+        if (drain_flag ? !entry[8] :
+            (entry[8] || !entry[7] || entry[2:0] >= NumTorusPorts || entry[2:0] == decision[2:0]))
+          continue;
+        target = d;
+        old_decision = decision;
+        new_port = drain_flag ? NumTorusPorts : entry[2:0];
+      end
+      if (target == here_id && fault >= 0) void'(agr_model_link_set(fault_node, fault_port, 1));
+    end
+    if (target == here_id) $fatal(1, "no destination drained or moved by the next table");
+    if (live_mask() != 6'h3F) $fatal(1, "the fault reaches this node");
+    old_port = old_decision[2:0];
+    in_port  = NumTorusPorts;
+    for (int p = NumTorusPorts - 1; p >= 0; p--) if (p != old_port && p != new_port) in_port = p;
+    $display("target %03h from port %0d, escape port %0d, next table %s", target, in_port,
+             old_port, drain_flag ? "drains it" : $sformatf("moves it to port %0d", new_port));
+
+    host.tables.load(NextEpoch);
+    read_node_counter(NodeCountDrained, drained_before);
+    host.apb.max_idle = 0;
+
+    for (int i = 0; i < Packets; i++) begin
+      stream.push_back(neighbour_packet(in_port, target, VcEscape, 1, 0, 1'b1));
+      record = records[stream[i].id];
+      record.escape_decision = old_decision;
+      records[stream[i].id] = record;
+    end
+
+    // receive heads and the swap sampled at one edge so that their cycles compare
+    cycle = 0;
+    swap_cycle = 0;
+    fork
+      begin
+        while (swap_cycle == 0 || arrival.size() < Packets) begin
+          @(posedge clock_if.clk);
+          cycle++;
+          if (node.phy_rx[in_port].word.valid && node.phy_rx[in_port].word.ctrl.is_data &&
+              is_head(node.phy_rx[in_port].word.ctrl.ftype))
+            arrival[agr_tb_packet::id_of(node.phy_rx[in_port].word.data)] = cycle;
+          if (node.dut.table_state.swap && swap_cycle == 0) begin
+            swap_cycle = cycle;
+            // a head is first offered two cycles after it was received
+            new_decision = agr_model_escape_route(int'(here_id), int'(target), int'(old_epoch), 0,
+                                                  -1);
+            foreach (stream[i])
+              if (!arrival.exists(stream[i].id) || arrival[stream[i].id] + 2 >= swap_cycle) begin
+                record = records[stream[i].id];
+                record.escape_decision = new_decision;
+                // a drained packet comes back through the injection input as a new head
+                if (drain_flag) begin
+                  record.in_port = PortNode;
+                  record.word.epoch = EpochWidth'(NextEpoch);
+                  record.word.misroute = '0;
+                  record.word.escape = 1'b0;
+                  record.word.phase_down = 1'b0;
+                  record.word.reinjected = 1'b1;
+                  record.escape_decision = -1;
+                end
+                records[stream[i].id] = record;
+              end
+          end
+        end
+      end
+      begin
+        wait (arrival.size() >= CommitAfter);
+        host.tables.commit(NextEpoch, accepted);
+        if (!accepted) $fatal(1, "commit of epoch %0d refused", NextEpoch);
+        active_epoch = NextEpoch;
+      end
+    join
+    if (drain_flag ? new_decision[7:6] != 1 || new_decision[11:8] != 1 :
+        new_decision[7:6] != 0 || new_decision[2:0] != new_port ||
+        new_decision[5:4] != NextEpoch)
+      $fatal(1, "model decision 0x%03h under the next table", new_decision);
+    wait_delivered();
+    cycles(50);
+
+    // the case: one head first offered in the swap cycle, behind a head that left at zero load
+    offered_at_swap = 0;
+    renewed = 0;
+    foreach (stream[i]) begin
+      if (arrival[stream[i].id] + 2 == swap_cycle) offered_at_swap++;
+      if (arrival[stream[i].id] + 3 == swap_cycle) begin
+        rx_cycle = -1;
+        foreach (monitor[in_port].rx_heads[j])
+          if (agr_tb_packet::id_of(monitor[in_port].rx_heads[j].data) == stream[i].id)
+            rx_cycle = longint'(monitor[in_port].rx_heads[j].cycle);
+        tx_cycle = head_cycle(old_port, stream[i].id);
+        if (rx_cycle < 0 || tx_cycle - rx_cycle != ZeroLoadTarget)
+          fail($sformatf("%s, the head before the swap, left %0d cycles after it arrived",
+                         stream[i].describe(), tx_cycle - rx_cycle));
+      end
+    end
+    if (offered_at_swap != 1)
+      fail($sformatf("%0d heads first offered in the swap cycle, expected 1", offered_at_swap));
+
+    // each head left once, by the table its first offer falls under
+    foreach (stream[i]) begin
+      bit late = arrival[stream[i].id] + 2 >= swap_cycle;
+      bit drained = listed(drained_ids, stream[i].id);
+      renewed += late;
+      if (late && drain_flag) begin
+        if (!drained)
+          fail($sformatf("%s, offered %0d cycles after the swap, was not drained",
+                         stream[i].describe(), arrival[stream[i].id] + 2 - swap_cycle));
+      end else begin
+        if (drained) fail($sformatf("%s was drained", stream[i].describe()));
+        if (!arrived(late ? new_port : old_port, stream[i].id))
+          fail($sformatf("%s, received at %0d with the swap at %0d, did not leave on port %0d",
+                         stream[i].describe(), arrival[stream[i].id], swap_cycle,
+                         late ? new_port : old_port));
+      end
+    end
+    if (drain_flag) begin
+      read_node_counter(NodeCountDrained, value);
+      if (value - drained_before != renewed)
+        fail($sformatf("%0d packets drained, expected %0d", value - drained_before, renewed));
+    end
+    $display("swap at %0d, %0d heads by the old table, %0d by the new", swap_cycle,
+             Packets - renewed, renewed);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3209,6 +3393,7 @@ module agr_tb_single;
       "control_priority": test_control_priority();
       "escape_turn_input": test_escape_turn_input();
       "escape_wait_commit": test_escape_wait_commit();
+      "escape_swap_grant": test_escape_swap_grant();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
