@@ -26,24 +26,30 @@ module agr_deadlock_detector
 
   timer_t [NumChannels-1:0] count_q;
   timer_t [NumChannels-1:0] count_d;
+  timer_t [NumChannels-1:0] count;
   logic   [NumChannels-1:0] expired_q;
   logic   [NumChannels-1:0] expired_d;
+  logic   [NumChannels-1:0] expired;
+  logic   [NumChannels-1:0] restart_q;
   logic   [NumChannels-1:0] last_cycle;
   logic   [NumChannels-1:0] timed_out;
 
   logic                     drain_protocol;
 
-  // the compare reads registered values only, the grant just selects the outcome
+  // The grant comes late in the cycle, so it is registered and clears the timer as it is read
+  // in the next cycle, instead of fanning out to every count bit.
   always_comb begin
     for (int v = 0; v < NumChannels; v++) begin
-      last_cycle[v] = {1'b0, count_q[v]} + (TimeoutWidth + 1)'(1) >= {1'b0, timeout_i};
-      timed_out[v] = v >= int'(FirstTimed) && blocked_i[v] && (expired_q[v] || last_cycle[v]);
+      count[v] = restart_q[v] ? '0 : count_q[v];
+      expired[v] = expired_q[v] && !restart_q[v];
+      last_cycle[v] = {1'b0, count[v]} + (TimeoutWidth + 1)'(1) >= {1'b0, timeout_i};
+      timed_out[v] = v >= int'(FirstTimed) && blocked_i[v] && (expired[v] || last_cycle[v]);
 
-      if (!blocked_i[v] || granted_i[v] || v < int'(FirstTimed)) begin
+      if (!blocked_i[v] || v < int'(FirstTimed)) begin
         count_d[v]   = '0;
         expired_d[v] = 1'b0;
       end else begin
-        count_d[v]   = expired_q[v] ? count_q[v] : count_q[v] + 1'b1;
+        count_d[v]   = expired[v] ? count[v] : count[v] + 1'b1;
         expired_d[v] = timed_out[v];
       end
     end
@@ -53,9 +59,11 @@ module agr_deadlock_detector
     if (!rst_ni) begin
       count_q   <= '0;
       expired_q <= '0;
+      restart_q <= '0;
     end else begin
       count_q   <= count_d;
       expired_q <= expired_d;
+      restart_q <= granted_i;
     end
   end
 
@@ -83,10 +91,10 @@ module agr_deadlock_detector
     assert property (!(enter_o[v] && drain_o[v]))
     else $error("agr_deadlock_detector: channel both enters escape and drains");
 
-    assert property (expired_q[v] |-> $past(blocked_i[v] && !granted_i[v]))
+    assert property (expired[v] |-> $past(blocked_i[v] && !granted_i[v]))
     else $error("agr_deadlock_detector: time-out kept across a grant");
 
-    assert property (blocked_i[v] && !last_cycle[v] && !expired_q[v] |=> !expired_q[v])
+    assert property (blocked_i[v] && !last_cycle[v] && !expired[v] |=> !expired[v])
     else $error("agr_deadlock_detector: time-out before the programmed count");
 
     if (v < FirstTimed) begin : g_untimed
