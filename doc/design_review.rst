@@ -151,9 +151,8 @@ Second review
        commit on the 4x4x2 torus, with escape heads waiting on the escape
        channel at three nodes when the commit lands. The ``agr_table_swap``
        proof of ``make formal`` shows that a packet keeps its head's bank until
-       its tail. The ``agr_table_swap_grant`` proof fails: an escape head can
-       still be granted on its old route in the cycle of the swap (known
-       failure in ``doc/verification.rst``).
+       its tail, and ``agr_table_swap_grant`` that no escape head without an
+       output channel is granted in the cycle of the swap (case D1).
    * - B3
      - A hot spot keeps adaptive channels of X+ blocked, and a stream of new
        escape entries, which rank above packets already on the escape channel,
@@ -256,3 +255,33 @@ below, numbered on from the second review.
      - medium
      - 96 KB in one pool, twelve 256x256 macros in two interleaved banks.
      - ``agr_drain_tb capacity`` (96 KB held without a spill).
+
+Findings after design
+---------------------
+
+Cases found later by the proofs and tests, with the design built, are kept in
+the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - An escape head arrives and is routed under the active bank in the cycle
+       in which the next epoch is committed. In the swap cycle its request
+       still carries the old bank's escape port, the allocator grants it, and
+       it leaves without the new table's drain flag or port. Escape entries
+       were already held back in that cycle, escape heads were not.
+     - high
+     - An escape head that holds no output channel makes no request in the
+       cycle of the swap, as an escape entry, and is routed again under the
+       new table before it bids.
+     - The ``agr_table_swap_grant`` proof of ``make formal`` (it found the
+       case), the swap checker in every ``agr_tb_single`` test, and
+       ``agr_tb_single escape_swap_grant`` with a moved escape port and with a
+       drain flag, both of which fail on the design without the fix.

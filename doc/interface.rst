@@ -2373,6 +2373,10 @@ next chapter.
        ``PSLVERR``
    * - commit in the cycle an escape head is granted an output channel
      - the head keeps its route
+   * - commit in the cycle an escape head is routed, or while one waits
+       without an output channel
+     - the head makes no request in the cycle of the swap, and it is routed
+       again under the new table before it bids
    * - commit in the cycle a blocked timer expires
      - both are taken, and the head's entry is read again under the new table
        before it is offered, within the bound of `Escape entry`_

@@ -122,6 +122,17 @@ cross within 4 cycles of that channel becoming available and leave the router
 once. When the new table makes the destination unreachable, the head must be
 discarded and logged once as ``UNREACHABLE``.
 
+``escape_swap_grant`` sends 40 single-flit escape packets back to back into one
+input while the next table is committed, so that one head is routed in the
+commit cycle and first offered in the swap cycle. The head received two cycles
+before the swap must show that case, and the head before it must leave at zero
+load. Every head first offered in the swap cycle or later must leave by the new
+table, on its escape port with the new epoch (seed 1, where a lost link moves
+the port) or drained by its flag and then reinjected (seed 2, ``+drain``, where
+the loss of node 0 sets the flag). Every earlier head must leave on the old
+port with the old epoch. Both lines fail on the input unit as it was before
+the fix, with the escape head granted on its old route in the swap cycle.
+
 ``buffer_full`` fills one torus input to the send rule's limit (46 data flits)
 and ``control_priority`` forwards a notice while every output streams body
 flits. ``agr_tb_pair retrain`` retrains
@@ -555,7 +566,7 @@ six torus ports and 8-bit sequence numbers).
      - as ``agr_table_swap``
      - An escape head that holds no output channel is not granted in the cycle
        of a swap, because its route still comes from the old bank.
-     - fails at step 7 (known, see below), smtbmc yices
+     - k-induction, unbounded, smtbmc yices, depth 10
    * - ``agr_drain_order``
      - ``agr_drain``, 8-flit buffer in two banks, 4 packets, 4-flit staging
        queue, ring of no slots
@@ -647,25 +658,6 @@ step 8, so its 20 cycles cover at least one spill, its response and the
 freeing of its slot. The
 order of packets that come back from the ring, the read-back and a write error
 followed by reinjection from the buffer are left to ``agr_drain_tb``.
-
-Known failure
-~~~~~~~~~~~~~
-
-``agr_table_swap_grant`` fails and is kept, so ``make formal`` fails until the
-fault is fixed. The interface specification routes every escape head that
-holds no output channel again under the new table state before it is offered
-to the allocator. The input unit holds back escape entries in the cycle of a
-swap, but an escape head already on the escape channel still bids with its old
-route in that cycle. In the counterexample (step 7) a head with the escape bit
-arrives and is routed under the active bank in the cycle in which the next
-epoch is committed. In the swap cycle its request is still valid with the old
-bank's escape port and bank, and the grant takes it to that port, so it leaves
-without the new table's drain flag or port. Expected: no such grant in the
-swap cycle. Seen: the head is granted and becomes active on the old route. The
-single-router tests ``escape_swap`` and ``escape_reread`` offer such heads in a
-swap cycle, but none is granted there, so their checker passes. To reproduce,
-run ``cd dv/formal && sby -f agr_table_swap_grant.sby``. The trace is in
-``agr_table_swap_grant/engine_0/trace.vcd``.
 
 Results
 ~~~~~~~
