@@ -662,27 +662,30 @@ followed by reinjection from the buffer are left to ``agr_drain_tb``.
 Results
 ~~~~~~~
 
-Every job but ``agr_table_swap_grant`` passed. The times below are wall times
-from one run of ``make formal FORMAL_JOBS=2`` on a shared machine whose load
-average stood between 27 and 35 on its eight cores. The whole target took
-3 min 44 s of wall time and 4 min 20 s of processor time. A k-induction job runs
-its base case and its induction step as two solver processes, so
+Every job but ``agr_record`` passed. ``agr_record`` stops at elaboration,
+because its harness reads record signals (``stage_rank`` and
+``stage_expected_q``) that ``agr_reconfig_record`` in this tree does not have,
+so ``make formal`` fails until the two are brought together. The times below
+are wall times from one run of ``make formal FORMAL_JOBS=2`` on a shared machine
+whose load average stood between 25 and 32 on its eight cores. The whole target
+took 3 min 4 s of wall time and 3 min 50 s of processor time. A k-induction job
+runs its base case and its induction step as two solver processes, so
 ``FORMAL_JOBS=4`` (the default) can keep eight processes busy.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         7
-agr_drain_order            PASS         44
+agr_arbiter                PASS         19
+agr_drain_order            PASS         51
 agr_drain_spill            PASS         9
-agr_input_buffer_order     PASS         74
-agr_input_buffer_owner     PASS         21
-agr_output_unit_credit     PASS         1
-agr_record                 PASS         62
-agr_retry_store            PASS         26
-agr_switch                 PASS         108
+agr_input_buffer_order     PASS         61
+agr_input_buffer_owner     PASS         13
+agr_output_unit_credit     PASS         2
+agr_record                 ERROR        1
+agr_retry_store            PASS         25
+agr_switch                 PASS         94
 agr_table_swap             PASS         8
-agr_table_swap_grant       FAIL, known  13
+agr_table_swap_grant       PASS         14
 =========================  ===========  ========
 
 An earlier run of the same jobs, four at a time under a load average near 50,
