@@ -159,7 +159,9 @@ before the first commit. A commit names an epoch, is refused unless the other
 bank is ready with that epoch, and swaps the active bank for every copy in one
 cycle. A head keeps the bank and epoch it was routed with,
 so the swap takes effect at packet boundaries. Escape heads that hold no output
-channel at the swap are routed again under the new table.
+channel at the swap are routed again under the new table. Their routes still
+come from the old bank in the swap cycle, so neither they nor escape entries
+make a request in that cycle.
 
 An escape packet is routed with the table of its own epoch when a bank holds
 that epoch and is active or ready. When its epoch is exactly one behind the

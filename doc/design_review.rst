@@ -279,8 +279,8 @@ the same form.
        were already held back in that cycle, escape heads were not.
      - high
      - An escape head that holds no output channel makes no request in the
-       cycle of the swap, as an escape entry, and is routed again under the
-       new table before it bids.
+       cycle of the swap, as escape entries already did, and is routed again
+       under the new table before it bids.
      - The ``agr_table_swap_grant`` proof of ``make formal`` (it found the
        case), the swap checker in every ``agr_tb_single`` test, and
        ``agr_tb_single escape_swap_grant`` with a moved escape port and with a
