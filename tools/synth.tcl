@@ -5,7 +5,18 @@ foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_thread_count 8
+set thread_count 8
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set thread_count $::env(SYNTH_THREADS)
+}
+set_thread_count $thread_count
+
+# an equivalence check compares stored values, so no register may hold its complement
+set stage_args {}
+if {[info exists ::env(SYNTH_STAGES)]} {
+  set_design_rules -same_polarity
+  set stage_args [list -stages $::env(SYNTH_STAGES)]
+}
 
 # file list entries are relative to the list
 set list_file $::env(SYNTH_LIST)
@@ -22,7 +33,7 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 read_rtl -top $top {*}$sources
 read_sdc $::env(SYNTH_SDC)
-synthesize
+synthesize {*}$stage_args
 
 report_results
 report_checks -path_count 20 -format end

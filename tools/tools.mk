@@ -33,3 +33,57 @@ define synth_recipe
 endef
 
 TEAM_TOOLS := poppy gatesyn
+
+# layout of one unit: synthesis, then the open flow on laypnr, then eqcheck of the routed netlist.
+# the port clock of the constraints follows the unit's clock tree (align_virtual_clocks -follow)
+LAYPNR := laypnr
+EQCHECK := eqcheck
+PNR_CORES ?= 4
+EQCHECK_WALL_S ?= 1800
+comma := ,
+empty :=
+space := $(empty) $(empty)
+PNR_LIB_LIST := $(subst $(space),$(comma)$(space),$(strip $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)))
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) \
+	WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1)/flow OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+	NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/synth/$(1).v
+pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+
+define pnr_recipe
+	rm -rf $(PNR_DIR)/$(1)
+	mkdir -p $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq/in
+	SYNTH_TOP=$(1) SYNTH_OUT=$(PNR_DIR)/$(1)/synth SYNTH_SDC=syn/agr_router.sdc \
+	SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_LIST=$(RTL_LIST) \
+	SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=$(PNR_DIR)/$(1)/eq/in/stages \
+	$(SYNTH) tools/synth.tcl > $(PNR_DIR)/$(1)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(1)/synth/synth.log; exit 1; }
+	$(call pnr_flow,$(1)) synth > $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
+	$(call pnr_flow,$(1)) -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
+	  finish >> $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
+	$(call eqcheck_recipe,$(1))
+endef
+
+# the reference is the unit's rtl with the macros as boxes, compared at their pins
+define eqcheck_recipe
+	$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(PNR_DIR)/$(1)/eq/in/ref.v \
+	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -F $(RTL_LIST) > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; exit 1; }
+	cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/in/net.v
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(1)'" \
+	  "verilog_design2_top: '$(1)'" \
+	  "liberty_files: [$(PNR_LIB_LIST)]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk_i']" \
+	  "hints: ['in/stages']" \
+	  "report_json: 'eqcheck.json'" \
+	  "budget_wall_s: $(EQCHECK_WALL_S)" \
+	  "threads: $(PNR_CORES)" > $(PNR_DIR)/$(1)/eq/job.yaml
+	cd $(PNR_DIR)/$(1)/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; echo "$(1) equivalence exit $$status" | tee result.txt; tail -3 eqcheck.log; exit $$status
+endef
