@@ -3,6 +3,10 @@ BUILD := build
 SYNTH_DIR := $(BUILD)/synth
 RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
 FLOW_HOME ?= /opt/orfs/flow
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS := agr_link agr_input_unit agr_switch agr_inject agr_eject agr_reconfig agr_drain \
+	agr_table_mgr agr_csr agr_reset_sync
+UNIT ?= $(PNR_UNITS)
 
 include tools/tools.mk
 
@@ -11,7 +15,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test mutants coverage formal tools-check clean
+.PHONY: all lint test elab model synth pnr model-test mutants coverage formal tools-check clean
 
 all: lint test elab
 
@@ -65,6 +69,18 @@ model:
 
 synth:
 	$(synth_recipe)
+
+# layout of each unit of UNIT from syn/config.mk and syn/agr_router.sdc, outside ci, then the
+# table of the layout reports
+pnr: $(addprefix pnr-,$(UNIT))
+	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT)
+
+pnr-%:
+	$(call pnr_recipe,$*)
+
+# the equivalence check of a unit already laid out
+eqcheck-%:
+	$(call eqcheck_recipe,$*)
 
 tools-check:
 	for tool in verilator slang sby yosys python3 $(TEAM_TOOLS); do \
