@@ -71,9 +71,14 @@ synth:
 	$(synth_recipe)
 
 # layout of each unit of UNIT from syn/config.mk and syn/agr_router.sdc, outside ci, then the
-# table of the layout reports
-pnr: $(addprefix pnr-,$(UNIT))
-	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT)
+# table of the layout reports, which is written even when a unit fails
+pnr:
+	mkdir -p $(PNR_DIR)
+	status=0; \
+	$(MAKE) -k $(addprefix pnr-,$(UNIT)) || status=1; \
+	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT) > $(PNR_DIR)/table.txt || status=1; \
+	cat $(PNR_DIR)/table.txt; \
+	exit $$status
 
 pnr-%:
 	$(call pnr_recipe,$*)
