@@ -18,6 +18,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold is repaired on estimated wires, and the margin covers what the extraction of the routed
+# wires adds or takes away
+export HOLD_SLACK_MARGIN = 20
+
 # floorplan
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
