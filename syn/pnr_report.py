@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Table of the unit layouts from their reports.
-
-Usage: pnr_report.py PNR_DIR UNIT...
-
-Fails on a missing report, a missing figure, a line it does not know, or a unit that misses
-any criterion of the layout.
-"""
+"""Usage: pnr_report.py PNR_DIR UNIT..."""
 
 import re
 import sys
@@ -84,6 +78,7 @@ def unit_row(pnr_dir, unit):
     return figures
 
 
+# a missing report or figure, or a line that no rule reads, fails the run like a missed criterion
 def main(argv):
     if len(argv) < 3:
         print(__doc__.strip(), file=sys.stderr)
