@@ -27,8 +27,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# the macro units are mostly macro area, the switch needs edge length for its pins, and the
-# reset synchronizer is too small for a floorplan by utilization
+# the macro units are mostly macro area, the switch has over 6,000 pins and needs every
+# track at the edge, and the reset synchronizer is too small for a floorplan by utilization
 ifeq ($(UNIT),agr_reset_sync)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 3 3 27 27
@@ -36,6 +36,7 @@ else ifneq ($(filter agr_table_mgr agr_drain,$(UNIT)),)
 export CORE_UTILIZATION = 30
 else ifeq ($(UNIT),agr_switch)
 export CORE_UTILIZATION = 25
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
 export CORE_UTILIZATION = 40
 endif
