@@ -64,7 +64,9 @@ define pnr_recipe
 	$(call eqcheck_recipe,$(1))
 endef
 
-# the reference is the unit's rtl with the macros as boxes, compared at their pins
+# the reference is the unit's rtl with the macros as boxes, compared at their pins. where the
+# reference holds x (reads past the end of an array that is not a power of two deep), any value
+# of the netlist passes there
 define eqcheck_recipe
 	$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(PNR_DIR)/$(1)/eq/in/ref.v \
 	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -F $(RTL_LIST) > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
@@ -78,7 +80,7 @@ define eqcheck_recipe
 	  "verilog_design2_top: '$(1)'" \
 	  "liberty_files: [$(PNR_LIB_LIST)]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $$(grep -q '^x ' $(PNR_DIR)/$(1)/eq/in/ref.findings && echo dont_care || echo free)" \
 	  "coarse_cells: true" \
 	  "clock: ['clk_i']" \
 	  "hints: ['in/stages']" \
