@@ -19,8 +19,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
-# wires adds or takes away
+# wires adds or takes away. The drain unit's tree spreads by some 200 ps around its twelve
+# macros, and its routed inputs missed hold at WC by 6 ps under the 20 ps margin.
+ifeq ($(UNIT),agr_drain)
+export HOLD_SLACK_MARGIN = 50
+else
 export HOLD_SLACK_MARGIN = 20
+endif
 
 # floorplan
 export CORE_ASPECT_RATIO = 1
