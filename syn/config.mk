@@ -19,9 +19,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
-# wires adds or takes away. The drain unit's tree spreads by some 200 ps around its twelve
-# macros, and its routed inputs missed hold at WC by 6 ps under the 20 ps margin.
-ifeq ($(UNIT),agr_drain)
+# wires adds or takes away. The port clock has one latency for both corners, and the drain and
+# ejection units missed hold at their ports by 6 and 13 ps under the 20 ps margin.
+ifneq ($(filter agr_drain agr_eject,$(UNIT)),)
 export HOLD_SLACK_MARGIN = 50
 else
 export HOLD_SLACK_MARGIN = 20
