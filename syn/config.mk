@@ -19,10 +19,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
-# wires adds or takes away. The port clock has one latency for both corners, and the drain and
-# ejection units missed hold at their ports by 6 and 13 ps under the 20 ps margin.
-ifneq ($(filter agr_drain agr_eject,$(UNIT)),)
+# wires adds or takes away. The port clock has one latency for both corners, and the drain unit
+# missed hold at its inputs by 6 ps under 20 ps, so it takes 50. The ejection unit has some 560
+# port bits on 3,200 cells, and any margin there runs the repair into its buffer limit.
+ifeq ($(UNIT),agr_drain)
 export HOLD_SLACK_MARGIN = 50
+else ifeq ($(UNIT),agr_eject)
+export HOLD_SLACK_MARGIN = 0
 else
 export HOLD_SLACK_MARGIN = 20
 endif
