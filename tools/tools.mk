@@ -65,8 +65,8 @@ define pnr_recipe
 endef
 
 # the reference is the unit's rtl with the macros as boxes, compared at their pins. where the
-# reference holds x (reads past the end of an array that is not a power of two deep), any value
-# of the netlist passes there
+# reference holds x (a read past the end of an array that is not a power of two deep, or the
+# data of a register ram in a cycle without a read), any value of the netlist passes there
 define eqcheck_recipe
 	$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(PNR_DIR)/$(1)/eq/in/ref.v \
 	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -F $(RTL_LIST) > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
