@@ -626,7 +626,75 @@ slot, so an input buffer holds at most 46 data flits and its full point counts
 every data slot in use. A point for a control request waiting behind another
 input was dropped, because only the controller issues control requests.
 
+Layout
+------
+
+``make pnr`` lays the router out unit by unit, because the whole design has
+about 410,000 cells, ten times the size that one layout run is meant to take.
+Each unit is an instance of ``rtl/top/agr_router.sv`` and is synthesized
+alone, then placed and routed by the stock OpenROAD-flow-scripts on ASAP7 from
+the one configuration ``syn/config.mk`` and the one constraint file
+``syn/agr_router.sdc`` that ``make synth`` also reads. ``UNIT`` names the
+units of a run (``make pnr UNIT=agr_link``), and all ten are laid out without
+it. The RAM macros are placed from the platform's views with a 2 um halo, the
+design is optimized at the slow corner (WC) and signed off at WC and at the
+fast corner (BC). The routed netlist of every unit is then proved equal to the
+unit's RTL, with the macros compared at their pins, and ``syn/pnr_report.py``
+builds the table below from the flow's reports. A unit passes when every net
+is routed, the router reports no DRC violation, setup and hold slack are not
+negative at either corner, and the equivalence check passes. The check lets
+the netlist take any value where the RTL gives an unknown one: a read past the
+end of an array that is not a power of two deep (the 48-entry lists of the
+input buffer), and the read data of a RAM in a cycle without a read (in the
+injection, ejection and drain units). Everything else is compared exactly.
+
+Every port has a maximum delay of one fifth of the 2.5 ns period and a
+minimum of 20 ps, against a virtual clock that the layout keeps aligned with
+the unit's clock tree, because every port of a unit faces a register of a
+neighbouring unit on the same tree. The reset is timed from clock tree
+synthesis on, once the placement has buffered it. Hold is repaired with a
+20 ps margin over the estimated wires (50 ps in the drain unit, none in the
+ejection unit, whose repair would otherwise run out of buffers). The table
+gives the synthesized cell count, then the cells, area (cells and macros, in
+square micrometres) and slacks (in picoseconds) of the routed layout, which
+include the buffers that the layout adds at the ports, in the clock tree and
+for hold.
+
+==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
+Unit            Synthesis  Cells   Area    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Make target
+==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
+agr_link        25,321     34,119  7,691   2       405.5     23.4     1041.8    19.9     0      0         pass         ``make pnr UNIT=agr_link``
+agr_input_unit  17,769     24,642  4,307   5       517.5     35.7     1082.1    18.8     0      0         pass         ``make pnr UNIT=agr_input_unit``
+agr_switch      27,696     46,472  5,037   0       44.2      30.8     718.9     19.0     0      0         pass         ``make pnr UNIT=agr_switch``
+agr_inject      22,294     30,319  4,942   4       689.5     28.4     1026.8    17.6     0      0         pass         ``make pnr UNIT=agr_inject``
+agr_eject       3,177      6,739   2,021   5       1203.1    31.9     1507.0    10.6     0      0         pass         ``make pnr UNIT=agr_eject``
+agr_reconfig    41,829     48,798  6,305   0       412.4     24.8     1014.5    18.3     0      0         pass         ``make pnr UNIT=agr_reconfig``
+agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
+agr_table_mgr   1,218      4,119   47,783  14      810.1     46.8     1287.7    18.9     0      0         pass         ``make pnr UNIT=agr_table_mgr``
+agr_csr         15,418     27,143  3,955   2       714.9     28.8     1050.4    15.0     0      0         pass         ``make pnr UNIT=agr_csr``
+agr_reset_sync  5          11      1       0       1812.2    74.1     1891.7    23.5     0      0         pass         ``make pnr UNIT=agr_reset_sync``
+==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
+
+Every module of ``rtl/`` that holds logic is laid out inside at least one
+unit. The RAM wrappers lie in each unit that has a RAM, and the route compute
+module lies in both the input unit and the injection unit. The link layer
+holds the CRC, transmit, receive, recovery and retry store modules, the input
+unit the buffer, departure, route, route compute and deadlock detector
+modules, the switch both allocators, their arbiters, the crossbar and the
+output units, the injection unit its packetizer, throttle and reinjection
+modules, the drain unit its buffer, ring, reinjection and log modules, the
+controller its record and send modules, and the CSR block the counters and the
+event log. The link layer and the input unit are laid out for port 0, and the
+other five copies differ only in the port number. Every unit is laid out at
+full size. The drain unit and the controller are a little over 40,000 cells,
+which the flow takes in minutes, and a reduced size would leave out part of
+the logic that ships. The top level itself adds only wiring and is not laid
+out, so the wires between units, the floorplan of the whole router and its
+clock tree have not been built.
+
 Not yet run
 -----------
 
-The layout flow has not been set up.
+The router has not been laid out as a whole, so the wires between units and
+the whole clock tree are untimed. No DRC or LVS beyond the router's own check
+has been run on the unit layouts, because the platform has no sign-off deck.
