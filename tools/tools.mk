@@ -61,13 +61,13 @@ define pnr_recipe
 	$(call pnr_flow,$(1)) synth > $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
 	$(call pnr_flow,$(1)) -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
 	  finish >> $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
-	$(call eqcheck_recipe,$(1))
+	$(call equivalence_recipe,$(1))
 endef
 
 # the reference is the unit's rtl with the macros as boxes, compared at their pins. where the
 # reference holds x (a read past the end of an array that is not a power of two deep, or the
 # data of a register ram in a cycle without a read), any value of the netlist passes there
-define eqcheck_recipe
+define equivalence_recipe
 	$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(PNR_DIR)/$(1)/eq/in/ref.v \
 	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -F $(RTL_LIST) > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; exit 1; }
