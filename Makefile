@@ -84,8 +84,8 @@ pnr-%:
 	$(call pnr_recipe,$*)
 
 # the equivalence check of a unit already laid out
-eqcheck-%:
-	$(call eqcheck_recipe,$*)
+equivalence-%:
+	$(call equivalence_recipe,$*)
 
 tools-check:
 	for tool in verilator slang sby yosys python3 $(TEAM_TOOLS); do \
