@@ -20,7 +20,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
 # wires adds or takes away. The port clock has one latency for both corners, and the drain unit
-# missed hold at its inputs by 6 ps under 20 ps, so it takes 50. The ejection unit has some 560
+# missed hold at its inputs by 6 ps under 20 ps, so it takes 50. The ejection unit has some 630
 # port bits on 3,200 cells, and any margin there runs the repair into its buffer limit.
 ifeq ($(UNIT),agr_drain)
 export HOLD_SLACK_MARGIN = 50
