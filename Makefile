@@ -4,6 +4,10 @@ SYNTH_DIR := $(BUILD)/synth
 GATE_DIR := $(BUILD)/gate
 RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
 FLOW_HOME ?= /opt/orfs/flow
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS := agr_link agr_input_unit agr_switch agr_inject agr_eject agr_reconfig agr_drain \
+	agr_table_mgr agr_csr agr_reset_sync
+UNIT ?= $(PNR_UNITS)
 
 include tools/tools.mk
 
@@ -12,7 +16,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth gatesim model-test mutants coverage formal tools-check clean
+.PHONY: all lint test elab model synth gatesim pnr model-test mutants coverage formal tools-check clean
 
 all: lint test elab
 
@@ -71,6 +75,22 @@ synth:
 # gate-level tests of the netlist of make synth, outside ci
 gatesim:
 	$(gatesim_recipe)
+# layout of each unit of UNIT from syn/config.mk and syn/agr_router.sdc, outside ci, then the
+# table of the layout reports, which is written even when a unit fails
+pnr:
+	mkdir -p $(PNR_DIR)
+	status=0; \
+	$(MAKE) -k $(addprefix pnr-,$(UNIT)) || status=1; \
+	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT) > $(PNR_DIR)/table.txt || status=1; \
+	cat $(PNR_DIR)/table.txt; \
+	exit $$status
+
+pnr-%:
+	$(call pnr_recipe,$*)
+
+# the equivalence check of a unit already laid out
+equivalence-%:
+	$(call equivalence_recipe,$*)
 
 tools-check:
 	for tool in verilator slang sby yosys python3 $(TEAM_TOOLS); do \
