@@ -50,6 +50,8 @@ GATE_SIM_FLAGS := -nospecify --threads 4
 define gatesim_recipe
 	SIM="$(GATE_SIM)" GATE_SIM_FLAGS="$(GATE_SIM_FLAGS)" GATE_MODELS="$(ASAP7_CELL_MODELS)" \
 	GATE_NETLIST=$(SYNTH_DIR)/$(TOP).v GATE_DIR=$(GATE_DIR) dv/gate/run.sh dv/gate/gate.list
+endef
+
 # layout of one unit: synthesis, then the open flow on laypnr, then eqcheck of the routed netlist.
 # the flow runs its stages in order, whatever -j and -k make pnr got.
 # the port clock of the constraints follows the unit's clock tree (align_virtual_clocks -follow)
