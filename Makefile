@@ -75,6 +75,7 @@ synth:
 # gate-level tests of the netlist of make synth, outside ci
 gatesim:
 	$(gatesim_recipe)
+
 # layout of each unit of UNIT from syn/config.mk and syn/agr_router.sdc, outside ci, then the
 # table of the layout reports, which is written even when a unit fails
 pnr:
