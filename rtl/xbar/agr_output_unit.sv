@@ -52,12 +52,13 @@ module agr_output_unit
     logic [NumVcs-1:0][CreditWidth-1:0] occupancy_q, occupancy_d, occupancy_pre;
     logic [NumVcs-1:0] free_q, free_d;
     logic [NumVcs-1:0] can_send_q, can_send_d;
+    logic [NumVcs-1:0] open_q;
     logic down_q;
     logic [NumVcs-1:0] low_now, low_after;
     logic [CreditWidth-1:0] shared_pre;
     logic [CreditWidth-1:0] ranking_shared;
     logic [CreditWidth-1:0] ranking_reserved_free;
-    logic shared_now, shared_after, shared_increment;
+    logic shared_now, shared_after;
 
     // occupancy after this cycle's credits, before this cycle's flit
     always_comb begin
@@ -95,14 +96,21 @@ module agr_output_unit
     // send_valid_i arrives last, so it only selects between precomputed results
     logic [NumVcs-1:0] can_send_idle, can_send_sent;
 
-    assign shared_increment = |(sent_vc & ~low_now);
+    // the channel also comes late, so the outcome is worked out for every channel it could be
+    logic [NumVcs-1:0][NumVcs-1:0] can_send_each;
 
     always_comb begin
+      can_send_sent = '0;
       for (int v = 0; v < NumVcs; v++) begin
-        occupancy_d[v] = occupancy_pre[v] + CreditWidth'(increment[v]);
+        occupancy_d[v] = increment[v] ? occupancy_pre[v] + CreditWidth'(1) : occupancy_pre[v];
         can_send_idle[v] = low_now[v] || shared_now;
-        can_send_sent[v] = (sent_vc[v] ? low_after[v] : low_now[v])
-            || (shared_increment ? shared_after : shared_now);
+        for (int sent = 0; sent < NumVcs; sent++) begin
+          can_send_each[sent][v] = (sent == v ? low_after[v] : low_now[v])
+              || (low_now[sent] ? shared_now : shared_after);
+        end
+      end
+      for (int sent = 0; sent < NumVcs; sent++) begin
+        can_send_sent |= sent_vc[sent] ? can_send_each[sent] : '0;
       end
       can_send_d = send_valid_i ? can_send_sent : can_send_idle;
     end
@@ -120,21 +128,35 @@ module agr_output_unit
       free_d[VcControl] = 1'b1;
     end
 
+    // the merged flop, for both outcomes of the send
+    logic [NumVcs-1:0] free_idle, free_sent, open_d;
+
+    always_comb begin
+      free_idle = free_q;
+      free_sent = send_tail_i ? free_q | sent_vc : send_new_i ? free_q & ~sent_vc : free_q;
+      free_idle[VcControl] = 1'b1;
+      free_sent[VcControl] = 1'b1;
+      open_d = send_valid_i ? free_sent & can_send_sent : free_idle & can_send_idle;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         occupancy_q <= '0;
         free_q <= '1;
         can_send_q <= '1;
+        open_q <= '1;
         down_q <= 1'b0;
       end else begin
         occupancy_q <= occupancy_d;
         free_q <= free_d;
         can_send_q <= can_send_d;
+        open_q <= open_d;
         down_q <= !link_up_i;
       end
     end
 
-    assign avail_o   = free_q & tx_store_ok_i & can_send_q & {NumVcs{tx_ready_i}};
+    // free and credit are merged into one flop, because avail_o starts the allocation path
+    assign avail_o   = open_q & tx_store_ok_i & {NumVcs{tx_ready_i}};
     // a held packet on a down link goes into the retry store without downstream credit; the
     // link state is taken a cycle late to keep it off the allocation path
     assign send_ok_o = (can_send_q | {NumVcs{down_q}}) & {NumVcs{tx_ready_i}};
@@ -160,6 +182,7 @@ module agr_output_unit
           occupancy_q[v] <= CreditWidth'(Cfg.BufDepth));
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_pre <= CreditWidth'(Shared));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_q == (free_q & can_send_q));
 
     cover_shared_full : cover property (@(posedge clk_i) disable iff (!rst_ni) !shared_now);
 
@@ -172,14 +195,20 @@ module agr_output_unit
     logic [SinkWidth-1:0] credit_q, credit_d, credit_pre, credit_used;
     logic [1:0] free_q, free_d;
     logic can_send_q, can_send_d;
-    logic credit_send;
+    logic [1:0] open_q, open_d;
+    logic [1:0] free_idle, free_sent;
+    logic can_send_idle, can_send_sent;
+    logic credit_send, credit_sent;
 
     // the late send only selects between counts worked out ahead
     assign credit_send = send_valid_i && (!DiscardChannel || send_vc_i == VcControl);
     assign credit_pre = credit_q + SinkWidth'(sink_credit_i);
     assign credit_used = credit_pre - SinkWidth'(1);
     assign credit_d = credit_send ? credit_used : credit_pre;
-    assign can_send_d = credit_send ? credit_pre > SinkWidth'(1) : credit_pre != '0;
+    assign credit_sent = !DiscardChannel || send_vc_i == VcControl;
+    assign can_send_idle = credit_pre != '0;
+    assign can_send_sent = credit_sent ? credit_pre > SinkWidth'(1) : can_send_idle;
+    assign can_send_d = send_valid_i ? can_send_sent : can_send_idle;
 
     always_comb begin
       free_d = free_q;
@@ -197,24 +226,42 @@ module agr_output_unit
       end
     end
 
+    always_comb begin
+      free_idle = free_q;
+      free_sent = free_q;
+      for (int c = 0; c < 2; c++) begin
+        if (send_vc_i == VcWidth'(c)) begin
+          if (send_tail_i) begin
+            free_sent[c] = 1'b1;
+          end else if (send_new_i) begin
+            free_sent[c] = 1'b0;
+          end
+        end
+      end
+      open_d = send_valid_i ? {DiscardChannel && free_sent[1], free_sent[0] && can_send_sent} :
+          {DiscardChannel && free_idle[1], free_idle[0] && can_send_idle};
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q <= SinkWidth'(Cfg.EjectDepth);
         free_q <= '1;
         can_send_q <= Cfg.EjectDepth != 0;
+        open_q <= {DiscardChannel, Cfg.EjectDepth != 0};
       end else begin
         credit_q <= credit_d;
         free_q <= free_d;
         can_send_q <= can_send_d;
+        open_q <= open_d;
       end
     end
 
     always_comb begin
       avail_o = '0;
       send_ok_o = '0;
-      avail_o[VcControl] = free_q[0] && can_send_q;
+      avail_o[VcControl] = open_q[0];
       send_ok_o[VcControl] = can_send_q;
-      avail_o[VcEscape] = DiscardChannel && free_q[1];
+      avail_o[VcEscape] = open_q[1];
       send_ok_o[VcEscape] = DiscardChannel;
     end
 
@@ -236,6 +283,8 @@ module agr_output_unit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         send_valid_i && !send_new_i |-> !free_q[send_vc_i[0]]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= SinkWidth'(Cfg.EjectDepth));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        open_q == {DiscardChannel && free_q[1], free_q[0] && can_send_q});
 `endif
   end
 
