@@ -184,12 +184,16 @@ module agr_inject
     end
   end
 
+  // the grant comes late from the allocators, so it only selects
+  logic [CountWidth-1:0] used_kept;
+
+  assign used_kept = used_q + CountWidth'(write) - (rollback ? CountWidth'(beats_q) : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
     end else begin
-      used_q <= used_q + CountWidth'(write) - CountWidth'(buffer_grant) -
-          (rollback ? CountWidth'(beats_q) : '0);
+      used_q <= buffer_grant ? used_kept - CountWidth'(1) : used_kept;
     end
   end
 
@@ -380,6 +384,8 @@ module agr_inject
   // the channel towards the allocators
   logic [TimeoutWidth-1:0] blocked_q;
   logic [TimeoutWidth-1:0] blocked_d;
+  logic [TimeoutWidth-1:0] blocked_kept;
+  logic expired_kept;
   logic [NumPorts-1:0] live_wide;
   logic to_torus;
   logic expired_q;
@@ -448,7 +454,9 @@ module agr_inject
   assign live_wide = {2'b00, live_ports_i};
   assign to_torus = head_ready && !active_q && enable_i &&
       !(front.route.eject || front.route.discard || front.route.drain);
-  assign blocked_d = (pop_head || !to_torus) ? '0 : (expired_q ? blocked_q : blocked_q + 1'b1);
+  assign blocked_kept = expired_q ? blocked_q : blocked_q + 1'b1;
+  assign expired_kept = to_torus && blocked_kept >= cfg_i.blocked_timeout;
+  assign blocked_d = (pop_head || !to_torus) ? '0 : blocked_kept;
   assign rerouting = reread || rerouting_q;
 
   // the table state shows the new bank in the cycle of the swap, before the flags are cleared
@@ -461,7 +469,7 @@ module agr_inject
       expired_q <= 1'b0;
     end else begin
       blocked_q <= blocked_d;
-      expired_q <= blocked_d >= cfg_i.blocked_timeout && !pop_head && to_torus;
+      expired_q <= expired_kept && !pop_head;
     end
   end
 

@@ -46,6 +46,7 @@ module agr_inject_reinject
   logic            [  AddrWidth-1:0] write_addr_q;
   logic            [  AddrWidth-1:0] read_addr_q;
   logic            [ CountWidth-1:0] used_q;
+  logic            [ CountWidth-1:0] used_kept;
   logic                              in_packet_q;
   agr_node_t                         dst_q;
   agr_node_t                         src_q;
@@ -60,6 +61,8 @@ module agr_inject_reinject
 
   assign ready_o = open_q && !window_open_i && used_q < CountWidth'(Depth);
   assign write = valid_i && ready_o;
+  // the read comes late from the allocators, so it only selects
+  assign used_kept = used_q + CountWidth'(write);
   assign head = is_head(flit_i.ftype);
   assign tail = is_tail(flit_i.ftype);
   assign word = flit_i.data[RouteWordWidth-1:0];
@@ -89,7 +92,7 @@ module agr_inject_reinject
       if (read_next_i) begin
         read_addr_q <= next_addr(read_addr_q);
       end
-      used_q <= used_q + CountWidth'(write) - CountWidth'(read_next_i);
+      used_q <= read_next_i ? used_kept - CountWidth'(1) : used_kept;
     end
   end
 
