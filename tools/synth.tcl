@@ -27,5 +27,15 @@ synthesize
 report_results
 report_checks -path_count 20 -format end
 report_checks -path_count 3
+
+# worst endpoint of every unit, so that the worst unit does not hide the others
+foreach unit {u_reconfig u_table_mgr u_switch u_inject u_drain u_eject u_csr
+              g_port.*u_link g_port.*u_input} {
+  set cells [get_cells -quiet -hierarchical -regexp "^${unit}\\..*"]
+  if {[llength $cells] > 0} {
+    puts "unit $unit"
+    report_checks -path_count 3 -format end -to $cells
+  }
+}
 report_cell_usage
 write_netlist $out/$top.v
