@@ -189,6 +189,15 @@ the same cycle, which the flood of control packets uses. Each torus output
 unit keeps the state of its five downstream channels (free or held by one input
 channel), their occupancy counters and the link's ready.
 
+The path from the output channel state through both arbiters into the input
+channel state is among the longest of the design. Each output unit therefore
+also keeps a channel's free flag and credit check as one register, so the
+allocators start from a single flop per channel and the link's ready. The grant
+is known last in the cycle. The output units work out their next state for
+every channel that a send could name, and the injection unit forms its buffer
+counts and blocked-timer expiry without the grant, so the grant only selects a
+result. None of this adds a cycle.
+
 Escape entry and deadlock detection
 -----------------------------------
 
