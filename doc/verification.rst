@@ -462,6 +462,17 @@ fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
 holds the old and new text and the test that must catch each fault, and
 ``make mutants`` runs them.
 
+Rows 24 and 30 left the table when the per-port send of control flits and the
+blocked timer's registered grant rewrote their lines. Their replacements, rows
+32 and 33, were drawn with ``DRAW_ROUND=2`` for the same units, and both faults
+are equivalent to the design, so they are the two waived rows. Row 32 turns
+``<`` into ``<=`` in a select of the smaller of two counts, which gives the same
+value when the counts are equal. Row 33 sets at reset a flag whose only effect
+is to force a count and an expiry flag to zero, and the same reset already
+clears both. An equivalence proof with eqy was tried for each and did not
+finish: row 33's partitions fail without the reset state, and the 40,736
+partitions of the controller for row 32 were not done after four minutes.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -475,8 +486,10 @@ Crossbar and output units   2      drawn, all caught (one row replaced after
 CSR block                   2      drawn, all caught
 Injection                   2      drawn, all caught
 Ejection and drain          3      drawn, all caught
-Deadlock detector           2      drawn, all caught
-Reconfiguration controller  4      drawn, all caught
+Deadlock detector           2      drawn, one caught, one waived (row
+                                   replaced after its line was rewritten)
+Reconfiguration controller  4      drawn, three caught, one waived (row
+                                   replaced after its line was rewritten)
 ==========================  =====  ===========================================
 
 Formal proofs
