@@ -82,8 +82,10 @@ module agr_input_depart
     departure_d.out_vc = grant_i.out_vc;
     departure_d.nonminimal = grant_i.nonminimal;
     departure_d.phase_down = grant_i.phase_down;
+    // the head's fields are picked by the granted channel alone, because they are read only
+    // with a valid departure and the valid flag comes last
     for (int v = 0; v < NumVcs; v++) begin
-      if (grant_onehot[v] && routed_i[v]) begin
+      if (grant_i.vc == VcWidth'(v) && routed_i[v]) begin
         departure_d.rewrite = v != int'(VcControl) && grant_i.out_port < PortWidth'(NumTorusPorts);
         departure_d.epoch = route_i[v].epoch;
         // the allocator also drains an escape head whose port went down in this cycle

@@ -120,7 +120,7 @@ module agr_input_unit
   channel_t        [           1:0][1:0][NumVcs-1:0] next_case;
   logic            [    NumVcs-1:0]                  push;
   channel_t        [    NumVcs-1:0]                  channel_d;
-  logic            [    NumVcs-1:0]                  fetch_case;
+  logic            [           1:0][    NumVcs-1:0]  fetch_case;
 
   // second-entry route fetch, one channel per cycle
   logic                                              fetch_q;
@@ -354,10 +354,12 @@ module agr_input_unit
           outcome.second = second_from_write ? write_addr :
           second_from_list ? second_next[v] : channel_q[v].second;
 
-          fetch_case[v] = second_from_list;
+          // An entry written behind a popped front is fetched from the store in the next cycle,
+          // like one taken from the list, so the route behind the front never waits for the grant.
+          fetch_case[w][v] = second_from_list || (pop_case && second_from_write);
 
           // route of the entry behind the front
-          if (second_from_write) begin
+          if (push_case && channel_q[v].holds_one) begin
             outcome.next_head = arrival_info;
             outcome.next_reroute = swap;
           end else begin
@@ -519,7 +521,10 @@ module agr_input_unit
       written_granted = next_case[1][push[v]][v];
       channel_d[v] = grant_onehot[v] ? written_granted : written_idle;
     end
-    fetch_d = |(grant_onehot & fetch_case);
+    fetch_d = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      fetch_d |= grant_onehot[v] && fetch_case[push[v]][v];
+    end
     fetch_vc_d = grant_i.vc;
   end
 
