@@ -404,8 +404,6 @@ module agr_input_unit
                   packet_done = 1'b1;
                 end else begin
                   outcome.state = ChanActive;
-                  outcome.out_port = grant_i.out_port;
-                  outcome.out_vc = grant_i.out_vc;
                 end
               end else if (swap && channel_q[v].entering) begin
                 // an entry is read again as an adaptive head, so the new table's drain flag
@@ -520,6 +518,12 @@ module agr_input_unit
       written_idle = next_case[0][push[v]][v];
       written_granted = next_case[1][push[v]][v];
       channel_d[v] = grant_onehot[v] ? written_granted : written_idle;
+      // A routed head takes the output of its grant without waiting for the valid flag. Only
+      // an active channel reads it, and a channel becomes active only with that grant.
+      if (channel_q[v].state == ChanRouted && grant_i.vc == VcWidth'(v)) begin
+        channel_d[v].out_port = grant_i.out_port;
+        channel_d[v].out_vc   = grant_i.out_vc;
+      end
     end
     fetch_d = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
@@ -659,6 +663,12 @@ module agr_input_unit
   assert property (grant_i.valid |->
                    grant_i.new_channel == (channel_q[grant_i.vc].state == ChanRouted))
   else $error("agr_input_unit: new_channel does not match the channel state");
+
+  assert property (grant_i.valid && channel_q[grant_i.vc].state == ChanRouted &&
+                   !channel_q[grant_i.vc].front_tail |=>
+                   channel_q[$past(grant_i.vc)].out_port == $past(grant_i.out_port) &&
+                   channel_q[$past(grant_i.vc)].out_vc == $past(grant_i.out_vc))
+  else $error("agr_input_unit: active channel without the output of its grant");
 
 
   assert property (write_valid && write_vc != VcControl |-> write_head == !open_q[write_vc])
