@@ -198,7 +198,13 @@ allocators start from a single flop per channel and the link's ready. The grant
 is known last in the cycle. The output units work out their next state for
 every channel that a send could name, and the injection unit forms its buffer
 counts and blocked-timer expiry without the grant, so the grant only selects a
-result. None of this adds a cycle.
+result. In the input unit the valid flag of the grant drives only the fields
+that a pop changes. The route of the entry behind the front is loaded without
+the grant, and an entry that a pop leaves behind the front takes its route from
+the buffer's store in the next cycle. The output of a routed head, and the head
+fields of the departure record, are picked by the granted channel alone,
+because they are read only once the grant has stood. None of this adds a
+cycle. The slack of the full-size design is measured by ``make synth``.
 
 Escape entry and deadlock detection
 -----------------------------------
