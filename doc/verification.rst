@@ -574,15 +574,30 @@ six torus ports and 8-bit sequence numbers).
        packet was freed or a poisoned one dropped.
      - bounded, 20 cycles, abc bmc3
    * - ``agr_record``
-     - ``agr_reconfig_record``, 4 entries, 7 new entries a cycle
+     - ``agr_reconfig`` with ``agr_reconfig_record`` and
+       ``agr_reconfig_send``, 4 record entries, 6 torus ports
      - A key (epoch, origin, origin port) is held at most once over the held
-       and staged entries. The record never holds more than its entries, and a
-       new entry goes to exactly one free entry. A held entry stays, with its
-       key, until its epoch is no longer ahead of the active one. A port stays
-       pending (queued or sent and expected) for a held entry until that port
-       acknowledges the notice or is declared, and a new entry is pending on
-       every port it was queued for, through the stage and into its entry.
-     - k-induction, unbounded, smtbmc yices, depth 3
+       and staged entries. The record never holds more than its entries, and
+       a staged notice goes to exactly one free entry. Every arriving control
+       flit is taken in its cycle: a new notice is recorded unless the
+       record is full (held and staged entries, entries dropped a cycle
+       earlier and new notices of lower ports), no other notice is recorded,
+       and a notice that is not refused owes an acknowledgment on an
+       undeclared port whose queue has room. A notice is taken for a port
+       only when no older recorded notice is queued for it, and an
+       acknowledgment or a notice of this cycle only when no recorded notice
+       is queued for its port. ``FLOOD_BUSY`` is set in the cycle after a
+       held or staged notice is queued, in allocation or expected on a live
+       port that is not declared.
+     - k-induction, unbounded, smtbmc bitwuzla, depth 1
+   * - ``agr_record_pending``
+     - as ``agr_record``
+     - A held entry stays, with its key, until its epoch is no longer ahead
+       of the active one. A port stays pending on a recorded notice (queued,
+       in allocation, or sent and expected) until that port acknowledges it
+       or is declared, through the stage and into its entry, and a new
+       notice is pending on every port it was queued for.
+     - fails at step 4 (see below), smtbmc bitwuzla
 
 Environment
 ~~~~~~~~~~~~~~~~~~
@@ -606,17 +621,25 @@ request at a time, writes and reads back only the writing bank, and grants the
 input only channels that request. Its arriving flits, lookahead reads, window
 and link state are free. The drain jobs send flits only against the credits
 that the unit returns, and the node memory answers writes in order and never
-answers a read. The record allocates only notices whose lookup missed, at most
-one copy of a key in a cycle, sends a new notice at its grant only on ports it
-queues, and takes only a selected notice.
+answers a read. The record jobs drive the whole controller. Their arriving flits,
+link state, declarations, credits and active epoch are free, and the
+configuration is fixed. The switch grants input 7 only when every port of its
+request has a channel-0 credit. A notice that names the node itself as origin
+and is ahead of the active epoch arrives only while the node holds it, because
+only the node records such a notice first.
 
 Slot order and ownership are the hardest part for the solvers, because a proof
 must know that the free list holds every free slot exactly once. Both input
 buffer jobs state this as an invariant on the free list, and the order job also
 states the links, tail and stored data of every queue, so both close by
 induction. The retry store job states the same kind of invariant on its
-entries, described below. The record job states, as invariants, the free count and that the
-ranked free entries are the lowest entries neither held nor being dropped.
+entries, described below. The record jobs state, as invariants, the free count, that the
+ranked free entries are the lowest entries neither held nor being dropped,
+that staged notices hold their ranks in slot order, and that the ages kept by
+the harness, by write cycle and then by new-notice slot (arrival port, then
+the declaration), equal the record's own. With these the record job closes at
+depth 1. With smtbmc yices its induction step had not finished after 5 min, so
+the record jobs use bitwuzla.
 
 Depths and engines
 ~~~~~~~~~~~~~~~~~~
@@ -648,11 +671,28 @@ freeing of its slot. The
 order of packets that come back from the ring, the read-back and a write error
 followed by reinjection from the buffer are left to ``agr_drain_tb``.
 
-Known failure
-~~~~~~~~~~~~~
+Known failures
+~~~~~~~~~~~~~~
 
-``agr_table_swap_grant`` fails and is kept, so ``make formal`` fails until the
-fault is fixed. The interface specification routes every escape head that
+``agr_table_swap_grant`` and ``agr_record_pending`` fail and are kept, so
+``make formal`` fails until the faults are fixed.
+
+In ``agr_record_pending`` a port that stops being live without being declared
+(its ``LINK_ENABLE`` bit cleared while the link stays up) loses the notice in
+allocation for it. The controller's request leaves out ports that are not
+live, and neither the grant nor the refusal queues the notice again for them.
+In the counterexample a new notice arriving on port 4 is recorded and queued
+for port 2 (step 1), it is chosen for port 2 alone (step 2), and port 2 stops
+being live in the next cycle (step 3), so the request names no port and ends.
+The interface specification queues a notice again in the record for a port
+that left it unless the port was declared. Expected at step 4: the entry is
+queued for port 2. Seen: it is neither queued nor expected there, so the
+notice is never sent on that port once it is live again, and ``FLOOD_BUSY`` no
+longer counts it. The controller bench never clears ``LINK_ENABLE`` in a flood,
+so its checker passes. To reproduce, run ``cd dv/formal && sby -f
+agr_record_pending.sby``.
+
+ The interface specification routes every escape head that
 holds no output channel again under the new table state before it is offered
 to the allocator. The input unit holds back escape entries in the cycle of a
 swap, but an escape head already on the escape channel still bids with its old
@@ -743,12 +783,18 @@ agr_drain_checker      agr_drain              Reinjected packets are whole, head
                                               freed only after an OKAY response,
                                               and the buffer count falls only after
                                               a free or a poisoned drop.
-agr_record_checker     agr_reconfig_record    Keys held once over held and staged
+agr_record_checker     agr_reconfig           Keys held once over held and staged
                                               entries, at most ``RecordDepth``
                                               entries, a new entry in exactly one
-                                              free entry, and ports pending until
-                                              acknowledged or declared, through the
-                                              stage into the entry.
+                                              free entry, ports pending until
+                                              acknowledged or declared through the
+                                              stage, allocation and entry, every
+                                              arriving notice recorded, refused
+                                              only when full, or acknowledged, each
+                                              port's notices oldest first and ahead
+                                              of its acknowledgments, and
+                                              ``FLOOD_BUSY`` behind every pending
+                                              notice on a live, undeclared port.
 =====================  =====================  ======================================
 
 The tagged order and the no-loss check of ``agr_drain_order`` need tagged
@@ -777,13 +823,14 @@ agr_prio_arbiter  assertions).
 Proofs to repeat after design changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The record job and ``agr_record_checker`` read the record's registers
-(``valid_q``, ``notice_q``, ``queued_q``, ``expected_q``, ``retire``, the stage
-registers, ``free_slot_q``, ``stage_rank``, ``retired_q`` and ``free_count_q``).
-When the record sends notices port by port, the pending rule must be checked
-again: a notice sent on some ports must stay queued on the others, and the
-pending set must follow the new queued and expected bits. The invariants on the
-free ranks must be stated again if the slot search changes. The switch and
+The record jobs and ``agr_record_checker`` read the record's registers
+(``valid_q``, ``notice_q``, ``queued_q``, ``expected_q``, ``older_q``,
+``retire``, ``retired_q``, ``free_count_q``, ``free_slot_q``, the stage
+registers, ``rank_slot_q`` and ``rank_written_q``), the request register of
+``agr_reconfig_send`` and its acknowledgment queue counts, and the
+controller's declared ports. A change to the slot search, the request
+register or the way a flit in allocation hands its ports back needs the
+pending rule and the rank invariants stated again. The switch and
 table jobs read ``send_input_o``, ``input_pick``, ``input_target``,
 ``input_class``, the turn registers and the input unit's channel state. If
 allocation or the table read is pipelined, the grant-to-crossbar delay of the

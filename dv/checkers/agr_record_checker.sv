@@ -5,56 +5,213 @@ module agr_record_checker
     parameter int unsigned Depth = 32,
     parameter int unsigned NumAlloc = NumTorusPorts + 1,
     parameter int unsigned CountWidth = 6,
-    parameter int unsigned RankWidth = 3
+    parameter int unsigned AckCountWidth = 3,
+    parameter int unsigned AckDepth = 4,
+    localparam int unsigned Slots = Depth + NumAlloc
 ) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
+    input agr_epoch_t                                          active_i,
+    input logic    [NumTorusPorts-1:0]                         live_ports_i,
+    input logic    [NumTorusPorts-1:0]                         declared_i,
+    input logic    [NumTorusPorts-1:0]                         closed_early_i,
+    input logic    [NumTorusPorts-1:0]                         drop_ports_i,
+    input logic    [NumTorusPorts-1:0]                         control_valid_i,
+    input agr_flit_t [NumTorusPorts-1:0]                       control_flit_i,
+    // record
     input logic    [   Depth-1:0]                              valid_i,
     input notice_t [   Depth-1:0]                              notice_i,
     input logic    [   Depth-1:0][NumTorusPorts-1:0]           queued_i,
     input logic    [   Depth-1:0][NumTorusPorts-1:0]           expected_i,
     input logic    [   Depth-1:0]                              retire_i,
+    input logic    [   Depth-1:0]                              retired_i,
     input logic    [NumAlloc-1:0]                              stage_valid_i,
     input notice_t [NumAlloc-1:0]                              stage_notice_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           stage_queued_i,
-    input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           stage_expected_i,
     input logic    [NumAlloc-1:0][   Depth-1:0]                free_slot_i,
-    input logic    [NumAlloc-1:0][RankWidth-1:0]               stage_rank_i,
+    input logic    [NumAlloc-1:0][NumAlloc-1:0]                rank_slot_i,
+    input logic    [NumAlloc-1:0]                              rank_written_i,
     input logic    [NumAlloc-1:0]                              alloc_ok_i,
     input notice_t [NumAlloc-1:0]                              alloc_notice_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           alloc_queued_i,
-    input logic    [NumTorusPorts-1:0]                         drop_ports_i,
-    input logic    [NumTorusPorts-1:0]                         ack_valid_i,
-    input notice_t [NumTorusPorts-1:0]                         ack_i,
-    input logic    [CountWidth-1:0]                            used_i
+    input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           alloc_taken_i,
+    input logic                                                take_i,
+    input notice_t                                             select_notice_i,
+    input logic    [NumTorusPorts-1:0]                         select_ports_i,
+    input logic    [CountWidth-1:0]                            used_i,
+    // send
+    input logic                                                in_alloc_i,
+    input notice_t                                             alloc_flit_i,
+    input logic    [NumTorusPorts-1:0]                         alloc_ports_i,
+    input logic    [NumTorusPorts-1:0]                         ack_chosen_i,
+    input logic    [NumTorusPorts-1:0]                         ack_push_i,
+    input logic    [NumTorusPorts-1:0][AckCountWidth-1:0]      ack_count_i,
+    input logic                                                flood_busy_i
 );
+
+  typedef logic [NumTorusPorts-1:0] ports_t;
 
   function automatic logic same_key(notice_t a, notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
 
-  // ports on which each held and staged entry may stop being pending
-  logic [Depth-1:0][NumTorusPorts-1:0] pending;
-  logic [Depth-1:0][NumTorusPorts-1:0] released;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_pending;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_released;
+  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
+    agr_epoch_t distance;
+    distance = epoch - reference;
+    return distance != '0 && !distance[EpochNumWidth-1];
+  endfunction
+
+  // held and staged notices, with the ports each is queued, in allocation or expected on
+  logic [Slots-1:0] slot_valid;
+  notice_t [Slots-1:0] slot_notice;
+  ports_t [Slots-1:0] slot_queued;
+  ports_t [Slots-1:0] slot_pending;
+  ports_t [Slots-1:0] slot_released;
   logic [NumAlloc-1:0][Depth-1:0] stage_target;
 
+  // arrivals
+  agr_control_flit_t [NumTorusPorts-1:0] arrival_flit;
+  notice_t [NumTorusPorts-1:0] arrival;
+  ports_t arrival_notice;
+  ports_t arrival_ack;
+  ports_t arrival_new;
+
   always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_flit[p] = agr_control_flit_t'(control_flit_i[p].data);
+      arrival[p] = '0;
+      arrival[p].epoch = arrival_flit[p].epoch;
+      arrival[p].origin = arrival_flit[p].origin;
+      arrival[p].origin_port = arrival_flit[p].origin_port;
+      arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
+      arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
+    end
+
     for (int i = 0; i < Depth; i++) begin
-      pending[i] = queued_i[i] | expected_i[i];
-      released[i] = drop_ports_i;
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        released[i][p] |= ack_valid_i[p] && same_key(notice_i[i], ack_i[p]);
-      end
+      slot_valid[i] = valid_i[i];
+      slot_notice[i] = notice_i[i];
+      slot_queued[i] = queued_i[i];
+      slot_pending[i] = queued_i[i] | expected_i[i];
     end
     for (int s = 0; s < NumAlloc; s++) begin
-      stage_pending[s] = stage_queued_i[s] | stage_expected_i[s];
-      stage_released[s] = drop_ports_i;
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        stage_released[s][p] |= ack_valid_i[p] && same_key(stage_notice_i[s], ack_i[p]);
+      slot_valid[Depth+s] = stage_valid_i[s];
+      slot_notice[Depth+s] = stage_notice_i[s];
+      slot_queued[Depth+s] = stage_queued_i[s];
+      slot_pending[Depth+s] = stage_queued_i[s];
+      stage_target[s] = '0;
+      for (int r = 0; r < NumAlloc; r++) begin
+        if (rank_slot_i[r][s]) begin
+          stage_target[s] |= free_slot_i[r];
+        end
       end
-      stage_target[s] = free_slot_i[stage_rank_i[s]] & ~valid_i;
+    end
+    for (int a = 0; a < Slots; a++) begin
+      if (in_alloc_i && same_key(slot_notice[a], alloc_flit_i)) begin
+        slot_pending[a] |= alloc_ports_i;
+      end
+      slot_released[a] = drop_ports_i;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        slot_released[a][p] |= arrival_ack[p] && same_key(slot_notice[a], arrival[p]);
+      end
+    end
+
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
+      for (int a = 0; a < Slots; a++) begin
+        arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
+      end
+      for (int q = 0; q < p; q++) begin
+        arrival_new[p] &= !(arrival_notice[q] && same_key(arrival[q], arrival[p]));
+      end
+    end
+  end
+
+  // record full for the new notice of each slot, counting entries dropped a cycle ago and the
+  // new notices of lower slots
+  logic [NumAlloc-1:0] full_before;
+
+  always_comb begin
+    int unsigned taken;
+    taken = $countones(valid_i) + $countones(stage_valid_i) + $countones(retired_i);
+    for (int k = 0; k < NumAlloc; k++) begin
+      full_before[k] = taken >= Depth;
+      taken += 32'(alloc_ok_i[k]);
+    end
+  end
+
+  // ages by write, entries written together in the order of their new-notice slots
+  logic [Depth-1:0][Depth-1:0] older_q;
+  logic [Depth-1:0] written;
+  logic [Depth-1:0][NumAlloc-1:0] written_from;
+
+  always_comb begin
+    written = '0;
+    written_from = '0;
+    for (int r = 0; r < NumAlloc; r++) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (rank_written_i[r] && free_slot_i[r][i]) begin
+          written[i] = 1'b1;
+          written_from[i] |= rank_slot_i[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (written[i] && written[j]) begin
+          older_q[i][j] <= written_from[i] < written_from[j];
+        end else if (written[i]) begin
+          older_q[i][j] <= 1'b0;
+        end else if (written[j]) begin
+          older_q[i][j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // an older notice queued on a port that a notice is taken for, or any notice queued on a port
+  // that a new notice or an acknowledgment is chosen for
+  ports_t passed;
+  logic busy_cause;
+
+  always_comb begin
+    passed = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (take_i && select_ports_i[p]) begin
+        for (int a = 0; a < Slots; a++) begin
+          if (slot_valid[a] && same_key(slot_notice[a], select_notice_i)) begin
+            for (int b = 0; b < Slots; b++) begin
+              if (b != a && slot_valid[b] && slot_queued[b][p]) begin
+                passed[p] |= (a < Depth && b < Depth) ? older_q[b][a] : b < a;
+              end
+            end
+          end
+        end
+      end
+      for (int k = 0; k < NumAlloc; k++) begin
+        if (alloc_taken_i[k][p]) begin
+          for (int a = 0; a < Slots; a++) begin
+            passed[p] |= slot_valid[a] && slot_queued[a][p];
+          end
+          for (int j = 0; j < k; j++) begin
+            passed[p] |= alloc_ok_i[j] && alloc_queued_i[j][p];
+          end
+        end
+      end
+      if (ack_chosen_i[p]) begin
+        for (int a = 0; a < Slots; a++) begin
+          passed[p] |= slot_valid[a] && slot_queued[a][p];
+        end
+        for (int k = 0; k < NumAlloc; k++) begin
+          passed[p] |= alloc_ok_i[k] && alloc_queued_i[k][p];
+        end
+      end
+    end
+    busy_cause = 1'b0;
+    for (int a = 0; a < Slots; a++) begin
+      busy_cause |= slot_valid[a] && (slot_pending[a] & live_ports_i & ~declared_i) != '0;
     end
   end
 
@@ -67,7 +224,16 @@ module agr_record_checker
   /* verilator lint_on SYNCASYNCNET */
 
   a_capacity :
-  assert property (used_i <= CountWidth'(Depth));
+  assert property (used_i <= CountWidth'(Depth) &&
+                   32'(used_i) == $countones(valid_i) + $countones(stage_valid_i));
+
+  for (genvar a = 0; a < Slots; a++) begin : g_slot
+    for (genvar b = a + 1; b < Slots; b++) begin : g_pair
+      a_key_once :
+      assert property (!(slot_valid[a] && slot_valid[b] &&
+                         same_key(slot_notice[a], slot_notice[b])));
+    end
+  end
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     a_entry_kept :
@@ -75,40 +241,39 @@ module agr_record_checker
                      same_key(notice_i[i], $past(notice_i[i])));
     a_entry_pending :
     assert property (valid_i[i] && !retire_i[i] |=>
-                     ($past(pending[i] & ~released[i]) & ~pending[i]) == '0);
-    for (genvar j = i + 1; j < Depth; j++) begin : g_pair
-      a_key_once :
-      assert property (!(valid_i[i] && valid_i[j] && same_key(notice_i[i], notice_i[j])));
-    end
-    for (genvar s = 0; s < NumAlloc; s++) begin : g_stage
-      a_key_once_staged :
-      assert property (!(valid_i[i] && stage_valid_i[s] &&
-                         same_key(notice_i[i], stage_notice_i[s])));
-    end
+                     ($past(slot_pending[i] & ~slot_released[i]) & ~slot_pending[i]) == '0);
   end
 
   for (genvar s = 0; s < NumAlloc; s++) begin : g_stage
     a_stage_slot_free :
-    assert property (stage_valid_i[s] |-> $onehot(stage_target[s]));
+    assert property (stage_valid_i[s] |-> $onehot(stage_target[s] & ~valid_i));
     a_new_entry_pending :
     assert property (alloc_ok_i[s] |=> stage_valid_i[s] &&
                      same_key(stage_notice_i[s], $past(alloc_notice_i[s])) &&
-                     ($past(alloc_queued_i[s] & ~drop_ports_i) & ~stage_pending[s]) == '0);
-    for (genvar t = s + 1; t < NumAlloc; t++) begin : g_pair
-      a_key_once_stage :
-      assert property (!(stage_valid_i[s] && stage_valid_i[t] &&
-                         same_key(stage_notice_i[s], stage_notice_i[t])));
-    end
-  end
-
-  // a staged entry is written with the ports it was pending on
-  for (genvar s = 0; s < NumAlloc; s++) begin : g_write
+                     ($past(alloc_queued_i[s] & ~drop_ports_i) & ~slot_pending[Depth+s]) == '0);
     for (genvar i = 0; i < Depth; i++) begin : g_entry
       a_staged_written :
       assert property (stage_valid_i[s] && stage_target[s][i] |=> valid_i[i] &&
                        same_key(notice_i[i], $past(stage_notice_i[s])) &&
-                       ($past(stage_pending[s] & ~stage_released[s]) & ~pending[i]) == '0);
+                       ($past(slot_pending[Depth+s] & ~slot_released[Depth+s]) &
+                        ~slot_pending[i]) == '0);
     end
   end
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+    a_new_recorded :
+    assert property (arrival_new[p] && !alloc_ok_i[p] |-> full_before[p]);
+    a_only_new_recorded :
+    assert property (alloc_ok_i[p] |-> arrival_new[p] && same_key(alloc_notice_i[p], arrival[p]));
+    a_ack_owed :
+    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) &&
+                     !closed_early_i[p] && !drop_ports_i[p] &&
+                     ack_count_i[p] != AckCountWidth'(AckDepth) |-> ack_push_i[p]);
+    a_port_order :
+    assert property (!passed[p]);
+  end
+
+  a_flood_busy :
+  assert property (busy_cause |=> flood_busy_i);
 
 endmodule

@@ -1,20 +1,19 @@
 module agr_record_formal
   import agr_pkg::*;
-#(
-    parameter int unsigned NumAlloc = NumTorusPorts + 1
-) (
-    input logic                                            clk_i,
-    input agr_epoch_t                                      active_i,
-    input agr_notice_t [     NumAlloc-1:0]                 lookup_i,
-    input logic        [NumTorusPorts-1:0]                 ack_valid_i,
-    input agr_notice_t [NumTorusPorts-1:0]                 ack_i,
-    input logic        [     NumAlloc-1:0]                 alloc_valid_i,
-    input logic        [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
-    input logic        [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_taken_i,
-    input logic        [NumTorusPorts-1:0]                 ready_ports_i,
-    input logic                                            take_i,
-    input logic        [NumTorusPorts-1:0]                 drop_ports_i,
-    input logic        [NumTorusPorts-1:0]                 resend_ports_i
+(
+    input logic                                                clk_i,
+    input agr_csr_cfg_t                                        cfg_i,
+    input agr_epoch_t                                          active_i,
+    input logic              [NumTorusPorts-1:0]               live_ports_i,
+    input agr_link_status_t  [NumTorusPorts-1:0]               link_status_i,
+    input logic              [NumTorusPorts-1:0]               link_down_i,
+    input logic              [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq_i,
+    input logic              [NumTorusPorts-1:0]               fault_declare_i,
+    input logic              [NumTorusPorts-1:0]               control_valid_i,
+    input agr_control_flit_t [NumTorusPorts-1:0]               control_word_i,
+    input logic              [NumTorusPorts-1:0]               control_avail_i,
+    input logic                                                grant_valid_i,
+    input logic                                                event_ready_i
 );
 
   // four entries
@@ -27,7 +26,10 @@ module agr_record_formal
 
   localparam agr_cfg_t Cfg = small_cfg();
   localparam int unsigned Depth = Cfg.RecordDepth;
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned NumNew = NumTorusPorts + 1;
+  localparam int unsigned Slots = Depth + NumNew;
+
+  typedef logic [NumTorusPorts-1:0] ports_t;
 
   logic rst_ni = 1'b0;
   logic rst_q = 1'b0;
@@ -37,76 +39,199 @@ module agr_record_formal
     rst_q  <= rst_ni;
   end
 
-  logic [NumAlloc-1:0] lookup_hit;
-  logic [NumAlloc-1:0] alloc_ok;
-  logic select_valid;
-  agr_notice_t select_notice;
-  logic [NumTorusPorts-1:0] select_ports;
-  logic [NumTorusPorts-1:0] expected_ports;
-  logic [CountWidth-1:0] used;
+  agr_flit_t [NumTorusPorts-1:0] control_flit;
+  agr_grant_t grant;
+  agr_alloc_req_t alloc_req;
+  agr_xbar_in_t xbar;
+  agr_window_t window;
+  logic flood_busy;
+  agr_event_t event_out;
+  logic [NumTorusPorts-1:0] link_declare;
+  logic [NumTorusPorts-1:0] far_notice;
+  logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq;
+  logic [4:0] event_lost;
 
-  agr_reconfig_record #(
-      .Cfg     (Cfg),
-      .NumAlloc(NumAlloc)
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      control_flit[p] = '0;
+      control_flit[p].ftype = FlitHeadTail;
+      control_flit[p].vc = VcWidth'(VcControl);
+      control_flit[p].data = control_word_i[p];
+    end
+    grant = '0;
+    grant.valid = grant_valid_i;
+  end
+
+  agr_reconfig #(
+      .Cfg(Cfg)
   ) u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .active_i        (active_i),
-      .lookup_i        (lookup_i),
-      .lookup_hit_o    (lookup_hit),
-      .ack_valid_i     (ack_valid_i),
-      .ack_i           (ack_i),
-      .alloc_valid_i   (alloc_valid_i),
-      .alloc_notice_i  (lookup_i),
-      .alloc_queued_i  (alloc_queued_i),
-      .alloc_ok_o      (alloc_ok),
-      .alloc_taken_i   (alloc_taken_i),
-      .ready_ports_i   (ready_ports_i),
-      .select_valid_o  (select_valid),
-      .select_notice_o (select_notice),
-      .select_ports_o  (select_ports),
-      .take_i          (take_i),
-      .drop_ports_i    (drop_ports_i),
-      .resend_ports_i  (resend_ports_i),
-      .expected_ports_o(expected_ports),
-      .used_o          (used)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .active_epoch_i (active_i),
+      .live_ports_i   (live_ports_i),
+      .link_status_i  (link_status_i),
+      .link_down_i    (link_down_i),
+      .last_rx_seq_i  (last_rx_seq_i),
+      .fault_declare_i(fault_declare_i),
+      .link_declare_o (link_declare),
+      .far_notice_o   (far_notice),
+      .far_seq_o      (far_seq),
+      .control_valid_i(control_valid_i),
+      .control_flit_i (control_flit),
+      .control_avail_i(control_avail_i),
+      .alloc_req_o    (alloc_req),
+      .grant_i        (grant),
+      .xbar_o         (xbar),
+      .window_o       (window),
+      .flood_busy_o   (flood_busy),
+      .event_o        (event_out),
+      .event_ready_i  (event_ready_i),
+      .event_lost_o   (event_lost)
   );
 
   function automatic logic same_key(agr_notice_t a, agr_notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
 
-  // environment: the controller records only notices its lookup missed, one copy of a notice in
-  // a cycle, takes only a selected notice and sends a new one only on ports it queues
-  (* keep *) logic env_ok;
+  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
+    agr_epoch_t distance;
+    distance = epoch - reference;
+    return distance != '0 && !distance[EpochNumWidth-1];
+  endfunction
+
+  function automatic agr_notice_t notice_of(agr_control_flit_t flit);
+    agr_notice_t notice;
+    notice.epoch = flit.epoch;
+    notice.origin = flit.origin;
+    notice.origin_port = flit.origin_port;
+    notice.fault = flit.fault;
+    notice.last_seq = flit.last_seq;
+    return notice;
+  endfunction
+
+
+  // record and send state
+  logic [Depth-1:0] held;
+  agr_notice_t [Depth-1:0] held_notice;
+  logic [NumNew-1:0] staged;
+  agr_notice_t [NumNew-1:0] staged_notice;
+  logic [NumNew-1:0][Depth-1:0] staged_target;
+  logic in_alloc;
+  agr_notice_t alloc_notice;
+  ports_t alloc_ports;
+  ports_t declared;
+  ports_t drop;
+
+  assign held = u_dut.u_record.valid_q;
+  assign held_notice = u_dut.u_record.notice_q;
+  assign staged = u_dut.u_record.stage_valid_q;
+  assign staged_notice = u_dut.u_record.stage_notice_q;
+  assign in_alloc = u_dut.u_send.req_valid_q && u_dut.u_send.req_notice_q;
+  assign alloc_notice = u_dut.done_notice;
+  assign alloc_ports = in_alloc ? u_dut.u_send.req_ports_q : '0;
+  assign declared = u_dut.closed_q;
+  assign drop = u_dut.declare_drop;
 
   always_comb begin
-    env_ok = !take_i || select_valid;
-    for (int k = 0; k < NumAlloc; k++) begin
-      env_ok &= !alloc_valid_i[k] || !lookup_hit[k];
-      env_ok &= (alloc_taken_i[k] & ~alloc_queued_i[k]) == '0;
-      for (int j = k + 1; j < NumAlloc; j++) begin
-        env_ok &= !(alloc_valid_i[k] && alloc_valid_i[j] && same_key(lookup_i[k], lookup_i[j]));
+    for (int s = 0; s < NumNew; s++) begin
+      staged_target[s] = '0;
+      for (int r = 0; r < NumNew; r++) begin
+        if (u_dut.u_record.rank_slot_q[r][s]) begin
+          staged_target[s] |= u_dut.u_record.free_slot_q[r];
+        end
       end
     end
   end
 
-  // every held or staged entry, with the ports it is still pending on
-  localparam int unsigned Slots = Depth + NumAlloc;
-
+  // every held and staged notice with the ports it is pending on, queued, in allocation or sent
+  // and expected
   logic [Slots-1:0] slot_valid;
   agr_notice_t [Slots-1:0] slot_notice;
+  ports_t [Slots-1:0] slot_queued;
+  ports_t [Slots-1:0] slot_pending;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      slot_valid[i] = u_dut.valid_q[i];
-      slot_notice[i] = u_dut.notice_q[i];
+      slot_valid[i] = held[i];
+      slot_notice[i] = held_notice[i];
+      slot_queued[i] = u_dut.u_record.queued_q[i];
+      slot_pending[i] = u_dut.u_record.queued_q[i] | u_dut.u_record.expected_q[i];
     end
-    for (int s = 0; s < NumAlloc; s++) begin
-      slot_valid[Depth+s] = u_dut.stage_valid_q[s];
-      slot_notice[Depth+s] = u_dut.stage_notice_q[s];
+    for (int s = 0; s < NumNew; s++) begin
+      slot_valid[Depth+s] = staged[s];
+      slot_notice[Depth+s] = staged_notice[s];
+      slot_queued[Depth+s] = u_dut.u_record.stage_queued_q[s];
+      slot_pending[Depth+s] = u_dut.u_record.stage_queued_q[s];
+    end
+    for (int a = 0; a < Slots; a++) begin
+      if (in_alloc && same_key(slot_notice[a], alloc_notice)) begin
+        slot_pending[a] |= alloc_ports;
+      end
     end
   end
+
+  // arrivals as the specification classifies them
+  agr_notice_t [NumTorusPorts-1:0] arrival;
+  ports_t arrival_notice;
+  ports_t arrival_ack;
+  ports_t arrival_new;
+
+  always_comb begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival[p] = notice_of(control_word_i[p]);
+      arrival_notice[p] = control_valid_i[p] && control_word_i[p].kind == ControlNotice;
+      arrival_ack[p] = control_valid_i[p] && control_word_i[p].kind == ControlAck;
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
+      for (int a = 0; a < Slots; a++) begin
+        arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
+      end
+      for (int q = 0; q < p; q++) begin
+        arrival_new[p] &= !(arrival_notice[q] && same_key(arrival[q], arrival[p]));
+      end
+    end
+  end
+
+  // Environment: the configuration is fixed, and the switch grants input 7 only when every
+  // port its request names has a channel-0 credit. A notice naming this node as its origin and
+  // ahead of the active epoch comes back only while the node holds it, because only this node
+  // records such a notice first.
+  (* keep *) logic env_ok;
+  agr_csr_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg_i;
+  end
+
+  always_comb begin
+    env_ok = !rst_q || cfg_i == cfg_q;
+    env_ok &= !grant_valid_i ||
+        (alloc_req.valid && (alloc_req.route.min_ports & ~control_avail_i) == '0);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (arrival_notice[p] && arrival[p].origin == cfg_i.node &&
+          epoch_ahead(arrival[p].epoch, active_i)) begin
+        logic found;
+        found = 1'b0;
+        for (int a = 0; a < Slots; a++) begin
+          found |= slot_valid[a] && same_key(slot_notice[a], arrival[p]);
+        end
+        env_ok &= found;
+      end
+    end
+  end
+
+  // ports on which a notice stops being pending in this cycle
+  function automatic ports_t released(agr_notice_t notice, ports_t drops, ports_t acks,
+                                      agr_notice_t [NumTorusPorts-1:0] keys);
+    ports_t result;
+    result = drops;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      result[p] |= acks[p] && same_key(notice, keys[p]);
+    end
+    return result;
+  endfunction
 
   // a key is held at most once
   (* keep *) logic ok_unique;
@@ -120,131 +245,254 @@ module agr_record_formal
     end
   end
 
-  // the record never holds more than its entries, and a new entry goes to a free one
+  // The record never holds more than its entries, and a staged notice goes to exactly one free
+  // entry. The free count and the ranked free entries are invariants the induction needs.
   (* keep *) logic ok_capacity;
 
-  // the free count and the ranked free entries, which the induction needs
   logic [Depth-1:0] ranked;
-  logic [NumAlloc-1:0][Depth-1:0] rank_expected;
+  logic [NumNew-1:0][Depth-1:0] rank_expected;
+  int unsigned used;
 
-  assign ranked = ~u_dut.valid_q & ~u_dut.retired_q;
+  assign ranked = ~held & ~u_dut.u_record.retired_q;
 
   always_comb begin
     int unsigned seen;
     seen = 0;
     rank_expected = '0;
     for (int i = 0; i < Depth; i++) begin
-      for (int r = 0; r < NumAlloc; r++) begin
+      for (int r = 0; r < NumNew; r++) begin
         if (ranked[i] && seen == r) begin
           rank_expected[r][i] = 1'b1;
         end
       end
       seen += 32'(ranked[i]);
     end
+    used = $countones(held) + $countones(staged);
   end
 
   always_comb begin
-    ok_capacity = used <= CountWidth'(Depth);
-    ok_capacity &= 32'(u_dut.free_count_q) + 32'(used) + $countones(u_dut.retired_q) == Depth;
-    ok_capacity &= (u_dut.retired_q & u_dut.valid_q) == '0;
-    ok_capacity &= u_dut.free_slot_q == rank_expected;
-    for (int s = 0; s < NumAlloc; s++) begin
-      if (u_dut.stage_valid_q[s]) begin
-        logic [Depth-1:0] target;
-        target = u_dut.free_slot_q[u_dut.stage_rank[s]] & ~u_dut.valid_q;
-        ok_capacity &= target != '0 && (target & (target - Depth'(1))) == '0;
+    ok_capacity = used <= Depth && 32'(u_dut.u_record.used_o) == used;
+    ok_capacity &= 32'(u_dut.u_record.free_count_q) + used +
+        $countones(u_dut.u_record.retired_q) == Depth;
+    ok_capacity &= (u_dut.u_record.retired_q & held) == '0;
+    ok_capacity &= u_dut.u_record.free_slot_q == rank_expected;
+    for (int r = 0; r < NumNew; r++) begin
+      ok_capacity &= $countones(u_dut.u_record.rank_slot_q[r]) <= 1;
+      ok_capacity &= u_dut.u_record.rank_written_q[r] == |u_dut.u_record.rank_slot_q[r];
+      if (r > 0) begin
+        ok_capacity &= !u_dut.u_record.rank_written_q[r] || u_dut.u_record.rank_written_q[r-1];
+      end
+    end
+    for (int s = 0; s < NumNew; s++) begin
+      logic [NumNew-1:0] ranks;
+      for (int r = 0; r < NumNew; r++) begin
+        ranks[r] = u_dut.u_record.rank_slot_q[r][s];
+      end
+      ok_capacity &= $countones(ranks) == 32'(staged[s]);
+      // staged notices keep the order of their slots in the ranks
+      if (staged[s]) begin
+        int unsigned below;
+        below = 0;
+        for (int t = 0; t < s; t++) begin
+          below += 32'(staged[t]);
+        end
+        ok_capacity &= ranks[below];
+      end
+      if (staged[s]) begin
+        ok_capacity &= $countones(staged_target[s] & ~held) == 1;
+      end
+    end
+    for (int i = 0; i < Depth; i++) begin
+      if (!held[i] && !u_dut.u_record.retired_q[i]) begin
+        ok_capacity &= u_dut.u_record.queued_q[i] == '0 && u_dut.u_record.expected_q[i] == '0;
       end
     end
   end
 
-  // A recorded notice stays pending on a port until that port acknowledges it or is declared
-  // down, and the entry stays until its epoch is no longer ahead of the active one. A new entry
-  // is pending on every port it was queued for.
-  logic [Depth-1:0][NumTorusPorts-1:0] pending;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_pending;
-  logic [Depth-1:0][NumTorusPorts-1:0] pending_q;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_pending_q;
-  logic [Depth-1:0] valid_q;
-  logic [Depth-1:0] retire_q;
-  agr_notice_t [Depth-1:0] notice_q;
-  logic [NumAlloc-1:0] stage_q;
-  agr_notice_t [NumAlloc-1:0] stage_notice_q;
-  logic [NumAlloc-1:0][Depth-1:0] stage_target_q;
-  logic [NumAlloc-1:0] alloc_q;
-  agr_notice_t [NumAlloc-1:0] alloc_notice_q;
-  logic [NumAlloc-1:0][NumTorusPorts-1:0] alloc_ports_q;
-  logic [NumTorusPorts-1:0] drop_q;
-  logic [NumTorusPorts-1:0] ack_valid_q;
-  agr_notice_t [NumTorusPorts-1:0] ack_q;
-  (* keep *) logic ok_pending;
+  // Every arriving control flit is taken in its cycle. A new notice is recorded unless the
+  // held and staged entries, those dropped a cycle ago and the new notices of lower ports fill
+  // the record, and no other notice is recorded. A notice that is recorded, already held or
+  // behind owes an acknowledgment on an undeclared port whose queue has room.
+  (* keep *) logic ok_consumed;
 
   always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      pending[i] = u_dut.queued_q[i] | u_dut.expected_q[i];
-    end
-    for (int s = 0; s < NumAlloc; s++) begin
-      stage_pending[s] = u_dut.stage_queued_q[s] | u_dut.stage_expected_q[s];
+    int unsigned taken;
+    ok_consumed = 1'b1;
+    taken = used + $countones(u_dut.u_record.retired_q);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (arrival_new[p] && !u_dut.alloc_ok[p]) begin
+        ok_consumed &= taken >= Depth;
+      end
+      ok_consumed &= !u_dut.alloc_ok[p] || arrival_new[p];
+      ok_consumed &= !u_dut.alloc_ok[p] ||
+          same_key(u_dut.u_record.alloc_notice_i[p], arrival[p]);
+      if (arrival_notice[p] && !(arrival_new[p] && !u_dut.alloc_ok[p]) &&
+          !u_dut.closed_early[p] && !drop[p] &&
+          u_dut.u_send.ack_count_q[p] != 3'd4) begin
+        ok_consumed &= u_dut.u_send.ack_push[p];
+      end
+      taken += 32'(u_dut.alloc_ok[p]);
     end
   end
+
+  // A held notice stays, with its key, until its epoch is no longer ahead of the active one. A
+  // port stays pending on it until that port acknowledges it or is declared. A new notice is
+  // pending on every port it was queued for, through the stage and into its entry.
+  ports_t [Slots-1:0] pending_q;
+  ports_t [Slots-1:0] release_q;
+  logic [Slots-1:0] valid_q;
+  agr_notice_t [Slots-1:0] notice_q;
+  logic [Depth-1:0] retire_q;
+  logic [NumNew-1:0][Depth-1:0] target_q;
+  logic [NumNew-1:0] alloc_ok_q;
+  agr_notice_t [NumNew-1:0] new_notice_q;
+  ports_t [NumNew-1:0] new_ports_q;
+  ports_t drop_q;
+  (* keep *) logic ok_pending;
 
   always_ff @(posedge clk_i) begin
-    pending_q <= pending;
-    stage_pending_q <= stage_pending;
-    valid_q <= u_dut.valid_q;
-    retire_q <= u_dut.retire;
-    notice_q <= u_dut.notice_q;
-    stage_q <= u_dut.stage_valid_q;
-    stage_notice_q <= u_dut.stage_notice_q;
-    for (int s = 0; s < NumAlloc; s++) begin
-      stage_target_q[s] <= u_dut.free_slot_q[u_dut.stage_rank[s]] & ~u_dut.valid_q;
+    valid_q <= slot_valid;
+    notice_q <= slot_notice;
+    pending_q <= slot_pending;
+    for (int a = 0; a < Slots; a++) begin
+      release_q[a] <= released(slot_notice[a], drop, arrival_ack, arrival);
     end
-    alloc_q <= alloc_ok;
-    alloc_notice_q <= lookup_i;
-    alloc_ports_q <= alloc_queued_i;
-    drop_q <= drop_ports_i;
-    ack_valid_q <= ack_valid_i;
-    ack_q <= ack_i;
+    retire_q <= u_dut.u_record.retire;
+    target_q <= staged_target;
+    alloc_ok_q <= u_dut.alloc_ok;
+    new_notice_q <= u_dut.alloc_notice;
+    new_ports_q <= u_dut.alloc_ports;
+    drop_q <= drop;
   end
-
-  // ports released in the last cycle for a notice
-  function automatic logic [NumTorusPorts-1:0] released(agr_notice_t notice,
-                                                        logic [NumTorusPorts-1:0] drops,
-                                                        logic [NumTorusPorts-1:0] acks,
-                                                        agr_notice_t [NumTorusPorts-1:0] keys);
-    logic [NumTorusPorts-1:0] result;
-    result = drops;
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      result[p] |= acks[p] && same_key(notice, keys[p]);
-    end
-    return result;
-  endfunction
 
   always_comb begin
     ok_pending = 1'b1;
     if (rst_q) begin
       for (int i = 0; i < Depth; i++) begin
         if (valid_q[i] && !retire_q[i]) begin
-          ok_pending &= u_dut.valid_q[i] && same_key(u_dut.notice_q[i], notice_q[i]);
-          ok_pending &= (pending_q[i] & ~pending[i] &
-              ~released(notice_q[i], drop_q, ack_valid_q, ack_q)) == '0;
+          ok_pending &= held[i] && same_key(held_notice[i], notice_q[i]);
+          ok_pending &= (pending_q[i] & ~release_q[i] & ~slot_pending[i]) == '0;
         end
       end
-      for (int s = 0; s < NumAlloc; s++) begin
-        if (stage_q[s]) begin
+      for (int s = 0; s < NumNew; s++) begin
+        if (valid_q[Depth+s]) begin
           for (int i = 0; i < Depth; i++) begin
-            if (stage_target_q[s][i]) begin
-              ok_pending &= u_dut.valid_q[i] && same_key(u_dut.notice_q[i], stage_notice_q[s]);
-              ok_pending &= (stage_pending_q[s] & ~pending[i] &
-                  ~released(stage_notice_q[s], drop_q, ack_valid_q, ack_q)) == '0;
+            if (target_q[s][i]) begin
+              ok_pending &= held[i] && same_key(held_notice[i], notice_q[Depth+s]);
+              ok_pending &= (pending_q[Depth+s] & ~release_q[Depth+s] & ~slot_pending[i]) == '0;
             end
           end
         end
-        if (alloc_q[s]) begin
-          ok_pending &= u_dut.stage_valid_q[s] && same_key(u_dut.stage_notice_q[s], alloc_notice_q[s]);
-          ok_pending &= (alloc_ports_q[s] & ~stage_pending[s] & ~drop_q) == '0;
+        if (alloc_ok_q[s]) begin
+          ok_pending &= staged[s] && same_key(staged_notice[s], new_notice_q[s]);
+          ok_pending &= (new_ports_q[s] & ~drop_q & ~slot_pending[Depth+s]) == '0;
         end
       end
     end
   end
+
+  // Ages by the specification, older entries first, and entries written in one cycle in the
+  // order of their new-notice slots (arrival port, then the declaration).
+  logic [Depth-1:0][Depth-1:0] older_q;
+  logic [Depth-1:0] written;
+  logic [Depth-1:0][NumNew-1:0] written_from;
+
+  always_comb begin
+    written = '0;
+    written_from = '0;
+    for (int r = 0; r < NumNew; r++) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (u_dut.u_record.rank_written_q[r] && u_dut.u_record.free_slot_q[r][i]) begin
+          written[i] = 1'b1;
+          written_from[i] |= u_dut.u_record.rank_slot_q[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (written[i] && written[j]) begin
+          older_q[i][j] <= written_from[i] < written_from[j];
+        end else if (written[i]) begin
+          older_q[i][j] <= 1'b0;
+        end else if (written[j]) begin
+          older_q[i][j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic slot_older(int unsigned a, int unsigned b,
+                                      logic [Depth-1:0][Depth-1:0] ages);
+    if (a < Depth && b < Depth) begin
+      return ages[a][b];
+    end
+    return a < b;
+  endfunction
+
+  // Each port gets its notices oldest first, and an acknowledgment only when no recorded notice
+  // is queued for it.
+  (* keep *) logic ok_order;
+
+  always_comb begin
+    ok_order = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (i != j && held[i] && held[j]) begin
+          ok_order &= older_q[i][j] != older_q[j][i];
+          ok_order &= older_q[i][j] == u_dut.u_record.older_q[i][j];
+        end
+      end
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (u_dut.record_take && u_dut.record_ports[p]) begin
+        for (int a = 0; a < Slots; a++) begin
+          if (slot_valid[a] && same_key(slot_notice[a], u_dut.record_notice)) begin
+            for (int b = 0; b < Slots; b++) begin
+              if (b != a && slot_valid[b] && slot_queued[b][p]) begin
+                ok_order &= !slot_older(b, a, older_q);
+              end
+            end
+          end
+        end
+      end
+      for (int k = 0; k < NumNew; k++) begin
+        if (u_dut.alloc_taken[k][p]) begin
+          for (int a = 0; a < Slots; a++) begin
+            ok_order &= !(slot_valid[a] && slot_queued[a][p]);
+          end
+          for (int j = 0; j < k; j++) begin
+            ok_order &= !(u_dut.alloc_ok[j] && u_dut.alloc_ports[j][p]);
+          end
+        end
+      end
+      if (u_dut.u_send.load && u_dut.u_send.choose_ack && u_dut.u_send.ack_pick[p]) begin
+        for (int a = 0; a < Slots; a++) begin
+          ok_order &= !(slot_valid[a] && slot_queued[a][p]);
+        end
+        for (int k = 0; k < NumNew; k++) begin
+          ok_order &= !(u_dut.alloc_ok[k] && u_dut.alloc_ports[k][p]);
+        end
+      end
+    end
+  end
+
+  // FLOOD_BUSY follows, a cycle later, every recorded notice queued, in allocation or expected
+  // on a live port that is not declared
+  logic busy_cause_q;
+  (* keep *) logic ok_busy;
+
+  always_ff @(posedge clk_i) begin
+    busy_cause_q <= 1'b0;
+    for (int a = 0; a < Slots; a++) begin
+      if (slot_valid[a] && (slot_pending[a] & live_ports_i & ~declared) != '0) begin
+        busy_cause_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ok_busy = !rst_q || !busy_cause_q || flood_busy;
 
 endmodule
