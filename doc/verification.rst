@@ -598,6 +598,13 @@ six torus ports and 8-bit sequence numbers).
        or is declared, through the stage and into its entry, and a new
        notice is pending on every port it was queued for.
      - fails at step 4 (see below), smtbmc bitwuzla
+   * - ``agr_record_busy``
+     - as ``agr_record``
+     - ``FLOOD_BUSY`` is clear in the cycle after one in which no held or
+       staged notice is queued, in allocation or expected on a live port that
+       is not declared, and no declaration waits to be recorded (a link or
+       software declaration, or one waiting for a free entry).
+     - fails at step 5 (see below), smtbmc bitwuzla
 
 Environment
 ~~~~~~~~~~~~~~~~~~
@@ -674,8 +681,8 @@ followed by reinjection from the buffer are left to ``agr_drain_tb``.
 Known failures
 ~~~~~~~~~~~~~~
 
-``agr_table_swap_grant`` and ``agr_record_pending`` fail and are kept, so
-``make formal`` fails until the faults are fixed.
+``agr_table_swap_grant``, ``agr_record_pending`` and ``agr_record_busy`` fail
+and are kept, so ``make formal`` fails until the faults are fixed.
 
 In ``agr_record_pending`` a port that stops being live without being declared
 (its ``LINK_ENABLE`` bit cleared while the link stays up) loses the notice in
@@ -691,6 +698,21 @@ notice is never sent on that port once it is live again, and ``FLOOD_BUSY`` no
 longer counts it. The controller bench never clears ``LINK_ENABLE`` in a flood,
 so its checker passes. To reproduce, run ``cd dv/formal && sby -f
 agr_record_pending.sby``.
+
+In ``agr_record_busy`` a notice that is in allocation when a commit drops its
+entry keeps ``FLOOD_BUSY`` set and is still sent. The flag counts the ports of
+the request without asking whether its notice is still recorded. In the
+counterexample a notice is chosen for port 2, a commit drops its entry (step 2)
+while the request is still waiting, and no other notice or declaration is
+pending. The interface specification no longer counts entries dropped by a
+commit and sends those notices no more. Expected at step 5: ``FLOOD_BUSY``
+clear. Seen: set, for as long as the request lasts (two cycles at most, since
+a port without credit leaves it), and the flit goes out, where the neighbour
+only acknowledges it. With the flag allowed to follow every port in
+allocation, the property closes by induction, so this is the only case. The
+error lies on the side of a busy node, so a round of ``WINDOW`` reads is never
+ended early by it. To reproduce, run ``cd dv/formal && sby -f
+agr_record_busy.sby``.
 
  The interface specification routes every escape head that
 holds no output channel again under the new table state before it is offered
@@ -710,34 +732,38 @@ run ``cd dv/formal && sby -f agr_table_swap_grant.sby``. The trace is in
 Results
 ~~~~~~~
 
-Every job but ``agr_table_swap_grant`` passed. The times below are wall times
-from one run of ``make formal FORMAL_JOBS=2`` on a shared machine whose load
-average stood between 27 and 35 on its eight cores. The whole target took
-3 min 44 s of wall time and 4 min 20 s of processor time. A k-induction job runs
-its base case and its induction step as two solver processes, so
-``FORMAL_JOBS=4`` (the default) can keep eight processes busy.
+Every job but ``agr_table_swap_grant``, ``agr_record_pending`` and
+``agr_record_busy`` passed. The
+times below are wall times from one run of ``make formal FORMAL_JOBS=2`` on a
+shared machine whose five-minute load average stood near 17 on its eight
+cores. The whole target took 2 min 22 s of wall time and 3 min 37 s of
+processor time. A k-induction job runs its base case and its induction step as
+two solver processes, so ``FORMAL_JOBS=4`` (the default) can keep eight
+processes busy. It was not timed here. On an idle machine of eight cores it is
+bounded by the processor time and by the longest job, so it should finish well
+within 8 min.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         7
-agr_drain_order            PASS         44
-agr_drain_spill            PASS         9
-agr_input_buffer_order     PASS         74
-agr_input_buffer_owner     PASS         21
+agr_arbiter                PASS         6
+agr_drain_order            PASS         25
+agr_drain_spill            PASS         4
+agr_input_buffer_order     PASS         37
+agr_input_buffer_owner     PASS         9
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         62
-agr_retry_store            PASS         26
-agr_switch                 PASS         108
-agr_table_swap             PASS         8
-agr_table_swap_grant       FAIL, known  13
+agr_record                 PASS         22
+agr_record_pending         FAIL         17
+agr_retry_store            PASS         15
+agr_switch                 PASS         78
+agr_table_swap             PASS         3
+agr_table_swap_grant       FAIL, known  5
 =========================  ===========  ========
 
-An earlier run of the same jobs, four at a time under a load average near 50,
-took 9 min of wall time, with the input buffer order, switch and record jobs at
-393, 382 and 322 s.
-Each job ends at 600 s, so these three are the first to fail on an overloaded
-machine.
+An earlier run of the jobs before the record jobs were changed, four at a time
+under a load average near 50, took 9 min of wall time, with the input buffer
+order and switch jobs at 393 and 382 s. Each job ends at 600 s, so these two
+are the first to fail on an overloaded machine.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -793,9 +819,19 @@ agr_record_checker     agr_reconfig           Keys held once over held and stage
                                               only when full, or acknowledged, each
                                               port's notices oldest first and ahead
                                               of its acknowledgments, and
-                                              ``FLOOD_BUSY`` behind every pending
-                                              notice on a live, undeclared port.
+                                              ``FLOOD_BUSY`` set exactly when a
+                                              notice is pending on a live,
+                                              undeclared port or a declaration
+                                              waits.
 =====================  =====================  ======================================
+
+The record checker was run in the simulator on every ``agr_tb_ctrl`` line of
+the regression list and on the ``agr_tb_single`` tests ``notice_forward``,
+``record_full``, ``window_timeout`` and ``window_static``, 31 tests four at a
+time, and every one passed. The front end of Verilator accepts it in the
+controller bench, which was not built for coverage here. No test clears
+``LINK_ENABLE`` during a flood or commits while a notice is in allocation, so
+the two faults above do not show there.
 
 The tagged order and the no-loss check of ``agr_drain_order`` need tagged
 data, which the drain bench does not send. In simulation the drain bench's

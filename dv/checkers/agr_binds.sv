@@ -125,5 +125,6 @@ bind agr_reconfig agr_record_checker #(
     .ack_chosen_i   (u_send.load && u_send.choose_ack ? u_send.ack_pick : '0),
     .ack_push_i     (u_send.ack_push),
     .ack_count_i    (u_send.ack_count_q),
+    .declaring_i    (|(link_declare_q | settle_q | waiting_q)),
     .flood_busy_i   (flood_busy_o)
 );

@@ -46,6 +46,7 @@ module agr_record_checker
     input logic    [NumTorusPorts-1:0]                         ack_chosen_i,
     input logic    [NumTorusPorts-1:0]                         ack_push_i,
     input logic    [NumTorusPorts-1:0][AckCountWidth-1:0]      ack_count_i,
+    input logic                                                declaring_i,
     input logic                                                flood_busy_i
 );
 
@@ -275,5 +276,8 @@ module agr_record_checker
 
   a_flood_busy :
   assert property (busy_cause |=> flood_busy_i);
+
+  a_flood_busy_only :
+  assert property (!busy_cause && !declaring_i |=> !flood_busy_i);
 
 endmodule

@@ -495,4 +495,14 @@ module agr_record_formal
 
   assign ok_busy = !rst_q || !busy_cause_q || flood_busy;
 
+  // and clear a cycle after none is, and no declaration waits to be recorded
+  logic declaring_q;
+  (* keep *) logic ok_busy_only;
+
+  always_ff @(posedge clk_i) begin
+    declaring_q <= |(u_dut.link_declare_q | u_dut.settle_q | u_dut.waiting_q);
+  end
+
+  assign ok_busy_only = !rst_q || !flood_busy || busy_cause_q || declaring_q;
+
 endmodule
