@@ -733,10 +733,9 @@ Results
 ~~~~~~~
 
 Every job but ``agr_table_swap_grant``, ``agr_record_pending`` and
-``agr_record_busy`` passed. The
-times below are wall times from one run of ``make formal FORMAL_JOBS=2`` on a
-shared machine whose five-minute load average stood near 17 on its eight
-cores. The whole target took 2 min 22 s of wall time and 3 min 37 s of
+``agr_record_busy`` passed. The times below are wall times from one run of
+``make formal FORMAL_JOBS=2`` on a shared machine whose load average stood
+between 14 and 17 on its eight cores. The whole target took 3 min 4 s of wall time and 4 min 44 s of
 processor time. A k-induction job runs its base case and its induction step as
 two solver processes, so ``FORMAL_JOBS=4`` (the default) can keep eight
 processes busy. It was not timed here. On an idle machine of eight cores it is
@@ -747,17 +746,18 @@ within 8 min.
 Job                        Result       Time (s)
 =========================  ===========  ========
 agr_arbiter                PASS         6
-agr_drain_order            PASS         25
-agr_drain_spill            PASS         4
-agr_input_buffer_order     PASS         37
+agr_drain_order            PASS         24
+agr_drain_spill            PASS         5
+agr_input_buffer_order     PASS         40
 agr_input_buffer_owner     PASS         9
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         22
-agr_record_pending         FAIL         17
-agr_retry_store            PASS         15
-agr_switch                 PASS         78
-agr_table_swap             PASS         3
-agr_table_swap_grant       FAIL, known  5
+agr_record                 PASS         23
+agr_record_busy            FAIL         36
+agr_record_pending         FAIL         20
+agr_retry_store            PASS         17
+agr_switch                 PASS         97
+agr_table_swap             PASS         4
+agr_table_swap_grant       FAIL, known  8
 =========================  ===========  ========
 
 An earlier run of the jobs before the record jobs were changed, four at a time
