@@ -628,8 +628,8 @@ request at a time, writes and reads back only the writing bank, and grants the
 input only channels that request. Its arriving flits, lookahead reads, window
 and link state are free. The drain jobs send flits only against the credits
 that the unit returns, and the node memory answers writes in order and never
-answers a read. The record jobs drive the whole controller. Their arriving flits,
-link state, declarations, credits and active epoch are free, and the
+answers a read. The record jobs drive the whole controller. Their arriving
+flits, link state, declarations, credits and active epoch are free, and the
 configuration is fixed. The switch grants input 7 only when every port of its
 request has a channel-0 credit. A notice that names the node itself as origin
 and is ahead of the active epoch arrives only while the node holds it, because
@@ -640,8 +640,8 @@ must know that the free list holds every free slot exactly once. Both input
 buffer jobs state this as an invariant on the free list, and the order job also
 states the links, tail and stored data of every queue, so both close by
 induction. The retry store job states the same kind of invariant on its
-entries, described below. The record jobs state, as invariants, the free count, that the
-ranked free entries are the lowest entries neither held nor being dropped,
+entries, described below. The record jobs state, as invariants, the free
+count, that the ranked free entries are the lowest entries neither held nor being dropped,
 that staged notices hold their ranks in slot order, and that the ages kept by
 the harness, by write cycle and then by new-notice slot (arrival port, then
 the declaration), equal the record's own. With these the record job closes at
@@ -706,17 +706,17 @@ counterexample a notice is chosen for port 2, a commit drops its entry (step 2)
 while the request is still waiting, and no other notice or declaration is
 pending. The interface specification no longer counts entries dropped by a
 commit and sends those notices no more. Expected at step 5: ``FLOOD_BUSY``
-clear. Seen: set, for as long as the request lasts (two cycles at most, since
-a port without credit leaves it), and the flit goes out, where the neighbour
-only acknowledges it. With the flag allowed to follow every port in
+clear. Seen: set while the request lasts (a port without credit leaves it
+after one cycle), and the flit goes out, where the neighbour only acknowledges
+it. With the flag allowed to follow every port in
 allocation, the property closes by induction, so this is the only case. The
 error lies on the side of a busy node, so a round of ``WINDOW`` reads is never
 ended early by it. To reproduce, run ``cd dv/formal && sby -f
 agr_record_busy.sby``.
 
- The interface specification routes every escape head that
-holds no output channel again under the new table state before it is offered
-to the allocator. The input unit holds back escape entries in the cycle of a
+In ``agr_table_swap_grant`` the interface specification routes every escape
+head that holds no output channel again under the new table state before it is
+offered to the allocator. The input unit holds back escape entries in the cycle of a
 swap, but an escape head already on the escape channel still bids with its old
 route in that cycle. In the counterexample (step 7) a head with the escape bit
 arrives and is routed under the active bank in the cycle in which the next
@@ -735,8 +735,8 @@ Results
 Every job but ``agr_table_swap_grant``, ``agr_record_pending`` and
 ``agr_record_busy`` passed. The times below are wall times from one run of
 ``make formal FORMAL_JOBS=2`` on a shared machine whose load average stood
-between 14 and 17 on its eight cores. The whole target took 3 min 4 s of wall time and 4 min 44 s of
-processor time. A k-induction job runs its base case and its induction step as
+between 14 and 17 on its eight cores. The whole target took 3 min 4 s of
+wall time and 4 min 44 s of processor time. A k-induction job runs its base case and its induction step as
 two solver processes, so ``FORMAL_JOBS=4`` (the default) can keep eight
 processes busy. It was not timed here. On an idle machine of eight cores it is
 bounded by the processor time and by the longest job, so it should finish well
@@ -828,7 +828,8 @@ agr_record_checker     agr_reconfig           Keys held once over held and stage
 The record checker was run in the simulator on every ``agr_tb_ctrl`` line of
 the regression list and on the ``agr_tb_single`` tests ``notice_forward``,
 ``record_full``, ``window_timeout`` and ``window_static``, 31 tests four at a
-time, and every one passed. The front end of Verilator accepts it in the
+time, and every one passed, as did the other 45 lines of ``agr_tb_single``.
+The front end of Verilator accepts it in the
 controller bench, which was not built for coverage here. No test clears
 ``LINK_ENABLE`` during a flood or commits while a notice is in allocation, so
 the two faults above do not show there.
