@@ -688,14 +688,16 @@ In ``agr_record_pending`` a port that stops being live without being declared
 (its ``LINK_ENABLE`` bit cleared while the link stays up) loses the notice in
 allocation for it. The controller's request leaves out ports that are not
 live, and neither the grant nor the refusal queues the notice again for them.
-In the counterexample a new notice arriving on port 4 is recorded and queued
-for port 2 (step 1), it is chosen for port 2 alone (step 2), and port 2 stops
-being live in the next cycle (step 3), so the request names no port and ends.
-The interface specification queues a notice again in the record for a port
-that left it unless the port was declared. Expected at step 4: the entry is
-queued for port 2. Seen: it is neither queued nor expected there, so the
-notice is never sent on that port once it is live again, and ``FLOOD_BUSY`` no
-longer counts it. The controller bench never clears ``LINK_ENABLE`` in a flood,
+In the counterexample a notice recorded at step 1 is chosen for port 3 alone
+(step 2), port 3 is not live in the next cycle (step 3), so the request names
+no port and ends, and port 3 is live again and not declared at step 4. The
+interface specification queues a notice again in the record for a port that
+left it unless the port was declared. Expected at step 4: the entry is queued
+for port 3. Seen: it is neither queued nor expected there, so the notice is
+never sent on that port, and ``FLOOD_BUSY`` no longer counts it. Once the
+fault is fixed this job also needs invariants that tie the request register
+of ``agr_reconfig_send`` to the record before its induction can close, and
+these have not been written. The controller bench never clears ``LINK_ENABLE`` in a flood,
 so its checker passes. To reproduce, run ``cd dv/formal && sby -f
 agr_record_pending.sby``.
 

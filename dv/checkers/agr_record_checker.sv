@@ -110,7 +110,7 @@ module agr_record_checker
       if (in_alloc_i && same_key(slot_notice[a], alloc_flit_i)) begin
         slot_pending[a] |= alloc_ports_i;
       end
-      slot_released[a] = drop_ports_i;
+      slot_released[a] = drop_ports_i | declared_i;
       for (int p = 0; p < NumTorusPorts; p++) begin
         slot_released[a][p] |= arrival_ack[p] && same_key(slot_notice[a], arrival[p]);
       end

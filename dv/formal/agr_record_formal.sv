@@ -222,7 +222,7 @@ module agr_record_formal
     end
   end
 
-  // ports on which a notice stops being pending in this cycle
+  // ports on which a notice stops being pending in this cycle, a declared port for good
   function automatic ports_t released(agr_notice_t notice, ports_t drops, ports_t acks,
                                       agr_notice_t [NumTorusPorts-1:0] keys);
     ports_t result;
@@ -355,7 +355,7 @@ module agr_record_formal
     notice_q <= slot_notice;
     pending_q <= slot_pending;
     for (int a = 0; a < Slots; a++) begin
-      release_q[a] <= released(slot_notice[a], drop, arrival_ack, arrival);
+      release_q[a] <= released(slot_notice[a], drop | declared, arrival_ack, arrival);
     end
     retire_q <= u_dut.u_record.retire;
     target_q <= staged_target;
