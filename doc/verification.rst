@@ -737,8 +737,8 @@ Results
 Every job but ``agr_table_swap_grant``, ``agr_record_pending`` and
 ``agr_record_busy`` passed. The times below are wall times from one run of
 ``make formal FORMAL_JOBS=2`` on a shared machine whose load average stood
-between 14 and 17 on its eight cores. The whole target took 3 min 4 s of
-wall time and 4 min 44 s of processor time. A k-induction job runs its base case and its induction step as
+between 17 and 30 on its eight cores. The whole target took 3 min 47 s of
+wall time and 5 min 48 s of processor time. A k-induction job runs its base case and its induction step as
 two solver processes, so ``FORMAL_JOBS=4`` (the default) can keep eight
 processes busy. It was not timed here. On an idle machine of eight cores it is
 bounded by the processor time and by the longest job, so it should finish well
@@ -747,19 +747,19 @@ within 8 min.
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         6
-agr_drain_order            PASS         24
-agr_drain_spill            PASS         5
-agr_input_buffer_order     PASS         40
-agr_input_buffer_owner     PASS         9
+agr_arbiter                PASS         9
+agr_drain_order            PASS         41
+agr_drain_spill            PASS         9
+agr_input_buffer_order     PASS         56
+agr_input_buffer_owner     PASS         15
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         23
-agr_record_busy            FAIL         36
-agr_record_pending         FAIL         20
-agr_retry_store            PASS         17
-agr_switch                 PASS         97
-agr_table_swap             PASS         4
-agr_table_swap_grant       FAIL, known  8
+agr_record                 PASS         45
+agr_record_busy            FAIL         47
+agr_record_pending         FAIL         27
+agr_retry_store            PASS         19
+agr_switch                 PASS         98
+agr_table_swap             PASS         6
+agr_table_swap_grant       FAIL, known  10
 =========================  ===========  ========
 
 An earlier run of the jobs before the record jobs were changed, four at a time
