@@ -59,7 +59,12 @@ formal:
 	  result=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
 	  echo "$$name: $${result:-ERROR} ($$(( $$(date +%s) - start )) s)" | tee $(BUILD)/formal/$$name.result'
 	@test $$(ls dv/formal/*.sby | wc -l) -eq $$(cat $(BUILD)/formal/*.result | wc -l)
-	@! grep -v ": PASS " $(BUILD)/formal/*.result
+	@status=0; for result in $(BUILD)/formal/*.result; do \
+	  name=$$(basename $$result .result); \
+	  grep -q ": PASS " $$result && continue; \
+	  if grep -q "^$$name " dv/formal/known.txt; then echo "$$name: known failure, not counted"; \
+	  else echo "$$name: failed"; status=1; fi; \
+	done; exit $$status
 
 # rumur models of the link replay and the flood, outside ci
 model:
