@@ -43,6 +43,7 @@ struct packet {
   long long hash;
   int delivered;
   int went_down;
+  int paths;
 };
 
 struct header_record {
@@ -767,7 +768,13 @@ int agr_model_sb_restart_path(long long id) {
     return AGR_SB_UNKNOWN_ID;
   }
   p->went_down = 0;
+  p->paths++;
   return AGR_SB_OK;
+}
+
+int agr_model_sb_restarts(long long id) {
+  struct packet *p = find_packet(id);
+  return p == NULL ? -1 : p->paths;
 }
 
 int agr_model_sb_lost(int node, int src, int dst) {

@@ -106,6 +106,8 @@ int agr_model_sb_poison(long long id, int node);
 int agr_model_sb_drain(long long id, int node);
 /* a drained packet leaves again as a new one, so its escape path starts over */
 int agr_model_sb_restart_path(long long id);
+/* escape paths started again by agr_model_sb_restart_path, -1 for an unknown packet */
+int agr_model_sb_restarts(long long id);
 int agr_model_sb_lost(int node, int src, int dst);
 int agr_model_sb_hop(long long id, int node, int port, int epoch, int phase_down);
 int agr_model_sb_flit(int node, int port, int vc, int ftype, long long id);

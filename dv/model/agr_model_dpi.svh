@@ -118,6 +118,7 @@ import "DPI-C" function int agr_model_sb_drain(
   input int     node
 );
 import "DPI-C" function int agr_model_sb_restart_path(input longint id);
+import "DPI-C" function int agr_model_sb_restarts(input longint id);
 import "DPI-C" function int agr_model_sb_lost(
   input int node,
   input int src,

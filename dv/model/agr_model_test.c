@@ -425,6 +425,18 @@ static void test_scoreboard(void) {
   agr_model_build(2);
   check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 2, 0), AGR_SB_ESCAPE_ORDER,
               "a restamped packet keeps its phase");
+
+  /* a packet drained twice starts its path again at each reinjection */
+  check_equal(agr_model_sb_restarts(5), 0, "no reinjection yet");
+  check_equal(agr_model_sb_restart_path(5), AGR_SB_OK, "first reinjection");
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 1, 0), AGR_SB_OK, "up hop after the first");
+  check_equal(agr_model_sb_hop(5, paper(2), AGR_PORT_XPLUS, 1, 1), AGR_SB_OK, "down hop after the first");
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 1, 0), AGR_SB_ESCAPE_ORDER,
+              "up after down on the second path");
+  check_equal(agr_model_sb_restart_path(5), AGR_SB_OK, "second reinjection");
+  check_equal(agr_model_sb_hop(5, paper(12), AGR_PORT_XMINUS, 1, 0), AGR_SB_OK, "up hop after the second");
+  check_equal(agr_model_sb_restarts(5), 2, "two reinjections");
+  check_equal(agr_model_sb_restarts(99), -1, "unknown packet");
   agr_model_sb_deliver(5, paper(12), 1, hash);
 
   /* interleaving on one channel of one link */
