@@ -100,6 +100,7 @@ module agr_tb_net #(
   agr_tb_random random;
   bit failed[];
   agr_tb_packet packets[int unsigned];
+  bit watch_drains;
   string test_name;
   string torus_name = DefaultTorus;
   int unsigned latency = 3;
@@ -230,6 +231,7 @@ module agr_tb_net #(
         wait fork;
       end
     join
+    watch_drains = 1'b1;
     for (int unsigned n = 0; n < torus.count; n++) begin
       for (int unsigned p = 0; p < NumTorusPorts; p++) begin
         automatic int unsigned node = n;
@@ -414,6 +416,10 @@ module agr_tb_net #(
     resolve_events();
     check_counters();
     repeat (20) @(posedge clock_if.clk);
+    begin
+      int unsigned trace_id;
+      if ($value$plusargs("trace_id=%d", trace_id)) show_packet(trace_id);
+    end
     errors = scoreboard.final_check();
     $display("bench: %0d packets expected, %0d delivered, %0d commits", scoreboard.expected_count,
              scoreboard.delivered_count, manager.commits);
@@ -539,6 +545,34 @@ module agr_tb_net #(
       if (watch_windows) begin
         watch_window(n, g_node[n].router.window, g_node[n].inject_if.req,
                      g_node[n].inject_if.rsp.tready === 1'b1);
+      end
+    end
+  end
+
+  // heads on each node's drain channel (channel 0 of output 7) and on its reinjection channel
+  agr_tb_departure_t drained_heads[$];
+  agr_tb_departure_t reinjected_heads[$];
+
+  function automatic void note_drain(int unsigned n, logic [FlitWidth-1:0] data);
+    longint id = longint'(agr_tb_packet::id_of(data));
+    drained_heads.push_back('{n, current_cycle - 1, id, data[RouteWordWidth-1:0]});
+  endfunction
+
+  function automatic void note_reinjection(int unsigned n, logic [FlitWidth-1:0] data);
+    longint id = longint'(agr_tb_packet::id_of(data));
+    reinjected_heads.push_back('{n, current_cycle - 1, id, data[RouteWordWidth-1:0]});
+    agr_tb_net_monitor::packet_reinjected(id);
+  endfunction
+
+  for (genvar n = 0; n < MaxNodes; n++) begin : g_drain_watch
+    always @(posedge clock_if.clk) begin
+      if (watch_drains && n < torus.count && g_node[n].reset_if.rst_n === 1'b1) begin
+        if (g_node[n].router.drain_valid === 1'b1 && g_node[n].router.drain_flit.vc == VcControl &&
+            is_head(g_node[n].router.drain_flit.ftype))
+          note_drain(n, g_node[n].router.drain_flit.data);
+        if (g_node[n].router.reinject_valid === 1'b1 && g_node[n].router.reinject_ready === 1'b1 &&
+            is_head(g_node[n].router.reinject_flit.ftype))
+          note_reinjection(n, g_node[n].router.reinject_flit.data);
       end
     end
   end
@@ -1695,12 +1729,56 @@ module agr_tb_net #(
     end
   endtask
 
+  // undelivered packets for the target whose last hop reached the node on escape a while ago
+  function automatic int unsigned escape_waiters_at(int unsigned node, int unsigned target,
+                                                    int unsigned waited);
+    agr_tb_departure_t last[longint];
+    int unsigned count = 0;
+    foreach (agr_tb_net_monitor::departures[i]) begin
+      agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+      if (d.word.dst == torus.coord(target)) last[d.id] = d;
+    end
+    foreach (last[id]) begin
+      agr_tb_head_step_t step = agr_tb_net_monitor::head_trace[int'(id)][$];
+      if (!scoreboard.is_finished(int'(id)) && last[id].word.escape &&
+          torus.neighbor(last[id].node_index, step.port) == node &&
+          current_cycle >= last[id].cycle + latency + waited)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // the oldest packets delivered to a node, injection to the last beat taken
+  function automatic void report_ages(int unsigned target);
+    agr_tb_packet oldest;
+    longint unsigned oldest_age = 0;
+    longint unsigned ages[$];
+    foreach (host[target].delivered[k]) begin
+      agr_tb_packet frame = host[target].delivered[k];
+      longint unsigned age = frame.eject_last_cycle - frame.last_accept_cycle;
+      ages.push_back(age);
+      if (age > oldest_age) begin
+        oldest_age = age;
+        oldest = frame;
+      end
+    end
+    ages.rsort();
+    $display("MEASURED oldest_delivered_age_%s=%0d cycles over %0d packets, tenth oldest %0d",
+             torus.label(target), oldest_age, ages.size(), ages.size() > 9 ? ages[9] : 0);
+    if (oldest != null) begin
+      $display("bench: oldest packet %0d for %s injected at %0d, delivered at %0d", oldest.id,
+               torus.label(target), oldest.last_accept_cycle, oldest.eject_last_cycle);
+      show_packet(oldest.id);
+    end
+  endfunction
+
   // escape heads wait at several nodes when the commit lands
   task automatic test_escape_commit();
     // the new table flags the entry of node 002 at its neighbour 001, which loses its parent
     int unsigned targets[$] = '{2, 21};
-    // with 40 packets per source the two sinks take longer than the watchdog's age limit
     int unsigned burst = 24;
+    longint unsigned held;
+    longint unsigned held_cycles;
     longint unsigned started;
     longint unsigned committed;
     int epoch;
@@ -1715,11 +1793,13 @@ module agr_tb_net #(
     take_manager();
     exclude_link(0, PortXPlus);
     record_hops();
+    foreach (targets[i]) host[targets[i]].keep_delivered = 1'b1;
     start_traffic();
     started = current_cycle;
     repeat (200) @(posedge clock_if.clk);
 
     // escape packets back up while the tables are written
+    held = current_cycle;
     foreach (targets[i]) back_up(targets[i], burst);
     write_next_epoch(epoch);
     $display("[%0d] bench: %0d escape hops before the commit", current_cycle, escape_heads_seen());
@@ -1730,17 +1810,35 @@ module agr_tb_net #(
     // the sinks stay held for a while, so that the heads rerouted at the commit still wait
     while (current_cycle < committed + 300) @(posedge clock_if.clk);
     foreach (targets[i]) hold_sink(targets[i], 1'b0);
+    held_cycles = current_cycle - held;
     fork
       report_undelivered(1500);
     join_none
     repeat (300) @(posedge clock_if.clk);
     stop_traffic();
 
+    // A packet for a held sink waits out the hold and then every flit sent to that sink. The sink
+    // takes at least one beat in max_stall + 1 cycles, and the specification bounds no network
+    // rate under this back-up, so the bound is the hold plus that many cycles per flit sent to
+    // the busier sink. The window bound stays when it is the larger
+    foreach (targets[i]) begin
+      longint unsigned flits = burst * (torus.count - 1);
+      longint unsigned bound;
+      foreach (agr_tb_traffic::sent[id])
+        if (agr_tb_traffic::sent[id].dst == torus.coord(targets[i]))
+          flits += agr_tb_traffic::sent[id].length;
+      bound = held_cycles + (host[targets[i]].sink.max_stall + 1) * flits;
+      $display("bench: %0d flits sent to node %s, bound %0d cycles", flits,
+               torus.label(targets[i]), bound);
+      if (bound > watchdog.age_limit) watchdog.age_limit = bound;
+    end
+
     // the escape channels must empty within the watchdog's age limit of the commit
     wait_delivered(int'(watchdog.age_limit));
     $display("[%0d] bench: commit at %0d, everything delivered %0d cycles after it, %0d escape hops",
              current_cycle, committed, current_cycle - committed, escape_heads_seen());
     $display("MEASURED escape_commit_delivered_after=%0d cycles", current_cycle - committed);
+    foreach (targets[i]) report_ages(targets[i]);
     poll_logs();
     check_swap_hops(epoch, started);
     if (waiting_nodes.num() < 2)
@@ -2002,6 +2100,500 @@ module agr_tb_net #(
     release_manager();
   endtask
 
+  // the chain of one packet drained at a node: its escape arrival, the drain, the reinjection,
+  // the next departure and the delivery, each from the monitors and the drain unit's channels
+  typedef struct {
+    bit arrived;
+    longint unsigned arrival;
+    agr_route_word_t word;
+    longint unsigned drained;
+    longint unsigned reinjected;
+    bit departed;
+    agr_route_word_t departure;
+  } drain_chain_t;
+
+  function automatic bit drain_chain(longint id, int unsigned node, longint unsigned after,
+                                     output drain_chain_t chain);
+    agr_tb_departure_t hops[$];
+    agr_tb_head_step_t steps[$];
+    chain = '{1'b0, 0, '0, 0, 0, 1'b0, '0};
+    foreach (drained_heads[i]) begin
+      if (drained_heads[i].id == id && drained_heads[i].node_index == node &&
+          drained_heads[i].cycle >= after) begin
+        chain.drained = drained_heads[i].cycle;
+        break;
+      end
+    end
+    if (chain.drained == 0 || !agr_tb_net_monitor::head_trace.exists(int'(id))) return 1'b0;
+    foreach (reinjected_heads[k]) begin
+      if (reinjected_heads[k].id == id && reinjected_heads[k].node_index == node &&
+          reinjected_heads[k].cycle > chain.drained) begin
+        chain.reinjected = reinjected_heads[k].cycle;
+        break;
+      end
+    end
+
+    // departures and head steps are recorded together, so the k-th of each is the same hop
+    foreach (agr_tb_net_monitor::departures[i])
+      if (agr_tb_net_monitor::departures[i].id == id) hops.push_back(agr_tb_net_monitor::departures[i]);
+    steps = agr_tb_net_monitor::head_trace[int'(id)];
+    if (steps.size() != hops.size()) return 1'b0;
+    foreach (hops[k]) begin
+      if (hops[k].cycle + latency <= chain.drained) begin
+        chain.arrived = torus.neighbor(hops[k].node_index, steps[k].port) == node;
+        chain.arrival = hops[k].cycle + latency;
+        chain.word = hops[k].word;
+      end else begin
+        chain.departed = hops[k].node_index == node && chain.reinjected != 0 &&
+            hops[k].cycle > chain.reinjected;
+        chain.departure = hops[k].word;
+        break;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit delivered_reinjected(int unsigned target, longint id);
+    for (int k = 0; k < host[target].delivered.size(); k++) begin
+      agr_route_word_t word = host[target].delivered[k].beats[0][RouteWordWidth-1:0];
+      if (host[target].delivered[k].id == id) return word.reinjected;
+    end
+    return 1'b0;
+  endfunction
+
+  // An escape head of the old epoch waits at node 001 for node 002 when the new table, without
+  // link 000-001, is committed. Node 001 then hangs below 002, so its entry for 002 carries the
+  // drain flag, and the head is drained there, reinjected and delivered.
+  task automatic test_commit_drain();
+    int unsigned drain_node = 1;
+    int unsigned target = 2;
+    int unsigned burst = 24;
+    longint unsigned started;
+    longint unsigned committed;
+    int epoch;
+    int entry;
+    int route;
+    int unsigned chains = 0;
+    void'($value$plusargs("burst=%d", burst));
+    protocol = ProtocolUdSel;
+    blocked_timeout = 8;
+    misroute_limit = 0;
+    manager_delay = 64;
+    bring_up();
+    swap_start = new[torus.count];
+    swap_done = new[torus.count];
+    take_manager();
+    route = agr_model_escape_route(int'(torus.coord(drain_node)), int'(torus.coord(target)),
+                                   manager.active_epoch & 3, 0, -1);
+    if (route[7:6] != EscapeForward || route[2:0] != PortXPlus) begin
+      fail_at_cycle($sformatf("model routes escape from 001 to 002 as 0x%03h, not on X+", route));
+      return;
+    end
+    exclude_link(0, PortXPlus);
+    record_hops();
+    host[target].keep_delivered = 1'b1;
+    write_next_epoch(epoch);
+    entry = agr_model_entry(epoch, int'(torus.coord(drain_node)), int'(torus.coord(target)),
+                            epoch - 1);
+    if (!entry[8]) fail_at_cycle($sformatf("model entry of 001 for 002 is 0x%03h, no drain flag", entry));
+    started = current_cycle;
+
+    // node 002 stops sinking, 001 fills its link towards it, and then every node sends to it
+    hold_sink(target, 1'b1);
+    for (int i = 0; i < int'(burst); i++) void'(host[drain_node].send(torus.coord(target), 1));
+    repeat (150) @(posedge clock_if.clk);
+    back_up(target, burst);
+
+    // the commit comes once escape packets have waited at 001 for a while
+    while (escape_waiters_at(drain_node, target, 50) < 2 && current_cycle < started + 3000)
+      repeat (20) @(posedge clock_if.clk);
+    $display("[%0d] bench: %0d escape packets wait at 001, %0d escape hops before the commit",
+             current_cycle, escape_waiters_at(drain_node, target, 50), escape_heads_seen());
+    commit_all(epoch);
+    committed = current_cycle;
+    check_table_epochs(epoch);
+    while (current_cycle < committed + 300) @(posedge clock_if.clk);
+    hold_sink(target, 1'b0);
+    wait_delivered(int'(watchdog.age_limit));
+    poll_logs();
+    check_swap_hops(epoch, started);
+
+    // every escape head drained at 001 after the commit, step by step
+    foreach (drained_heads[i]) begin
+      drain_chain_t chain;
+      escape_outcome_t expected;
+      longint id = drained_heads[i].id;
+      if (drained_heads[i].node_index != drain_node || drained_heads[i].cycle < swap_start[drain_node])
+        continue;
+      void'(drain_chain(id, drain_node, swap_start[drain_node], chain));
+      if (!chain.arrived || !chain.word.escape || chain.arrival >= swap_start[drain_node]) continue;
+      expected = expect_escape(drain_node, chain.word, epoch, -1);
+      $display("bench: packet %0d (epoch %0d, phase %0d) reached 001 at %0d, drained at %0d, reinjected at %0d, left with epoch %0d%s",
+               id, chain.word.epoch, chain.word.phase_down, chain.arrival, chain.drained,
+               chain.reinjected, chain.departure.epoch, chain.departed ? "" : " (never left)");
+      if (chain.word.epoch != EpochWidth'(epoch - 1) || expected.action != HopDrain ||
+          expected.reason != HopDrainFlag) begin
+        fail_at_cycle($sformatf("packet %0d drained at 001, model gives %s (%s)", id,
+                                expected.action.name(), expected.reason.name()));
+      end
+      if (!drain_logged(drain_node, chain.word))
+        fail_at_cycle($sformatf("packet %0d drained at 001 without a DRAIN entry", id));
+      if (chain.reinjected == 0 || !chain.departed || !chain.departure.reinjected ||
+          chain.departure.epoch != EpochWidth'(epoch)) begin
+        fail_at_cycle($sformatf("packet %0d drained at 001 was not reinjected there with epoch %0d",
+                                id, epoch));
+      end
+      if (!delivered_reinjected(target, id))
+        fail_at_cycle($sformatf("packet %0d was not delivered to 002 reinjected", id));
+      chains++;
+    end
+    $display("MEASURED commit_drain_chains=%0d", chains);
+    if (chains == 0) fail_at_cycle("no escape head waiting at 001 was drained by the commit");
+    release_manager();
+  endtask
+
+  // an escape packet for the target that has waited at a node other than the target for the
+  // given cycles since it arrived there, -1 when there is none
+  function automatic longint escape_waiter(int unsigned target, longint only, longint unsigned after,
+                                           int unsigned waited, output int unsigned node,
+                                           output agr_route_word_t word);
+    agr_tb_departure_t last[longint];
+    foreach (agr_tb_net_monitor::departures[i]) begin
+      agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+      if (only >= 0 && d.id != only) continue;
+      last[d.id] = d;
+    end
+    foreach (last[id]) begin
+      agr_tb_head_step_t step = agr_tb_net_monitor::head_trace[int'(id)][$];
+      int unsigned at = torus.neighbor(last[id].node_index, step.port);
+      if (scoreboard.is_finished(int'(id)) || !last[id].word.escape || at == target ||
+          last[id].cycle < after || current_cycle < last[id].cycle + latency + waited)
+        continue;
+      node = at;
+      word = last[id].word;
+      return id;
+    end
+    return -1;
+  endfunction
+
+  // cuts the link on which the waiting packet's escape route leaves its node, and requires the
+  // packet to be drained there
+  task automatic drain_by_cut(longint id, int unsigned node, int unsigned target,
+                              agr_route_word_t word, output bit done);
+    int route = agr_model_escape_route(int'(torus.coord(node)), int'(torus.coord(target)),
+                                       int'(word.epoch), int'(word.phase_down), -1);
+    int unsigned port = route[2:0];
+    int unsigned far;
+    int outcome;
+    longint unsigned declared;
+    longint unsigned start;
+    done = 1'b0;
+    if (route[7:6] != EscapeForward || port >= NumTorusPorts) begin
+      fail_at_cycle($sformatf("model gives packet %0d at node %s no escape port (0x%03h)", id,
+                              torus.label(node), route));
+      return;
+    end
+    far = torus.neighbor(node, port);
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    if (cut_count[node] >= 2 || cut_count[far] >= 2 || channel[node][port].cut_cycle != 0) begin
+      fail_at_cycle($sformatf("link %s port %0d may not be cut", torus.label(node), port));
+      return;
+    end
+    outcome = agr_model_escape_route(int'(torus.coord(node)), int'(torus.coord(target)),
+                                     int'(word.epoch), int'(word.phase_down),
+                                     agr_model_live_ports(int'(torus.coord(node))) & ~(1 << port));
+    if (outcome[7:6] != EscapeDrain || outcome[11:8] != ReasonPortDown)
+      fail_at_cycle($sformatf("model does not drain packet %0d at node %s with port %0d down (0x%03h)",
+                              id, torus.label(node), port, outcome));
+    cut_count[node]++;
+    cut_count[far]++;
+    $display("[%0d] bench: packet %0d (epoch %0d, phase %0d) waits at node %s for port %0d",
+             current_cycle, id, word.epoch, word.phase_down, torus.label(node), port);
+    cut_link(node, port, 1'b1, declared);
+    start = current_cycle;
+    while (current_cycle < start + 500) begin
+      @(posedge clock_if.clk);
+      foreach (drained_heads[i]) begin
+        if (drained_heads[i].id == id && drained_heads[i].node_index == node &&
+            drained_heads[i].cycle >= start)
+          done = 1'b1;
+      end
+      if (done) break;
+    end
+    if (!done) fail_at_cycle($sformatf("packet %0d not drained at node %s", id, torus.label(node)));
+  endtask
+
+  // One escape packet for a held sink is drained twice, by a fault on the port it waits for, then
+  // after its reinjection by a fault on the next port it waits for
+  task automatic test_drain_twice();
+    int unsigned target = 21;
+    int unsigned burst = 24;
+    int unsigned first_node;
+    int unsigned second_node;
+    int epoch;
+    longint id;
+    longint unsigned start;
+    longint unsigned one_window;
+    agr_route_word_t word;
+    bit done;
+    protocol = ProtocolUdSel;
+    blocked_timeout = 8;
+    misroute_limit = 0;
+    manager_delay = 300;
+    void'($value$plusargs("burst=%d", burst));
+    bring_up();
+    take_manager();
+    record_hops();
+    host[target].keep_delivered = 1'b1;
+
+    // Packets for the target wait while its sink is held. Each phase below has its own limit: two
+    // searches of 2,000 cycles, two drains of 500, a drain-out of 5,000, a back-up of 300 and two
+    // manager reactions of 3,000 with a table write of about 900. A packet may be that much older
+    // than one window allows
+    one_window = watchdog.age_limit;
+    watchdog.age_limit = one_window + 2 * (2000 + 500 + 3000 + 900) + 5000 + 300;
+    back_up(target, burst);
+    start = current_cycle;
+    do begin
+      repeat (10) @(posedge clock_if.clk);
+      id = escape_waiter(target, -1, 0, 60, first_node, word);
+    end while (id < 0 && current_cycle < start + 2000);
+    if (id < 0) begin
+      fail_at_cycle("no escape packet waited for the held sink");
+      release_manager();
+      return;
+    end
+    drain_by_cut(id, first_node, target, word, done);
+    if (!done) begin
+      release_manager();
+      return;
+    end
+
+    // everything else is delivered, then the target's neighbours fill its inputs again before the
+    // commit, so that the reinjected packet finds the sink held behind a free escape path
+    hold_sink(target, 1'b0);
+    start = current_cycle;
+    begin
+      longint unsigned settled = current_cycle;
+      int unsigned left = scoreboard.outstanding();
+      while (current_cycle < settled + 300 && current_cycle < start + 5000) begin
+        @(posedge clock_if.clk);
+        if (scoreboard.outstanding() != left) begin
+          left = scoreboard.outstanding();
+          settled = current_cycle;
+        end
+      end
+      $display("[%0d] bench: %0d packets wait for the commit", current_cycle, left);
+    end
+    hold_sink(target, 1'b1);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned near = torus.neighbor(target, p);
+      if (channel[target][p].cut_cycle != 0) continue;
+      for (int i = 0; i < int'(burst); i++) void'(host[near].send(torus.coord(target), 1));
+    end
+    repeat (300) @(posedge clock_if.clk);
+    wait_manager_work();
+    write_next_epoch(epoch);
+    commit_all(epoch);
+
+    start = current_cycle;
+    do begin
+      repeat (10) @(posedge clock_if.clk);
+    end while (escape_waiter(target, id, start, 60, second_node, word) != id &&
+               current_cycle < start + 2000);
+    if (escape_waiter(target, id, start, 60, second_node, word) != id) begin
+      fail_at_cycle($sformatf("packet %0d did not wait on the escape channel after its reinjection",
+                              id));
+      show_packet(int'(id));
+      hold_sink(target, 1'b0);
+      release_manager();
+      return;
+    end
+    drain_by_cut(id, second_node, target, word, done);
+    wait_manager_work();
+    hold_sink(target, 1'b0);
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    wait_delivered();
+    show_packet(int'(id));
+    $display("MEASURED drain_twice_reinjections=%0d", agr_model_sb_restarts(id));
+    if (agr_model_sb_restarts(id) != 2)
+      fail_at_cycle($sformatf("packet %0d reinjected %0d times", id, agr_model_sb_restarts(id)));
+    if (!delivered_reinjected(target, id))
+      fail_at_cycle($sformatf("packet %0d was not delivered reinjected", id));
+    release_manager();
+  endtask
+
+  // random faults, protocol, time-out, sink backpressure and bit errors on fixed seeds
+
+  typedef enum int {
+    FaultLink,
+    FaultOneWay,
+    FaultNode
+  } random_fault_e;
+
+  // a link with both directions still up whose two ends keep at least three live links
+  function automatic void pick_fresh_link(output int unsigned node, output int unsigned port);
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    forever begin
+      int unsigned far;
+      node = random.range(0, torus.count - 1);
+      port = random.range(0, NumTorusPorts - 1);
+      if (!torus.port_used(port) || failed[node]) continue;
+      far = torus.neighbor(node, port);
+      if (failed[far] || channel[node][port].cut_cycle != 0 || channel[far][port^1].cut_cycle != 0)
+        continue;
+      if (cut_count[node] >= 2 || cut_count[far] >= 2) continue;
+      cut_count[node]++;
+      cut_count[far]++;
+      return;
+    end
+  endfunction
+
+  task automatic random_link_fault(bit one_way, output longint unsigned declared);
+    int unsigned node;
+    int unsigned port;
+    pick_fresh_link(node, port);
+    cut_link(node, port, !one_way, declared);
+  endtask
+
+  // every link of the node goes down, and packets for, from or through it are excused at the end
+  int random_victim = -1;
+
+  task automatic random_node_fault(output longint unsigned declared);
+    int unsigned victim;
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    victim = random.range(0, torus.count - 1);
+    failed[victim] = 1'b1;
+    manager.failed[victim] = 1'b1;
+    traffic[victim].enabled = 1'b0;
+    void'(host[victim].source.flush());
+    foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
+    @(posedge clock_if.clk);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!torus.port_used(p)) continue;
+      channel[victim][p].cut_cycle = current_cycle;
+      channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
+      cut_count[torus.neighbor(victim, p)]++;
+    end
+    declared = current_cycle + 1;
+    random_victim = int'(victim);
+    $display("[%0d] bench: node %s fails", current_cycle, torus.label(victim));
+    fork
+      unwatch_touched(victim);
+    join_none
+  endtask
+
+  task automatic random_fault(random_fault_e kind, output longint unsigned declared);
+    case (kind)
+      FaultLink: random_link_fault(1'b0, declared);
+      FaultOneWay: random_link_fault(1'b1, declared);
+      default: random_node_fault(declared);
+    endcase
+  endtask
+
+  task automatic test_random();
+    random_fault_e first_kind;
+    random_fault_e second_kind;
+    longint unsigned first_declared;
+    longint unsigned second_declared;
+    longint unsigned committed;
+    int unsigned reinjected_before;
+    int unsigned commits_before;
+    int unsigned excused = 0;
+    int unsigned errors_injected = 0;
+    string sinks = "";
+    if (!$test$plusargs("protocol=")) begin
+      protocol = agr_protocol_e'(random.range(0, 3));
+    end
+    if (!$test$plusargs("timeout=")) blocked_timeout = random.chance(1, 2) ? 32 : 64;
+    if (!$test$plusargs("rate=")) rate_permille = random.range(100, 250);
+    manager_delay = 600;
+    first_kind = random_fault_e'(random.range(0, 2));
+    second_kind = random_fault_e'(random.range(0, 1));
+    bring_up();
+    $display("bench: random run, protocol %s, time-out %0d, %0d permille, faults %s then %s",
+             protocol.name(), blocked_timeout, rate_permille, first_kind.name(),
+             second_kind.name());
+    if (protocol == ProtocolThrottle) begin
+      foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
+    end
+    foreach (host[n]) begin
+      host[n].sink.ready_percent = random.range(50, 100);
+      host[n].sink.max_stall = random.range(1, 12);
+      sinks = {sinks, $sformatf(" %0d/%0d", host[n].sink.ready_percent, host[n].sink.max_stall)};
+    end
+    $display("bench: sink ready percent and longest stall per node:%s", sinks);
+    foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
+    record_hops();
+    start_traffic();
+    repeat (random.range(300, 1000)) @(posedge clock_if.clk);
+    random_fault(first_kind, first_declared);
+    wait_commits(2);
+    if (manager.commits < 2) return;
+
+    // the ends of a node fault may announce two epochs, and reinjection starts after the last
+    while (manager.active_epoch < manager.noticed_epoch) @(posedge clock_if.clk);
+    committed = manager.commit_cycles[manager.commit_cycles.size()-1];
+
+    // the second fault lands once packets drained in the first window are being reinjected
+    reinjected_before = 0;
+    foreach (reinjected_heads[i]) reinjected_before += reinjected_heads[i].cycle < committed;
+    while (current_cycle < committed + 400 && reinjected_heads.size() == reinjected_before)
+      @(posedge clock_if.clk);
+    repeat (random.range(0, 40)) @(posedge clock_if.clk);
+    $display("[%0d] bench: %0d reinjections since the commit at %0d", current_cycle,
+             reinjected_heads.size() - reinjected_before, committed);
+    random_fault(second_kind, second_declared);
+
+    // A packet drained in the first window is reinjected after its commit and may be drained in
+    // the second, so it waits for the second commit. It was born no earlier than one window bound
+    // before the first declaration allows, so the bound grows by the time between the two.
+    watchdog.age_limit += second_declared - first_declared;
+    $display("[%0d] bench: watchdog bound %0d cycles", current_cycle, watchdog.age_limit);
+    commits_before = manager.commits;
+    repeat (300) @(posedge clock_if.clk);
+    manager.wait_idle();
+    if (manager.commits == commits_before) fail_at_cycle("no commit after the second fault");
+    repeat (500) @(posedge clock_if.clk);
+    stop_traffic();
+    if (random_victim >= 0) repeat (2000) @(posedge clock_if.clk);
+    foreach (channel[n, p]) begin
+      if (channel[n][p] == null) continue;
+      errors_injected += channel[n][p].errors_injected;
+    end
+    $display("bench: %0d words corrupted, %0d drained heads, %0d reinjections", errors_injected,
+             drained_heads.size(), reinjected_heads.size());
+    if (errors_injected == 0) fail_at_cycle("no bit error was injected");
+    if (random_victim >= 0) begin
+      foreach (agr_tb_traffic::sent[id]) begin
+        if (scoreboard.is_finished(id) || !touches(agr_tb_traffic::sent[id], random_victim))
+          continue;
+        scoreboard.excuse(agr_tb_traffic::sent[id], int'(torus.coord(random_victim)));
+        excused++;
+      end
+      $display("bench: %0d packets excused for the failed node", excused);
+    end
+  endtask
+
+  // every head of one packet seen on a link, drained or reinjected, for a diagnosis
+  function automatic void show_packet(int unsigned id);
+    if (agr_tb_net_monitor::head_trace.exists(id)) begin
+      agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[id];
+      foreach (steps[i]) begin
+        agr_tb_head_step_t step = steps[i];
+        $display("bench: packet %0d left node %s on port %0d at %0d%s", id, torus.label(step.node),
+                 step.port, step.cycle, step.escape ? " on escape" : "");
+      end
+    end
+    foreach (drained_heads[i]) if (drained_heads[i].id == id)
+      $display("bench: packet %0d drained at node %s at %0d", id,
+               torus.label(drained_heads[i].node_index), drained_heads[i].cycle);
+    foreach (reinjected_heads[i]) if (reinjected_heads[i].id == id)
+      $display("bench: packet %0d reinjected at node %s at %0d", id,
+               torus.label(reinjected_heads[i].node_index), reinjected_heads[i].cycle);
+  endfunction
+
   initial begin
     int unsigned seed;
     string protocol_name;
@@ -2040,6 +2632,9 @@ module agr_tb_net #(
       "no_skip": test_no_skip();
       "commit_sweep": test_commit_sweep();
       "sink_hold": test_sink_hold();
+      "random": test_random();
+      "commit_drain": test_commit_drain();
+      "drain_twice": test_drain_twice();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

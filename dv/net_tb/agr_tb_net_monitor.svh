@@ -35,7 +35,7 @@ class agr_tb_net_monitor;
   static agr_tb_head_step_t head_trace[int unsigned][$];
   static bit record_departures;
   static agr_tb_departure_t departures[$];
-  static bit reinjected_seen[longint];
+  static int unsigned reinjections[longint];
 
   local bit synced;
   local bit was_up;
@@ -120,11 +120,9 @@ class agr_tb_net_monitor;
         void'(history_id[flit.vc].pop_front());
         void'(history_word[flit.vc].pop_front());
       end
-      // a reinjected packet starts a new escape path. the drain log is read too late to tell the
-      // model before the next hop, and the routing word shows only a packet's first drain
-      if (word.reinjected && !reinjected_seen.exists(id)) begin
-        reinjected_seen[id] = 1'b1;
-        void'(agr_model_sb_restart_path(id));
+      if (word.reinjected && !reinjections.exists(id)) begin
+        fail_at_cycle($sformatf("%s: packet %0d carries the reinjected bit and was never reinjected",
+                                name, id));
       end
       if (word.escape) begin
         int code;
@@ -151,6 +149,14 @@ class agr_tb_net_monitor;
       end
       if (is_tail(flit.ftype)) open_id[flit.vc] = -1;
     end
+  endfunction
+
+  // every reinjection starts a new escape path. It is taken from the drain unit's reinjection
+  // channel, because the routing word shows only the first drain and the log is read too late
+  static function void packet_reinjected(longint id);
+    reinjections[id]++;
+    if (agr_model_sb_restart_path(id) != 0)
+      fail_at_cycle($sformatf("reinjection of packet %0d refused by the model", id));
   endfunction
 
   // worms whose head has reached the far input and whose tail has not been sent
