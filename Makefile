@@ -11,7 +11,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_ELAB
 
-.PHONY: all lint test elab model synth model-test mutants coverage formal tools-check clean
+.PHONY: all lint test elab model synth model-test mutants coverage formal tools-check clean regress-net
 
 all: lint test elab
 
@@ -24,6 +24,16 @@ lint:
 # reference model self-test, then every bench test of the regression list
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
+
+# random network runs on SEEDS seeds from FIRST_SEED, outside ci
+SEEDS ?= 20
+FIRST_SEED ?= 101
+regress-net: model-test
+	mkdir -p $(BUILD)/regress-net
+	for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
+	  echo "agr_tb_net random $$seed"; \
+	done > $(BUILD)/regress-net/random.list
+	TEST_DIR=$(BUILD)/regress-net NET_JOBS=$${NET_JOBS:-2} dv/run_tests.sh $(BUILD)/regress-net/random.list
 
 model-test:
 	mkdir -p $(BUILD)/model
