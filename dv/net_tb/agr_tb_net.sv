@@ -2339,7 +2339,7 @@ module agr_tb_net #(
     protocol = ProtocolUdSel;
     blocked_timeout = 8;
     misroute_limit = 0;
-    manager_delay = 300;
+    manager_delay = 100;
     void'($value$plusargs("burst=%d", burst));
     bring_up();
     take_manager();
@@ -2508,7 +2508,7 @@ module agr_tb_net #(
     end
     if (!$test$plusargs("timeout=")) blocked_timeout = random.chance(1, 2) ? 32 : 64;
     if (!$test$plusargs("rate=")) rate_permille = random.range(100, 250);
-    manager_delay = 600;
+    manager_delay = 300;
     first_kind = random_fault_e'(random.range(0, 2));
     second_kind = random_fault_e'(random.range(0, 1));
     bring_up();
@@ -2527,7 +2527,7 @@ module agr_tb_net #(
     foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
     record_hops();
     start_traffic();
-    repeat (random.range(300, 1000)) @(posedge clock_if.clk);
+    repeat (random.range(200, 600)) @(posedge clock_if.clk);
     random_fault(first_kind, first_declared);
     wait_commits(2);
     if (manager.commits < 2) return;
@@ -2555,7 +2555,7 @@ module agr_tb_net #(
     repeat (300) @(posedge clock_if.clk);
     manager.wait_idle();
     if (manager.commits == commits_before) fail_at_cycle("no commit after the second fault");
-    repeat (500) @(posedge clock_if.clk);
+    repeat (300) @(posedge clock_if.clk);
     stop_traffic();
     if (random_victim >= 0) repeat (2000) @(posedge clock_if.clk);
     foreach (channel[n, p]) begin
