@@ -2255,7 +2255,7 @@ module agr_tb_net #(
   // an escape packet for the target that has waited at a node other than the target for the
   // given cycles since it arrived there, -1 when there is none
   function automatic longint escape_waiter(int unsigned target, longint only, longint unsigned after,
-                                           int unsigned waited, output int unsigned node,
+                                           int unsigned waited, bit down, output int unsigned node,
                                            output agr_route_word_t word);
     agr_tb_departure_t last[longint];
     foreach (agr_tb_net_monitor::departures[i]) begin
@@ -2267,7 +2267,8 @@ module agr_tb_net #(
       agr_tb_head_step_t step = agr_tb_net_monitor::head_trace[int'(id)][$];
       int unsigned at = torus.neighbor(last[id].node_index, step.port);
       if (scoreboard.is_finished(int'(id)) || !last[id].word.escape || at == target ||
-          last[id].cycle < after || current_cycle < last[id].cycle + latency + waited)
+          last[id].cycle < after || current_cycle < last[id].cycle + latency + waited ||
+          (down && !last[id].word.phase_down))
         continue;
       node = at;
       word = last[id].word;
@@ -2324,9 +2325,11 @@ module agr_tb_net #(
   endtask
 
   // One escape packet for a held sink is drained twice, by a fault on the port it waits for, then
-  // after its reinjection by a fault on the next port it waits for
+  // after its reinjection by a fault on the next port it waits for, preferably once it has taken
+  // a down channel so that its third path may go up again. The target is the node farthest from
+  // the root, which escape packets reach on down channels
   task automatic test_drain_twice();
-    int unsigned target = 21;
+    int unsigned target = 26;
     int unsigned burst = 24;
     int unsigned first_node;
     int unsigned second_node;
@@ -2341,6 +2344,7 @@ module agr_tb_net #(
     misroute_limit = 0;
     manager_delay = 100;
     void'($value$plusargs("burst=%d", burst));
+    void'($value$plusargs("target=%d", target));
     bring_up();
     take_manager();
     record_hops();
@@ -2356,7 +2360,7 @@ module agr_tb_net #(
     start = current_cycle;
     do begin
       repeat (10) @(posedge clock_if.clk);
-      id = escape_waiter(target, -1, 0, 60, first_node, word);
+      id = escape_waiter(target, -1, 0, 60, 1'b0, first_node, word);
     end while (id < 0 && current_cycle < start + 2000);
     if (id < 0) begin
       fail_at_cycle("no escape packet waited for the held sink");
@@ -2396,12 +2400,13 @@ module agr_tb_net #(
     write_next_epoch(epoch);
     commit_all(epoch);
 
+    // a wait after a down hop is taken when one comes within 600 cycles, any wait after that
     start = current_cycle;
     do begin
       repeat (10) @(posedge clock_if.clk);
-    end while (escape_waiter(target, id, start, 60, second_node, word) != id &&
-               current_cycle < start + 2000);
-    if (escape_waiter(target, id, start, 60, second_node, word) != id) begin
+    end while (escape_waiter(target, id, start, 60, current_cycle < start + 600, second_node,
+                             word) != id && current_cycle < start + 2000);
+    if (escape_waiter(target, id, start, 60, 1'b0, second_node, word) != id) begin
       fail_at_cycle($sformatf("packet %0d did not wait on the escape channel after its reinjection",
                               id));
       show_packet(int'(id));
@@ -2416,6 +2421,22 @@ module agr_tb_net #(
     commit_all(epoch);
     wait_delivered();
     show_packet(int'(id));
+
+    // escape hops by path, a down hop carrying phase_down
+    begin
+      longint unsigned second = 0;
+      bit down_before = 1'b0;
+      bit up_after = 1'b0;
+      foreach (reinjected_heads[i]) if (reinjected_heads[i].id == id) second = reinjected_heads[i].cycle;
+      foreach (agr_tb_net_monitor::departures[i]) begin
+        agr_tb_departure_t d = agr_tb_net_monitor::departures[i];
+        if (d.id != id || !d.word.escape) continue;
+        if (d.cycle < second && d.word.reinjected && d.word.phase_down) down_before = 1'b1;
+        if (d.cycle > second && !d.word.phase_down) up_after = 1'b1;
+      end
+      $display("bench: packet %0d %s a down hop on its second path and %s an up hop on its third",
+               id, down_before ? "took a" : "took no", up_after ? "took an" : "took no");
+    end
     $display("MEASURED drain_twice_reinjections=%0d", agr_model_sb_restarts(id));
     if (agr_model_sb_restarts(id) != 2)
       fail_at_cycle($sformatf("packet %0d reinjected %0d times", id, agr_model_sb_restarts(id)));
