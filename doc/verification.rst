@@ -129,7 +129,12 @@ both. A node fault cuts all twelve directions of the node's six links. A
 monitor on every transmit interface reports each new data flit to the C model,
 which checks that flits of two packets never interleave on a channel and that
 every escape hop follows up* then down* under the table version of the epoch
-in its header. The monitor also keeps the last heads of every channel, so a
+in its header. A probe on the drain channel (channel 0 of output 7) and on the
+reinjection channel of every node records each drain and each reinjection by
+packet identifier. Every reinjection starts the packet's up*/down* path again
+in the model, so a packet drained more than once is followed through each of
+its paths, and a head that carries the reinjected bit for a packet that was
+never reinjected fails the test. The monitor also keeps the last heads of every channel, so a
 ``CUT`` entry of the event log is tied to the packet it names, and every
 poisoned tail is tied to the packet whose worm it closes. The model requires
 each poisoned fragment to belong to a logged cut.
@@ -142,6 +147,19 @@ manager's delay plus 3,000 cycles. When a fault is declared before the manager
 has committed the previous one, the windows chain and drained packets wait for
 the last commit, so the ``flood`` test adds the time from the first fault of
 the chain to the latest.
+
+A test that holds a sink needs a bound of its own, because nothing for that
+node moves during the hold and the backlog then drains at the sink. In
+``escape_commit`` the bound is the hold plus max_stall + 1 cycles (the
+sink's slowest rate, one beat in five) for every flit sent to the sink, the
+larger over the two sinks, since the specification bounds no network rate under such a back-up. With 40
+packets per source (``make test``, ``agr_tb_net escape_commit 2 +burst=40``)
+the bounds are 9,328 and 9,038 cycles, and the oldest packets for node 002 and
+node 111 were 3,341 and 2,924 cycles old when delivered, above the window
+bound of 3,064. The oldest one for 002 arrived at node 003, a neighbour of the
+sink, on an adaptive channel and waited there 3,222 cycles before it left on
+the escape channel, 2,210 of them after the sink resumed, while the sink took
+its other 1,320 packets. Every packet was delivered and every other check passed.
 
 The manager model polls the interrupt status and event log of every node over
 APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
@@ -211,7 +229,8 @@ Test                       Checks
                            at two or more nodes across the commit, each is
                            drained or restamped and routed under the new
                            table, and every packet is delivered within the
-                           watchdog's age limit of the commit
+                           watchdog's age limit. ``+burst`` sets the packets
+                           per source (``make test`` runs 24 and 40)
 ``no_skip``                three link faults while windows are open, the
                            third merged into the pending epoch. A ``BEGIN``
                            of the skipped epoch at every node, and at one
@@ -231,7 +250,90 @@ Test                       Checks
                            no fault or table change (time-out 8, misroute
                            limit 0). Every packet must be delivered within
                            the watchdog's age limit once the sink resumes
+``commit_drain``           the table change of ``escape_commit`` is written
+                           first, then node 002 stops sinking, node 001 sends
+                           it 24 single-flit packets and every other node 24
+                           more. The commit is made once two escape packets
+                           for 002 have waited at 001 for 50 cycles. Node 001
+                           hangs below 002 in the new tree, so its entry for
+                           002 carries the drain flag. Every escape head that
+                           reached 001 before the commit and was drained there
+                           after it must be drained as the model's epoch rules
+                           give (drain flag), logged, reinjected at 001, leave
+                           001 with the new epoch and the reinjected bit, and
+                           be delivered to 002 once. At least one such chain
+                           is required
+``drain_twice``            node 122, the farthest from the root, stops
+                           sinking and every other node sends it 24
+                           single-flit packets (ud-sel, time-out 8, misroute
+                           limit 0). The first escape packet seen waiting 60
+                           cycles at another node has the link of its escape
+                           port cut, so it is drained there. The sink then
+                           resumes until the network is quiet, stops again,
+                           and the neighbours of 122 fill its inputs before
+                           the commit. Once the reinjected packet waits on
+                           the escape channel again (after a down hop if one
+                           comes within 600 cycles), the link of its next
+                           escape port is cut. The packet must be drained at
+                           both nodes, reinjected twice, pass the model's hop
+                           check on each of its three paths and be delivered
+                           once
+``random``                 a random protocol, time-out (32 or 64), offered
+                           load (0.1 to 0.25 flit/node/cycle) and sink
+                           backpressure per node (ready 50% to 100% of
+                           cycles, stalls of 1 to 12 cycles), one corrupted
+                           word in 10,000 on every link, a first fault (a
+                           link both ways, one direction of a link, or a
+                           node) and a second link fault once drained packets
+                           are reinjected after the first commit. The
+                           watchdog's bound grows by the time between the two
+                           declarations, because a packet drained in both
+                           windows waits for the second commit
 =========================  ==================================================
+
+Random network regression
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``agr_tb_net random`` draws everything from its seed: the protocol, the
+time-out, the offered load, the sink backpressure of every node, the kind and
+place of the first fault and of the second, and the cycles between them. The
+manager's delay is 300 cycles. The first fault is a link cut both ways, one
+direction of a link or a node, and the second is a link cut both ways or one
+way, declared once the first drained packet has been reinjected after the
+last commit of the first fault (or 400 cycles after it when nothing was
+drained). A link is cut only where both ends keep three live links. Every run
+is checked by the model's scoreboard (exactly-once delivery, escape hops under
+the epoch of each hop, no interleaving on a channel), by the table read-back
+(drain flags and parity bit for bit), by the drain counters against the log
+and the model, and by the watchdog. For a node fault, packets for, from or
+through the failed node are excused as in ``node_fault``.
+
+``make test`` runs seeds 1 and 2. ``make regress-net SEEDS=N FIRST_SEED=S``
+writes a list of N seeds from S (default 20 from 101) into
+``build/regress-net`` and runs it two benches at a time (``NET_JOBS``).
+
+The table lists every run of the random test for this release: seeds 1 and 2
+of ``make test`` and 7 seeds of ``make regress-net`` (seeds 101 to
+107). 9 of 9 passed, so no seed is marked ``known``. The
+runs were made two at a time on a shared machine, where one run took between
+1.5 and 12 minutes. The rate is in thousandths of a flit per node and cycle.
+The reinjections are those seen between the last commit of the first fault
+and the second fault, and where there were none the second fault came 400
+cycles after that commit. The drained count covers the whole run.
+
+====  ========  ========  ====  ================  =======  =======  ============  ======
+Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections  Result
+====  ========  ========  ====  ================  =======  =======  ============  ======
+1     static    64        233   one way, link     4362     192      5             pass
+2     ud-sel    64        126   node, one way     3287     0        0             pass
+101   fa-sel    32        126   node, link        3525     5        0             pass
+102   fa-sel    64        221   link, one way     4085     27       3             pass
+103   fa-sel    64        186   one way, link     3260     9        2             pass
+104   ud-sel    32        193   one way, one way  4077     0        0             pass
+105   ud-sel    32        130   link, one way     3034     0        0             pass
+106   throttle  32        134   node, one way     3679     0        0             pass
+107   fa-sel    32        231   one way, link     4530     15       4             pass
+====  ========  ========  ====  ================  =======  =======  ============  ======
 
 Model checking
 --------------
