@@ -2434,7 +2434,7 @@ module agr_tb_net #(
         if (d.cycle < second && d.word.reinjected && d.word.phase_down) down_before = 1'b1;
         if (d.cycle > second && !d.word.phase_down) up_after = 1'b1;
       end
-      $display("bench: packet %0d %s a down hop on its second path and %s an up hop on its third",
+      $display("bench: packet %0d %s down hop on its second path and %s up hop on its third",
                id, down_before ? "took a" : "took no", up_after ? "took an" : "took no");
     end
     $display("MEASURED drain_twice_reinjections=%0d", agr_model_sb_restarts(id));
