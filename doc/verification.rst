@@ -291,6 +291,18 @@ Test                       Checks
                            windows waits for the second commit
 =========================  ==================================================
 
+In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
+reached 001 with epoch 0 in the down phase. Node 001 reported the commit in
+cycle 2,222, and the four were drained there one every three cycles from cycle
+2,223, each reinjected 7 cycles after its drain, and left 001 with epoch 1 and
+the reinjected bit before they were delivered. ``drain_twice`` drains packet 60 at node 112 and, after the first
+commit, at node 113, and the packet is delivered after its second
+reinjection. Its second path had no down hop before the second drain, so the
+case of an up hop after a down hop across a second drain is covered by the
+model's self-test and not by this seed. The five network tests added to
+``make test`` took 603 seconds of simulation in all, one at a time on a shared
+machine, which is about 3.4 minutes at three benches at a time.
+
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
