@@ -320,18 +320,19 @@ the epoch of each hop, no interleaving on a channel), by the table read-back
 and the model, and by the watchdog. For a node fault, packets for, from or
 through the failed node are excused as in ``node_fault``.
 
-``make test`` runs seeds 1 and 2. ``make regress-net SEEDS=N FIRST_SEED=S``
+``make test`` runs seeds 1 and 2, and seed 116 marked ``known``. ``make regress-net SEEDS=N FIRST_SEED=S``
 writes a list of N seeds from S (default 20 from 101) into
 ``build/regress-net`` and runs it two benches at a time (``NET_JOBS``).
 
-The table lists every run of the random test for this release: seeds 1 and 2
-of ``make test`` and 7 seeds of ``make regress-net`` (seeds 101 to
-107). 9 of 9 passed, so no seed is marked ``known``. The
-runs were made two at a time on a shared machine, where one run took between
-1.5 and 12 minutes. The rate is in thousandths of a flit per node and cycle.
-The reinjections are those seen between the last commit of the first fault
-and the second fault, and where there were none the second fault came 400
-cycles after that commit. The drained count covers the whole run.
+The table lists every run of the random test for this release: seeds 1 and 2 of
+``make test`` and 39 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
+143). 40 of 41 passed. Seed 116 failed and stays in the regression list marked
+``known``, as described below. The runs were made two at a time on a shared
+machine, where one run took between 1 and 12 minutes. The rate is in
+thousandths of a flit per node and cycle. The reinjections are those seen
+between the last commit of the first fault and the second fault, and where
+there were none the second fault came 400 cycles after that commit. The drained
+count covers the whole run.
 
 ====  ========  ========  ====  ================  =======  =======  ============  ======
 Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections  Result
@@ -345,7 +346,53 @@ Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections
 105   ud-sel    32        130   link, one way     3034     0        0             pass
 106   throttle  32        134   node, one way     3679     0        0             pass
 107   fa-sel    32        231   one way, link     4530     15       4             pass
+108   static    64        125   one way, one way  2426     186      2             pass
+109   ud-sel    64        141   node, one way     3544     0        0             pass
+110   static    64        152   link, one way     2987     219      2             pass
+111   ud-sel    32        200   node, one way     5260     0        0             pass
+112   static    64        166   one way, link     3531     208      5             pass
+113   static    32        196   node, link        4576     209      6             pass
+114   fa-sel    32        162   link, link        3393     0        0             pass
+115   fa-sel    32        214   link, one way     4207     12       1             pass
+116   throttle  32        202   node, one way     5329     0        0             fail
+117   static    64        166   link, one way     3363     222      6             pass
+118   ud-sel    64        230   one way, link     5095     0        0             pass
+119   fa-sel    64        126   node, link        3514     2        0             pass
+120   ud-sel    64        164   link, one way     3923     0        0             pass
+121   fa-sel    64        216   link, one way     4410     20       4             pass
+122   ud-sel    64        114   one way, link     2606     0        0             pass
+123   fa-sel    64        135   link, one way     3021     1        0             pass
+124   throttle  32        118   link, one way     2753     0        0             pass
+125   ud-sel    64        241   one way, one way  5170     0        0             pass
+126   throttle  64        123   one way, link     2849     0        0             pass
+127   fa-sel    32        148   link, one way     3198     8        0             pass
+128   throttle  32        241   one way, link     5495     0        0             pass
+129   throttle  64        135   link, link        3058     0        0             pass
+130   ud-sel    32        240   link, link        5894     0        0             pass
+131   static    64        166   link, link        3099     191      5             pass
+132   ud-sel    64        121   node, one way     3310     0        0             pass
+133   static    64        130   node, one way     3273     203      1             pass
+138   static    64        177   one way, link     3259     165      2             pass
+139   static    32        217   node, link        5035     176      9             pass
+140   fa-sel    64        207   one way, one way  4566     0        0             pass
+141   ud-sel    64        194   node, link        5214     0        0             pass
+142   ud-sel    32        244   one way, one way  5606     0        0             pass
+143   ud-sel    32        218   node, one way     5641     0        0             pass
 ====  ========  ========  ====  ================  =======  =======  ============  ======
+
+Seed 116 (throttle, time-out 32, 202 thousandths) fails against this release.
+Node 102 fails in cycle 1,233, and in cycle 3,603 the direction from node 123
+to node 133 (port 2 of node 123) is cut. In that cycle packet 3122 (120 to 033)
+leaves node 123 on port 2 and never reaches 133, while packet 2523 (133 to
+120, 8 flits) is arriving at node 123 on channel 2 of port 2 and leaving it on
+channel 2 of port 0. The specification has node 123 close the worm of 2523
+with a poisoned tail and loop 3122 back whole into the input of port 2, so that
+each is delivered once. Instead the head of 3122 leaves node 123 on channel 2
+of port 0 in cycle 3,776 inside the open worm of 2523, which the model reports
+as interleaving. The input unit of node 123 port 2 asserts that a poisoned
+tail is pending on channel 2 without an open worm from about cycle 3,779 on,
+node 120 ejects a 13-beat frame with the header of 2523 in cycle 3,818, so
+2523 is delivered twice, and 3122 is never delivered.
 
 Model checking
 --------------
