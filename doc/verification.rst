@@ -301,7 +301,8 @@ reinjection. Its second path had no down hop before the second drain, so the
 case of an up hop after a down hop across a second drain is covered by the
 model's self-test and not by this seed. The five network tests added to
 ``make test`` took 603 seconds of simulation in all, one at a time on a shared
-machine, which is about 3.4 minutes at three benches at a time.
+machine, which is about 3.4 minutes at three benches at a time. The known
+seed 116 of the random test adds 125 to 153 seconds more.
 
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,8 +321,8 @@ the epoch of each hop, no interleaving on a channel), by the table read-back
 and the model, and by the watchdog. For a node fault, packets for, from or
 through the failed node are excused as in ``node_fault``.
 
-``make test`` runs seeds 1 and 2, and seed 116 marked ``known``. ``make regress-net SEEDS=N FIRST_SEED=S``
-writes a list of N seeds from S (default 20 from 101) into
+``make test`` runs seeds 1 and 2, and seed 116 marked ``known``.
+``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S (default 20 from 101) into
 ``build/regress-net`` and runs it two benches at a time (``NET_JOBS``).
 
 The table lists every run of the random test for this release: seeds 1 and 2 of
