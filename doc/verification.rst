@@ -322,8 +322,9 @@ and the model, and by the watchdog. For a node fault, packets for, from or
 through the failed node are excused as in ``node_fault``.
 
 ``make test`` runs seeds 1 and 2, and seed 116 marked ``known``.
-``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S (default 20 from 101) into
-``build/regress-net`` and runs it two benches at a time (``NET_JOBS``).
+``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S
+(default 20 from 101) into ``build/regress-net`` and runs it two benches at a
+time (``NET_JOBS``).
 
 The table lists every run of the random test for this release: seeds 1 and 2 of
 ``make test`` and 39 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
