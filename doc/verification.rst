@@ -327,10 +327,10 @@ through the failed node are excused as in ``node_fault``.
 time (``NET_JOBS``).
 
 The table lists every run of the random test for this release: seeds 1 and 2 of
-``make test`` and 39 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
-143). 40 of 41 passed. Seed 116 failed and stays in the regression list marked
+``make test`` and 40 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
+144). 41 of 42 passed. Seed 116 failed and stays in the regression list marked
 ``known``, as described below. The runs were made two at a time on a shared
-machine, where one run took between 1 and 12 minutes. The rate is in
+machine, where one run took between 1.5 and 12 minutes. The rate is in
 thousandths of a flit per node and cycle. The reinjections are those seen
 between the last commit of the first fault and the second fault, and where
 there were none the second fault came 400 cycles after that commit. The drained
@@ -380,6 +380,7 @@ Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections
 141   ud-sel    64        194   node, link        5214     0        0             pass
 142   ud-sel    32        244   one way, one way  5606     0        0             pass
 143   ud-sel    32        218   node, one way     5641     0        0             pass
+144   fa-sel    32        201   node, link        5735     9        0             pass
 ====  ========  ========  ====  ================  =======  =======  ============  ======
 
 Seed 116 (throttle, time-out 32, 202 thousandths) fails against this release.
