@@ -171,7 +171,12 @@ both. A node fault cuts all twelve directions of the node's six links. A
 monitor on every transmit interface reports each new data flit to the C model,
 which checks that flits of two packets never interleave on a channel and that
 every escape hop follows up* then down* under the table version of the epoch
-in its header. The monitor also keeps the last heads of every channel, so a
+in its header. A probe on the drain channel (channel 0 of output 7) and on the
+reinjection channel of every node records each drain and each reinjection by
+packet identifier. Every reinjection starts the packet's up*/down* path again
+in the model, so a packet drained more than once is followed through each of
+its paths, and a head that carries the reinjected bit for a packet that was
+never reinjected fails the test. The monitor also keeps the last heads of every channel, so a
 ``CUT`` entry of the event log is tied to the packet it names, and every
 poisoned tail is tied to the packet whose worm it closes. The model requires
 each poisoned fragment to belong to a logged cut.
@@ -184,6 +189,19 @@ manager's delay plus 3,000 cycles. When a fault is declared before the manager
 has committed the previous one, the windows chain and drained packets wait for
 the last commit, so the ``flood`` test adds the time from the first fault of
 the chain to the latest.
+
+A test that holds a sink needs a bound of its own, because nothing for that
+node moves during the hold and the backlog then drains at the sink. In
+``escape_commit`` the bound is the hold plus max_stall + 1 cycles (the
+sink's slowest rate, one beat in five) for every flit sent to the sink, the
+larger over the two sinks, since the specification bounds no network rate under such a back-up. With 40
+packets per source (``make test``, ``agr_tb_net escape_commit 2 +burst=40``)
+the bounds are 9,328 and 9,038 cycles, and the oldest packets for node 002 and
+node 111 were 3,341 and 2,924 cycles old when delivered, above the window
+bound of 3,064. The oldest one for 002 arrived at node 003, a neighbour of the
+sink, on an adaptive channel and waited there 3,222 cycles before it left on
+the escape channel, 2,210 of them after the sink resumed, while the sink took
+its other 1,320 packets. Every packet was delivered and every other check passed.
 
 The manager model polls the interrupt status and event log of every node over
 APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
@@ -255,7 +273,8 @@ Test                       Checks
                            at two or more nodes across the commit, each is
                            drained or restamped and routed under the new
                            table, and every packet is delivered within the
-                           watchdog's age limit of the commit
+                           watchdog's age limit. ``+burst`` sets the packets
+                           per source (``make test`` runs 24 and 40)
 ``no_skip``                three link faults while windows are open, the
                            third merged into the pending epoch. A ``BEGIN``
                            of the skipped epoch at every node, and at one
@@ -275,7 +294,152 @@ Test                       Checks
                            no fault or table change (time-out 8, misroute
                            limit 0). Every packet must be delivered within
                            the watchdog's age limit once the sink resumes
+``commit_drain``           the table change of ``escape_commit`` is written
+                           first, then node 002 stops sinking, node 001 sends
+                           it 24 single-flit packets and every other node 24
+                           more. The commit is made once two escape packets
+                           for 002 have waited at 001 for 50 cycles. Node 001
+                           hangs below 002 in the new tree, so its entry for
+                           002 carries the drain flag. Every escape head that
+                           reached 001 before the commit and was drained there
+                           after it must be drained as the model's epoch rules
+                           give (drain flag), logged, reinjected at 001, leave
+                           001 with the new epoch and the reinjected bit, and
+                           be delivered to 002 once. At least one such chain
+                           is required
+``drain_twice``            node 122, the farthest from the root, stops
+                           sinking and every other node sends it 24
+                           single-flit packets (ud-sel, time-out 8, misroute
+                           limit 0). The first escape packet seen waiting 60
+                           cycles at another node has the link of its escape
+                           port cut, so it is drained there. The sink then
+                           resumes until the network is quiet, stops again,
+                           and the neighbours of 122 fill its inputs before
+                           the commit. Once the reinjected packet waits on
+                           the escape channel again (after a down hop if one
+                           comes within 600 cycles), the link of its next
+                           escape port is cut. The packet must be drained at
+                           both nodes, reinjected twice, pass the model's hop
+                           check on each of its three paths and be delivered
+                           once
+``random``                 a random protocol, time-out (32 or 64), offered
+                           load (0.1 to 0.25 flit/node/cycle) and sink
+                           backpressure per node (ready 50% to 100% of
+                           cycles, stalls of 1 to 12 cycles), one corrupted
+                           word in 10,000 on every link, a first fault (a
+                           link both ways, one direction of a link, or a
+                           node) and a second link fault once drained packets
+                           are reinjected after the first commit. The
+                           watchdog's bound grows by the time between the two
+                           declarations, because a packet drained in both
+                           windows waits for the second commit
 =========================  ==================================================
+
+In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
+reached 001 with epoch 0 in the down phase. Node 001 reported the commit in
+cycle 2,222, and the four were drained there one every three cycles from cycle
+2,223, each reinjected 7 cycles after its drain, and left 001 with epoch 1 and
+the reinjected bit before they were delivered. ``drain_twice`` drains packet 60 at node 112 and, after the first
+commit, at node 113, and the packet is delivered after its second
+reinjection. Its second path had no down hop before the second drain, so the
+case of an up hop after a down hop across a second drain is covered by the
+model's self-test and not by this seed. The five network tests added to
+``make test`` took 603 seconds of simulation in all, one at a time on a shared
+machine, which is about 3.4 minutes at three benches at a time. The known
+seed 116 of the random test adds 125 to 153 seconds more.
+
+Random network regression
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``agr_tb_net random`` draws everything from its seed: the protocol, the
+time-out, the offered load, the sink backpressure of every node, the kind and
+place of the first fault and of the second, and the cycles between them. The
+manager's delay is 300 cycles. The first fault is a link cut both ways, one
+direction of a link or a node, and the second is a link cut both ways or one
+way, declared once the first drained packet has been reinjected after the
+last commit of the first fault (or 400 cycles after it when nothing was
+drained). A link is cut only where both ends keep three live links. Every run
+is checked by the model's scoreboard (exactly-once delivery, escape hops under
+the epoch of each hop, no interleaving on a channel), by the table read-back
+(drain flags and parity bit for bit), by the drain counters against the log
+and the model, and by the watchdog. For a node fault, packets for, from or
+through the failed node are excused as in ``node_fault``.
+
+``make test`` runs seeds 1 and 2, and seed 116 marked ``known``.
+``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S
+(default 20 from 101) into ``build/regress-net`` and runs it two benches at a
+time (``NET_JOBS``).
+
+The table lists every run of the random test for this release: seeds 1 and 2 of
+``make test`` and 40 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
+144). 41 of 42 passed. Seed 116 failed and stays in the regression list marked
+``known``, as described below. The runs were made two at a time on a shared
+machine, where one run took between 1.5 and 12 minutes. The rate is in
+thousandths of a flit per node and cycle. The reinjections are those seen
+between the last commit of the first fault and the second fault, and where
+there were none the second fault came 400 cycles after that commit. The drained
+count covers the whole run.
+
+====  ========  ========  ====  ================  =======  =======  ============  ======
+Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections  Result
+====  ========  ========  ====  ================  =======  =======  ============  ======
+1     static    64        233   one way, link     4362     192      5             pass
+2     ud-sel    64        126   node, one way     3287     0        0             pass
+101   fa-sel    32        126   node, link        3525     5        0             pass
+102   fa-sel    64        221   link, one way     4085     27       3             pass
+103   fa-sel    64        186   one way, link     3260     9        2             pass
+104   ud-sel    32        193   one way, one way  4077     0        0             pass
+105   ud-sel    32        130   link, one way     3034     0        0             pass
+106   throttle  32        134   node, one way     3679     0        0             pass
+107   fa-sel    32        231   one way, link     4530     15       4             pass
+108   static    64        125   one way, one way  2426     186      2             pass
+109   ud-sel    64        141   node, one way     3544     0        0             pass
+110   static    64        152   link, one way     2987     219      2             pass
+111   ud-sel    32        200   node, one way     5260     0        0             pass
+112   static    64        166   one way, link     3531     208      5             pass
+113   static    32        196   node, link        4576     209      6             pass
+114   fa-sel    32        162   link, link        3393     0        0             pass
+115   fa-sel    32        214   link, one way     4207     12       1             pass
+116   throttle  32        202   node, one way     5329     0        0             fail
+117   static    64        166   link, one way     3363     222      6             pass
+118   ud-sel    64        230   one way, link     5095     0        0             pass
+119   fa-sel    64        126   node, link        3514     2        0             pass
+120   ud-sel    64        164   link, one way     3923     0        0             pass
+121   fa-sel    64        216   link, one way     4410     20       4             pass
+122   ud-sel    64        114   one way, link     2606     0        0             pass
+123   fa-sel    64        135   link, one way     3021     1        0             pass
+124   throttle  32        118   link, one way     2753     0        0             pass
+125   ud-sel    64        241   one way, one way  5170     0        0             pass
+126   throttle  64        123   one way, link     2849     0        0             pass
+127   fa-sel    32        148   link, one way     3198     8        0             pass
+128   throttle  32        241   one way, link     5495     0        0             pass
+129   throttle  64        135   link, link        3058     0        0             pass
+130   ud-sel    32        240   link, link        5894     0        0             pass
+131   static    64        166   link, link        3099     191      5             pass
+132   ud-sel    64        121   node, one way     3310     0        0             pass
+133   static    64        130   node, one way     3273     203      1             pass
+138   static    64        177   one way, link     3259     165      2             pass
+139   static    32        217   node, link        5035     176      9             pass
+140   fa-sel    64        207   one way, one way  4566     0        0             pass
+141   ud-sel    64        194   node, link        5214     0        0             pass
+142   ud-sel    32        244   one way, one way  5606     0        0             pass
+143   ud-sel    32        218   node, one way     5641     0        0             pass
+144   fa-sel    32        201   node, link        5735     9        0             pass
+====  ========  ========  ====  ================  =======  =======  ============  ======
+
+Seed 116 (throttle, time-out 32, 202 thousandths) fails against this release.
+Node 102 fails in cycle 1,233, and in cycle 3,603 the direction from node 123
+to node 133 (port 2 of node 123) is cut. In that cycle packet 3122 (120 to 033)
+leaves node 123 on port 2 and never reaches 133, while packet 2523 (133 to
+120, 8 flits) is arriving at node 123 on channel 2 of port 2 and leaving it on
+channel 2 of port 0. The specification has node 123 close the worm of 2523
+with a poisoned tail and loop 3122 back whole into the input of port 2, so that
+each is delivered once. Instead the head of 3122 leaves node 123 on channel 2
+of port 0 in cycle 3,776 inside the open worm of 2523, which the model reports
+as interleaving. The input unit of node 123 port 2 asserts that a poisoned
+tail is pending on channel 2 without an open worm from about cycle 3,779 on,
+node 120 ejects a 13-beat frame with the header of 2523 in cycle 3,818, so
+2523 is delivered twice, and 3122 is never delivered.
 
 Model checking
 --------------
