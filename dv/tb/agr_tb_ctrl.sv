@@ -1015,6 +1015,143 @@ module agr_tb_ctrl;
     auto_ack[silent] = 1'b1;
   endtask
 
+  // the live bit of one port held at 0, a forced net needs a constant select
+  task automatic hold_not_live(int unsigned port, bit hold);
+    case (port)
+      0: if (hold) force dut.live_ports[0] = 1'b0;
+         else release dut.live_ports[0];
+      1: if (hold) force dut.live_ports[1] = 1'b0;
+         else release dut.live_ports[1];
+      2: if (hold) force dut.live_ports[2] = 1'b0;
+         else release dut.live_ports[2];
+      3: if (hold) force dut.live_ports[3] = 1'b0;
+         else release dut.live_ports[3];
+      4: if (hold) force dut.live_ports[4] = 1'b0;
+         else release dut.live_ports[4];
+      5: if (hold) force dut.live_ports[5] = 1'b0;
+         else release dut.live_ports[5];
+      default: fail($sformatf("no port %0d", port));
+    endcase
+  endtask
+
+  // A port stops being live while its link stays up, in the cycle a notice is in allocation for
+  // it. The live bit is forced, as a cleared LINK_ENABLE bit would clear it, because the link
+  // itself then goes down and declares the port a cycle later. The notice goes back to the record
+  // for that port and is sent there once the port is live again.
+  task automatic test_live_leave();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned gone = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t flit = notice(1, distant_origin(), 0);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    bit caught = 1'b0;
+    $display("notice on port %0d, port %0d leaves", in_port, gone);
+
+    send_control(in_port, flit);
+    // the live bit changes just after a clock edge, as the register behind it would
+    for (int i = 0; i < 200 && !caught; i++) begin
+      @(posedge clock_if.clk);
+      #0.1;
+      if (dut.u_reconfig.alloc_req_o.valid && dut.u_reconfig.alloc_req_o.route.min_ports[gone]) begin
+        hold_not_live(gone, 1'b1);
+        caught = 1'b1;
+      end
+    end
+    if (!caught) fail($sformatf("the notice was never in allocation for port %0d", gone));
+    cycles(20);
+    if (count_sent(gone, ControlNotice, key) != 0)
+      fail($sformatf("port %0d sent the notice while it was not live", gone));
+    @(posedge clock_if.clk);
+    #0.1;
+    hold_not_live(gone, 1'b0);
+    settle();
+
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == in_port) continue;
+      if (count_sent(p, ControlNotice, key) != 1)
+        fail($sformatf("port %0d sent %s %0d times, expected once", p, agr_tb_key_text(key),
+                       count_sent(p, ControlNotice, key)));
+    end
+    check_busy("after the port came back");
+  endtask
+
+  // A commit takes effect in the cycle a notice is refused for a port without credit and waits
+  // for its other ports. The active epoch is forced in that cycle and the commit is then written
+  // with the same epoch. The notice is sent on no port after the commit, and FLOOD_BUSY clears.
+  task automatic test_commit_refused();
+    int unsigned held = random.range(0, NumTorusPorts - 1);
+    int unsigned in_port = (held + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    int unsigned data_port = in_port;
+    agr_control_flit_t burst[4];
+    agr_tb_packet packet;
+    agr_flit_t data[$];
+    agr_flit_t flit;
+    bit caught = 1'b0;
+    bit accepted;
+    while (data_port == in_port || data_port == held) data_port = random.range(0, NumTorusPorts - 1);
+    $display("held port %0d, notices on port %0d, data from port %0d", held, in_port, data_port);
+    host.apb.write(RegResendTimeout, 32'd0);
+    void'(agr_model_build(1));
+    host.tables.load(1);
+
+    // the held neighbour keeps its shared slots full, so channel 0 has its two reserved credits
+    bfm[held].hold_buffer = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
+      packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
+                                     NodeWidth'(neighbour(held)), MaxPacketFlits);
+      data.delete();
+      for (int b = 0; b < packet.length; b++) begin
+        flit.poison = 1'b0;
+        flit.vc = VcWidth'(vc);
+        flit.data = packet.beats[b];
+        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
+        data.push_back(flit);
+      end
+      bfm[data_port].push_packet(data);
+    end
+    cycles(300);
+
+    // the third notice of a burst is chosen in the cycle the second takes the last credit
+    for (int i = 0; i < 4; i++) begin
+      burst[i] = notice(1, distant_origin(), i % NumTorusPorts);
+      send_control(in_port, burst[i]);
+    end
+    for (int i = 0; i < 400 && !caught; i++) begin
+      @(posedge clock_if.clk);
+      #0.1;
+      if (dut.u_reconfig.alloc_req_o.valid && dut.u_reconfig.alloc_req_o.route.min_ports[held] &&
+          !dut.u_reconfig.control_avail_i[held]) begin
+        force dut.active_epoch = agr_epoch_t'(1);
+        caught = 1'b1;
+      end
+    end
+    if (!caught) fail($sformatf("no notice was refused for port %0d", held));
+    host.tables.commit(1, accepted);
+    if (!accepted) fail("commit of epoch 1 refused");
+    @(posedge clock_if.clk);
+    #0.1;
+    release dut.active_epoch;
+    cycles(20);
+    reference.commit(1);
+    cycles(60);
+    bfm[held].hold_buffer = 1'b0;
+    settle();
+
+    // the first two notices went out before the commit, the third was refused for the held port
+    // in the commit cycle, and the fourth waited behind it
+    for (int i = 0; i < 4; i++) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (p == in_port) continue;
+        if (count_sent(p, ControlNotice, agr_tb_notice_key(burst[i])) != (i < 2 ? 1 : 0))
+          fail($sformatf("port %0d sent %s %0d times, expected %0d", p,
+                         agr_tb_key_text(agr_tb_notice_key(burst[i])),
+                         count_sent(p, ControlNotice, agr_tb_notice_key(burst[i])), i < 2 ? 1 : 0));
+      end
+    end
+    check_busy("after the commit and the held port's release");
+    if (reference.flood_busy()) fail("reference still busy after the commit");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "forward": test_forward();
@@ -1034,6 +1171,8 @@ module agr_tb_ctrl;
       "epoch_alias": test_epoch_alias();
       "credit_hold": test_credit_hold();
       "flood_busy": test_flood_busy();
+      "live_leave": test_live_leave();
+      "commit_refused": test_commit_refused();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -349,6 +349,7 @@ module agr_reconfig
   logic record_valid;
   agr_notice_t record_notice;
   logic [NumTorusPorts-1:0] record_ports;
+  logic record_retire;
   logic record_take;
   logic [NumTorusPorts-1:0] expected_ports;
   logic [NumTorusPorts-1:0] queued_ports;
@@ -412,6 +413,7 @@ module agr_reconfig
       .select_valid_o  (record_valid),
       .select_notice_o (record_notice),
       .select_ports_o  (record_ports),
+      .select_retire_o (record_retire),
       .take_i          (record_take),
       .done_valid_i    (done_valid),
       .done_i          (done_notice),
@@ -439,6 +441,7 @@ module agr_reconfig
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .resend_timeout_i(cfg_i.resend_timeout),
+      .active_i        (active),
       .live_ports_i    (live_ports_i),
       .ready_ports_i   (ready_ports),
       .send_ports_i    (send_ports),
@@ -451,6 +454,7 @@ module agr_reconfig
       .record_valid_i  (record_valid),
       .record_notice_i (record_notice),
       .record_ports_i  (record_ports),
+      .record_retire_i (record_retire),
       .record_take_o   (record_take),
       .expected_ports_i(expected_ports),
       .resend_ports_o  (resend_ports),

@@ -29,6 +29,7 @@ module agr_reconfig_record
     output logic                                              select_valid_o,
     output notice_t                                           select_notice_o,
     output logic       [NumTorusPorts-1:0]                    select_ports_o,
+    output logic                                              select_retire_o,
     input  logic                                              take_i,
     // the notice in allocation, with the ports it was sent on and those it was not
     input  logic                                              done_valid_i,
@@ -232,6 +233,8 @@ module agr_reconfig_record
       retire[i] = valid_q[i] && !epoch_ahead(notice_q[i].epoch, active_i);
     end
   end
+
+  assign select_retire_o = |(pick & retire);
 
   // port bits of a staged entry, as they are written
   logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_next;

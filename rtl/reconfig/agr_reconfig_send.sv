@@ -11,6 +11,7 @@ module agr_reconfig_send
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic     [ TimeoutWidth-1:0]                    resend_timeout_i,
+    input  agr_epoch_t                                      active_i,
     input  logic     [NumTorusPorts-1:0]                    live_ports_i,
     // channel 0 free with a credit on a live port that is not declared, a cycle ago and now
     input  logic     [NumTorusPorts-1:0]                    ready_ports_i,
@@ -28,6 +29,7 @@ module agr_reconfig_send
     input  logic                                            record_valid_i,
     input  notice_t                                         record_notice_i,
     input  logic     [NumTorusPorts-1:0]                    record_ports_i,
+    input  logic                                            record_retire_i,
     output logic                                            record_take_o,
     input  logic     [NumTorusPorts-1:0]                    expected_ports_i,
     output logic     [NumTorusPorts-1:0]                    resend_ports_o,
@@ -65,6 +67,12 @@ module agr_reconfig_send
     flit.fault = notice.fault;
     flit.last_seq = notice.last_seq;
     return flit;
+  endfunction
+
+  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
+    agr_epoch_t distance;
+    distance = epoch - reference;
+    return distance != '0 && !distance[EpochNumWidth-1];
   endfunction
 
   // chosen flit, in allocation
@@ -155,20 +163,34 @@ module agr_reconfig_send
   logic [NumNew-1:0] new_pick_q;
   logic [NumTorusPorts-1:0] req_ports;
   logic [NumTorusPorts-1:0] req_failed;
+  logic [NumTorusPorts-1:0] req_left;
   logic req_done;
   logic load;
   logic choose_record, choose_new, choose_ack;
   logic [NumTorusPorts-1:0] new_ports_taken;
 
+  // A commit that drops the notice's entry withdraws the request in the same cycle, so the
+  // notice's epoch is kept in a register of its own for the compare. A notice taken from an entry
+  // dropped in the cycle it was chosen is withdrawn by a flag, because the next active epoch says
+  // nothing about that entry.
+  agr_epoch_t req_epoch_q;
+  logic req_gone_q;
+  logic req_dropped;
+
+  assign req_dropped = req_notice_q && (req_gone_q || !epoch_ahead(req_epoch_q, active_i));
+
   // The request names the chosen ports from registers, because the allocator's arbiters all wait
   // on it. A port without a credit in this cycle stops the grant for one cycle. It leaves the
   // request, its notice goes back to the record and its acknowledgment stays in the queue, and
   // the rest is asked for again in the next cycle, so no port holds the others longer. Nothing
-  // is chosen in that cycle, so that no younger notice can pass the one going back.
-  assign req_ports = req_valid_q ? req_ports_q & ~request_closed_i & live_ports_i : '0;
+  // is chosen in that cycle, so that no younger notice can pass the one going back. A port that
+  // is no longer live or is declared leaves in the same way.
+  assign req_ports = req_valid_q && !req_dropped ?
+      req_ports_q & ~request_closed_i & live_ports_i : '0;
   assign req_failed = req_ports & ~send_ports_i;
   assign req_done = grant_i.valid || req_ports == '0;
   assign load = !req_valid_q || req_done;
+  assign req_left = req_dropped ? req_ports_q : req_ports_q & ~send_ports_i;
 
   assign choose_record = record_valid_i;
   assign choose_new = !record_valid_i && |new_ready;
@@ -193,13 +215,15 @@ module agr_reconfig_send
       req_valid_q  <= 1'b0;
       req_notice_q <= 1'b0;
       req_ports_q  <= '0;
+      req_gone_q   <= 1'b0;
       ack_mask_q   <= '1;
     end else if (!load) begin
-      req_ports_q <= req_ports_q & ~req_failed;
+      req_ports_q <= req_ports_q & ~req_left;
     end else begin
       req_valid_q  <= choose_record || choose_new || choose_ack;
       req_notice_q <= !choose_ack;
       req_ports_q  <= '0;
+      req_gone_q   <= choose_record && record_retire_i;
       if (choose_record) begin
         req_ports_q <= record_ports_i;
       end else if (choose_new) begin
@@ -224,6 +248,12 @@ module agr_reconfig_send
   always_ff @(posedge clk_i) begin
     if (load) begin
       new_notice_q <= new_notice_i;
+      req_epoch_q  <= record_notice_i.epoch;
+      for (int k = 0; k < NumNew; k++) begin
+        if (!record_valid_i && new_pick[k]) begin
+          req_epoch_q <= new_notice_i[k].epoch;
+        end
+      end
       if (record_valid_i) begin
         base_flit_q <= control_flit(record_notice_i, ControlNotice);
       end else begin
@@ -265,10 +295,10 @@ module agr_reconfig_send
     done_notice_o.fault = req_flit.fault;
     done_notice_o.last_seq = req_flit.last_seq;
     done_sent_o = done_valid_o ? sent_ports_o : '0;
-    done_return_o = done_valid_o && !grant_i.valid ? req_failed : '0;
+    done_return_o = done_valid_o ? req_left & ~request_closed_i : '0;
   end
 
-  assign busy_ports_o = done_valid_o ? req_ports_q : '0;
+  assign busy_ports_o = done_valid_o && !req_dropped ? req_ports_q : '0;
 
   // crossbar, stage 3
   logic xbar_valid_q;
@@ -343,6 +373,12 @@ module agr_reconfig_send
 
   assert property (req_valid_q && !load |=> (req_ports_q & ~$past(req_ports_q)) == '0)
   else $error("agr_reconfig_send: port added to a waiting request");
+
+  assert property (req_dropped |-> !alloc_req_o.valid && busy_ports_o == '0)
+  else $error("agr_reconfig_send: notice of a dropped entry still in allocation");
+
+  assert property (done_valid_o && !load |=> (req_ports_q & ~$past(send_ports_i)) == '0)
+  else $error("agr_reconfig_send: port that cannot send kept in a waiting request");
 
   assert property ((done_sent_o & done_return_o) == '0)
   else $error("agr_reconfig_send: notice both sent and queued again on a port");
