@@ -8,50 +8,50 @@ module agr_reconfig_send
     parameter int unsigned NumNew = NumTorusPorts + 1,
     parameter int unsigned AckDepth = 4
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic     [ TimeoutWidth-1:0]                    resend_timeout_i,
-    input  agr_epoch_t                                      active_i,
-    input  logic     [NumTorusPorts-1:0]                    live_ports_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic       [ TimeoutWidth-1:0]                    resend_timeout_i,
+    input  agr_epoch_t                                        active_i,
+    input  logic       [NumTorusPorts-1:0]                    live_ports_i,
     // channel 0 free with a credit on a live port that is not declared, a cycle ago and now
-    input  logic     [NumTorusPorts-1:0]                    ready_ports_i,
-    input  logic     [NumTorusPorts-1:0]                    send_ports_i,
+    input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
+    input  logic       [NumTorusPorts-1:0]                    send_ports_i,
     // ports declared now or before
-    input  logic     [NumTorusPorts-1:0]                    closed_ports_i,
+    input  logic       [NumTorusPorts-1:0]                    closed_ports_i,
     // the same without this cycle's far-end declarations, for the request
-    input  logic     [NumTorusPorts-1:0]                    request_closed_i,
-    input  logic     [NumTorusPorts-1:0]                    declare_now_i,
+    input  logic       [NumTorusPorts-1:0]                    request_closed_i,
+    input  logic       [NumTorusPorts-1:0]                    declare_now_i,
     // acknowledgments owed and received
-    input  logic     [NumTorusPorts-1:0]                    ack_owed_i,
-    input  notice_t  [NumTorusPorts-1:0]                    ack_notice_i,
-    input  logic     [NumTorusPorts-1:0]                    ack_seen_i,
+    input  logic       [NumTorusPorts-1:0]                    ack_owed_i,
+    input  notice_t    [NumTorusPorts-1:0]                    ack_notice_i,
+    input  logic       [NumTorusPorts-1:0]                    ack_seen_i,
     // oldest queued notice of the record
-    input  logic                                            record_valid_i,
-    input  notice_t                                         record_notice_i,
-    input  logic     [NumTorusPorts-1:0]                    record_ports_i,
-    input  logic                                            record_retire_i,
-    output logic                                            record_take_o,
-    input  logic     [NumTorusPorts-1:0]                    expected_ports_i,
-    output logic     [NumTorusPorts-1:0]                    resend_ports_o,
+    input  logic                                              record_valid_i,
+    input  notice_t                                           record_notice_i,
+    input  logic       [NumTorusPorts-1:0]                    record_ports_i,
+    input  logic                                              record_retire_i,
+    output logic                                              record_take_o,
+    input  logic       [NumTorusPorts-1:0]                    expected_ports_i,
+    output logic       [NumTorusPorts-1:0]                    resend_ports_o,
     // notice in allocation, the ports it was sent on and those it goes back to the record for
-    output logic                                            done_valid_o,
-    output notice_t                                         done_notice_o,
-    output logic     [NumTorusPorts-1:0]                    done_sent_o,
-    output logic     [NumTorusPorts-1:0]                    done_return_o,
-    output logic     [NumTorusPorts-1:0]                    busy_ports_o,
+    output logic                                              done_valid_o,
+    output notice_t                                           done_notice_o,
+    output logic       [NumTorusPorts-1:0]                    done_sent_o,
+    output logic       [NumTorusPorts-1:0]                    done_return_o,
+    output logic       [NumTorusPorts-1:0]                    busy_ports_o,
     // notices recorded in this cycle, which may go out at once
-    input  logic     [       NumNew-1:0]                    new_valid_i,
-    input  notice_t  [       NumNew-1:0]                    new_notice_i,
-    input  logic     [       NumNew-1:0][NumTorusPorts-1:0] new_ports_i,
-    output logic     [       NumNew-1:0][NumTorusPorts-1:0] new_taken_o,
+    input  logic       [       NumNew-1:0]                    new_valid_i,
+    input  notice_t    [       NumNew-1:0]                    new_notice_i,
+    input  logic       [       NumNew-1:0][NumTorusPorts-1:0] new_ports_i,
+    output logic       [       NumNew-1:0][NumTorusPorts-1:0] new_taken_o,
     // input 7 of the switch
-    output req_t                                            alloc_req_o,
+    output req_t                                              alloc_req_o,
     // verilator lint_off UNUSEDSIGNAL
     // a multicast grant names no single output, only its valid bit is used
-    input  grant_t                                          grant_i,
+    input  grant_t                                            grant_i,
     // verilator lint_on UNUSEDSIGNAL
-    output xbar_in_t                                        xbar_o,
-    output logic     [NumTorusPorts-1:0]                    sent_ports_o
+    output xbar_in_t                                          xbar_o,
+    output logic       [NumTorusPorts-1:0]                    sent_ports_o
 );
 
   localparam int unsigned AckPtrWidth = $clog2(AckDepth);
