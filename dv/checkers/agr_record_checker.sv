@@ -43,6 +43,10 @@ module agr_record_checker
     input logic                                                in_alloc_i,
     input notice_t                                             alloc_flit_i,
     input logic    [NumTorusPorts-1:0]                         alloc_ports_i,
+    input agr_epoch_t                                          alloc_epoch_i,
+    input logic                                                alloc_gone_i,
+    input logic                                                ack_request_i,
+    input logic    [   Depth-1:0][   Depth-1:0]                older_i,
     input logic    [NumTorusPorts-1:0]                         ack_chosen_i,
     input logic    [NumTorusPorts-1:0]                         ack_push_i,
     input logic    [NumTorusPorts-1:0][AckCountWidth-1:0]      ack_count_i,
@@ -273,6 +277,51 @@ module agr_record_checker
     a_port_order :
     assert property (!passed[p]);
   end
+
+  // the request register against the record
+  logic alloc_held;
+
+  always_comb begin
+    alloc_held = 1'b0;
+    for (int a = 0; a < Slots; a++) begin
+      alloc_held |= slot_valid[a] && same_key(slot_notice[a], alloc_flit_i);
+    end
+  end
+
+  a_request_epoch :
+  assert property (in_alloc_i |-> alloc_epoch_i == alloc_flit_i.epoch);
+
+  a_request_held :
+  assert property (in_alloc_i |-> alloc_held != alloc_gone_i);
+
+  a_ack_one_port :
+  assert property (ack_request_i |-> $countones(alloc_ports_i) <= 1);
+
+  // The held entries are in a strict order of age when every pair is ordered and no two entries
+  // have the same number of entries older than themselves.
+  logic ages_ordered;
+
+  always_comb begin
+    int unsigned elder[Depth];
+    ages_ordered = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      elder[i] = 0;
+      for (int j = 0; j < Depth; j++) begin
+        if (i != j && valid_i[i] && valid_i[j]) begin
+          ages_ordered &= older_i[i][j] != older_i[j][i];
+          elder[i] += 32'(older_i[j][i]);
+        end
+      end
+    end
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = i + 1; j < Depth; j++) begin
+        ages_ordered &= !(valid_i[i] && valid_i[j] && elder[i] == elder[j]);
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (ages_ordered);
 
   a_flood_busy :
   assert property (busy_cause |=> flood_busy_i);

@@ -309,6 +309,41 @@ module agr_record_formal
     end
   end
 
+  // A notice in allocation has the epoch register of its flit and the key of a held or staged
+  // notice, unless it was taken from an entry dropped in that cycle, whose key is then held no
+  // more. An acknowledgment in allocation names at most one port. The held entries are in a
+  // strict order of age, so that the oldest one is chosen whenever one is queued.
+  (* keep *) logic ok_request;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int a = 0; a < Slots; a++) begin
+      found |= slot_valid[a] && same_key(slot_notice[a], alloc_notice);
+    end
+    ok_request = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (i != j && held[i] && held[j]) begin
+          ok_request &= u_dut.u_record.older_q[i][j] != u_dut.u_record.older_q[j][i];
+          for (int k = 0; k < Depth; k++) begin
+            if (k != i && k != j && held[k] && u_dut.u_record.older_q[i][j] &&
+                u_dut.u_record.older_q[j][k]) begin
+              ok_request &= u_dut.u_record.older_q[i][k];
+            end
+          end
+        end
+      end
+    end
+    if (in_alloc) begin
+      ok_request &= u_dut.u_send.req_epoch_q == alloc_notice.epoch;
+      ok_request &= found != u_dut.u_send.req_gone_q;
+    end
+    if (u_dut.u_send.req_valid_q && !u_dut.u_send.req_notice_q) begin
+      ok_request &= $countones(u_dut.u_send.req_ports_q) <= 1;
+    end
+  end
+
   // Every arriving control flit is taken in its cycle. A new notice is recorded unless the
   // held and staged entries, those dropped a cycle ago and the new notices of lower ports fill
   // the record, and no other notice is recorded. A notice that is recorded, already held or
