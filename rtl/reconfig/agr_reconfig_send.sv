@@ -298,7 +298,8 @@ module agr_reconfig_send
     done_return_o = done_valid_o ? req_left & ~request_closed_i : '0;
   end
 
-  assign busy_ports_o = done_valid_o && !req_dropped ? req_ports_q : '0;
+  // a notice withdrawn by this cycle's commit counts as its entry does, until the cycle ends
+  assign busy_ports_o = done_valid_o && !req_gone_q ? req_ports_q : '0;
 
   // crossbar, stage 3
   logic xbar_valid_q;
@@ -374,7 +375,7 @@ module agr_reconfig_send
   assert property (req_valid_q && !load |=> (req_ports_q & ~$past(req_ports_q)) == '0)
   else $error("agr_reconfig_send: port added to a waiting request");
 
-  assert property (req_dropped |-> !alloc_req_o.valid && busy_ports_o == '0)
+  assert property (req_dropped |-> !alloc_req_o.valid)
   else $error("agr_reconfig_send: notice of a dropped entry still in allocation");
 
   assert property (done_valid_o && !load |=> (req_ports_q & ~$past(send_ports_i)) == '0)
