@@ -11,6 +11,7 @@ prep -top agr_record_formal
 add -assume env_ok -if rst_ni
 add -assert ok_unique -if rst_ni
 add -assert ok_capacity -if rst_ni
+add -assert ok_request -if rst_ni
 add -assert ok_consumed -if rst_ni
 add -assert ok_order -if rst_ni
 add -assert ok_busy -if rst_ni
