@@ -287,3 +287,31 @@ the same form.
        case), the swap checker in every ``agr_tb_single`` test, and
        ``agr_tb_single escape_swap_grant`` with a moved escape port and with a
        drain flag, both of which fail on the design without the fix.
+   * - D2
+     - A port stops being live while its link stays up and it is not declared
+       (its ``LINK_ENABLE`` bit cleared before the link reacts, or its
+       dimension set to size 1) in the cycle a notice is in allocation for it.
+       The request left the port out without handing it back, so the notice
+       was neither queued nor expected there, was never sent on that port,
+       and no longer counted in ``FLOOD_BUSY``.
+     - high
+     - A port that cannot send, for want of a credit or because it is no
+       longer live, leaves the request and its notice is queued again in the
+       record, unless the port is declared.
+     - The ``agr_record_pending`` proof of ``make formal`` (it found the
+       case), the record checker in every ``agr_tb_ctrl`` test, and
+       ``agr_tb_ctrl live_leave``, which fails on the design without the fix.
+   * - D3
+     - A commit drops the entry of a notice that is in allocation, waiting
+       for its other ports after one without credit left it. The request
+       kept ``FLOOD_BUSY`` set while it lasted and was granted after the
+       commit, so a notice of the committed epoch still went out.
+     - medium
+     - The request keeps the epoch of its notice in a register and is
+       withdrawn in the cycle the commit drops the entry, as is a notice
+       taken from an entry dropped in the cycle it was chosen. Its ports go
+       back to the record with the entry, and it counts in ``FLOOD_BUSY``
+       only as long as the entry does.
+     - The ``agr_record_busy`` proof of ``make formal`` (it found the case),
+       the record checker, and ``agr_tb_ctrl commit_refused``, which fails on
+       the design without the fix.

@@ -2674,9 +2674,10 @@ chooses one flit, in this order:
 
 The chosen flit is in allocation in the next cycle and names only the ports it
 was chosen for. When all of them can send it is granted on all of them in that
-cycle. A port that cannot, because the flit before took its last credit or
-because the port was declared, leaves the flit in that cycle, nothing is chosen
-in that cycle, and the flit is granted on the remaining ports one cycle later.
+cycle. A port that cannot, because the flit before took its last credit,
+because it is no longer live or because it was declared, leaves the flit in
+that cycle, nothing is chosen in that cycle, and the flit is granted on the
+remaining ports one cycle later.
 A notice is queued again in the record for a port that left it, unless the
 port was declared. An acknowledgment leaves its port's queue only when it is
 granted.
@@ -2790,9 +2791,11 @@ The router does not check this rule, and accepts a commit whatever
 ``FLOOD_BUSY`` reads. The commit drops the record's entries that are no longer
 ahead of the new active epoch, with their queued and expected ports, so the bit
 can fall through the commit itself, and those notices are neither sent nor
-resent again. A notice of the committed epoch that arrives later is only
-acknowledged, so its flood stops at that node, and a far-end notice among them
-is not passed to its link, whose recovery then ends at the recovery time-out.
+resent again. Such a notice in allocation in the cycle its entry is dropped is
+withdrawn in that cycle and is granted on no port. A notice of the committed
+epoch that arrives later is only acknowledged, so its flood stops at that node,
+and a far-end notice among them is not passed to its link, whose recovery then
+ends at the recovery time-out.
 
 Flood model
 ~~~~~~~~~~~

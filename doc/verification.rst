@@ -628,14 +628,14 @@ six torus ports and 8-bit sequence numbers).
        in allocation, or sent and expected) until that port acknowledges it
        or is declared, through the stage and into its entry, and a new
        notice is pending on every port it was queued for.
-     - fails at step 4 (see below), smtbmc bitwuzla
+     - k-induction, unbounded, smtbmc bitwuzla, depth 1
    * - ``agr_record_busy``
      - as ``agr_record``
      - ``FLOOD_BUSY`` is clear in the cycle after one in which no held or
        staged notice is queued, in allocation or expected on a live port that
        is not declared, and no declaration waits to be recorded (a link or
        software declaration, or one waiting for a free entry).
-     - fails at step 5 (see below), smtbmc bitwuzla
+     - k-induction, unbounded, smtbmc bitwuzla, depth 1
 
 Environment
 ~~~~~~~~~~~~~~~~~~
@@ -676,8 +676,14 @@ count, that the ranked free entries are the lowest entries neither held nor bein
 that staged notices hold their ranks in slot order, and that the ages kept by
 the harness, by write cycle and then by new-notice slot (arrival port, then
 the declaration), equal the record's own. With these the record job closes at
-depth 1. With smtbmc yices its induction step had not finished after 5 min, so
-the record jobs use bitwuzla.
+depth 1. The three record jobs also state how the controller's request
+register stands against the record. A notice in allocation carries the epoch
+of its flit in the register that the commit compares, and has the key of a held
+or staged notice unless it was taken from an entry dropped in the cycle it was
+chosen, whose key is then held no more. An acknowledgment in allocation names
+at most one port, and the held entries are in a strict order of age. With these
+the pending and busy jobs close at depth 1 as well. With smtbmc yices the induction step of the
+record job had not finished after 5 min, so the record jobs use bitwuzla.
 
 Depths and engines
 ~~~~~~~~~~~~~~~~~~
@@ -709,47 +715,10 @@ freeing of its slot. The
 order of packets that come back from the ring, the read-back and a write error
 followed by reinjection from the buffer are left to ``agr_drain_tb``.
 
-Known failures
-~~~~~~~~~~~~~~
-
-``agr_record_pending`` and ``agr_record_busy`` fail and are kept.
-
-In ``agr_record_pending`` a port that stops being live without being declared
-(its ``LINK_ENABLE`` bit cleared while the link stays up) loses the notice in
-allocation for it. The controller's request leaves out ports that are not
-live, and neither the grant nor the refusal queues the notice again for them.
-In the counterexample a notice recorded at step 1 is chosen for port 3 alone
-(step 2), port 3 is not live in the next cycle (step 3), so the request names
-no port and ends, and port 3 is live again and not declared at step 4. The
-interface specification queues a notice again in the record for a port that
-left it unless the port was declared. Expected at step 4: the entry is queued
-for port 3. Seen: it is neither queued nor expected there, so the notice is
-never sent on that port, and ``FLOOD_BUSY`` no longer counts it. Once the
-fault is fixed this job also needs invariants that tie the request register
-of ``agr_reconfig_send`` to the record before its induction can close, and
-these have not been written. The controller bench never clears ``LINK_ENABLE`` in a flood,
-so its checker passes. To reproduce, run ``cd dv/formal && sby -f
-agr_record_pending.sby``.
-
-In ``agr_record_busy`` a notice that is in allocation when a commit drops its
-entry keeps ``FLOOD_BUSY`` set and is still sent. The flag counts the ports of
-the request without asking whether its notice is still recorded. In the
-counterexample a notice is chosen for port 2, a commit drops its entry (step 2)
-while the request is still waiting, and no other notice or declaration is
-pending. The interface specification no longer counts entries dropped by a
-commit and sends those notices no more. Expected at step 5: ``FLOOD_BUSY``
-clear. Seen: set while the request lasts (a port without credit leaves it
-after one cycle), and the flit goes out, where the neighbour only acknowledges
-it. With the flag allowed to follow every port in
-allocation, the property closes by induction, so this is the only case. The
-error lies on the side of a busy node, so a round of ``WINDOW`` reads is never
-ended early by it. To reproduce, run ``cd dv/formal && sby -f
-agr_record_busy.sby``.
-
 Results
 ~~~~~~~
 
-Every job but ``agr_record_pending`` and ``agr_record_busy`` passed.
+Every job passed.
 ``agr_table_swap_grant`` passed in an earlier run of this tree's input unit,
 whose time is given. The times below are wall times from one run of
 ``make formal FORMAL_JOBS=2`` on a shared machine whose load average stood
@@ -769,16 +738,18 @@ agr_drain_spill            PASS         9
 agr_input_buffer_order     PASS         56
 agr_input_buffer_owner     PASS         15
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         45
-agr_record_busy            FAIL         47
-agr_record_pending         FAIL         27
+agr_record                 PASS         51
+agr_record_busy            PASS         45
+agr_record_pending         PASS         45
 agr_retry_store            PASS         19
 agr_switch                 PASS         98
 agr_table_swap             PASS         6
 agr_table_swap_grant       PASS         14
 =========================  ===========  ========
 
-An earlier run of the jobs before the record jobs were changed, four at a time
+The three record jobs were run again after the controller's request was
+changed, at most three at a time and beside a synthesis run, and their times
+replace those of that run. An earlier run of the jobs before the record jobs were changed, four at a time
 under a load average near 50, took 9 min of wall time, with the input buffer
 order and switch jobs at 393 and 382 s. Each job ends at 600 s, so these two
 are the first to fail on an overloaded machine.
@@ -840,7 +811,12 @@ agr_record_checker     agr_reconfig           Keys held once over held and stage
                                               ``FLOOD_BUSY`` set exactly when a
                                               notice is pending on a live,
                                               undeclared port or a declaration
-                                              waits.
+                                              waits. The notice in allocation
+                                              has its epoch register and a held
+                                              key unless its entry was dropped,
+                                              an acknowledgment names one port,
+                                              and the held entries are strictly
+                                              ordered by age.
 =====================  =====================  ======================================
 
 The record checker was run in the simulator on every ``agr_tb_ctrl`` line of
@@ -848,9 +824,13 @@ the regression list and on the ``agr_tb_single`` tests ``notice_forward``,
 ``record_full``, ``window_timeout`` and ``window_static``, 31 tests four at a
 time, and every one passed, as did the other 45 lines of ``agr_tb_single``.
 The front end of Verilator accepts it in the
-controller bench, which was not built for coverage here. No test clears
-``LINK_ENABLE`` during a flood or commits while a notice is in allocation, so
-the two faults above do not show there.
+controller bench, which was not built for coverage here. After the request
+invariants were added it was run again on the 30 ``agr_tb_ctrl`` lines and the
+``agr_tb_single`` notice, window, record, fault and reset lines, four at a
+time, and every one passed. The controller tests ``live_leave`` and
+``commit_refused`` take a port out of the live set, and take a commit, while a
+notice is in allocation for that port. Before the controller was fixed the
+first failed in the checker and in the bench, the second in the bench.
 
 The tagged order and the no-loss check of ``agr_drain_order`` need tagged
 data, which the drain bench does not send. In simulation the drain bench's
@@ -881,8 +861,9 @@ Proofs to repeat after design changes
 The record jobs and ``agr_record_checker`` read the record's registers
 (``valid_q``, ``notice_q``, ``queued_q``, ``expected_q``, ``older_q``,
 ``retire``, ``retired_q``, ``free_count_q``, ``free_slot_q``, the stage
-registers, ``rank_slot_q`` and ``rank_written_q``), the request register of
-``agr_reconfig_send`` and its acknowledgment queue counts, and the
+registers, ``rank_slot_q`` and ``rank_written_q``), the request registers of
+``agr_reconfig_send`` (with ``req_epoch_q`` and ``req_gone_q``) and its
+acknowledgment queue counts, and the
 controller's declared ports. A change to the slot search, the request
 register or the way a flit in allocation hands its ports back needs the
 pending rule and the rank invariants stated again. The switch and
