@@ -738,9 +738,9 @@ agr_drain_spill            PASS         9
 agr_input_buffer_order     PASS         56
 agr_input_buffer_owner     PASS         15
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         51
-agr_record_busy            PASS         45
-agr_record_pending         PASS         45
+agr_record                 PASS         128
+agr_record_busy            PASS         105
+agr_record_pending         PASS         105
 agr_retry_store            PASS         19
 agr_switch                 PASS         98
 agr_table_swap             PASS         6
@@ -748,8 +748,9 @@ agr_table_swap_grant       PASS         14
 =========================  ===========  ========
 
 The three record jobs were run again after the controller's request was
-changed, at most three at a time and beside a synthesis run, and their times
-replace those of that run. An earlier run of the jobs before the record jobs were changed, four at a time
+changed, three at a time beside a synthesis run and four simulations, and their
+times replace those of that run. Alone beside one synthesis run they took
+between 45 and 51 s. An earlier run of the jobs before the record jobs were changed, four at a time
 under a load average near 50, took 9 min of wall time, with the input buffer
 order and switch jobs at 393 and 382 s. Each job ends at 600 s, so these two
 are the first to fail on an overloaded machine.

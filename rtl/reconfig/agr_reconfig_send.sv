@@ -174,6 +174,15 @@ module agr_reconfig_send
   // dropped in the cycle it was chosen is withdrawn by a flag, because the next active epoch says
   // nothing about that entry.
   agr_epoch_t req_epoch_q;
+  agr_epoch_t new_epoch;
+
+  always_comb begin
+    new_epoch = '0;
+    for (int k = 0; k < NumNew; k++) begin
+      new_epoch |= new_pick[k] ? new_notice_i[k].epoch : '0;
+    end
+  end
+
   logic req_gone_q;
   logic req_dropped;
 
@@ -248,12 +257,7 @@ module agr_reconfig_send
   always_ff @(posedge clk_i) begin
     if (load) begin
       new_notice_q <= new_notice_i;
-      req_epoch_q  <= record_notice_i.epoch;
-      for (int k = 0; k < NumNew; k++) begin
-        if (!record_valid_i && new_pick[k]) begin
-          req_epoch_q <= new_notice_i[k].epoch;
-        end
-      end
+      req_epoch_q  <= record_valid_i ? record_notice_i.epoch : new_epoch;
       if (record_valid_i) begin
         base_flit_q <= control_flit(record_notice_i, ControlNotice);
       end else begin
