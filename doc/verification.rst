@@ -749,8 +749,8 @@ agr_table_swap_grant       PASS         14
 
 The three record jobs were run again after the controller's request was
 changed, three at a time beside a synthesis run and four simulations, and their
-times replace those of that run. Alone beside one synthesis run they took
-between 45 and 51 s. An earlier run of the jobs before the record jobs were changed, four at a time
+times replace those of that run. An earlier run of the same jobs on equivalent
+request logic, beside one synthesis run, took between 45 and 51 s. An earlier run of the jobs before the record jobs were changed, four at a time
 under a load average near 50, took 9 min of wall time, with the input buffer
 order and switch jobs at 393 and 382 s. Each job ends at 600 s, so these two
 are the first to fail on an overloaded machine.
