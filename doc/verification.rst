@@ -931,58 +931,58 @@ checkers run in every test of those benches in the simulator and in Verilator
 benches do not include them. The checkers use ``|->``, ``|=>``, ``##1``,
 ``$past`` and ``$stable`` only.
 
-=====================  =====================  ======================================
-Checker                Bound into             Assertions
-=====================  =====================  ======================================
-agr_sw_alloc_checker   agr_sw_alloc           One sender per output and one channel
-                                              per input, a grant only to a picked
-                                              eligible channel, control first at
-                                              inputs and outputs and one control
-                                              grant whenever one is eligible, and
-                                              the escape-turn refusal only in the
-                                              first cycle a head asks.
-agr_xbar_checker       agr_xbar               Each output carries the selected
-                                              input's flit a cycle after the
-                                              select, on the selected channel.
-agr_table_mgr_checker  agr_table_mgr          One active bank, a swap exactly in
-                                              the cycle after an accepted commit,
-                                              and every copy equal to the state.
-agr_input_route_       agr_input_route        A route is read from the active bank,
-checker                                       or from the ready bank for an escape
-                                              packet of its epoch.
-agr_input_swap_        agr_input_unit         A packet keeps the bank, epoch, port
-checker                                       and channel of its head's grant until
-                                              its tail, and no escape head without
-                                              a channel is granted in a swap cycle.
-agr_input_control_     agr_input_unit         An arriving control flit goes to the
-checker                                       controller in its cycle, not into the
-                                              buffer.
-agr_drain_checker      agr_drain              Reinjected packets are whole, head
-                                              first, of a legal length, on channel 0
-                                              and not poisoned. A spilled slot is
-                                              freed only after an OKAY response,
-                                              and the buffer count falls only after
-                                              a free or a poisoned drop.
-agr_record_checker     agr_reconfig           Keys held once over held and staged
-                                              entries, at most ``RecordDepth``
-                                              entries, a new entry in exactly one
-                                              free entry, ports pending until
-                                              acknowledged or declared through the
-                                              stage, allocation and entry, every
-                                              arriving notice recorded, refused
-                                              only when full, or acknowledged, each
-                                              port's notices oldest first and ahead
-                                              of its acknowledgments, and
-                                              ``FLOOD_BUSY`` set exactly when a
-                                              notice is pending on a live,
-                                              undeclared port or a declaration
-                                              waits. The notice in allocation
-                                              has its epoch register and a held
-                                              key unless its entry was dropped,
-                                              an acknowledgment names one port,
-                                              and the held entries are strictly
-                                              ordered by age.
-=====================  =====================  ======================================
+=========================  =====================  ======================================
+Checker                    Bound into             Assertions
+=========================  =====================  ======================================
+agr_sw_alloc_checker       agr_sw_alloc           One sender per output and one channel
+                                                  per input, a grant only to a picked
+                                                  eligible channel, control first at
+                                                  inputs and outputs and one control
+                                                  grant whenever one is eligible, and
+                                                  the escape-turn refusal only in the
+                                                  first cycle a head asks.
+agr_xbar_checker           agr_xbar               Each output carries the selected
+                                                  input's flit a cycle after the
+                                                  select, on the selected channel.
+agr_table_mgr_checker      agr_table_mgr          One active bank, a swap exactly in
+                                                  the cycle after an accepted commit,
+                                                  and every copy equal to the state.
+agr_input_route_checker    agr_input_route        A route is read from the active bank,
+                                                  or from the ready bank for an escape
+                                                  packet of its epoch.
+agr_input_swap_checker     agr_input_unit         A packet keeps the bank, epoch, port
+                                                  and channel of its head's grant until
+                                                  its tail, and no escape head without
+                                                  a channel is granted in a swap cycle.
+agr_input_control_checker  agr_input_unit         An arriving control flit goes to the
+                                                  controller in its cycle, not into the
+                                                  buffer.
+agr_drain_checker          agr_drain              Reinjected packets are whole, head
+                                                  first, of a legal length, on channel 0
+                                                  and not poisoned. A spilled slot is
+                                                  freed only after an OKAY response,
+                                                  and the buffer count falls only after
+                                                  a free or a poisoned drop.
+agr_record_checker         agr_reconfig           Keys held once over held and staged
+                                                  entries, at most ``RecordDepth``
+                                                  entries, a new entry in exactly one
+                                                  free entry, ports pending until
+                                                  acknowledged or declared through the
+                                                  stage, allocation and entry, every
+                                                  arriving notice recorded, refused
+                                                  only when full, or acknowledged, each
+                                                  port's notices oldest first and ahead
+                                                  of its acknowledgments, and
+                                                  ``FLOOD_BUSY`` set exactly when a
+                                                  notice is pending on a live,
+                                                  undeclared port or a declaration
+                                                  waits. The notice in allocation
+                                                  has its epoch register and a held
+                                                  key unless its entry was dropped,
+                                                  an acknowledgment names one port,
+                                                  and the held entries are strictly
+                                                  ordered by age.
+=========================  =====================  ======================================
 
 The record checker was run in the simulator on every ``agr_tb_ctrl`` line of
 the regression list and on the ``agr_tb_single`` tests ``notice_forward``,
