@@ -584,7 +584,11 @@ The link keeps its own count of the input buffer's occupancy per channel,
 flits delivered less slots reported freed, including flits received from the
 far end before the fault and cut worms still in the buffer. A looped-back flit
 on channel v is delivered only under the send rule of `Credits and the send
-rule`_ applied to that count, so the loop-back never overruns the input. A flit
+rule`_ applied to that count, so the loop-back never overruns the input. A
+looped-back head on channel v also waits while the input still owes the
+poisoned tail of a worm cut on channel v (see `Poisoned tails on link-down`_).
+That tail therefore closes the cut worm's output channel before the head
+reaches the input, and a looped-back packet never joins a cut worm. A flit
 that must wait holds back the flits behind it.
 
 Every looped-back or discarded packet is logged once as ``CUT`` by the link

@@ -58,6 +58,7 @@ module agr_table_swap_formal
   agr_table_read_t input_read;
   logic [NumVcs-1:0] rx_freed;
   logic empty;
+  logic [NumVcs-1:0] poison;
   agr_xbar_in_t xbar;
   logic control_valid;
   agr_flit_t control_flit;
@@ -110,6 +111,7 @@ module agr_table_swap_formal
       .lookahead_i    (lookahead_i),
       .rx_freed_o     (rx_freed),
       .empty_o        (empty),
+      .poison_o       (poison),
       .link_down_i    (link_down_i),
       .table_read_o   (input_read),
       .table_entry_i  (table_entry[0]),

@@ -55,6 +55,7 @@ module agr_link_tb;
       .lookahead_o    (lookahead),
       .rx_freed_i     (rx_freed),
       .rx_empty_i     (rx_empty),
+      .rx_poison_i    ('0),
       .tx_valid_i     (tx_valid),
       .tx_flit_i      (tx_flit),
       .tx_ready_o     (tx_ready),

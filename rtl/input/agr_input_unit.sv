@@ -13,6 +13,7 @@ module agr_input_unit
     input  agr_table_read_t                        lookahead_i,
     output logic             [         NumVcs-1:0] rx_freed_o,
     output logic                                   empty_o,
+    output logic             [         NumVcs-1:0] poison_o,
     input  logic                                   link_down_i,
     output agr_table_read_t                        table_read_o,
     input  agr_table_entry_t [                1:0] table_entry_i,
@@ -624,6 +625,7 @@ module agr_input_unit
   always_comb begin
     poisoned = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
+      poison_o[v] = channel_q[v].poison;
       poisoned |= channel_q[v].poison;
     end
   end

@@ -24,6 +24,7 @@ module agr_link
     output agr_table_read_t                                        lookahead_o,
     input  logic             [         NumVcs-1:0]                 rx_freed_i,
     input  logic                                                   rx_empty_i,
+    input  logic             [         NumVcs-1:0]                 rx_poison_i,
     input  logic                                                   tx_valid_i,
     input  agr_flit_t                                              tx_flit_i,
     output logic                                                   tx_ready_o,
@@ -244,6 +245,7 @@ module agr_link
       .rx_valid_i   (rx_valid_o),
       .rx_vc_i      (rx_flit_o.vc),
       .rx_freed_i   (rx_freed_i),
+      .rx_poison_i  (rx_poison_i),
       .loop_valid_o (loop_valid),
       .loop_flit_o  (loop_flit),
       .event_o      (recovery_event)

@@ -35,6 +35,7 @@ module agr_link_recovery
     input  logic                                rx_valid_i,
     input  logic           [       VcWidth-1:0] rx_vc_i,
     input  logic           [        NumVcs-1:0] rx_freed_i,
+    input  logic           [        NumVcs-1:0] rx_poison_i,
     output logic                                loop_valid_o,
     output agr_flit_t                           loop_flit_o,
     output agr_event_t                          event_o
@@ -142,14 +143,17 @@ module agr_link_recovery
 
   logic scan_drop;
   logic scan_send_ok;
+  logic scan_poison;
 
   always_comb begin
     scan_drop = 1'b0;
     scan_send_ok = 1'b0;
+    scan_poison = 1'b0;
     for (int vc = 0; vc < NumVcs; vc++) begin
       if (scan_vc_i == VcWidth'(vc)) begin
         scan_drop = drop_q[vc];
         scan_send_ok = send_ok[vc];
+        scan_poison = rx_poison_i[vc];
       end
     end
   end
@@ -175,6 +179,11 @@ module agr_link_recovery
         scan_wait = 1'b1;
       end
       if (scan_loop && !scan_send_ok) begin
+        scan_wait = 1'b1;
+      end
+      // a looped-back head joins the cut worm of its channel unless the input has sent that
+      // worm's poisoned tail first
+      if (scan_loop && scan_head && scan_poison) begin
         scan_wait = 1'b1;
       end
     end
@@ -332,6 +341,9 @@ module agr_link_recovery
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) loop_issue |-> scan_send_ok)
   else $error("agr_link_recovery: loop-back flit beyond the input's space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loop_issue && scan_head |-> !scan_poison)
+  else $error("agr_link_recovery: looped-back head before the poisoned tail of its channel");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) occ_total <= SharedWidth'(Cfg.BufDepth))
   else $error("agr_link_recovery: input occupancy above its depth");

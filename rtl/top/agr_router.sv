@@ -120,6 +120,7 @@ module agr_router
   agr_table_read_t [NumTorusPorts-1:0] lookahead;
   logic [NumTorusPorts-1:0][NumVcs-1:0] rx_freed;
   logic [NumTorusPorts-1:0] rx_empty;
+  logic [NumTorusPorts-1:0][NumVcs-1:0] rx_poison;
   logic [NumTorusPorts-1:0] link_down;
 
   logic [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq;
@@ -148,6 +149,7 @@ module agr_router
         .lookahead_o    (lookahead[p]),
         .rx_freed_i     (rx_freed[p]),
         .rx_empty_i     (rx_empty[p]),
+        .rx_poison_i    (rx_poison[p]),
         .tx_valid_i     (tx_valid[p]),
         .tx_flit_i      (tx_flit[p]),
         .tx_ready_o     (tx_ready[p]),
@@ -174,6 +176,7 @@ module agr_router
         .lookahead_i    (lookahead[p]),
         .rx_freed_o     (rx_freed[p]),
         .empty_o        (rx_empty[p]),
+        .poison_o       (rx_poison[p]),
         .link_down_i    (link_down[p]),
         .table_read_o   (table_read[p]),
         .table_entry_i  (table_entry[p]),
