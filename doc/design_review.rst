@@ -287,3 +287,18 @@ the same form.
        case), the swap checker in every ``agr_tb_single`` test, and
        ``agr_tb_single escape_swap_grant`` with a moved escape port and with a
        drain flag, both of which fail on the design without the fix.
+   * - D4
+     - One direction of a link is cut while a worm from that link's input
+       passes through to another output and a packet sent on the link is
+       looped back on the worm's channel. The looped-back head reaches the
+       input before the cut worm's poisoned tail is sent, is taken as a body
+       flit of the open worm and leaves inside it. The worm's packet is
+       delivered twice and the looped-back one never (random network seed
+       116).
+     - high
+     - The link holds a looped-back head while the input owes a poisoned
+       tail on its channel, so the tail closes the worm first. The
+       specification states the rule under link recovery.
+     - ``agr_tb_pair loop_cut`` seeds 2 and 4, which fail on the design
+       without the fix, the recovery assertion on looped-back heads in every
+       test, and ``agr_tb_net random 116``.

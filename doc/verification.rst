@@ -147,6 +147,15 @@ the model gives under the new table. ``escape_fault_window`` cuts the link of an
 escape route and, with the window of that fault open, sends an escape packet
 along it. The packet must be drained and counted once and never sent.
 
+``agr_tb_pair loop_cut`` has both nodes send 9-flit packets, holds the sink of
+node 0 and then cuts only the wire of link B from node 0 to node 1. Worms from
+node 1 are then cut in node 0's X- input with their flits held there, while
+node 0 loops back the packets it had sent on the wire. The test requires that
+a looped-back head meets a channel whose poisoned tail is still owed (seeds 2
+and 4 do), and that every packet is delivered exactly once after the sink
+resumes. Both lines fail on the design as it was before the fix, with a
+15-beat frame ejected at node 0 and a packet delivered twice.
+
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using

@@ -1104,6 +1104,59 @@ module agr_tb_pair;
       fail_at_cycle("notice sent again after its port went down");
   endtask
 
+  // node 0 stops sinking shortly before only the wire of link B from node 0 to node 1 is cut, so
+  // the worms cut in its X- input still owe their poisoned tails when the packets it had sent on
+  // the wire are looped back into that input
+  task automatic test_loop_cut();
+    int unsigned hits = 0;
+    int unsigned waited = 0;
+    bring_up();
+    watchdog.age_limit = 40000;
+`ifdef AGR_GATE_LEVEL
+    fail_at_cycle("loop_cut needs the RTL hierarchy");
+`else
+    // looped-back head in the scan state (3) at a channel owing a poisoned tail
+    fork
+      forever begin
+        @(posedge clock_if.clk);
+        if (g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.state_q == 2'd3 &&
+            g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.scan_valid_i === 1'b1 &&
+            g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.scan_stored_i === 1'b1 &&
+            g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.scan_loop === 1'b1 &&
+            is_head(g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.scan_ftype_i) &&
+            g_node[0].node.dut.g_port[PortXMinus].u_input.channel_q[
+                g_node[0].node.dut.g_port[PortXMinus].u_link.u_recovery.scan_vc_i].poison === 1'b1)
+          hits++;
+      end
+    join_none
+`endif
+
+    offer(150, MaxPacketFlits, 0, 1'b1);
+    repeat (random.range(300, 500)) @(posedge clock_if.clk);
+    host[0].sink.ready_percent = 0;
+    host[0].sink.max_stall = 100000;
+    repeat (random.range(40, 70)) @(posedge clock_if.clk);
+    $display("[%0d] link B cut from node 0 to node 1", current_cycle);
+    channel[2].cut(agr_tb_phy_channel::CutLossOfSignal);
+    repeat (50) @(posedge clock_if.clk);
+    void'(agr_model_link_set(0, PortXMinus, 0));
+
+    repeat (300) @(posedge clock_if.clk);
+    host[0].sink.ready_percent = 100;
+    host[0].sink.max_stall = 12;
+    while ((!host[0].source.quiet() || !host[1].source.quiet() || scoreboard.outstanding() != 0) &&
+           waited < 40000) begin
+      @(posedge clock_if.clk);
+      waited++;
+    end
+    repeat (200) @(posedge clock_if.clk);
+    $display("looped-back heads seen at a channel owing a poisoned tail in %0d cycles", hits);
+    if (hits == 0) fail_at_cycle("no looped-back head met a cut worm's pending poisoned tail");
+    if (scoreboard.outstanding() != 0)
+      fail_at_cycle($sformatf("%0d packets not delivered", scoreboard.outstanding()));
+    host[0].apb.read_expect(RegLinkStatus + 16'(4 * PortXMinus), 32'h0, 32'h1);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "lengths";
@@ -1133,6 +1186,7 @@ module agr_tb_pair;
       "window_close": test_window_close();
       "cut_epoch": test_cut_epoch();
       "resend": test_resend();
+      "loop_cut": test_loop_cut();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
