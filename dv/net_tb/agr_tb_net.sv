@@ -1228,7 +1228,9 @@ module agr_tb_net #(
 
     // only packets for, from or through the failed node may be gone
     foreach (agr_tb_traffic::sent[id]) begin
-      if (scoreboard.is_finished(id) || !touches(agr_tb_traffic::sent[id], victim)) continue;
+      if (!scoreboard.is_expected(id) || scoreboard.is_finished(id) ||
+          !touches(agr_tb_traffic::sent[id], victim))
+        continue;
       scoreboard.excuse(agr_tb_traffic::sent[id], int'(torus.coord(victim)));
       excused++;
     end
@@ -2586,9 +2588,11 @@ module agr_tb_net #(
     $display("bench: %0d words corrupted, %0d drained heads, %0d reinjections", errors_injected,
              drained_heads.size(), reinjected_heads.size());
     if (errors_injected == 0) fail_at_cycle("no bit error was injected");
+    // a packet still queued at the failed node's source never reached the scoreboard
     if (random_victim >= 0) begin
       foreach (agr_tb_traffic::sent[id]) begin
-        if (scoreboard.is_finished(id) || !touches(agr_tb_traffic::sent[id], random_victim))
+        if (!scoreboard.is_expected(id) || scoreboard.is_finished(id) ||
+            !touches(agr_tb_traffic::sent[id], random_victim))
           continue;
         scoreboard.excuse(agr_tb_traffic::sent[id], int'(torus.coord(random_victim)));
         excused++;

@@ -99,6 +99,10 @@ class agr_tb_scoreboard extends agr_tb_flit_listener;
     return finished.exists(id);
   endfunction
 
+  function bit is_expected(int unsigned id);
+    return sent.exists(id);
+  endfunction
+
   function int unsigned outstanding();
     return sent.num() - finished.num();
   endfunction
