@@ -354,8 +354,8 @@ reinjection. Its second path had no down hop before the second drain, so the
 case of an up hop after a down hop across a second drain is covered by the
 model's self-test and not by this seed. The five network tests added to
 ``make test`` took 603 seconds of simulation in all, one at a time on a shared
-machine, which is about 3.4 minutes at three benches at a time. The known
-seed 116 of the random test adds 125 to 153 seconds more.
+machine, which is about 3.4 minutes at three benches at a time. Seed 116 of
+the random test adds 125 to 153 seconds more.
 
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,17 +372,19 @@ is checked by the model's scoreboard (exactly-once delivery, escape hops under
 the epoch of each hop, no interleaving on a channel), by the table read-back
 (drain flags and parity bit for bit), by the drain counters against the log
 and the model, and by the watchdog. For a node fault, packets for, from or
-through the failed node are excused as in ``node_fault``.
+through the failed node are excused as in ``node_fault``. A packet still
+queued at the failed node's source was never expected by the scoreboard and
+is not excused.
 
-``make test`` runs seeds 1 and 2, and seed 116 marked ``known``.
+``make test`` runs seeds 1, 2 and 116.
 ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S
 (default 20 from 101) into ``build/regress-net`` and runs it two benches at a
 time (``NET_JOBS``).
 
 The table lists every run of the random test for this release: seeds 1 and 2 of
 ``make test`` and 40 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
-144). 41 of 42 passed. Seed 116 failed and stays in the regression list marked
-``known``, as described below. The runs were made two at a time on a shared
+144). 41 of 42 passed. Seed 116 failed, as described below, and passes with
+the fix. The runs were made two at a time on a shared
 machine, where one run took between 1.5 and 12 minutes. The rate is in
 thousandths of a flit per node and cycle. The reinjections are those seen
 between the last commit of the first fault and the second fault, and where
@@ -436,7 +438,8 @@ Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections
 144   fa-sel    32        201   node, link        5735     9        0             pass
 ====  ========  ========  ====  ================  =======  =======  ============  ======
 
-Seed 116 (throttle, time-out 32, 202 thousandths) fails against this release.
+Seed 116 (throttle, time-out 32, 202 thousandths) failed against this release
+before the fix of case D4 of the design review.
 Node 102 fails in cycle 1,233, and in cycle 3,603 the direction from node 123
 to node 133 (port 2 of node 123) is cut. In that cycle packet 3122 (120 to 033)
 leaves node 123 on port 2 and never reaches 133, while packet 2523 (133 to
@@ -448,7 +451,10 @@ of port 0 in cycle 3,776 inside the open worm of 2523, which the model reports
 as interleaving. The input unit of node 123 port 2 asserts that a poisoned
 tail is pending on channel 2 without an open worm from about cycle 3,779 on,
 node 120 ejects a 13-beat frame with the header of 2523 in cycle 3,818, so
-2523 is delivered twice, and 3122 is never delivered.
+2523 is delivered twice, and 3122 is never delivered. With the fix the link
+holds the looped-back head of 3122 until the poisoned tail of 2523 has left,
+and the seed passes, with 5,387 of 5,391 packets delivered and 4 excused for
+the failed node.
 
 Model checking
 --------------
