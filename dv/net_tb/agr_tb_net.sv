@@ -2001,6 +2001,7 @@ module agr_tb_net #(
     longint unsigned sweep_start;
     longint unsigned cut;
     longint unsigned declared_far = 0;
+    longint unsigned chain_start;
     logic [31:0] status;
     int first;
     int epoch;
@@ -2014,6 +2015,7 @@ module agr_tb_net #(
     repeat (200) @(posedge clock_if.clk);
     first = manager.active_epoch;
     fault_and_flood(0, PortXPlus);
+    chain_start = flood.declared_cycle;
     repeat (100) @(posedge clock_if.clk);
     fault_and_flood(23, PortYPlus);
     wait_manager_work();
@@ -2038,6 +2040,13 @@ module agr_tb_net #(
     cut = current_cycle + 1;
     $display("[%0d] bench: link %s port %0d cut, silent towards %s", current_cycle,
              torus.label(near), near_port, torus.label(far));
+
+    // the third fault joins the windows of the first two, and drained packets wait for the last
+    // commit of the chain, so the bound grows by the time since the chain's first fault as in
+    // the flood test
+    watchdog.age_limit += cut - chain_start;
+    $display("[%0d] bench: watchdog bound %0d cycles for the chained windows", current_cycle,
+             watchdog.age_limit);
     flood.start(cut, '{near, far}, '{int'(torus.coord(near)), int'(torus.coord(far))});
     while (current_cycle < cut + 400) begin
       host[far].apb.read(RegLinkStatus + 16'(4 * far_port), status);
