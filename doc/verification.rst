@@ -1403,20 +1403,23 @@ ejection unit, whose repair would otherwise run out of buffers). The table
 gives the synthesized cell count, then the cells, area (cells and macros, in
 square micrometres) and slacks (in picoseconds) of the routed layout, which
 include the buffers that the layout adds at the ports, in the clock tree and
-for hold.
+for hold. The rows were measured on the final RTL of each unit: the switch,
+injection, ejection, drain, table manager, CSR block and reset synchronizer
+in one ``make -j2 pnr`` run, and the controller, the link layer and the input
+unit again with ``make pnr UNIT=...`` after their last changes.
 
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 Unit            Synthesis  Cells   Area    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Make target
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
-agr_link        25,321     34,119  7,691   2       405.5     23.4     1041.8    19.9     0      0         pass         ``make pnr UNIT=agr_link``
-agr_input_unit  17,769     24,642  4,307   5       517.5     35.7     1082.1    18.8     0      0         pass         ``make pnr UNIT=agr_input_unit``
-agr_switch      27,696     46,472  5,037   0       44.2      30.8     718.9     19.0     0      0         pass         ``make pnr UNIT=agr_switch``
-agr_inject      22,294     30,319  4,942   4       689.5     28.4     1026.8    17.6     0      0         pass         ``make pnr UNIT=agr_inject``
+agr_link        25,325     35,386  7,786   2       485.4     18.2     1056.5    20.0     0      0         pass         ``make pnr UNIT=agr_link``
+agr_input_unit  17,581     23,838  4,228   5       628.1     29.7     1078.1    20.0     0      0         pass         ``make pnr UNIT=agr_input_unit``
+agr_switch      28,346     49,159  5,313   0       69.2      28.3     721.9     19.6     0      0         pass         ``make pnr UNIT=agr_switch``
+agr_inject      22,227     30,572  4,955   4       643.9     30.8     1001.6    19.6     0      0         pass         ``make pnr UNIT=agr_inject``
 agr_eject       3,177      6,739   2,021   5       1203.1    31.9     1507.0    10.6     0      0         pass         ``make pnr UNIT=agr_eject``
-agr_reconfig    41,829     48,798  6,305   0       412.4     24.8     1014.5    18.3     0      0         pass         ``make pnr UNIT=agr_reconfig``
+agr_reconfig    44,844     52,275  6,656   0       475.7     20.2     985.6     19.1     0      0         pass         ``make pnr UNIT=agr_reconfig``
 agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
 agr_table_mgr   1,218      4,119   47,783  14      810.1     46.8     1287.7    18.9     0      0         pass         ``make pnr UNIT=agr_table_mgr``
-agr_csr         15,418     27,143  3,955   2       714.9     28.8     1050.4    15.0     0      0         pass         ``make pnr UNIT=agr_csr``
+agr_csr         15,420     26,707  3,938   2       690.3     45.7     1040.1    15.8     0      0         pass         ``make pnr UNIT=agr_csr``
 agr_reset_sync  5          11      1       0       1812.2    74.1     1891.7    23.5     0      0         pass         ``make pnr UNIT=agr_reset_sync``
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 
