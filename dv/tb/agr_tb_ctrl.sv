@@ -843,25 +843,12 @@ module agr_tb_ctrl;
 
   // one neighbour returns no credit while a flood passes, with the shared buffer there full, so
   // that channel 0 has its two reserved slots and no more
-  task automatic test_credit_hold();
-    int unsigned held = random.range(0, NumTorusPorts - 1);
-    int unsigned in_port = (held + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
-    int unsigned data_port = in_port;
-    agr_control_flit_t burst[4];
-    agr_control_flit_t flood[3];
-    agr_control_flit_t from_held[2];
-    agr_control_flit_t expected[$];
-    agr_control_flit_t answer;
+  // the held neighbour stops draining its buffer and ten long packets from another port fill
+  // its shared slots, so channel 0 keeps only its two reserved credits
+  task automatic fill_held_neighbour(int unsigned held, int unsigned data_port);
     agr_tb_packet packet;
     agr_flit_t data[$];
     agr_flit_t flit;
-    longint unsigned arrival;
-    longint unsigned departure;
-    longint unsigned released;
-    int unsigned held_sent;
-    while (data_port == in_port || data_port == held) data_port = random.range(0, NumTorusPorts - 1);
-    $display("held port %0d, notices on port %0d, data from port %0d", held, in_port, data_port);
-
     bfm[held].hold_buffer = 1'b1;
     for (int i = 0; i < 10; i++) begin
       int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
@@ -878,6 +865,25 @@ module agr_tb_ctrl;
       bfm[data_port].push_packet(data);
     end
     cycles(300);
+  endtask
+
+  task automatic test_credit_hold();
+    int unsigned held = random.range(0, NumTorusPorts - 1);
+    int unsigned in_port = (held + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    int unsigned data_port = in_port;
+    agr_control_flit_t burst[4];
+    agr_control_flit_t flood[3];
+    agr_control_flit_t from_held[2];
+    agr_control_flit_t expected[$];
+    agr_control_flit_t answer;
+    longint unsigned arrival;
+    longint unsigned departure;
+    longint unsigned released;
+    int unsigned held_sent;
+    while (data_port == in_port || data_port == held) data_port = random.range(0, NumTorusPorts - 1);
+    $display("held port %0d, notices on port %0d, data from port %0d", held, in_port, data_port);
+
+    fill_held_neighbour(held, data_port);
     $display("held neighbour buffers %0d flits, %0d of them shared, %0d on channel 0",
              bfm[held].buffered(), bfm[held].buffer_shared(), bfm[held].rx_buffer[VcControl].size());
     if (bfm[held].buffer_shared() != Cfg.BufDepth - NumVcs * Cfg.BufReserved ||
@@ -1082,9 +1088,6 @@ module agr_tb_ctrl;
     int unsigned in_port = (held + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
     int unsigned data_port = in_port;
     agr_control_flit_t burst[4];
-    agr_tb_packet packet;
-    agr_flit_t data[$];
-    agr_flit_t flit;
     bit caught = 1'b0;
     bit accepted;
     while (data_port == in_port || data_port == held) data_port = random.range(0, NumTorusPorts - 1);
@@ -1094,22 +1097,7 @@ module agr_tb_ctrl;
     host.tables.load(1);
 
     // the held neighbour keeps its shared slots full, so channel 0 has its two reserved credits
-    bfm[held].hold_buffer = 1'b1;
-    for (int i = 0; i < 10; i++) begin
-      int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
-      packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
-                                     NodeWidth'(neighbour(held)), MaxPacketFlits);
-      data.delete();
-      for (int b = 0; b < packet.length; b++) begin
-        flit.poison = 1'b0;
-        flit.vc = VcWidth'(vc);
-        flit.data = packet.beats[b];
-        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
-        data.push_back(flit);
-      end
-      bfm[data_port].push_packet(data);
-    end
-    cycles(300);
+    fill_held_neighbour(held, data_port);
 
     // the third notice of a burst is chosen in the cycle the second takes the last credit
     for (int i = 0; i < 4; i++) begin
