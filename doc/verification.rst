@@ -297,7 +297,9 @@ Test                       Checks
                            021. Node 022, still at e, must take the notice of
                            e+3 as new, declare its end by the far-end rule
                            with that epoch and loop back its stored packets,
-                           and the epochs go on to e+3
+                           and the epochs go on to e+3. The age bound grows
+                           by the time from the first fault to the third,
+                           because drained packets wait for the last commit
 ``sink_hold``              node 002 stops sinking for 750 cycles while every
                            other node sends it 20 single-flit packets, with
                            no fault or table change (time-out 8, misroute
@@ -897,42 +899,31 @@ followed by reinjection from the buffer are left to ``agr_drain_tb``.
 Results
 ~~~~~~~
 
-Every job passed.
-``agr_table_swap_grant`` passed in an earlier run of this tree's input unit,
-whose time is given. The times below are wall times from one run of
-``make formal FORMAL_JOBS=2`` on a shared machine whose load average stood
-between 17 and 30 on its eight cores. The whole target took 3 min 47 s of
-wall time and 5 min 48 s of processor time. A k-induction job runs its base case and its induction step as
-two solver processes, so ``FORMAL_JOBS=4`` (the default) can keep eight
-processes busy. It was not timed here. On an idle machine of eight cores it is
-bounded by the processor time and by the longest job, so it should finish well
-within 8 min.
+Every job passed. The times below are wall times from one run of
+``make formal`` (four jobs at a time) in a clean clone of the final tree, on
+eight cores shared with one other run. The whole target took 105 s.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         9
-agr_drain_order            PASS         41
-agr_drain_spill            PASS         9
-agr_input_buffer_order     PASS         56
-agr_input_buffer_owner     PASS         15
+agr_arbiter                PASS         5
+agr_drain_order            PASS         20
+agr_drain_spill            PASS         5
+agr_input_buffer_order     PASS         32
+agr_input_buffer_owner     PASS         8
 agr_output_unit_credit     PASS         1
-agr_record                 PASS         128
-agr_record_busy            PASS         105
-agr_record_pending         PASS         105
-agr_retry_store            PASS         19
-agr_switch                 PASS         98
-agr_table_swap             PASS         6
-agr_table_swap_grant       PASS         14
+agr_record                 PASS         24
+agr_record_busy            PASS         19
+agr_record_pending         PASS         17
+agr_retry_store            PASS         15
+agr_switch                 PASS         73
+agr_table_swap             PASS         4
+agr_table_swap_grant       PASS         5
 =========================  ===========  ========
 
-The three record jobs were run again after the controller's request was
-changed, three at a time beside a synthesis run and four simulations, and their
-times replace those of that run. An earlier run of the same jobs on equivalent
-request logic, beside one synthesis run, took between 45 and 51 s. An earlier run of the jobs before the record jobs were changed, four at a time
-under a load average near 50, took 9 min of wall time, with the input buffer
-order and switch jobs at 393 and 382 s. Each job ends at 600 s, so these two
-are the first to fail on an overloaded machine.
+Each job ends at 600 s. Under a load average near 50, four at a time, the
+input buffer order and switch jobs took 393 and 382 s in an earlier run, so
+these two are the first to fail on an overloaded machine.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -1090,29 +1081,31 @@ Cover properties are counted in Verilator only. The simulator of ``make test``
 reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
-``make coverage`` of this release, over the regression lines of five benches
-(the network lines left out), passed with ``JOBS=4`` in 35 min of wall time on
-a shared machine under heavy load, and no test failed under Verilator. The
-figures per unit were:
+``make coverage`` of the final tree, over the regression lines of five benches
+(the network lines left out), passed with ``JOBS=8`` in 529 s of wall time in
+a clean clone, with every one of the 54 cover points hit. One test failed
+under Verilator: ``agr_tb_pair loop_cut 2``, whose scenario draws other values
+there and never makes a looped-back head meet a pending poisoned tail, which
+the test requires (it passes in the simulator). The figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
 alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
-csr       395 of 408       96.8    81 of 82         98.8
-deadlock  21 of 21         100.0   6 of 6           100.0
+csr       396 of 409       96.8    81 of 82         98.8
+deadlock  25 of 25         100.0   8 of 8           100.0
 drain     429 of 429       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
-inject    267 of 280       95.4    116 of 122       95.1
-input     439 of 439       100.0   123 of 124       99.2
-link      666 of 667       99.9    191 of 198       96.5
-reconfig  584 of 585       99.8    113 of 118       95.8
+inject    267 of 280       95.4    120 of 126       95.2
+input     444 of 444       100.0   125 of 126       99.2
+link      670 of 671       99.9    193 of 200       96.5
+reconfig  655 of 656       99.8    140 of 142       98.6
 route     71 of 74         95.9    21 of 22         95.5
 table     111 of 111       100.0   40 of 40         100.0
 top       6 of 6           100.0   0 of 0           n/a
-xbar      101 of 101       100.0   32 of 32         100.0
-All       3439 of 3471     99.1    965 of 988       97.7
+xbar      127 of 127       100.0   48 of 48         100.0
+All       3550 of 3582     99.1    1018 of 1038     98.1
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not

@@ -61,8 +61,10 @@ chosen at run time.
   packet in static mode).
 - Reconfiguration controller: fault declaration by link or software, fault
   notices flooded and acknowledged hop by hop with deduplication by epoch and
-  origin, the far-end rule (one epoch per link fault), resend on time-out,
-  8-bit epoch numbers, window state and the WINDOW register.
+  origin, each notice sent to the ports that can take it while the others stay
+  queued, the far-end rule (one epoch per link fault), resend on time-out,
+  8-bit epoch numbers, window state and the `WINDOW` register with a
+  flood-busy bit that tells software when this node's flood is over.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
   over APB, hardware drain flags and an atomic commit.
 - Speculative separable VC and switch allocation in one stage with the
@@ -86,14 +88,17 @@ and the benches, models, proofs, coverage and mutants are described in
 ## Building and testing
 
 ```
-make lint      # Verilator -Wall and slang on the router build
-make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
-make test      # C model self-test, then every line of dv/tests/cases/regression.list
-make mutants   # one-line faults of dv/mutants/mutants.tsv, each on a copy of the tree
-make coverage  # line and branch coverage in Verilator, with the cover points
-make formal    # SymbiYosys proofs of dv/formal
-make model     # rumur models of the link replay and the flood (outside CI)
-make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
+make lint         # Verilator -Wall and slang on the router build
+make elab         # synthesis lint: no latch, loop, undriven or multiply driven net
+make test         # C model self-test, then every line of dv/tests/cases/regression.list
+make mutants      # one-line faults of dv/mutants/mutants.tsv, each on a copy of the tree
+make coverage     # line and branch coverage in Verilator, with the cover points
+make formal       # SymbiYosys proofs of dv/formal
+make model        # rumur models of the link replay and the flood (outside CI)
+make synth        # full-size synthesis at the ASAP7 slow corner (outside CI)
+make gatesim      # tests of the netlist of make synth from unknown register values (outside CI)
+make pnr          # layout and equivalence check of every unit (outside CI), UNIT=... for one
+make regress-net  # random network test on SEEDS seeds from FIRST_SEED (outside CI)
 ```
 
 CI runs `.ci/run`, which installs its packages and runs `make lint`,
@@ -108,45 +113,79 @@ The tools that run each step, and their versions, are listed in
 | Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_net uniform on 4x4x2 and 3x3x1) |
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
 | Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors, agr_tb_net bit_errors) |
-| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout) |
+| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input. After a commit while the head waits for a full escape channel, 1 at both inputs | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout, escape_wait_commit) |
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
-| Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward) |
+| Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 42 seeds: 41 passed, and seed 116 failed on a design fault (a looped-back packet joined a cut worm), which is fixed. Seeds 1, 2 and 116 pass in `make test` on this release, and the other 39 seeds ran before the last controller and loop-back fixes | `make regress-net`, `make test` (agr_tb_net random) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner | 400 MHz, no negative slack | met: worst slack +15.4 ps, total 0, 408,249 cells. The synthesis tool's layout estimate meets the clock with 42 ps to spare | `make synth` |
-| Line and branch coverage, every unit | 90% | 99.1% of lines and 97.7% of branches, every unit at 95.1% or more | `make coverage` |
-| Cover points of the test plan | every point hit | 5 of 5 | `make coverage` |
-| Formal proofs | every proof passes | 5 of 5 (one bounded at 14 cycles) | `make formal` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +42.0 ps (switch allocation), every unit at +42 ps or more, total 0, 408,086 cells | `make synth` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 10 of 10 units proved equal, macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 5 of 5 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic), zero-load latency 5 cycles | `make gatesim` |
+| Line and branch coverage, every unit | 90% | 99.1% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
+| Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
+| Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
+| Mutants | every fault caught, at most two waived | 28 of 30 caught, 2 waived as equivalent to the design (rows 32 and 33) | `make mutants` |
 
-The synthesis slacks are by ideal clocks and fan-out wires before repair. The
-worst paths end in the controller's record. The margin is thin and moves with
-unrelated edits: trees of this release measured between -103 ps and +68 ps on
-the way, on paths from the active table bank, the output credits and the
-throttle. The table state is therefore registered once per table copy, and
-the active epoch once more for the controller. Layout (`make pnr`), equivalence checking
-and gate-level simulation have not been run.
+The synthesis slack is by ideal clocks and fan-out wires before repair, and it
+moves by up to 100 ps between trees that differ little. Trees of this release
+measured between -145 ps and +81 ps on the way, on the grant's fan-out into
+the input units and on the controller's record, and both were restructured
+(the input unit takes the grant only as a late select). On the final tree the
+worst path runs from a link's transmit ready through switch allocation, and
+the synthesis tool's layout estimate meets the clock with 75 ps to spare.
+
+### Layout, unit by unit
+
+The router is about 410,000 cells, so it is laid out unit by unit from one
+configuration (`syn/config.mk`) and the constraints that `make synth` reads
+(`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
+and the input unit for port 0. Slacks are in picoseconds and area in square
+micrometres, and every row is measured by `make pnr UNIT=<unit>` on the tree
+of this release (the table in `doc/verification.rst` says which run measured each row). The method and the port budgets are in `doc/verification.rst`.
+
+| Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| agr_link | 25,325 | 35,386 | 7,786 | 2 | 485.4 | 18.2 | 1056.5 | 20.0 | 0 | 0 | pass |
+| agr_input_unit | 17,581 | 23,838 | 4,228 | 5 | 628.1 | 29.7 | 1078.1 | 20.0 | 0 | 0 | pass |
+| agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
+| agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
+| agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
+| agr_reconfig | 44,844 | 52,275 | 6,656 | 0 | 475.7 | 20.2 | 985.6 | 19.1 | 0 | 0 | pass |
+| agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
+| agr_table_mgr | 1,218 | 4,119 | 47,783 | 14 | 810.1 | 46.8 | 1287.7 | 18.9 | 0 | 0 | pass |
+| agr_csr | 15,420 | 26,707 | 3,938 | 2 | 690.3 | 45.7 | 1040.1 | 15.8 | 0 | 0 | pass |
+| agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 
 ## Known issues
 
 Tests that fail against this release stay in the regression list marked
-`known`, and do not fail `make test`. No test is marked `known` at present.
+`known`, and do not fail `make test`. Proofs that fail on a known fault of the
+design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
+
+No test is marked `known` at present, and no proof is listed in `dv/formal/known.txt`.
 
 Other weaknesses found by tests, review and the benches:
 
 - A software `FAULT_DECLARE` puts the origin's notice on the transmit interface 6 cycles after the register write, against the 4 cycles the design has after a link goes down, because the write passes the register block and the record first. The flood figure above counts from loss of signal.
-- A chosen control flit waits until every port it names has channel-0 credit, so a port whose far end stops returning credit holds other control traffic until that link is declared down.
+- A control flit whose port lost its last credit after the choice reaches its other ports one cycle late, and the flits behind it too.
 - A port's queue of owed acknowledgments holds 4. When it is full an acknowledgment is dropped, and the sender resends the notice after `RESEND_TIMEOUT`.
 - A new record entry is written one cycle after its grant. A notice that arrives in the cycle after a commit frees a full record is refused, and its sender resends it. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
-- The manager must commit an epoch only after the flood of its notices and the far-end declarations they cause are over (found by the flood model). The manager model of the network bench follows this rule, and the router does not check it.
+- The manager must commit an epoch only after a round of `WINDOW` reads finds the flood-busy bit clear at every node. The router accepts a commit while it is set.
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
-- A commit while a timed-out head waits for a busy escape channel (the head makes no request in the swap cycle and is read again) is covered by assertions only, not by a directed test.
-- In `agr_tb_net escape_commit` the escape heads that wait across the commit are all restamped on this seed, so the drain-flag path at a commit is shown on the 4x4x2 torus only by `agr_tb_net old_epoch` and `agr_tb_single escape_swap`. With a burst of 40 packets per source to the two held sinks instead of 24, a packet outlived the watchdog's age limit after the sinks resumed, which was not investigated further.
-- The network monitor starts a packet's up*/down* path again when it first sees the reinjected bit, so a packet drained twice would be refused by the hop check (a false failure, never a missed one).
+- The `agr_tb_net escape_commit` age bound is the sink hold plus 5 cycles per flit sent to the held sink, because the specification bounds no network rate under a held sink.
+- The age bounds of `agr_tb_net flood` and `commit_sweep` grow by the time from the first fault of a chain to the last, because drained packets wait for the chain's last commit. `commit_sweep` failed its fixed bound once the bench's seed changed, and passes with the grown one.
+- `agr_tb_net drain_twice` drains one packet twice, but its second path has no down hop, so an up hop after a down hop across a second drain is checked only by the model's self-test.
+- The network bench reads each router's drain and reinjection channels, and the single-router bench several internal signals, by hierarchical reference. The gate-level build leaves those probes out, so `agr_tb_pair cut_epoch` is not run at gate level, and the fragments that leave on outputs 6 and 7 are not counted there.
+- None of the gate-level tests drains a packet, so the drain buffer macros are never written at gate level, and the gate-level runs carry no timing.
+- `agr_tb_pair loop_cut 2` fails in the Verilator build of `make coverage`, which does not fail on it: that build draws other values for the same seed, and the scenario never makes a looped-back head meet a pending poisoned tail, which the test requires. It passes in the simulator, and seed 4 passes in both.
 - The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
 - Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator.
-- The retry store proof is bounded at 14 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes.
-- The single-router and pair benches match poisoned fragments to logged cuts by source and destination. The network bench matches them by packet identity.
-- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator (`agr_tb_net_ternary uniform 1` was built at `-O0` in 16 minutes and passed), but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB. The whole of `.ci/run` took 27 minutes on eight cores in a clean clone, and was not timed on two cores.
+- The drain proofs are bounded at 16 and 20 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes. Mutant rows 32 and 33 are equivalent to the design and waived, and an equivalence proof of them with eqy did not finish.
+- The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
+- The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
+- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB. `.ci/run` was not timed in one piece at the end: in a clean clone on eight cores `make lint`, `elab`, `test` and `mutants` took about 18 minutes, then `make coverage` 9 minutes and `make formal` 2 minutes in a second clone, so the whole is about half an hour. It was not timed on two cores.
