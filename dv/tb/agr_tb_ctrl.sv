@@ -147,6 +147,20 @@ module agr_tb_ctrl;
   endfunction
 
   // control flits the neighbours accepted, answered with an acknowledgment where enabled
+  // the flits of a data packet on one channel
+  function automatic void packet_flits(agr_tb_packet packet, int unsigned vc,
+                                       output agr_flit_t data[$]);
+    agr_flit_t flit;
+    data.delete();
+    for (int b = 0; b < packet.length; b++) begin
+      flit.poison = 1'b0;
+      flit.vc = VcWidth'(vc);
+      flit.data = packet.beats[b];
+      flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
+      data.push_back(flit);
+    end
+  endfunction
+
   function automatic agr_flit_t control_flit(agr_control_flit_t control);
     agr_flit_t flit;
     flit.poison = 1'b0;
@@ -757,7 +771,6 @@ module agr_tb_ctrl;
     longint unsigned arrivals[$];
     agr_tb_packet packet;
     agr_flit_t data[$];
-    agr_flit_t flit;
     agr_route_word_t word;
     int unsigned held;
     for (int p = 0; p < NumTorusPorts; p++) bfm[p].hold_buffer = 1'b1;
@@ -768,14 +781,7 @@ module agr_tb_ctrl;
       word = packet.beats[0][RouteWordWidth-1:0];
       word.escape = vc == VcEscape;
       packet.beats[0][RouteWordWidth-1:0] = word;
-      data.delete();
-      for (int b = 0; b < packet.length; b++) begin
-        flit.poison = 1'b0;
-        flit.vc = VcWidth'(vc);
-        flit.data = packet.beats[b];
-        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
-        data.push_back(flit);
-      end
+      packet_flits(packet, vc, data);
       bfm[in_port].push_packet(data);
     end
     cycles(300);
@@ -848,20 +854,12 @@ module agr_tb_ctrl;
   task automatic fill_held_neighbour(int unsigned held, int unsigned data_port);
     agr_tb_packet packet;
     agr_flit_t data[$];
-    agr_flit_t flit;
     bfm[held].hold_buffer = 1'b1;
     for (int i = 0; i < 10; i++) begin
       int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
       packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
                                      NodeWidth'(neighbour(held)), MaxPacketFlits);
-      data.delete();
-      for (int b = 0; b < packet.length; b++) begin
-        flit.poison = 1'b0;
-        flit.vc = VcWidth'(vc);
-        flit.data = packet.beats[b];
-        flit.ftype = b == 0 ? FlitHead : (b == packet.length - 1 ? FlitTail : FlitBody);
-        data.push_back(flit);
-      end
+      packet_flits(packet, vc, data);
       bfm[data_port].push_packet(data);
     end
     cycles(300);
