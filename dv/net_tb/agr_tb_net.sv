@@ -1206,17 +1206,7 @@ module agr_tb_net #(
       @(posedge clock_if.clk);
       waited++;
     end
-    failed[victim] = 1'b1;
-    manager.failed[victim] = 1'b1;
-    traffic[victim].enabled = 1'b0;
-    void'(host[victim].source.flush());
-    foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
-    @(posedge clock_if.clk);
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      if (!torus.port_used(p)) continue;
-      channel[victim][p].cut_cycle = current_cycle;
-      channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
-    end
+    fail_node(victim);
     $display("[%0d] bench: node %s fails", current_cycle, torus.label(victim));
     fork
       unwatch_touched(victim);
@@ -2489,13 +2479,8 @@ module agr_tb_net #(
     cut_link(node, port, !one_way, declared);
   endtask
 
-  // every link of the node goes down, and packets for, from or through it are excused at the end
-  int random_victim = -1;
-
-  task automatic random_node_fault(output longint unsigned declared);
-    int unsigned victim;
-    if (cut_count.size() == 0) cut_count = new[torus.count];
-    victim = random.range(0, torus.count - 1);
+  // the node stops sending, traffic avoids it, and every one of its links is cut in one cycle
+  task automatic fail_node(int unsigned victim);
     failed[victim] = 1'b1;
     manager.failed[victim] = 1'b1;
     traffic[victim].enabled = 1'b0;
@@ -2506,7 +2491,19 @@ module agr_tb_net #(
       if (!torus.port_used(p)) continue;
       channel[victim][p].cut_cycle = current_cycle;
       channel[torus.neighbor(victim, p)][p^1].cut_cycle = current_cycle;
-      cut_count[torus.neighbor(victim, p)]++;
+    end
+  endtask
+
+  // every link of the node goes down, and packets for, from or through it are excused at the end
+  int random_victim = -1;
+
+  task automatic random_node_fault(output longint unsigned declared);
+    int unsigned victim;
+    if (cut_count.size() == 0) cut_count = new[torus.count];
+    victim = random.range(0, torus.count - 1);
+    fail_node(victim);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (torus.port_used(p)) cut_count[torus.neighbor(victim, p)]++;
     end
     declared = current_cycle + 1;
     random_victim = int'(victim);
