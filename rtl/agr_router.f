@@ -24,6 +24,7 @@ xbar/agr_output_unit.sv
 alloc/agr_switch.sv
 csr/agr_counters.sv
 csr/agr_event_log.sv
+csr/agr_csr_table.sv
 csr/agr_csr.sv
 inject/agr_inject_throttle.sv
 inject/agr_inject_packets.sv

@@ -33,10 +33,7 @@ module agr_csr
     output logic             [       NodeWidth-2:0]                      table_readback_pair_o,
     input  logic                                                         table_readback_valid_i,
     input  agr_table_entry_t [                 1:0]                      table_readback_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // the swap pulse is for the input units only
     input  agr_table_state_t                                             table_state_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
     input  logic             [                 4:0]                      event_dropped_i,
     input  logic             [                 2:0]                      drain_event_lost_i,
@@ -49,7 +46,7 @@ module agr_csr
     output logic             [    RingPtrWidth-1:0]                      ring_slots_o,
     input  logic             [    RingPtrWidth-1:0]                      ring_write_ptr_i,
     input  logic             [    RingPtrWidth-1:0]                      ring_read_ptr_i,
-    input  logic             [     ApbDataWidth-1:0]                      drain_status_i,
+    input  logic             [    ApbDataWidth-1:0]                      drain_status_i,
     output logic                                                         irq_o
 );
 
@@ -58,7 +55,6 @@ module agr_csr
   localparam int unsigned LogCountWidth = $clog2(Cfg.EventDepth) + 1;
   localparam int unsigned LostWidth = 16;
   localparam int unsigned NumIrqs = 16;
-  localparam int unsigned PairWidth = NodeWidth - 1;
   localparam int unsigned RingBaseLow = 9;
 
   typedef logic [DataWidth-1:0] data_t;
@@ -84,13 +80,7 @@ module agr_csr
     SelRetrain,
     SelFault,
     SelLinkStatus,
-    SelTableCtrl,
-    SelTableDirs,
-    SelTableAddr,
-    SelTableData,
-    SelCommit,
-    SelTableStatus,
-    SelTableEpoch,
+    SelTable,
     SelWindow,
     SelEventCount,
     SelEventPop,
@@ -115,12 +105,6 @@ module agr_csr
     logic [2:0] index;
   } decode_t;
 
-  typedef enum logic [1:0] {
-    ReadbackIdle,
-    ReadbackWait,
-    ReadbackDone
-  } readback_state_e;
-
   // address decode
   function automatic decode_t decode(logic [ApbAddrWidth-1:0] address);
     decode_t result;
@@ -143,13 +127,11 @@ module agr_csr
       RegLinkEnable:      result.sel = SelLinkEnable;
       RegLinkRetrain:     result.sel = SelRetrain;
       RegFaultDeclare:    result.sel = SelFault;
-      RegTableCtrl:       result.sel = SelTableCtrl;
-      RegTableDirs:       result.sel = SelTableDirs;
-      RegTableAddr:       result.sel = SelTableAddr;
-      RegTableData:       result.sel = SelTableData;
-      RegCommit:          result.sel = SelCommit;
-      RegTableStatus:     result.sel = SelTableStatus;
-      RegTableEpoch:      result.sel = SelTableEpoch;
+      RegTableCtrl, RegTableDirs, RegTableAddr, RegTableData, RegCommit, RegTableStatus,
+          RegTableEpoch: begin
+        result.sel   = SelTable;
+        result.index = address[4:2];
+      end
       RegWindow:          result.sel = SelWindow;
       RegEventCount:      result.sel = SelEventCount;
       RegEventPop:        result.sel = SelEventPop;
@@ -197,24 +179,16 @@ module agr_csr
   logic access;
   logic transfer_done;
   logic write_done;
-  logic read_first;
   logic slave_error;
-  logic table_error;
   logic pready;
   data_t wdata;
   data_t rdata;
 
-  logic shadow_bank;
-  logic shadow_writing;
-  agr_bank_info_t active_info;
-  agr_bank_info_t shadow_info;
-  logic commit_refused_q;
-  logic commit_refused;
-  logic begin_refused_q;
-  logic begin_refused;
-
-  readback_state_e readback_state_q;
-  agr_table_entry_t [1:0] readback_data_q;
+  // table access
+  logic table_read;
+  logic table_error;
+  logic table_wait;
+  data_t table_rdata;
 
   // configuration
   agr_node_t node_q;
@@ -235,18 +209,7 @@ module agr_csr
   logic [RingPtrWidth-1:0] ring_slots_q;
   logic [TimeoutWidth-1:0] drain_high_water_q;
 
-  // table strobes
-  logic [PairWidth-1:0] table_addr_q;
-  logic table_write_valid_q;
-  logic [PairWidth-1:0] table_write_pair_q;
-  agr_table_entry_t [1:0] table_write_entries_q;
-  logic table_begin_q;
-  logic table_finish_q;
-  logic table_dirs_valid_q;
-  logic table_commit;
-  agr_epoch_t table_epoch_q;
-  logic [NumTorusPorts-1:0] table_dirs_q;
-  logic table_readback_q;
+  // link strobes
   logic [NumTorusPorts-1:0] retrain_q;
   logic [NumTorusPorts-1:0] fault_q;
 
@@ -273,7 +236,7 @@ module agr_csr
   assign wdata = apb_req_i.pwdata;
   assign transfer_done = access && pready;
   assign write_done = transfer_done && apb_req_i.pwrite && !slave_error;
-  assign read_first = access && !apb_req_i.pwrite && readback_state_q == ReadbackIdle;
+  assign table_read = access && ready_q && !apb_req_i.pwrite && !slave_error;
 
   // the decode is taken in every selected cycle, so a setup phase during reset is covered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,61 +255,10 @@ module agr_csr
     end
   end
 
-  // table bank view
-  assign shadow_bank = ~table_state_i.active_bank;
-  assign active_info = table_state_i.bank[table_state_i.active_bank];
-  assign shadow_info = table_state_i.bank[shadow_bank];
-  assign shadow_writing = shadow_info.state == BankWriting;
-
-  always_comb begin
-    table_error = 1'b0;
-    unique case (decode_q.sel)
-      SelTableCtrl: begin
-        table_error = apb_req_i.pwrite && (wdata[1] && (wdata[0] || !shadow_writing));
-      end
-      SelTableDirs: table_error = apb_req_i.pwrite && !shadow_writing;
-      SelTableData: table_error = !shadow_writing;
-      default:      table_error = 1'b0;
-    endcase
-  end
-
   assign slave_error = decode_q.sel == SelNone || strobe_error_q || table_error;
 
-  always_comb begin
-    pready = ready_q;
-    if (decode_q.sel == SelTableData && !apb_req_i.pwrite && !slave_error) begin
-      pready = ready_q && readback_state_q == ReadbackDone;
-    end
-  end
-
-  // table read-back wait states
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      readback_state_q <= ReadbackIdle;
-      table_readback_q <= 1'b0;
-      readback_data_q  <= '0;
-    end else begin
-      table_readback_q <= 1'b0;
-      unique case (readback_state_q)
-        ReadbackIdle: begin
-          if (read_first && ready_q && decode_q.sel == SelTableData && !slave_error) begin
-            table_readback_q <= 1'b1;
-            readback_state_q <= ReadbackWait;
-          end
-        end
-        ReadbackWait: begin
-          if (table_readback_valid_i) begin
-            readback_data_q  <= table_readback_i;
-            readback_state_q <= ReadbackDone;
-          end
-        end
-        ReadbackDone: begin
-          readback_state_q <= ReadbackIdle;
-        end
-        default: readback_state_q <= ReadbackIdle;
-      endcase
-    end
-  end
+  // a table data read waits for the table manager
+  assign pready = ready_q && !table_wait;
 
   // register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,135 +283,83 @@ module agr_csr
       irq_enable_q <= '0;
     end else if (write_done) begin
       unique case (decode_q.sel)
-        SelNode:       node_q <= wdata[NodeWidth-1:0];
-        SelTorusSize:  dim_last_q <= wdata[NodeWidth-1:0];
-        SelProtocol:   protocol_q <= agr_protocol_e'(wdata[1:0]);
-        SelMisroute:   misroute_q <= wdata[MisrouteWidth-1:0];
-        SelBlocked:    blocked_q <= wdata[TimeoutWidth-1:0];
-        SelHeartbeat:  heartbeat_q <= wdata[TimeoutWidth-1:0];
-        SelLinkDown:   link_down_q <= wdata[TimeoutWidth-1:0];
-        SelAck:        ack_q <= wdata[TimeoutWidth-1:0];
-        SelReplay:     replay_q <= wdata[3:0];
-        SelResend:     resend_q <= wdata[TimeoutWidth-1:0];
-        SelRecovery:   recovery_q <= wdata[TimeoutWidth-1:0];
-        SelLinkEnable: link_enable_q <= wdata[NumTorusPorts-1:0];
-        SelIrqEnable:  irq_enable_q <= wdata[NumIrqs-1:0];
-        SelRingBaseLo: ring_base_q[31:RingBaseLow] <= wdata[31:RingBaseLow];
-        SelRingBaseHi: ring_base_q[AxiAddrWidth-1:32] <= wdata[AxiAddrWidth-33:0];
-        SelRingSize:   ring_slots_q <= wdata[RingPtrWidth-1:0];
+        SelNode:           node_q <= wdata[NodeWidth-1:0];
+        SelTorusSize:      dim_last_q <= wdata[NodeWidth-1:0];
+        SelProtocol:       protocol_q <= agr_protocol_e'(wdata[1:0]);
+        SelMisroute:       misroute_q <= wdata[MisrouteWidth-1:0];
+        SelBlocked:        blocked_q <= wdata[TimeoutWidth-1:0];
+        SelHeartbeat:      heartbeat_q <= wdata[TimeoutWidth-1:0];
+        SelLinkDown:       link_down_q <= wdata[TimeoutWidth-1:0];
+        SelAck:            ack_q <= wdata[TimeoutWidth-1:0];
+        SelReplay:         replay_q <= wdata[3:0];
+        SelResend:         resend_q <= wdata[TimeoutWidth-1:0];
+        SelRecovery:       recovery_q <= wdata[TimeoutWidth-1:0];
+        SelLinkEnable:     link_enable_q <= wdata[NumTorusPorts-1:0];
+        SelIrqEnable:      irq_enable_q <= wdata[NumIrqs-1:0];
+        SelRingBaseLo:     ring_base_q[31:RingBaseLow] <= wdata[31:RingBaseLow];
+        SelRingBaseHi:     ring_base_q[AxiAddrWidth-1:32] <= wdata[AxiAddrWidth-33:0];
+        SelRingSize:       ring_slots_q <= wdata[RingPtrWidth-1:0];
         SelDrainHighWater: drain_high_water_q <= wdata[TimeoutWidth-1:0];
         SelThrottle: begin
           throttle_rate_q  <= wdata[TimeoutWidth-1:0];
           throttle_burst_q <= wdata[16+:TimeoutWidth];
         end
-        default:       ;
+        default:           ;
       endcase
     end
   end
-
-  // The commit goes to the table manager in its access phase, so the swap is on the edge that
-  // ends it and routing sees the new bank in the next cycle, like any other register write.
-  assign table_commit = write_done && decode_q.sel == SelCommit;
 
   // strobes, one cycle after the access phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retrain_q <= '0;
-      fault_q <= '0;
-      table_begin_q <= 1'b0;
-      table_finish_q <= 1'b0;
-      table_dirs_valid_q <= 1'b0;
-      table_write_valid_q <= 1'b0;
-      table_addr_q <= '0;
+      fault_q   <= '0;
     end else begin
       retrain_q <= '0;
-      fault_q <= '0;
-      table_begin_q <= 1'b0;
-      table_finish_q <= 1'b0;
-      table_dirs_valid_q <= 1'b0;
-      table_write_valid_q <= 1'b0;
+      fault_q   <= '0;
       if (write_done) begin
         unique case (decode_q.sel)
           SelRetrain: retrain_q <= wdata[NumTorusPorts-1:0];
           SelFault: fault_q <= wdata[NumTorusPorts-1:0];
-          SelTableCtrl: begin
-            table_begin_q  <= wdata[0];
-            table_finish_q <= wdata[1];
-            if (wdata[0]) begin
-              table_addr_q <= '0;
-            end
-          end
-          SelTableDirs: table_dirs_valid_q <= 1'b1;
-          SelTableAddr: table_addr_q <= wdata[PairWidth-1:0];
-          SelTableData: begin
-            table_write_valid_q <= 1'b1;
-            table_addr_q <= table_addr_q + PairWidth'(1);
-          end
           default: ;
         endcase
       end
     end
   end
 
-  // payload of the strobes, held between them
-  always_ff @(posedge clk_i) begin
-    if (write_done) begin
-      unique case (decode_q.sel)
-        SelTableCtrl: table_epoch_q <= wdata[15:8];
-        SelTableDirs: table_dirs_q <= wdata[NumTorusPorts-1:0];
-        SelTableData: begin
-          table_write_pair_q <= table_addr_q;
-          table_write_entries_q <= {
-            wdata[16+:TableEntryWidth], wdata[0+:TableEntryWidth]
-          };
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign table_write_o = '{
-          valid: table_write_valid_q,
-          pair: table_write_pair_q,
-          entries: table_write_entries_q
-      };
-  assign table_begin_o = table_begin_q;
-  assign table_begin_epoch_o = table_epoch_q;
-  assign table_dirs_valid_o = table_dirs_valid_q;
-  assign table_dirs_o = table_dirs_q;
-  assign table_finish_o = table_finish_q;
-  assign table_commit_o = table_commit;
-  assign table_commit_epoch_o = wdata[EpochNumWidth-1:0];
-  assign table_readback_o = table_readback_q;
-  assign table_readback_pair_o = table_addr_q;
   assign retrain_o = retrain_q;
   assign fault_declare_o = fault_q;
 
-  // commit outcome, shown at once so the next transfer sees it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_refused_q <= 1'b0;
-    end else if (table_commit_refused_i) begin
-      commit_refused_q <= 1'b1;
-    end else if (table_commit_done_i) begin
-      commit_refused_q <= 1'b0;
-    end
-  end
-
-  // a begin clears the flag as it is sent, and a refusal comes one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      begin_refused_q <= 1'b0;
-    end else if (table_begin_refused_i) begin
-      begin_refused_q <= 1'b1;
-    end else if (table_begin_q) begin
-      begin_refused_q <= 1'b0;
-    end
-  end
-
-  assign begin_refused  = table_begin_refused_i || begin_refused_q;
-
-  assign commit_refused = table_commit_refused_i || (commit_refused_q && !table_commit_done_i);
+  // table access
+  agr_csr_table u_table (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .select_i              (decode_q.sel == SelTable),
+      .word_i                (decode_q.index),
+      .write_i               (apb_req_i.pwrite),
+      .wdata_i               (wdata),
+      .read_i                (table_read),
+      .write_done_i          (write_done),
+      .error_o               (table_error),
+      .wait_o                (table_wait),
+      .rdata_o               (table_rdata),
+      .table_write_o         (table_write_o),
+      .table_begin_o         (table_begin_o),
+      .table_begin_epoch_o   (table_begin_epoch_o),
+      .table_dirs_valid_o    (table_dirs_valid_o),
+      .table_dirs_o          (table_dirs_o),
+      .table_finish_o        (table_finish_o),
+      .table_commit_o        (table_commit_o),
+      .table_commit_epoch_o  (table_commit_epoch_o),
+      .table_commit_done_i   (table_commit_done_i),
+      .table_commit_refused_i(table_commit_refused_i),
+      .table_begin_refused_i (table_begin_refused_i),
+      .table_readback_o      (table_readback_o),
+      .table_readback_pair_o (table_readback_pair_o),
+      .table_readback_valid_i(table_readback_valid_i),
+      .table_readback_i      (table_readback_i),
+      .table_state_i         (table_state_i)
+  );
 
   // configuration out
   always_comb begin
@@ -593,21 +453,21 @@ module agr_csr
   always_comb begin
     rdata = '0;
     unique case (decode_q.sel)
-      SelId:         rdata = AgrIdValue;
-      SelVersion:    rdata = AgrVersionValue;
-      SelNode:       rdata = data_t'(node_q);
-      SelTorusSize:  rdata = data_t'(dim_last_q);
-      SelProtocol:   rdata = data_t'(protocol_q);
-      SelMisroute:   rdata = data_t'(misroute_q);
-      SelBlocked:    rdata = data_t'(blocked_q);
-      SelHeartbeat:  rdata = data_t'(heartbeat_q);
-      SelLinkDown:   rdata = data_t'(link_down_q);
-      SelAck:        rdata = data_t'(ack_q);
-      SelReplay:     rdata = data_t'(replay_q);
-      SelResend:     rdata = data_t'(resend_q);
-      SelRecovery:   rdata = data_t'(recovery_q);
-      SelThrottle:   rdata = {throttle_burst_q, throttle_rate_q};
-      SelLinkEnable: rdata = data_t'(link_enable_q);
+      SelId:             rdata = AgrIdValue;
+      SelVersion:        rdata = AgrVersionValue;
+      SelNode:           rdata = data_t'(node_q);
+      SelTorusSize:      rdata = data_t'(dim_last_q);
+      SelProtocol:       rdata = data_t'(protocol_q);
+      SelMisroute:       rdata = data_t'(misroute_q);
+      SelBlocked:        rdata = data_t'(blocked_q);
+      SelHeartbeat:      rdata = data_t'(heartbeat_q);
+      SelLinkDown:       rdata = data_t'(link_down_q);
+      SelAck:            rdata = data_t'(ack_q);
+      SelReplay:         rdata = data_t'(replay_q);
+      SelResend:         rdata = data_t'(resend_q);
+      SelRecovery:       rdata = data_t'(recovery_q);
+      SelThrottle:       rdata = {throttle_burst_q, throttle_rate_q};
+      SelLinkEnable:     rdata = data_t'(link_enable_q);
       SelLinkStatus: begin
         for (int port = 0; port < NumTorusPorts; port++) begin
           if (decode_q.port == 3'(port)) begin
@@ -617,40 +477,22 @@ module agr_csr
           end
         end
       end
-      SelTableDirs:  rdata = data_t'(shadow_info.up_dirs);
-      SelTableAddr:  rdata = data_t'(table_addr_q);
-      SelTableData: begin
-        rdata = {6'b0, readback_data_q[1], 6'b0, readback_data_q[0]};
-      end
-      SelTableEpoch: begin
-        rdata[7:0]  = active_info.epoch;
-        rdata[15:8] = shadow_info.epoch;
-      end
+      SelTable:          rdata = table_rdata;
       SelWindow: begin
         rdata[0] = window_i.open;
         rdata[1] = flood_busy_i;
         rdata[5:4] = window_i.protocol;
         rdata[15:8] = window_i.pending;
       end
-      SelTableStatus: begin
-        rdata[0] = active_info.state == BankActive;
-        rdata[1] = table_state_i.active_bank;
-        rdata[5:4] = active_info.epoch[EpochWidth-1:0];
-        rdata[9:8] = shadow_info.state;
-        rdata[13:12] = shadow_info.epoch[EpochWidth-1:0];
-        rdata[16] = commit_refused;
-        rdata[17] = begin_refused;
-        rdata[29:24] = active_info.up_dirs;
-      end
-      SelEventCount: rdata = data_t'(log_count);
-      SelEventLost:  rdata = data_t'(lost_count);
+      SelEventCount:     rdata = data_t'(log_count);
+      SelEventLost:      rdata = data_t'(lost_count);
       SelEventData: begin
         if (log_nonempty_q) begin
           rdata = log_entry[decode_q.index[1:0]];
         end
       end
-      SelIrqStatus:  rdata = data_t'(irq_status_q);
-      SelIrqEnable:  rdata = data_t'(irq_enable_q);
+      SelIrqStatus:      rdata = data_t'(irq_status_q);
+      SelIrqEnable:      rdata = data_t'(irq_enable_q);
       SelPortCounter: begin
         for (int port = 0; port < NumPorts; port++) begin
           for (int index = 0; index < NumPortCounters; index++) begin
@@ -667,14 +509,14 @@ module agr_csr
           end
         end
       end
-      SelRingBaseLo: rdata = {ring_base_q[31:RingBaseLow], RingBaseLow'(0)};
-      SelRingBaseHi: rdata = data_t'(ring_base_q[AxiAddrWidth-1:32]);
-      SelRingSize:   rdata = data_t'(ring_slots_q);
-      SelRingWrite:  rdata = data_t'(ring_write_ptr_i);
-      SelRingRead:   rdata = data_t'(ring_read_ptr_i);
+      SelRingBaseLo:     rdata = {ring_base_q[31:RingBaseLow], RingBaseLow'(0)};
+      SelRingBaseHi:     rdata = data_t'(ring_base_q[AxiAddrWidth-1:32]);
+      SelRingSize:       rdata = data_t'(ring_slots_q);
+      SelRingWrite:      rdata = data_t'(ring_write_ptr_i);
+      SelRingRead:       rdata = data_t'(ring_read_ptr_i);
       SelDrainHighWater: rdata = data_t'(drain_high_water_q);
-      SelDrainStatus: rdata = drain_status_i;
-      default:       rdata = '0;
+      SelDrainStatus:    rdata = drain_status_i;
+      default:           rdata = '0;
     endcase
   end
 
@@ -687,18 +529,9 @@ module agr_csr
 
   // assertions
   logic transfer_open;
-  logic [5:0] table_strobes;
   logic [1:0] response_flags;
 
-  assign transfer_open = apb_req_i.psel && !transfer_done;
-  assign table_strobes = {
-    table_begin_q,
-    table_finish_q,
-    table_dirs_valid_q,
-    table_commit,
-    table_write_valid_q,
-    table_readback_q
-  };
+  assign transfer_open  = apb_req_i.psel && !transfer_done;
 
   assign response_flags = {apb_rsp_o.pready, apb_rsp_o.pslverr};
 
@@ -714,10 +547,6 @@ module agr_csr
   assert property (apb_req_i.penable |-> apb_req_i.psel);
   a_request_stable :
   assert property (transfer_open |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
-  a_readback_only_when_waiting :
-  assert property (table_readback_valid_i |-> readback_state_q == ReadbackWait);
-  a_one_table_strobe :
-  assert property ($onehot0(table_strobes));
   a_response_known :
   assert property (access |-> !$isunknown(response_flags));
 
