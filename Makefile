@@ -27,7 +27,7 @@ lint:
 	# defaults are kept on fully decoded case statements so that an unknown select has a known result
 	slang --top $(TOP) -F $(RTL_LIST) -Wextra -Wno-case-redundant-default -Werror --error-limit=0
 
-# reference model self-test, then every bench test of the regression list
+# reference model and register header self-tests, then every bench test of the regression list
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
 
@@ -45,6 +45,8 @@ model-test:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS_MODEL) -o $(BUILD)/model/agr_model_test $(MODEL_DIR)/agr_model_test.c $(MODEL_DIR)/agr_model.c -lm
 	$(BUILD)/model/agr_model_test
+	$(CC) $(CFLAGS_MODEL) -pedantic -Isw/include -o $(BUILD)/model/agr_regs_test $(MODEL_DIR)/agr_regs_test.c
+	$(BUILD)/model/agr_regs_test
 
 elab:
 	$(elab_recipe)

@@ -1,51 +1,51 @@
 #ifndef AGR_REGS_H
 #define AGR_REGS_H
 
-/* register offsets */
-#define AGR_REG_ID                 0x0000u
-#define AGR_REG_VERSION            0x0004u
-#define AGR_REG_NODE               0x0008u
-#define AGR_REG_TORUS_SIZE         0x000Cu
-#define AGR_REG_PROTOCOL           0x0010u
-#define AGR_REG_MISROUTE_LIMIT     0x0014u
-#define AGR_REG_BLOCKED_TIMEOUT    0x0018u
-#define AGR_REG_HEARTBEAT          0x001Cu
-#define AGR_REG_LINK_DOWN_TIMEOUT  0x0020u
-#define AGR_REG_ACK_TIMEOUT        0x0024u
-#define AGR_REG_REPLAY_LIMIT       0x0028u
-#define AGR_REG_RESEND_TIMEOUT     0x002Cu
-#define AGR_REG_RECOVERY_TIMEOUT   0x0030u
-#define AGR_REG_THROTTLE           0x0034u
-#define AGR_REG_LINK_ENABLE        0x0040u
-#define AGR_REG_LINK_RETRAIN       0x0044u
-#define AGR_REG_FAULT_DECLARE      0x004Cu
-#define AGR_REG_LINK_STATUS_BASE   0x0080u
-#define AGR_REG_TABLE_CTRL         0x0100u
-#define AGR_REG_TABLE_DIRS         0x0104u
-#define AGR_REG_TABLE_ADDR         0x0108u
-#define AGR_REG_TABLE_DATA         0x010Cu
-#define AGR_REG_COMMIT             0x0110u
-#define AGR_REG_TABLE_EPOCH        0x0118u
-#define AGR_REG_TABLE_STATUS       0x0114u
-#define AGR_REG_WINDOW             0x011Cu
-#define AGR_REG_EVENT_COUNT        0x0200u
-#define AGR_REG_EVENT_POP          0x0204u
-#define AGR_REG_EVENT_LOST         0x0208u
-#define AGR_REG_EVENT_DATA0        0x0210u
-#define AGR_REG_EVENT_DATA1        0x0214u
-#define AGR_REG_EVENT_DATA2        0x0218u
-#define AGR_REG_EVENT_DATA3        0x021Cu
-#define AGR_REG_IRQ_STATUS         0x0300u
-#define AGR_REG_IRQ_ENABLE         0x0304u
-#define AGR_REG_PORT_COUNTER_BASE  0x0400u
-#define AGR_REG_NODE_COUNTER_BASE  0x0500u
-#define AGR_REG_RING_BASE_LO       0x0600u
-#define AGR_REG_RING_BASE_HI       0x0604u
-#define AGR_REG_RING_SIZE          0x0608u
-#define AGR_REG_RING_WRITE_PTR     0x060Cu
-#define AGR_REG_RING_READ_PTR      0x0610u
-#define AGR_REG_DRAIN_HIGH_WATER   0x0614u
-#define AGR_REG_DRAIN_STATUS       0x0618u
+/* register offsets and access */
+#define AGR_REG_ID                 0x0000u  /* RO */
+#define AGR_REG_VERSION            0x0004u  /* RO */
+#define AGR_REG_NODE               0x0008u  /* RW */
+#define AGR_REG_TORUS_SIZE         0x000Cu  /* RW */
+#define AGR_REG_PROTOCOL           0x0010u  /* RW */
+#define AGR_REG_MISROUTE_LIMIT     0x0014u  /* RW */
+#define AGR_REG_BLOCKED_TIMEOUT    0x0018u  /* RW */
+#define AGR_REG_HEARTBEAT          0x001Cu  /* RW */
+#define AGR_REG_LINK_DOWN_TIMEOUT  0x0020u  /* RW */
+#define AGR_REG_ACK_TIMEOUT        0x0024u  /* RW */
+#define AGR_REG_REPLAY_LIMIT       0x0028u  /* RW */
+#define AGR_REG_RESEND_TIMEOUT     0x002Cu  /* RW */
+#define AGR_REG_RECOVERY_TIMEOUT   0x0030u  /* RW */
+#define AGR_REG_THROTTLE           0x0034u  /* RW */
+#define AGR_REG_LINK_ENABLE        0x0040u  /* RW */
+#define AGR_REG_LINK_RETRAIN       0x0044u  /* WO */
+#define AGR_REG_FAULT_DECLARE      0x004Cu  /* WO */
+#define AGR_REG_LINK_STATUS_BASE   0x0080u  /* RO */
+#define AGR_REG_TABLE_CTRL         0x0100u  /* WO */
+#define AGR_REG_TABLE_DIRS         0x0104u  /* RW */
+#define AGR_REG_TABLE_ADDR         0x0108u  /* RW */
+#define AGR_REG_TABLE_DATA         0x010Cu  /* RW */
+#define AGR_REG_COMMIT             0x0110u  /* WO */
+#define AGR_REG_TABLE_STATUS       0x0114u  /* RO */
+#define AGR_REG_TABLE_EPOCH        0x0118u  /* RO */
+#define AGR_REG_WINDOW             0x011Cu  /* RO */
+#define AGR_REG_EVENT_COUNT        0x0200u  /* RO */
+#define AGR_REG_EVENT_POP          0x0204u  /* WO */
+#define AGR_REG_EVENT_LOST         0x0208u  /* RW */
+#define AGR_REG_EVENT_DATA0        0x0210u  /* RO */
+#define AGR_REG_EVENT_DATA1        0x0214u  /* RO */
+#define AGR_REG_EVENT_DATA2        0x0218u  /* RO */
+#define AGR_REG_EVENT_DATA3        0x021Cu  /* RO */
+#define AGR_REG_IRQ_STATUS         0x0300u  /* RW1C */
+#define AGR_REG_IRQ_ENABLE         0x0304u  /* RW */
+#define AGR_REG_PORT_COUNTER_BASE  0x0400u  /* RO */
+#define AGR_REG_NODE_COUNTER_BASE  0x0500u  /* RO */
+#define AGR_REG_RING_BASE_LO       0x0600u  /* RW */
+#define AGR_REG_RING_BASE_HI       0x0604u  /* RW */
+#define AGR_REG_RING_SIZE          0x0608u  /* RW */
+#define AGR_REG_RING_WRITE_PTR     0x060Cu  /* RO */
+#define AGR_REG_RING_READ_PTR      0x0610u  /* RO */
+#define AGR_REG_DRAIN_HIGH_WATER   0x0614u  /* RW */
+#define AGR_REG_DRAIN_STATUS       0x0618u  /* RO */
 
 /* indexed registers */
 #define AGR_REG_LINK_STATUS(port)  (AGR_REG_LINK_STATUS_BASE + 4u * (port))
@@ -53,9 +53,21 @@
   (AGR_REG_PORT_COUNTER_BASE + 0x20u * (port) + 4u * (index))
 #define AGR_REG_NODE_COUNTER(index) (AGR_REG_NODE_COUNTER_BASE + 4u * (index))
 
-/* reset and fixed values */
+/* reset and fixed values, registers not named here reset to zero */
 #define AGR_ID_VALUE               0x41475231u
 #define AGR_VERSION_VALUE          0x00010000u
+#define AGR_PROTOCOL_RESET         0x00000001u
+#define AGR_MISROUTE_LIMIT_RESET   0x00000002u
+#define AGR_BLOCKED_TIMEOUT_RESET  0x00000020u
+#define AGR_HEARTBEAT_RESET        0x00000020u
+#define AGR_LINK_DOWN_TIMEOUT_RESET 0x00000400u
+#define AGR_ACK_TIMEOUT_RESET      0x00000080u
+#define AGR_REPLAY_LIMIT_RESET     0x00000008u
+#define AGR_RESEND_TIMEOUT_RESET   0x00000100u
+#define AGR_RECOVERY_TIMEOUT_RESET 0x00001000u
+#define AGR_THROTTLE_RESET         0x00040010u
+#define AGR_LINK_ENABLE_RESET      0x0000003Fu
+#define AGR_LINK_STATUS_RESET      0x00000002u
 
 #define AGR_NUM_TORUS_PORTS        6u
 #define AGR_NUM_PORTS              8u
@@ -314,6 +326,32 @@
 /* INFO of DRAIN events from the drain unit */
 #define AGR_DRAIN_INFO_SPILL            1u
 #define AGR_DRAIN_INFO_NO_CREDIT        2u
+
+/* INFO of LINK_DOWN events */
+#define AGR_LINK_DOWN_INFO_CAUSE_SHIFT  0u
+#define AGR_LINK_DOWN_INFO_CAUSE_MASK   0x03u
+#define AGR_LINK_DOWN_INFO_FAR_END      0x04u
+
+/* INFO of DRAIN, CUT and UNREACHABLE events from an input, and of CUT events from a link */
+#define AGR_INFO_CHANNEL_SHIFT          0u
+#define AGR_INFO_CHANNEL_MASK           0x07u
+#define AGR_INPUT_DRAIN_EPOCH_RULE      0x08u
+#define AGR_INPUT_DRAIN_WINDOW          0x10u
+#define AGR_LINK_CUT_LOOPED_BACK        0x08u
+
+/* INFO of COMMIT, COMMIT_REFUSED and BEGIN_REFUSED events */
+#define AGR_COMMIT_INFO_BANK_SHIFT      0u
+#define AGR_COMMIT_INFO_BANK_MASK       0x01u
+#define AGR_COMMIT_REFUSED_STATE_SHIFT  0u
+#define AGR_COMMIT_REFUSED_STATE_MASK   0x03u
+#define AGR_COMMIT_REFUSED_EPOCH_SHIFT  2u
+#define AGR_COMMIT_REFUSED_EPOCH_MASK   0x0Cu
+#define AGR_BEGIN_REFUSED_EPOCH_SHIFT   0u
+#define AGR_BEGIN_REFUSED_EPOCH_MASK    0x03u
+
+/* INFO of RANGE_DROP events */
+#define AGR_RANGE_DROP_OUT_OF_RANGE     0u
+#define AGR_RANGE_DROP_TOO_LONG         1u
 
 /* INFO of AXI_ERROR events */
 #define AGR_AXI_ERROR_RESP_MASK         0x03u
