@@ -560,11 +560,17 @@ module agr_tb_pair;
     apb.read_expect(RegThrottle, 32'h0004_0010);
     apb.read_expect(RegLinkEnable, 32'h3F);
     apb.read_expect(RegLinkRetrain, 32'h0);
+    apb.read_expect(RegFaultDeclare, 32'h0);
     apb.read_expect(RegTableStatus, 32'h0);
     apb.read_expect(RegTableDirs, 32'h0);
     apb.read_expect(RegTableAddr, 32'h0);
+    apb.read_expect(RegTableEpoch, 32'h0);
+    apb.read_expect(RegWindow, 32'h0);
     apb.read_expect(RegIrqEnable, 32'h0);
+    apb.read_expect(RegRing, 32'h0);
+    apb.read_expect(RegRing + 16'h4, 32'h0);
     apb.read_expect(RegRing + 16'h8, 32'h0);
+    apb.read_expect(RegDrainHighWater, 32'h800);
   endtask
 
   task automatic test_reset_traffic();
