@@ -326,6 +326,15 @@ size, protocol and time-outs, link control and status, table programming and
 commit, an event log of 64 entries, per-port and per-node counters and a level
 interrupt. The C header ``sw/include/agr_regs.h`` gives the map.
 
+The block (``agr_csr``) decodes the address, holds the configuration
+registers, the interrupt and the read data multiplexer, and has three
+submodules. The table access path (``agr_csr_table``) takes the seven table
+registers as one group. It presents the writing bank to software, holds the
+table strobes and their payload, stretches a ``TABLE_DATA`` read until the
+table manager returns the pair, and keeps the outcome of the last begin and
+commit. The counters (``agr_counters``) and the event log (``agr_event_log``)
+are the other two.
+
 Reset and clocking
 ------------------
 

@@ -160,6 +160,11 @@ The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
 example of "Performance Evaluation of Dynamic Network Reconfiguration using
 Detour-UD Routing", section 2.2.
+The same target builds and runs ``dv/model/agr_regs_test.c``, which includes
+the register header ``sw/include/agr_regs.h`` and compares every offset, field,
+reset value and code in it with values typed from the interface
+specification, so a header that drifts from the register map fails
+``make test``.
 
 Network bench
 -------------
@@ -642,6 +647,13 @@ draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
 fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
 holds the old and new text and the test that must catch each fault, and
 ``make mutants`` runs them.
+
+When the table access path moved into ``agr_csr_table``, rows 18 and 19 kept
+their text in ``rtl/csr/agr_csr.sv`` at new lines. Row 19 sets the default of the
+read data multiplexer to all ones, and its test had caught it through the
+``TABLE_STATUS`` read of the reset check. That word is now built whole in the
+new module, so the reset check of ``agr_tb_pair`` also reads ``WINDOW``,
+whose unused bits still fall to the default, and the row is caught again.
 
 Rows 24 and 30 left the table when the per-port send of control flits and the
 blocked timer's registered grant rewrote their lines. Their replacements, rows
@@ -1397,9 +1409,9 @@ gives the synthesized cell count, then the cells, area (cells and macros, in
 square micrometres) and slacks (in picoseconds) of the routed layout, which
 include the buffers that the layout adds at the ports, in the clock tree and
 for hold. The rows were measured on the final RTL of each unit: the switch,
-injection, ejection, drain, table manager, CSR block and reset synchronizer
-in one ``make -j2 pnr`` run, and the controller, the link layer and the input
-unit again with ``make pnr UNIT=...`` after their last changes.
+injection, ejection, drain, table manager and reset synchronizer
+in one ``make -j2 pnr`` run, and the controller, the link layer, the input
+unit and the CSR block again with ``make pnr UNIT=...`` after their last changes.
 
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 Unit            Synthesis  Cells   Area    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Make target
@@ -1412,7 +1424,7 @@ agr_eject       3,177      6,739   2,021   5       1203.1    31.9     1507.0    
 agr_reconfig    44,844     52,275  6,656   0       475.7     20.2     985.6     19.1     0      0         pass         ``make pnr UNIT=agr_reconfig``
 agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
 agr_table_mgr   1,218      4,119   47,783  14      810.1     46.8     1287.7    18.9     0      0         pass         ``make pnr UNIT=agr_table_mgr``
-agr_csr         15,420     26,707  3,938   2       690.3     45.7     1040.1    15.8     0      0         pass         ``make pnr UNIT=agr_csr``
+agr_csr         15,395     25,776  3,883   2       572.7     38.6     986.9     21.1     0      0         pass         ``make pnr UNIT=agr_csr``
 agr_reset_sync  5          11      1       0       1812.2    74.1     1891.7    23.5     0      0         pass         ``make pnr UNIT=agr_reset_sync``
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 
@@ -1424,9 +1436,9 @@ unit the buffer, departure, route, route compute and deadlock detector
 modules, the switch both allocators, their arbiters, the crossbar and the
 output units, the injection unit its packetizer, throttle and reinjection
 modules, the drain unit its buffer, ring, reinjection and log modules, the
-controller its record and send modules, and the CSR block the counters and the
-event log. The link layer and the input unit are laid out for port 0, and the
-other five copies differ only in the port number. Every unit is laid out at
+controller its record and send modules, and the CSR block the table access,
+counter and event log modules. The link layer and the input unit are laid out
+for port 0, and the other five copies differ only in the port number. Every unit is laid out at
 full size. The drain unit and the controller are a little over 40,000 cells,
 which the flow takes in minutes, and a reduced size would leave out part of
 the logic that ships. The top level itself adds only wiring and is not laid
