@@ -2159,7 +2159,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - table manager
      - 0
      - named epoch
-     - bits 1:0 state of the other bank, bits 3:2 its epoch
+     - bits 1:0 state of the other bank, bits 6:2 bits 4:0 of its epoch
+       number
      - zero
    * - 14
      - ``LINK_UP``
@@ -2173,7 +2174,7 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - table manager
      - 0
      - named epoch
-     - bits 1:0 the active epoch
+     - bits 6:0 of the active epoch number
      - zero
    * - 2
      - ``NOTICE``
