@@ -1104,12 +1104,84 @@ module agr_tb_pair;
       fail_at_cycle("notice sent again after its port went down");
   endtask
 
-  // node 0 stops sinking shortly before only the wire of link B from node 0 to node 1 is cut, so
-  // the worms cut in its X- input still owe their poisoned tails when the packets it had sent on
-  // the wire are looped back into that input
+  // the cycle in which a transmitter sent the head of its open packet on each channel, 0 where
+  // no packet is open
+  function automatic void open_heads(agr_tb_phy_monitor port_monitor,
+                                     output longint unsigned head_cycle[NumVcs]);
+    foreach (head_cycle[v]) head_cycle[v] = 0;
+    foreach (port_monitor.tx_flits[i]) begin
+      if (is_head(port_monitor.tx_flits[i].ftype))
+        head_cycle[port_monitor.tx_flits[i].vc] = port_monitor.tx_flits[i].cycle;
+      if (is_tail(port_monitor.tx_flits[i].ftype)) head_cycle[port_monitor.tx_flits[i].vc] = 0;
+    end
+  endfunction
+
+  // both nodes keep a few packets queued while the case is built
+  task automatic loop_cut_cycle();
+    @(posedge clock_if.clk);
+    for (int n = 0; n < NumNodes; n++)
+      if (host[n].source.pending.num() < 4) void'(host[n].send(coord[1-n], MaxPacketFlits));
+  endtask
+
+  // Node 0 holds its ejection until node 1's X+ transmitter stalls inside a packet on channel v,
+  // so the worm that the cut leaves open in node 0's X- input keeps its poisoned tail pending.
+  // The case is built when node 0's X- transmitter also has a packet open on v whose head left
+  // early enough for every earlier packet to reach node 1, so it is the first one looped back.
+  // A stall without an open packet, or one that node 0 does not match in time, is released.
+  task automatic build_loop_cut(output int unsigned vc, output bit built);
+    localparam int unsigned StallCycles = 40;
+    localparam int unsigned MatchCycles = 400;
+    localparam int unsigned HeadMargin = 8;
+    localparam int unsigned Attempts = 20;
+    longint unsigned far_open[NumVcs];
+    longint unsigned near_open[NumVcs];
+    built = 1'b0;
+    for (int attempt = 1; attempt <= int'(Attempts) && !built; attempt++) begin
+      int unsigned waited = 0;
+      longint unsigned last_far;
+      host[0].sink.ready_percent = 0;
+      host[0].sink.max_stall = 100000;
+
+      // node 1 silent on X+
+      while (current_cycle < monitor[1][PortXPlus].tx_last_new_cycle + StallCycles ||
+             monitor[1][PortXPlus].tx_new_flits == 0) begin
+        loop_cut_cycle();
+      end
+      last_far = monitor[1][PortXPlus].tx_last_new_cycle;
+      open_heads(monitor[1][PortXPlus], far_open);
+
+      // node 0 open on the same channel
+      while (!built && waited < MatchCycles && far_open.sum() != 0 &&
+             monitor[1][PortXPlus].tx_last_new_cycle == last_far) begin
+        open_heads(monitor[0][PortXMinus], near_open);
+        for (int v = 0; v < int'(NumVcs); v++) begin
+          if (!built && far_open[v] != 0 && near_open[v] != 0 &&
+              near_open[v] + HeadMargin <= current_cycle) begin
+            vc = v;
+            built = 1'b1;
+          end
+        end
+        if (!built) begin
+          loop_cut_cycle();
+          waited++;
+        end
+      end
+      if (!built) begin
+        $display("[%0d] no packet of node 0 matched the stall, sink released", current_cycle);
+        host[0].sink.ready_percent = 100;
+        repeat (10 * attempt) loop_cut_cycle();
+      end
+    end
+  endtask
+
+  // node 0 stops sinking, then only the wire of link B from node 0 to node 1 is cut, so the worms
+  // cut in its X- input still owe their poisoned tails when the packets it had sent on the wire
+  // are looped back into that input
   task automatic test_loop_cut();
     int unsigned hits = 0;
     int unsigned waited = 0;
+    int unsigned vc;
+    bit built;
     bring_up();
     watchdog.age_limit = 40000;
 `ifdef AGR_GATE_LEVEL
@@ -1131,12 +1203,12 @@ module agr_tb_pair;
     join_none
 `endif
 
+    monitor[0][PortXMinus].record_flits = 1'b1;
+    monitor[1][PortXPlus].record_flits = 1'b1;
     offer(150, MaxPacketFlits, 0, 1'b1);
-    repeat (random.range(300, 500)) @(posedge clock_if.clk);
-    host[0].sink.ready_percent = 0;
-    host[0].sink.max_stall = 100000;
-    repeat (random.range(40, 70)) @(posedge clock_if.clk);
-    $display("[%0d] link B cut from node 0 to node 1", current_cycle);
+    build_loop_cut(vc, built);
+    if (!built) fail_at_cycle("node 0 never had a packet open on the channel of a stalled worm");
+    $display("[%0d] link B cut from node 0 to node 1 on channel %0d", current_cycle, vc);
     channel[2].cut(agr_tb_phy_channel::CutLossOfSignal);
     repeat (50) @(posedge clock_if.clk);
     void'(agr_model_link_set(0, PortXMinus, 0));
