@@ -1123,11 +1123,10 @@ module agr_tb_pair;
       if (host[n].source.pending.num() < 4) void'(host[n].send(coord[1-n], MaxPacketFlits));
   endtask
 
-  // Node 0 holds its ejection until node 1's X+ transmitter stalls inside a packet on channel v,
+  // node 0 holds its ejection until node 1's X+ transmitter stalls inside a packet on channel v,
   // so the worm that the cut leaves open in node 0's X- input keeps its poisoned tail pending.
-  // The case is built when node 0's X- transmitter also has a packet open on v whose head left
-  // early enough for every earlier packet to reach node 1, so it is the first one looped back.
-  // A stall without an open packet, or one that node 0 does not match in time, is released.
+  // node 0's X- transmitter must then have a packet open on v whose head left early enough for
+  // every earlier packet to reach node 1, which makes it the first one looped back.
   task automatic build_loop_cut(output int unsigned vc, output bit built);
     localparam int unsigned StallCycles = 40;
     localparam int unsigned MatchCycles = 400;
