@@ -150,11 +150,25 @@ along it. The packet must be drained and counted once and never sent.
 ``agr_tb_pair loop_cut`` has both nodes send 9-flit packets, holds the sink of
 node 0 and then cuts only the wire of link B from node 0 to node 1. Worms from
 node 1 are then cut in node 0's X- input with their flits held there, while
-node 0 loops back the packets it had sent on the wire. The test requires that
-a looped-back head meets a channel whose poisoned tail is still owed (seeds 2
-and 4 do), and that every packet is delivered exactly once after the sink
-resumes. Both lines fail on the design as it was before the fix, with a
-15-beat frame ejected at node 0 and a packet delivered twice.
+node 0 loops back the packets it had sent on the wire. The test builds this
+case from its port monitors and takes no timing from the random stream. It
+waits until node 1's X+ transmitter has sent nothing for 40 cycles with a
+packet open on some channel v, so that the worm it feeds into node 0's X-
+input cannot move while the sink is held. It then waits until node 0's X-
+transmitter has a packet open on the same channel whose head left at least 8
+cycles before, so that every earlier packet has reached node 1 and this one is
+the first to be looped back, and cuts the wire in that cycle. When node 1
+falls silent with no packet open on X+, or node 0 opens none on v within 400
+cycles, the sink is released for a few cycles and held again, at most 20
+times, and a case that is never built fails the test. While it waits, each
+host keeps at least four packets queued. The test requires that a looped-back
+head meets a channel whose poisoned tail is still owed, and that every packet
+is delivered exactly once after the sink resumes. Seeds 2 and 4 build the case
+at the first attempt and pass in the simulator and in the Verilator build of
+``dv/coverage/run.sh``, which draws other random values for the same seed.
+Both lines fail on a copy of the design without the link's hold of a
+looped-back head, with a 13-beat frame ejected at node 0 and a packet
+delivered more than once.
 
 The C model has a self-test of its own (``make model-test``, part of
 ``make test``) built on cases worked by hand, among them the ternary 2-cube
