@@ -60,12 +60,6 @@ module agr_record_checker
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
 
-  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
-    agr_epoch_t distance;
-    distance = epoch - reference;
-    return distance != '0 && !distance[EpochNumWidth-1];
-  endfunction
-
   // held and staged notices, with the ports each is queued, in allocation or expected on
   logic [Slots-1:0] slot_valid;
   notice_t [Slots-1:0] slot_notice;

@@ -94,12 +94,6 @@ module agr_record_formal
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
 
-  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
-    agr_epoch_t distance;
-    distance = epoch - reference;
-    return distance != '0 && !distance[EpochNumWidth-1];
-  endfunction
-
   function automatic agr_notice_t notice_of(agr_control_flit_t flit);
     agr_notice_t notice;
     notice.epoch = flit.epoch;

@@ -522,6 +522,13 @@ package agr_pkg;
   function automatic logic [PortWidth-1:0] port_opposite(logic [PortWidth-1:0] port);
     return {port[PortWidth-1:1], ~port[0]};
   endfunction
+
+  // an epoch is ahead when it lies less than half the epoch space in front of the reference
+  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
+    agr_epoch_t distance;
+    distance = epoch - reference;
+    return distance != '0 && !distance[EpochNumWidth-1];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -53,12 +53,6 @@ module agr_reconfig
 
   // helpers, each reads only some bits of its argument
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
-    agr_epoch_t distance;
-    distance = epoch - reference;
-    return distance != '0 && !distance[EpochNumWidth-1];
-  endfunction
-
   function automatic logic same_key(agr_notice_t a, agr_notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
@@ -499,7 +493,7 @@ module agr_reconfig
   always_comb begin
     agr_epoch_t lead;
     lead = declare_notice.epoch - active;
-    declare_ahead = lead != '0 && !lead[EpochNumWidth-1];
+    declare_ahead = epoch_ahead(declare_notice.epoch, active);
     declare_behind = lead[EpochNumWidth-1];
     window_opening = !window_open &&
         ((|arrival_recorded && !(alloc_ok[DeclareSlot] && declare_behind)) ||

@@ -70,12 +70,6 @@ module agr_reconfig_record
   function automatic logic same_key(notice_t a, notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
-
-  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
-    agr_epoch_t distance;
-    distance = epoch - reference;
-    return distance != '0 && !distance[EpochNumWidth-1];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup over held and staged entries

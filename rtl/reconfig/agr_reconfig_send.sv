@@ -69,12 +69,6 @@ module agr_reconfig_send
     return flit;
   endfunction
 
-  function automatic logic epoch_ahead(agr_epoch_t epoch, agr_epoch_t reference);
-    agr_epoch_t distance;
-    distance = epoch - reference;
-    return distance != '0 && !distance[EpochNumWidth-1];
-  endfunction
-
   // chosen flit, in allocation
   logic req_valid_q;
   logic req_notice_q;
