@@ -32,6 +32,7 @@ inject/agr_inject.sv
 eject/agr_eject.sv
 reconfig/agr_reconfig_record.sv
 reconfig/agr_reconfig_send.sv
+reconfig/agr_reconfig_events.sv
 reconfig/agr_reconfig.sv
 drain/agr_drain_buffer.sv
 drain/agr_drain_ring.sv
