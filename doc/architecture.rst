@@ -259,8 +259,10 @@ free entry that each granted notice will take together with the grant, so the
 write one cycle later starts at registers, and the controller reports in
 ``FLOOD_BUSY`` whether it still has a notice to send or to see acknowledged.
 The module is split into the window and declaration logic (``agr_reconfig``),
-the record (``agr_reconfig_record``) and the sending side with the
-acknowledgment queues and resend timers (``agr_reconfig_send``).
+the record (``agr_reconfig_record``), the sending side with the
+acknowledgment queues and resend timers (``agr_reconfig_send``), and the
+eight-entry queue that collects the controller's events, several a cycle, for
+the event log (``agr_reconfig_events``).
 
 When a link goes down, the input unit at each end closes every open worm of
 that port with a poisoned tail. The transmitter keeps its retry store. When the
