@@ -786,8 +786,9 @@ six torus ports and 8-bit sequence numbers).
        packet was freed or a poisoned one dropped.
      - bounded, 20 cycles, abc bmc3
    * - ``agr_record``
-     - ``agr_reconfig`` with ``agr_reconfig_record`` and
-       ``agr_reconfig_send``, 4 record entries, 6 torus ports
+     - ``agr_reconfig`` with ``agr_reconfig_record``,
+       ``agr_reconfig_send`` and ``agr_reconfig_events``, 4 record entries,
+       6 torus ports
      - A key (epoch, origin, origin port) is held at most once over the held
        and staged entries. The record never holds more than its entries, and
        a staged notice goes to exactly one free entry. Every arriving control
