@@ -42,7 +42,7 @@ module agr_reconfig_events
     InfoRecordFull = 7'd3
   } info_e;
 
-  // reads only the fields of a notice that the header carries
+  // only the routing word of the flit built here is logged
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic agr_route_word_t notice_word(agr_notice_t notice);
     agr_control_flit_t flit;
