@@ -798,6 +798,167 @@ module agr_tb_pair;
     host[1].apb.read_expect(RegNodeCounters + 16'(4 * NodeCountPoisonDrop), poison_drops);
   endtask
 
+  // the last flit a node sent on link A was not a tail
+  function automatic bit worm_open_on_link_a(int unsigned node);
+    agr_tb_phy_monitor port_monitor = monitor[node][node == 0 ? PortXPlus : PortXMinus];
+    return port_monitor.tx_flits.size() != 0 && !is_tail(port_monitor.tx_flits[$].ftype);
+  endfunction
+
+  // link A loses signal at both ends under traffic in a static window. Each end loops back the
+  // packets that the far end did not take whole, and the input they come back into drains them,
+  // because their epoch is older than the pending one. The drains, the spill and the reinjection
+  // are seen only at the registers, the ring port and the ejected frames, so the test also runs
+  // on a netlist.
+  task automatic test_drain_reinject();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0000_2000_0000;
+    localparam int unsigned RingSlots = 32;
+    localparam int unsigned HighWater[NumNodes] = '{0, 2048};
+    localparam int unsigned CutPort[NumNodes] = '{PortXPlus, PortXMinus};
+    agr_tb_event_t events[NumNodes][$];
+    int unsigned injected_flits[NumNodes];
+    int unsigned drained[NumNodes];
+    int unsigned drained_flits[NumNodes];
+    int unsigned logged[NumNodes];
+    int unsigned spilled[NumNodes];
+    int unsigned reinjected = 0;
+    int unsigned unmatched[int unsigned];
+    longint unsigned commit_cycle;
+    logic [31:0] value;
+    bring_up();
+    watchdog.age_limit = 20000;
+
+    // static protocol, and a ring that takes every drained packet of node 0 and none of node 1
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].keep_delivered = 1'b1;
+      host[n].source.gap_percent = 0;
+      host[n].apb.write(RegProtocol, 32'(ProtocolStatic));
+      host[n].apb.write(RegRing, RingBase[31:0]);
+      host[n].apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+      host[n].apb.write(RegRing + 16'h8, 32'(RingSlots));
+      host[n].apb.write(RegDrainHighWater, 32'(HighWater[n]));
+      host[n].read_events(events[n]);
+    end
+
+    monitor[0][PortXPlus].record_flits = 1'b1;
+    monitor[1][PortXMinus].record_flits = 1'b1;
+    for (int i = 0; i < int'(packets_per_node / 4); i++) begin
+      for (int n = 0; n < NumNodes; n++) injected_flits[n] += host[n].send(coord[1-n]).length;
+    end
+    repeat (random.range(50, 150)) @(posedge clock_if.clk);
+
+    // the cut falls while both ends are inside a packet on link A, so that both loop one back
+    for (int waited = 0; waited < 1000 && !(worm_open_on_link_a(0) && worm_open_on_link_a(1));
+         waited++)
+      @(posedge clock_if.clk);
+    $display("[%0d] link A cut", current_cycle);
+    channel[0].cut(agr_tb_phy_channel::CutLossOfSignal);
+    channel[1].cut(agr_tb_phy_channel::CutLossOfSignal);
+    repeat (50) @(posedge clock_if.clk);
+    void'(agr_model_link_set(0, PortXPlus, 0));
+    repeat (500) @(posedge clock_if.clk);
+    for (int n = 0; n < NumNodes; n++) host[n].read_events(events[n]);
+    load_tables(1);
+
+    // nothing is reinjected in the window, and every drained packet is in the buffer or the ring
+    for (int n = 0; n < NumNodes; n++) begin
+      logic [31:0] status;
+      logic [31:0] write_ptr;
+      host[n].apb.read(RegNodeCounters + 16'(4 * NodeCountDrained), value);
+      host[n].apb.read(RegDrainStatus, status);
+      host[n].apb.read(RegRing + 16'hC, write_ptr);
+      spilled[n] = host[n].memory.write_bursts;
+      $display("node %0d: %0d packets drained in the window, %0d spilled, %0d flits in %0d packets held",
+               n, value, spilled[n], status[11:0], status[21:12]);
+      if (n == 0 ? status[21:0] != '0 || spilled[n] != value :
+                   32'(status[21:12]) != value || spilled[n] != 0)
+        fail_at_cycle($sformatf("node %0d: %0d drained, %0d spilled, drain status 0x%08h", n,
+                                value, spilled[n], status));
+      if (write_ptr != 32'(spilled[n] % RingSlots) || host[n].memory.read_bursts != 0)
+        fail_at_cycle($sformatf("node %0d: ring write pointer %0d after %0d bursts, %0d read", n,
+                                write_ptr, spilled[n], host[n].memory.read_bursts));
+    end
+    commit_cycle = current_cycle;
+    commit_tables(1);
+    drain_traffic();
+    repeat (100) @(posedge clock_if.clk);
+
+    // buffer and ring empty, and nothing lost from the ring or the log
+    for (int n = 0; n < NumNodes; n++) begin
+      logic [31:0] read_ptr;
+      host[n].read_events(events[n]);
+      host[n].apb.read_expect(RegEventLost, 32'h0, 32'h0000_ffff);
+      host[n].apb.read_expect(RegDrainStatus, 32'h0, 32'h003f_ffff);
+      host[n].apb.read_expect(RegNodeCounters + 16'(4 * NodeCountRingLost), 32'h0);
+      host[n].apb.read(RegNodeCounters + 16'(4 * NodeCountDrained), value);
+      drained[n] = value;
+      host[n].apb.read(RegRing + 16'h10, read_ptr);
+      if (host[n].memory.read_bursts != host[n].memory.write_bursts ||
+          read_ptr != 32'(host[n].memory.write_bursts % RingSlots))
+        fail_at_cycle($sformatf("node %0d: %0d ring slots written, %0d read, read pointer %0d", n,
+                                host[n].memory.write_bursts, host[n].memory.read_bursts,
+                                read_ptr));
+    end
+
+    // every drain entry names a packet looped back into the cut port's input
+    for (int n = 0; n < NumNodes; n++) begin
+      foreach (events[n][i]) begin
+        agr_tb_event_t entry = events[n][i];
+        if (entry.kind != EventDrain || entry.source < EventSrcInput ||
+            entry.source >= EventSrcInput + NumTorusPorts)
+          continue;
+        logged[n]++;
+        drained_flits[n] += entry.header.length;
+        unmatched[{entry.header.src, entry.header.dst, 4'(entry.header.length)}]++;
+        if (entry.port != CutPort[n] || !entry.info[4])
+          fail_at_cycle($sformatf("node %0d: drain entry on port %0d info 0x%02h, header %016h", n,
+                                  entry.port, entry.info, entry.header));
+        if (agr_model_sb_drain_header(int'(coord[n]), int'(entry.header.src),
+                                      int'(entry.header.dst)) != 0)
+          fail_at_cycle($sformatf("node %0d: drain of %016h refused by the model", n,
+                                  entry.header));
+      end
+      if (logged[n] != drained[n])
+        fail_at_cycle($sformatf("node %0d: %0d drain entries, counter %0d", n, logged[n],
+                                drained[n]));
+    end
+
+    // each drained packet comes back once through the injection unit of its node after the commit
+    for (int n = 0; n < NumNodes; n++) begin
+      foreach (host[n].delivered[i]) begin
+        agr_tb_packet frame = host[n].delivered[i];
+        agr_route_word_t word = frame.beats[0][RouteWordWidth-1:0];
+        if (!word.reinjected) continue;
+        reinjected++;
+        unmatched[{word.src, word.dst, 4'(word.length)}]--;
+        if (frame.eject_first_cycle < commit_cycle || word.epoch != EpochWidth'(1))
+          fail_at_cycle($sformatf("%s: reinjected with epoch %0d, ejected in cycle %0d, commit in %0d",
+                                  frame.describe(), word.epoch, frame.eject_first_cycle,
+                                  commit_cycle));
+      end
+    end
+    foreach (unmatched[key])
+      if (unmatched[key] != 0)
+        fail_at_cycle($sformatf("drains less reinjected frames from %03h to %03h of %0d flits: %0d",
+                                key[27:16], key[15:4], key[3:0], int'(unmatched[key])));
+
+    // the injection port counts new and reinjected flits, the drain output drained ones
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].apb.read_expect(RegPortCounters + 16'(32 * PortNode + 4 * PortCountFlitIn),
+                              injected_flits[n] + drained_flits[n]);
+      host[n].apb.read_expect(RegPortCounters + 16'(32 * PortService + 4 * PortCountFlitOut),
+                              drained_flits[n]);
+    end
+
+    $display("drain_reinject: drained %0d and %0d, spilled %0d and %0d, reinjected %0d, model %0d",
+             drained[0], drained[1], spilled[0], spilled[1], reinjected, agr_model_sb_drained());
+    for (int n = 0; n < NumNodes; n++)
+      if (drained[n] == 0) fail_at_cycle($sformatf("node %0d drained no packet", n));
+    if (reinjected != drained[0] + drained[1] || agr_model_sb_drained() != int'(reinjected))
+      fail_at_cycle($sformatf("%0d packets drained, %0d reinjected, model %0d",
+                              drained[0] + drained[1], reinjected, agr_model_sb_drained()));
+    check_node_counters();
+  endtask
+
   // zero-load transit measured on a 3x1x1 ring whose third node is the wire between node 1 X+
   // and node 0 X-: a packet from node 0 to node 2 passes node 1 in and out on X+, then node 0
   // in and out on X-, and is discarded at node 1 once its new table makes node 2 unreachable
@@ -1181,6 +1342,7 @@ module agr_tb_pair;
       "reset_traffic": test_reset_traffic();
       "retrain": test_retrain();
       "link_cut": test_link_cut();
+      "drain_reinject": test_drain_reinject();
       "latency": test_latency();
       "fault_declare": test_fault_declare();
       "window_close": test_window_close();
