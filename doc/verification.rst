@@ -1286,8 +1286,8 @@ Gate-level simulation
 
 ``make gatesim`` runs the lines of ``dv/gate/gate.list`` against the netlist
 that ``make synth`` writes (``build/synth/agr_router.v``). It is the full-size
-router at its default parameters, flattened into 408,249 standard cells,
-80,985 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
+router at its default parameters, flattened into 408,086 standard cells,
+81,065 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
 routers at the default parameters, so its tests run on that netlist
 unchanged. The target runs outside CI, one simulation at a time, after
 ``make synth``.
@@ -1341,28 +1341,93 @@ agr_gate_reset_tb  ``reset_known``. Idle inputs. The clock runs 4 cycles before
                    seen in reset, a read of ``ID`` must return 0x41475231 and a
                    read of the unmapped address 0xFFF0 must end with
                    ``PSLVERR``.
-agr_tb_pair        ``lengths``, ``latency``, ``random`` and ``reset_traffic``,
-                   each on seed 1, with the scoreboard, model, monitors and
-                   assertions of ``make test``. ``reset_traffic`` resets a node
-                   in mid-traffic, gives it a register read, a link word and an
-                   injection beat in the first cycle after the reset ends, and
-                   retrains both ends.
+agr_tb_pair        ``lengths``, ``latency``, ``random``, ``reset_traffic`` and
+                   ``drain_reinject``, each on seed 1, with the scoreboard,
+                   model, monitors and assertions of ``make test``.
+                   ``reset_traffic`` resets a node in mid-traffic, gives it a
+                   register read, a link word and an injection beat in the
+                   first cycle after the reset ends, and retrains both ends.
+                   ``drain_reinject`` drains packets at a link cut, spills
+                   them to the ring and reinjects them, as described below.
 =================  ============================================================
 
 The pair bench is built with ``AGR_GATE_LEVEL`` defined. Its ``cut_epoch``
-test looks inside the router, at the link-down signals, and fails in such a
-build.
+and ``loop_cut`` tests look inside the router and fail in such a build.
 
-In the last run every line passed, and no control output was unknown in any of
-the 38,267 router cycles checked. In three runs ``make gatesim`` took 2 min 17 s
-to 2 min 27 s of wall time with four threads on a shared, heavily loaded
-machine, each line including a compile of a few seconds. On the netlist the
-zero-load latency was 5 cycles with body flits at one per cycle
-(``agr_tb_pair latency``), as at RTL. The other 24 lines of ``agr_tb_pair`` in
-the regression list, all but ``cut_epoch``, were also run once at gate level
-with the check bound, outside the target, and passed. None of these tests
-drains a packet, so the drain buffer macros are never written at gate level,
-and no timing was simulated.
+``drain_reinject`` reads the router only at its ports and registers, so it
+runs unchanged on the netlist. Both nodes send packets of 1 to 9 flits to each
+other under the static protocol, and both directions of link A lose signal in
+a cycle in which each node's PHY monitor shows it inside a packet on that
+link. Each end loops back the packets that the far end did not take whole,
+and the X input they return to drains them, because their epoch is older than
+the pending one. Node 0 spills every drained packet to its ring
+(``DRAIN_HIGH_WATER`` = 0) and node 1 keeps them in its drain buffer (2,048).
+The manager then writes the C model's tables of epoch 1, without link A, and
+commits them, after which the drained packets are reinjected. The register
+map has no reinjection counter, so reinjections are counted from the ejected
+frames whose routing word carries ``reinjected``. The test fails unless all
+of the following hold, besides exactly-once delivery in the scoreboard and the
+model.
+
+=====================  ========================================================
+When                   Required
+=====================  ========================================================
+Before the commit      At node 0 the drain buffer is empty and one ring write
+                       burst was made per packet that ``DRAINED`` counts. At
+                       node 1 ``DRAIN_STATUS`` holds every packet that
+                       ``DRAINED`` counts and no burst was made. No read burst
+                       was made and ``RING_WRITE_PTR`` counts the bursts.
+At the end             ``DRAINED`` is 1 or more at each node. ``DRAIN_STATUS``
+                       reads zero, ``RING_READ_PTR`` equals
+                       ``RING_WRITE_PTR``, read bursts equal write bursts, and
+                       ``RING_LOST`` and ``EVENT_LOST`` are zero.
+Event log              One ``DRAIN`` entry per packet that ``DRAINED`` counts,
+                       each on the cut port with the window bit (bit 4 of
+                       ``INFO``) set. The model accepts each entry's source and
+                       destination as a packet it expects.
+Ejected frames         Every reinjected frame is ejected after the commit with
+                       epoch 1, and the reinjected frames match the drain
+                       entries one to one in source, destination and length.
+                       Their number equals ``DRAINED`` over both nodes and the
+                       model's drain count.
+Port counters          ``FLIT_IN`` of port 6 equals the flits of the injected
+                       frames plus the drained flits of the node, and
+                       ``FLIT_OUT`` of port 7 equals the drained flits.
+=====================  ========================================================
+
+At seed 1 one packet is drained at each node, the one at node 0 is spilled and
+read back, and both are reinjected and delivered, on the netlist as at RTL,
+where the cut falls in the same cycle (282). The test therefore writes and
+reads the drain buffer macros, writes and reads the ring over the AXI4
+manager and feeds both kinds of drained packet through the reinjection path.
+It covers no AXI error, no full buffer or ring and no drain in the ud-sel/fa-sel
+protocol at gate level.
+
+Both runs of ``make gatesim`` on the netlist above passed every line, and no
+control output was unknown in any of the 51,589 router cycles checked in each
+run. The target took 5 min 58 s and 9 min 47 s of wall time with four threads,
+on a machine shared with other jobs (load average 55 to 107 on 8 cores), each
+line including a compile of a few seconds. The second run is of the committed
+bench, the first of a copy that differs only in comments and line breaks.
+
+=============================  =============  ==============  ===============
+Line                           Cycles/router  First run (s)   Second run (s)
+=============================  =============  ==============  ===============
+``reset_known 1``              419            5               14
+``lengths 1``                  650            25              51
+``latency 1``                  4,987          23              116
+``random 1``                   5,474          80              149
+``reset_traffic 1``            8,397          128             166
+``drain_reinject 1``           6,077          97              89
+=============================  =============  ==============  ===============
+
+On the netlist the zero-load latency was 5 cycles with body flits at one per
+cycle (``agr_tb_pair latency``), as at RTL. The other 25 lines of
+``agr_tb_pair`` in the regression list, all but ``cut_epoch`` and
+``loop_cut``, were also run once on the same netlist with the check bound,
+outside the target, and passed, with no unknown control output in 319,152
+router cycles. In ``drain_reinject 2`` node 0 drains and spills two packets
+and node 1 drains one, as at RTL. No timing was simulated.
 
 Layout
 ------
