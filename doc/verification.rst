@@ -1313,8 +1313,8 @@ Gate-level simulation
 
 ``make gatesim`` runs the lines of ``dv/gate/gate.list`` against the netlist
 that ``make synth`` writes (``build/synth/agr_router.v``). It is the full-size
-router at its default parameters, flattened into 408,086 standard cells,
-81,065 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
+router at its default parameters, flattened into 408,877 standard cells,
+81,063 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
 routers at the default parameters, so its tests run on that netlist
 unchanged. The target runs outside CI, one simulation at a time, after
 ``make synth``.

@@ -120,22 +120,20 @@ The tools that run each step, and their versions, are listed in
 | Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 42 seeds: 41 passed, and seed 116 failed on a design fault (a looped-back packet joined a cut worm), which is fixed. Seeds 1, 2 and 116 pass in `make test` on this release, and the other 39 seeds ran before the last controller and loop-back fixes | `make regress-net`, `make test` (agr_tb_net random) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +42.0 ps (switch allocation), every unit at +42 ps or more, total 0, 408,086 cells | `make synth` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +81.4 ps (an input unit's channel state into the switch's output free flags), total 0, 408,877 cells | `make synth` |
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 10 of 10 units proved equal, macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 5 of 5 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic), zero-load latency 5 cycles | `make gatesim` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.1% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
 | Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
 | Mutants | every fault caught, at most two waived | 28 of 30 caught, 2 waived as equivalent to the design (rows 32 and 33) | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
-moves by up to 100 ps between trees that differ little. Trees of this release
-measured between -145 ps and +81 ps on the way, on the grant's fan-out into
-the input units and on the controller's record, and both were restructured
-(the input unit takes the grant only as a late select). On the final tree the
-worst path runs from a link's transmit ready through switch allocation, and
-the synthesis tool's layout estimate meets the clock with 75 ps to spare.
+moves by up to 100 ps between trees that differ little. On this release the
+worst path runs from an input unit's channel state through switch allocation
+into an output's free flags, and the synthesis tool's estimate of the layout
+(wires, clock tree and port buffers) meets the clock with 49 ps to spare.
 
 ### Layout, unit by unit
 
@@ -153,10 +151,10 @@ of this release (the table in `doc/verification.rst` says which run measured eac
 | agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
 | agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 44,844 | 52,275 | 6,656 | 0 | 475.7 | 20.2 | 985.6 | 19.1 | 0 | 0 | pass |
+| agr_reconfig | 44,844 | 53,074 | 6,660 | 0 | 319.2 | 19.1 | 927.6 | 18.9 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
 | agr_table_mgr | 1,218 | 4,119 | 47,783 | 14 | 810.1 | 46.8 | 1287.7 | 18.9 | 0 | 0 | pass |
-| agr_csr | 15,420 | 26,707 | 3,938 | 2 | 690.3 | 45.7 | 1040.1 | 15.8 | 0 | 0 | pass |
+| agr_csr | 15,395 | 25,776 | 3,883 | 2 | 572.7 | 38.6 | 986.9 | 21.1 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 
 ## Known issues
@@ -180,8 +178,8 @@ Other weaknesses found by tests, review and the benches:
 - The age bounds of `agr_tb_net flood` and `commit_sweep` grow by the time from the first fault of a chain to the last, because drained packets wait for the chain's last commit. `commit_sweep` failed its fixed bound once the bench's seed changed, and passes with the grown one.
 - `agr_tb_net drain_twice` drains one packet twice, but its second path has no down hop, so an up hop after a down hop across a second drain is checked only by the model's self-test.
 - The network bench reads each router's drain and reinjection channels, and the single-router bench several internal signals, by hierarchical reference. The gate-level build leaves those probes out, so `agr_tb_pair cut_epoch` is not run at gate level, and the fragments that leave on outputs 6 and 7 are not counted there.
-- None of the gate-level tests drains a packet, so the drain buffer macros are never written at gate level, and the gate-level runs carry no timing.
-- `agr_tb_pair loop_cut 2` fails in the Verilator build of `make coverage`, which does not fail on it: that build draws other values for the same seed, and the scenario never makes a looped-back head meet a pending poisoned tail, which the test requires. It passes in the simulator, and seed 4 passes in both.
+- The gate-level runs carry no timing. Their one drain test, `agr_tb_pair drain_reinject`, drains one or two packets per node in the static protocol, and AXI errors, a full drain buffer or ring and drains in the ud-sel/fa-sel protocols are not run at gate level. The register block has no reinjection counter, so that test counts reinjections from the ejected frames and the injection port's flit counter.
+- The record checker and the record proofs take the epoch compare from the package, as the controller does, so they do not check that compare on their own. The controller bench's reference and the C model state it independently, and mutant row 26 in that function is caught by `agr_tb_single record_full`.
 - The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
 - Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator.
 - The drain proofs are bounded at 16 and 20 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes. Mutant rows 32 and 33 are equivalent to the design and waived, and an equivalence proof of them with eqy did not finish.
