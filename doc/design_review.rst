@@ -330,3 +330,70 @@ the same form.
      - ``agr_tb_pair loop_cut`` seeds 2 and 4, which fail on the design
        without the fix, the recovery assertion on looped-back heads in every
        test, and ``agr_tb_net random 116``.
+
+Code review of the built design
+-------------------------------
+
+The landed design was read again against the requirements' RTL rules and its
+own benches before release. These cases were found and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - ``agr_reconfig`` held about 670 lines of logic ahead of its
+       assertions, and ``agr_csr`` about 610, past the split at about 600
+       lines that the RTL rules set.
+     - low
+     - The controller's event queue is the module ``agr_reconfig_events``,
+       and the register block's table access path is ``agr_csr_table``,
+       each with its own assertions. Behaviour is unchanged.
+     - Every controller and register test of ``make test``, the record jobs
+       of ``make formal``, and ``make pnr UNIT=agr_reconfig`` and
+       ``UNIT=agr_csr``, whose routed netlists are proved equal to the new
+       RTL.
+   * - E2
+     - The epoch compare was written out in three controller modules, so a
+       change to the rule could reach one of them and not the others.
+     - low
+     - One function, ``epoch_ahead``, in the package. Mutant row 26 moved
+       with its line.
+     - ``agr_tb_single record_full`` catches row 26 (``make mutants``).
+   * - E3
+     - After the register block split, mutant row 19 survived, because the
+       only read that caught it moved into the table module.
+     - low
+     - The pair bench's reset check reads the reset value of every block
+       register that it did not read before.
+     - ``agr_tb_pair tables`` catches row 19 (``make mutants``).
+   * - E4
+     - ``agr_tb_pair loop_cut 2`` never reached its case in the coverage
+       build, because that build draws other delays for the same seed.
+     - medium
+     - The test cuts the link in a cycle taken from the PHY monitors (an
+       open worm into node 0's X- input and a packet of node 0 open on the
+       same channel), not from the random stream.
+     - ``agr_tb_pair loop_cut`` seeds 2 and 4 in ``make test`` and
+       ``make coverage``.
+   * - E5
+     - No gate-level test drained a packet, so the drain buffer macros, the
+       ring spill and the reinjection feed never ran on the netlist.
+     - medium
+     - A pair test cuts a link inside packets, drains, spills, reads back and
+       reinjects them, and reads the router only at its ports and registers.
+     - ``agr_tb_pair drain_reinject`` in ``make test`` and ``make gatesim``.
+   * - E6
+     - The register header gave no access types, reset values or event info
+       fields, and the specification named fewer info bits of
+       ``COMMIT_REFUSED`` and ``BEGIN_REFUSED`` than the table manager fills.
+     - low
+     - The header carries them, and the specification states the whole info
+       field of both events.
+     - ``dv/model/agr_regs_test.c`` in ``make test`` compares every header
+       value with the specification.
