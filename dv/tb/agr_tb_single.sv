@@ -4047,9 +4047,9 @@ module agr_tb_single;
       bfm[p].heartbeat = 32;
       bfm[p].link_down_timeout = 1024;
       bfm[p].ack_timeout = 64;
-      to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
-      to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
-      env.attach_port(p, port_vif[p]);
+      env.attach_neighbour(p, port_vif[p], neighbour_vif[p], Latency);
+      to_router[p] = env.inbound[p];
+      to_neighbour[p] = env.outbound[p];
       monitor[p] = env.monitor[p];
     end
 
@@ -4058,13 +4058,7 @@ module agr_tb_single;
       reset.apply(8);
       watchdog.run(clock_if);
     join_none
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      automatic int unsigned port = p;
-      fork
-        to_router[port].run();
-        to_neighbour[port].run();
-      join_none
-    end
+    env.run_channels();
     env.run_monitors('1);
     reset.wait_released();
     host.start();
