@@ -1955,27 +1955,11 @@ module agr_tb_single;
   // window helpers: a notice of the next epoch from a distant node opens the window, and the
   // commit of that epoch closes it
   task automatic open_window(input agr_protocol_e protocol);
-    agr_control_flit_t notice;
-    agr_flit_t flit;
-    agr_flit_t flits[$];
-    agr_node_t origin;
     logic [31:0] window;
     int unsigned waited;
     host.apb.write(RegProtocol, 32'(protocol));
-    origin = NodeWidth'(here_id);
-    origin.x = (origin.x + 2) % SizeX;
-    notice = '0;
-    notice.kind = ControlNotice;
-    notice.epoch = agr_epoch_t'(active_epoch + 1);
-    notice.origin = origin;
-    notice.origin_port = PortZPlus;
-    notice.fault = FaultTimeout;
-    flit.poison = 1'b0;
-    flit.ftype = FlitHeadTail;
-    flit.vc = VcControl;
-    flit.data = notice;
-    flits.push_back(flit);
-    bfm[PortXMinus].push_packet(flits);
+    // origin at this node's y and z, port Z+
+    void'(push_notice(PortXMinus, 16 * PortZPlus + 4 * HereZ + HereY, active_epoch + 1));
     waited = 0;
     do begin
       cycles(10);
