@@ -3,4 +3,5 @@
 -F ../checkers/agr_checkers.f
 -F agr_tb_pkg.f
 ../link_tb/agr_link_bfm_pkg.sv
+agr_tb_node.sv
 agr_tb_ctrl.sv

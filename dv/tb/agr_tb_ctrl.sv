@@ -20,48 +20,12 @@ module agr_tb_ctrl;
   localparam int unsigned Settle = 80;
   localparam int unsigned CreditLoop = 2 * Latency + 9;
 
-  // clock, reset and buses
   agr_tb_clock_if clock_if ();
-  agr_tb_reset_if reset_if (.clk(clock_if.clk));
-  agr_tb_apb_if apb_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if inject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axis_if eject_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-  agr_tb_axi_if ring_if (
-      .clk  (clock_if.clk),
-      .rst_n(reset_if.rst_n)
-  );
-
-  agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
-  agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
-  logic irq;
-
-  agr_router #(
+  agr_tb_node #(
       .Cfg(Cfg)
-  ) dut (
-      .clk_i       (clock_if.clk),
-      .rst_ni      (reset_if.rst_n),
-      .phy_tx_o    (phy_tx),
-      .phy_rx_i    (phy_rx),
-      .inject_req_i(inject_if.req),
-      .inject_rsp_o(inject_if.rsp),
-      .eject_req_o (eject_if.req),
-      .eject_rsp_i (eject_if.rsp),
-      .ring_req_o  (ring_if.req),
-      .ring_rsp_i  (ring_if.rsp),
-      .apb_req_i   (apb_if.req),
-      .apb_rsp_o   (apb_if.rsp),
-      .irq_o       (irq)
+  ) node (
+      .clk(clock_if.clk)
   );
-
 
   // neighbours
   virtual agr_tb_phy_if port_vif[NumTorusPorts];
@@ -77,14 +41,10 @@ module agr_tb_ctrl;
   bit auto_ack[NumTorusPorts];
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-    agr_tb_phy_if port_if (.clk(clock_if.clk));
     agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
 
-    assign port_if.tx = phy_tx[p];
-    assign phy_rx[p]  = port_if.rx;
-
     initial begin
-      port_vif[p] = port_if;
+      port_vif[p] = node.g_port[p].phy_if;
       neighbour_vif[p] = neighbour_if;
       neighbour_if.tx = '0;
     end
@@ -101,10 +61,10 @@ module agr_tb_ctrl;
   // declarations by software, seen at the register port
   longint unsigned declare_cycle[NumTorusPorts];
   always @(posedge clock_if.clk) begin
-    if (apb_if.req.psel && apb_if.req.penable && apb_if.rsp.pready && apb_if.req.pwrite &&
-        apb_if.req.paddr == RegFaultDeclare)
+    if (node.apb_if.req.psel && node.apb_if.req.penable && node.apb_if.rsp.pready && node.apb_if.req.pwrite &&
+        node.apb_if.req.paddr == RegFaultDeclare)
       for (int p = 0; p < NumTorusPorts; p++)
-      if (apb_if.req.pwdata[p]) declare_cycle[p] = current_cycle;
+      if (node.apb_if.req.pwdata[p]) declare_cycle[p] = current_cycle;
   end
 
   // far notices towards the links
@@ -117,7 +77,7 @@ module agr_tb_ctrl;
   always @(posedge clock_if.clk) begin
     if (bfm_running)
       for (int p = 0; p < NumTorusPorts; p++)
-      if (dut.far_notice[p] === 1'b1) far_log.push_back('{current_cycle - 1, p, dut.far_seq[p]});
+      if (node.dut.far_notice[p] === 1'b1) far_log.push_back('{current_cycle - 1, p, node.dut.far_seq[p]});
   end
 
   // bench objects
@@ -127,8 +87,8 @@ module agr_tb_ctrl;
   agr_tb_scoreboard scoreboard;
   agr_tb_host host;
   agr_tb_phy_channel to_router[NumTorusPorts];
-  agr_tb_phy_channel to_neighbour[NumTorusPorts];
   agr_tb_phy_monitor monitor[NumTorusPorts];
+  agr_tb_node_env env;
   agr_tb_random random;
   agr_tb_ctrl_reference reference;
   string test_name;
@@ -249,12 +209,12 @@ module agr_tb_ctrl;
 
   // nodes two hops away in x, so that no notice from them names a link of this node
   function automatic int unsigned distant_origin();
-    agr_node_t node;
-    node.x = CoordWidth'((HereX + 2) % SizeX);
-    node.y = CoordWidth'(next_origin % SizeY);
-    node.z = CoordWidth'((next_origin / SizeY) % SizeZ);
+    agr_node_t origin;
+    origin.x = CoordWidth'((HereX + 2) % SizeX);
+    origin.y = CoordWidth'(next_origin % SizeY);
+    origin.z = CoordWidth'((next_origin / SizeY) % SizeZ);
     next_origin++;
-    return int'(node);
+    return int'(origin);
   endfunction
 
   function automatic int unsigned far_port_of(agr_control_flit_t flit);
@@ -306,7 +266,7 @@ module agr_tb_ctrl;
   endtask
 
   task automatic check_window(string when);
-    agr_window_t window = dut.window;
+    agr_window_t window = node.dut.window;
     logic [31:0] value;
     host.apb.read(RegWindow, value);
     if (value[0] !== reference.open || value[15:8] !== reference.pending ||
@@ -664,7 +624,7 @@ module agr_tb_ctrl;
     down = 0;
     repeat (200) begin
       cycles(1);
-      if (down == 0 && dut.link_down[port] === 1'b1) down = current_cycle - 1;
+      if (down == 0 && node.dut.link_down[port] === 1'b1) down = current_cycle - 1;
     end
     settle();
     check_window("after a link went down");
@@ -1022,18 +982,18 @@ module agr_tb_ctrl;
   // the live bit of one port held at 0, a forced net needs a constant select
   task automatic hold_not_live(int unsigned port, bit hold);
     case (port)
-      0: if (hold) force dut.live_ports[0] = 1'b0;
-         else release dut.live_ports[0];
-      1: if (hold) force dut.live_ports[1] = 1'b0;
-         else release dut.live_ports[1];
-      2: if (hold) force dut.live_ports[2] = 1'b0;
-         else release dut.live_ports[2];
-      3: if (hold) force dut.live_ports[3] = 1'b0;
-         else release dut.live_ports[3];
-      4: if (hold) force dut.live_ports[4] = 1'b0;
-         else release dut.live_ports[4];
-      5: if (hold) force dut.live_ports[5] = 1'b0;
-         else release dut.live_ports[5];
+      0: if (hold) force node.dut.live_ports[0] = 1'b0;
+         else release node.dut.live_ports[0];
+      1: if (hold) force node.dut.live_ports[1] = 1'b0;
+         else release node.dut.live_ports[1];
+      2: if (hold) force node.dut.live_ports[2] = 1'b0;
+         else release node.dut.live_ports[2];
+      3: if (hold) force node.dut.live_ports[3] = 1'b0;
+         else release node.dut.live_ports[3];
+      4: if (hold) force node.dut.live_ports[4] = 1'b0;
+         else release node.dut.live_ports[4];
+      5: if (hold) force node.dut.live_ports[5] = 1'b0;
+         else release node.dut.live_ports[5];
       default: fail($sformatf("no port %0d", port));
     endcase
   endtask
@@ -1055,7 +1015,7 @@ module agr_tb_ctrl;
     for (int i = 0; i < 200 && !caught; i++) begin
       @(posedge clock_if.clk);
       #0.1;
-      if (dut.u_reconfig.alloc_req_o.valid && dut.u_reconfig.alloc_req_o.route.min_ports[gone]) begin
+      if (node.dut.u_reconfig.alloc_req_o.valid && node.dut.u_reconfig.alloc_req_o.route.min_ports[gone]) begin
         hold_not_live(gone, 1'b1);
         caught = 1'b1;
       end
@@ -1105,9 +1065,9 @@ module agr_tb_ctrl;
     for (int i = 0; i < 400 && !caught; i++) begin
       @(posedge clock_if.clk);
       #0.1;
-      if (dut.u_reconfig.alloc_req_o.valid && dut.u_reconfig.alloc_req_o.route.min_ports[held] &&
-          !dut.u_reconfig.control_avail_i[held]) begin
-        force dut.active_epoch = agr_epoch_t'(1);
+      if (node.dut.u_reconfig.alloc_req_o.valid && node.dut.u_reconfig.alloc_req_o.route.min_ports[held] &&
+          !node.dut.u_reconfig.control_avail_i[held]) begin
+        force node.dut.active_epoch = agr_epoch_t'(1);
         caught = 1'b1;
       end
     end
@@ -1116,7 +1076,7 @@ module agr_tb_ctrl;
     if (!accepted) fail("commit of epoch 1 refused");
     @(posedge clock_if.clk);
     #0.1;
-    release dut.active_epoch;
+    release node.dut.active_epoch;
     cycles(20);
     reference.commit(1);
     cycles(60);
@@ -1203,10 +1163,12 @@ module agr_tb_ctrl;
     foreach (auto_ack[p]) auto_ack[p] = 1'b1;
 
     clock = new(clock_if);
-    reset = new(reset_if, "ctrl");
     watchdog = new("ctrl", 400_000);
     scoreboard = new("ctrl", watchdog);
-    host = new("host", here, dim_last, apb_if, inject_if, eject_if, ring_if, scoreboard);
+    env = new("ctrl", "host", "", here, dim_last, node.reset_if, node.apb_if, node.inject_if,
+              node.eject_if, node.ring_if, scoreboard);
+    reset = env.reset;
+    host = env.host;
     host.idle();
     #0;
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -1217,9 +1179,9 @@ module agr_tb_ctrl;
       bfm[p].heartbeat = 32;
       bfm[p].link_down_timeout = 1024;
       bfm[p].ack_timeout = 64;
-      to_router[p] = new(neighbour_vif[p], port_vif[p], $sformatf("phy%0d_in", p), Latency);
-      to_neighbour[p] = new(port_vif[p], neighbour_vif[p], $sformatf("phy%0d_out", p), Latency);
-      monitor[p] = new(port_vif[p], $sformatf("port%0d", p), here_id, p);
+      env.attach_neighbour(p, port_vif[p], neighbour_vif[p], Latency);
+      to_router[p] = env.inbound[p];
+      monitor[p] = env.monitor[p];
     end
 
     clock.start();
@@ -1227,22 +1189,11 @@ module agr_tb_ctrl;
       reset.apply(8);
       watchdog.run(clock_if);
     join_none
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      automatic int unsigned port = p;
-      fork
-        to_router[port].run();
-        to_neighbour[port].run();
-      join_none
-    end
+    env.run_channels();
     reset.wait_released();
 
     // transmit words are unknown until the reset reaches the links
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      automatic int unsigned port = p;
-      fork
-        monitor[port].run();
-      join_none
-    end
+    env.run_monitors('1);
     host.start();
     for (int p = 0; p < NumTorusPorts; p++) bfm[p].power_up();
     bfm_running = 1'b1;
