@@ -24,70 +24,34 @@ module agr_tb_net #(
   virtual agr_tb_axis_if eject_vif[MaxNodes];
   virtual agr_tb_axi_if ring_vif[MaxNodes];
   virtual agr_tb_phy_if phy_vif[MaxNodes][NumTorusPorts];
-  logic [MaxNodes-1:0] irq;
   longint unsigned eject_beats[MaxNodes];
 
   for (genvar n = 0; n < MaxNodes; n++) begin : g_node
-    agr_tb_reset_if reset_if (.clk(clock_if.clk));
-    agr_tb_apb_if apb_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axis_if inject_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axis_if eject_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_tb_axi_if ring_if (
-        .clk  (clock_if.clk),
-        .rst_n(reset_if.rst_n)
-    );
-    agr_phy_req_t [NumTorusPorts-1:0] phy_tx;
-    agr_phy_rsp_t [NumTorusPorts-1:0] phy_rx;
-
-    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-      agr_tb_phy_if phy_if (.clk(clock_if.clk));
-      assign phy_if.tx = phy_tx[p];
-      assign phy_rx[p] = phy_if.rx;
-      initial phy_vif[n][p] = phy_if;
-    end
-
-    agr_router #(
+    agr_tb_node #(
         .Cfg(NetCfg)
-    ) router (
-        .clk_i       (clock_if.clk),
-        .rst_ni      (reset_if.rst_n),
-        .phy_tx_o    (phy_tx),
-        .phy_rx_i    (phy_rx),
-        .inject_req_i(inject_if.req),
-        .inject_rsp_o(inject_if.rsp),
-        .eject_req_o (eject_if.req),
-        .eject_rsp_i (eject_if.rsp),
-        .ring_req_o  (ring_if.req),
-        .ring_rsp_i  (ring_if.rsp),
-        .apb_req_i   (apb_if.req),
-        .apb_rsp_o   (apb_if.rsp),
-        .irq_o       (irq[n])
+    ) node (
+        .clk(clock_if.clk)
     );
 
     always @(posedge clock_if.clk) begin
-      if (eject_if.req.tvalid === 1'b1 && eject_if.rsp.tready === 1'b1) eject_beats[n]++;
+      if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1) eject_beats[n]++;
     end
 
     initial begin
-      reset_vif[n] = reset_if;
-      apb_vif[n] = apb_if;
-      inject_vif[n] = inject_if;
-      eject_vif[n] = eject_if;
-      ring_vif[n] = ring_if;
+      reset_vif[n] = node.reset_if;
+      apb_vif[n] = node.apb_if;
+      inject_vif[n] = node.inject_if;
+      eject_vif[n] = node.eject_if;
+      ring_vif[n] = node.ring_if;
+    end
+    for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
+      initial phy_vif[n][p] = node.g_port[p].phy_if;
     end
   end
 
   agr_tb_clock clock;
   agr_tb_torus torus;
+  agr_tb_node_env env[];
   agr_tb_reset reset[];
   agr_tb_host host[];
   agr_tb_traffic traffic[];
@@ -152,6 +116,7 @@ module agr_tb_net #(
     scoreboard = new("scoreboard", watchdog);
     flood = new(torus.count);
     failed = new[torus.count];
+    env = new[torus.count];
     reset = new[torus.count];
     host = new[torus.count];
     traffic = new[torus.count];
@@ -169,9 +134,10 @@ module agr_tb_net #(
       end
       begin
         string name = $sformatf("node%s", torus.label(n));
-        reset[n] = new(reset_vif[n], name);
-        host[n] = new(name, torus.coord(n), torus.dim_last, apb_vif[n], inject_vif[n],
-                      eject_vif[n], ring_vif[n], scoreboard);
+        env[n] = new(name, name, "", torus.coord(n), torus.dim_last, reset_vif[n], apb_vif[n],
+                     inject_vif[n], eject_vif[n], ring_vif[n], scoreboard);
+        reset[n] = env[n].reset;
+        host[n] = env[n].host;
         host[n].idle();
         host[n].source.gap_percent = 0;
         host[n].sink.ready_percent = 95;
@@ -181,15 +147,15 @@ module agr_tb_net #(
         traffic[n].rate_permille = rate_permille;
       end
       for (int unsigned p = 0; p < NumTorusPorts; p++) begin
-        phy_vif[n][p].rx = '0;
         if (!link_used(n, p)) begin
-          agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
+          env[n].tie_port(phy_vif[n][p]);
           continue;
         end
         begin
           int unsigned far = torus.neighbor(n, p);
           string name = $sformatf("%s.%0d", torus.label(n), p);
-          channel[n][p] = new(phy_vif[n][p], phy_vif[far][p^1], {"link", name}, latency);
+          env[n].link_port(p, phy_vif[n][p], phy_vif[far][p^1], {"link", name}, latency);
+          channel[n][p] = env[n].outbound[p];
           monitor[n][p] = new(phy_vif[n][p], {"monitor", name}, n, torus.coord(n), p, far,
                               latency, flood, scoreboard);
         end
@@ -207,16 +173,7 @@ module agr_tb_net #(
       watchdog.run(clock_if);
     join_none
     foreach (host[n]) host[n].start();
-    for (int unsigned n = 0; n < torus.count; n++) begin
-      for (int unsigned p = 0; p < NumTorusPorts; p++) begin
-        automatic int unsigned node = n;
-        automatic int unsigned port = p;
-        if (link_used(node, port))
-          fork
-            channel[node][port].run();
-          join_none
-      end
-    end
+    foreach (env[n]) env[n].run_channels();
   endtask
 
   task automatic reset_all();
@@ -543,8 +500,8 @@ module agr_tb_net #(
   for (genvar n = 0; n < MaxNodes; n++) begin : g_window_watch
     always @(posedge clock_if.clk) begin
       if (watch_windows) begin
-        watch_window(n, g_node[n].router.window, g_node[n].inject_if.req,
-                     g_node[n].inject_if.rsp.tready === 1'b1);
+        watch_window(n, g_node[n].node.dut.window, g_node[n].node.inject_if.req,
+                     g_node[n].node.inject_if.rsp.tready === 1'b1);
       end
     end
   end
@@ -566,13 +523,15 @@ module agr_tb_net #(
 
   for (genvar n = 0; n < MaxNodes; n++) begin : g_drain_watch
     always @(posedge clock_if.clk) begin
-      if (watch_drains && n < torus.count && g_node[n].reset_if.rst_n === 1'b1) begin
-        if (g_node[n].router.drain_valid === 1'b1 && g_node[n].router.drain_flit.vc == VcControl &&
-            is_head(g_node[n].router.drain_flit.ftype))
-          note_drain(n, g_node[n].router.drain_flit.data);
-        if (g_node[n].router.reinject_valid === 1'b1 && g_node[n].router.reinject_ready === 1'b1 &&
-            is_head(g_node[n].router.reinject_flit.ftype))
-          note_reinjection(n, g_node[n].router.reinject_flit.data);
+      if (watch_drains && n < torus.count && g_node[n].node.reset_if.rst_n === 1'b1) begin
+        if (g_node[n].node.dut.drain_valid === 1'b1 &&
+            g_node[n].node.dut.drain_flit.vc == VcControl &&
+            is_head(g_node[n].node.dut.drain_flit.ftype))
+          note_drain(n, g_node[n].node.dut.drain_flit.data);
+        if (g_node[n].node.dut.reinject_valid === 1'b1 &&
+            g_node[n].node.dut.reinject_ready === 1'b1 &&
+            is_head(g_node[n].node.dut.reinject_flit.ftype))
+          note_reinjection(n, g_node[n].node.dut.reinject_flit.data);
       end
     end
   end

@@ -3,5 +3,6 @@
 -F ../tb/agr_tb_pkg.f
 +incdir+.
 agr_tb_net_pkg.sv
+../tb/agr_tb_node.sv
 agr_tb_net.sv
 agr_tb_net_ternary.sv
