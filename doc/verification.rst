@@ -39,13 +39,23 @@ watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
 A test that fails against the design stays in the list marked ``known``, and
 the README gives the reason.
 
-``agr_tb_single`` and ``agr_tb_pair`` build every router through one node
+Every router bench (``agr_tb_single``, ``agr_tb_pair``, ``agr_tb_ctrl``,
+``agr_tb_net`` and ``agr_tb_net_ternary``) builds each router through one node
 harness. The module ``agr_tb_node`` holds the router, its bus interfaces and
-the router's side of every torus link, and the class ``agr_tb_node_env`` holds
-its reset, host and port monitors. In both benches a cut tracker follows the
-open packet on every output channel of each router, the torus outputs through
-the PHY monitors and outputs 6 and 7 through probes in the harness, and gives
-every poisoned tail to the model by packet identifier. At the end of a test the
+the router's side of every torus link. The class ``agr_tb_node_env`` holds the
+node's reset and host (with its table programmer), a PHY monitor on every port
+the bench attaches, which passes each new flit to the bench's flit listeners,
+and the PHY channel or tie of each port. A port faces an emulated neighbour,
+with a channel in each direction, or a port of another node, with a channel
+for its own transmit words, or it is tied off with loss of signal. The pair
+bench joins its routers with channels of its own. The network benches attach
+no PHY monitor and keep their own link monitor, which also follows the flood
+and the escape hops.
+
+In the single-router and pair benches a cut tracker follows the open packet on
+every output channel of each router, the torus outputs through the PHY
+monitors and outputs 6 and 7 through probes in the harness, and gives every
+poisoned tail to the model by packet identifier. At the end of a test the
 ``CUT`` entries of every event log are tied to the newest head with the logged
 routing word that crossed the cut channel before the entry's time, the received
 head for an input's entry and the sent head for a discarded stored packet. The
