@@ -1440,29 +1440,28 @@ manager and feeds both kinds of drained packet through the reinjection path.
 It covers no AXI error, no full buffer or ring and no drain in the ud-sel/fa-sel
 protocol at gate level.
 
-Both runs of ``make gatesim`` on the netlist above passed every line, and no
-control output was unknown in any of the 51,589 router cycles checked in each
-run. The target took 5 min 58 s and 9 min 47 s of wall time with four threads,
-on a machine shared with other jobs (load average 55 to 107 on 8 cores), each
-line including a compile of a few seconds. The second run is of the committed
-bench, the first of a copy that differs only in comments and line breaks.
+The run of ``make gatesim`` on the netlist above, of the tree of this
+release, passed every line, and no control output was unknown in any of the
+51,603 router cycles checked. It ran with four threads on a machine shared
+with other jobs, and each line's time includes a compile of a few seconds.
 
-=============================  =============  ==============  ===============
-Line                           Cycles/router  First run (s)   Second run (s)
-=============================  =============  ==============  ===============
-``reset_known 1``              419            5               14
-``lengths 1``                  650            25              51
-``latency 1``                  4,987          23              116
-``random 1``                   5,474          80              149
-``reset_traffic 1``            8,397          128             166
-``drain_reinject 1``           6,077          97              89
-=============================  =============  ==============  ===============
+=============================  =============  ========
+Line                           Cycles/router  Time (s)
+=============================  =============  ========
+``reset_known 1``              419            5
+``lengths 1``                  650            39
+``latency 1``                  4,987          71
+``random 1``                   5,474          56
+``reset_traffic 1``            8,404          82
+``drain_reinject 1``           6,077          42
+=============================  =============  ========
 
 On the netlist the zero-load latency was 5 cycles with body flits at one per
 cycle (``agr_tb_pair latency``), as at RTL. The other 25 lines of
 ``agr_tb_pair`` in the regression list, all but ``cut_epoch`` and
-``loop_cut``, were also run once on the same netlist with the check bound,
-outside the target, and passed, with no unknown control output in 319,152
+``loop_cut``, were also run once with the check bound, outside the target,
+on the netlist of the tree before the controller's event queue and the
+register block's table path became modules of their own, and passed, with no unknown control output in 319,152
 router cycles. In ``drain_reinject 2`` node 0 drains and spills two packets
 and node 1 drains one, as at RTL. No timing was simulated.
 
