@@ -9,6 +9,13 @@ reconfigures around link and node faults without stopping traffic, with the
 reconfiguration protocol (static, ud-sel, ud-sel/throttle or ud-sel/fa-sel)
 chosen at run time.
 
+This is release 1.0. It contains the RTL of every unit below, the C reference
+model, the unit, single-router, pair, controller, network and gate-level
+benches, the proofs and model-checking models, the mutant table, the layout
+flow and the register header. Every figure below names the make target that
+measured it on this release. The router has not been laid out whole, and the
+other steps that were not run are listed under known issues.
+
 ```
             PHY X+ X- Y+ Y- Z+ Z-                            APB4   irq
                   |  (x6)                                      |      |
@@ -104,7 +111,10 @@ make regress-net  # random network test on SEEDS seeds from FIRST_SEED (outside 
 CI runs `.ci/run`, which installs its packages and runs `make lint`,
 `make elab`, `make test`, `make mutants`, `make coverage` and `make formal`.
 The tools that run each step, and their versions, are listed in
-`tools/README.rst`.
+`tools/README.rst`. `make model` also needs the distribution's `rumur`
+package, and `make synth`, `make gatesim` and `make pnr` take the ASAP7
+platform of OpenROAD-flow-scripts from `FLOW_HOME` (`/opt/orfs/flow` unless
+set).
 
 ## Measured results
 
@@ -127,6 +137,7 @@ The tools that run each step, and their versions, are listed in
 | Line and branch coverage, every unit | 90% | 99.1% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
 | Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
+| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | no error: the replay model 1,775,930 states in 87 s, the flood model's six scopes up to 1,262,799 states in 48 s, and the scope with a 2-bit epoch compare fails as it must | `make model` |
 | Mutants | every fault caught, at most two waived | 28 of 30 caught, 2 waived as equivalent to the design (rows 32 and 33) | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
