@@ -383,64 +383,113 @@ is not excused.
 (default 20 from 101) into ``build/regress-net`` and runs it two benches at a
 time (``NET_JOBS``).
 
-The table lists every run of the random test for this release: seeds 1 and 2 of
-``make test`` and 40 seeds of ``make regress-net`` (seeds 101 to 133 and 138 to
-144). 41 of 42 passed. Seed 116 failed, as described below, and passes with
-the fix. The runs were made two at a time on a shared
-machine, where one run took between 1.5 and 12 minutes. The rate is in
-thousandths of a flit per node and cycle. The reinjections are those seen
-between the last commit of the first fault and the second fault, and where
-there were none the second fault came 400 cycles after that commit. The drained
-count covers the whole run.
+The table lists the runs of the random test on the tree of this release,
+which has the last controller and loop-back fixes. Seeds 101 to 144 were run,
+including 134 to 137, which had not been run before, and then seeds 145 to
+178 in the time that remained. All 78 passed. Earlier runs of seeds 101
+to 133 and 138 to 144 were made before those fixes and are no longer counted.
+Seeds 1 and 2 run in ``make test`` and are not in the table.
 
-====  ========  ========  ====  ================  =======  =======  ============  ======
-Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections  Result
-====  ========  ========  ====  ================  =======  =======  ============  ======
-1     static    64        233   one way, link     4362     192      5             pass
-2     ud-sel    64        126   node, one way     3287     0        0             pass
-101   fa-sel    32        126   node, link        3525     5        0             pass
-102   fa-sel    64        221   link, one way     4085     27       3             pass
-103   fa-sel    64        186   one way, link     3260     9        2             pass
-104   ud-sel    32        193   one way, one way  4077     0        0             pass
-105   ud-sel    32        130   link, one way     3034     0        0             pass
-106   throttle  32        134   node, one way     3679     0        0             pass
-107   fa-sel    32        231   one way, link     4530     15       4             pass
-108   static    64        125   one way, one way  2426     186      2             pass
-109   ud-sel    64        141   node, one way     3544     0        0             pass
-110   static    64        152   link, one way     2987     219      2             pass
-111   ud-sel    32        200   node, one way     5260     0        0             pass
-112   static    64        166   one way, link     3531     208      5             pass
-113   static    32        196   node, link        4576     209      6             pass
-114   fa-sel    32        162   link, link        3393     0        0             pass
-115   fa-sel    32        214   link, one way     4207     12       1             pass
-116   throttle  32        202   node, one way     5329     0        0             fail
-117   static    64        166   link, one way     3363     222      6             pass
-118   ud-sel    64        230   one way, link     5095     0        0             pass
-119   fa-sel    64        126   node, link        3514     2        0             pass
-120   ud-sel    64        164   link, one way     3923     0        0             pass
-121   fa-sel    64        216   link, one way     4410     20       4             pass
-122   ud-sel    64        114   one way, link     2606     0        0             pass
-123   fa-sel    64        135   link, one way     3021     1        0             pass
-124   throttle  32        118   link, one way     2753     0        0             pass
-125   ud-sel    64        241   one way, one way  5170     0        0             pass
-126   throttle  64        123   one way, link     2849     0        0             pass
-127   fa-sel    32        148   link, one way     3198     8        0             pass
-128   throttle  32        241   one way, link     5495     0        0             pass
-129   throttle  64        135   link, link        3058     0        0             pass
-130   ud-sel    32        240   link, link        5894     0        0             pass
-131   static    64        166   link, link        3099     191      5             pass
-132   ud-sel    64        121   node, one way     3310     0        0             pass
-133   static    64        130   node, one way     3273     203      1             pass
-138   static    64        177   one way, link     3259     165      2             pass
-139   static    32        217   node, link        5035     176      9             pass
-140   fa-sel    64        207   one way, one way  4566     0        0             pass
-141   ud-sel    64        194   node, link        5214     0        0             pass
-142   ud-sel    32        244   one way, one way  5606     0        0             pass
-143   ud-sel    32        218   node, one way     5641     0        0             pass
-144   fa-sel    32        201   node, link        5735     9        0             pass
-====  ========  ========  ====  ================  =======  =======  ============  ======
+The runs were made two benches at a time on the shared build machine (8 cores
+and 23 GiB), with a limit of 1,800 seconds per run (``TEST_TIMEOUT``). Other
+jobs kept the load average between about 12 and 98 during the runs, so the
+run times, from 1.2 to 16.1 minutes, depend mostly on that load. Seeds 101
+to 109 ran under ``make regress-net SEEDS=44 FIRST_SEED=101 NET_JOBS=2``,
+which was then stopped so that seeds 134 to 137 could go next. The other seeds
+ran through ``dv/run_tests.sh`` with ``NET_JOBS=2`` on lists of the lines that
+``make regress-net`` writes and with the same simulator options.
 
-Seed 116 (throttle, time-out 32, 202 thousandths) failed against this release
+The rate is in thousandths of a flit per node and cycle. The packets are those
+the scoreboard expected, including for a node fault the 0 to 6 packets excused
+for the failed node. The reinjections are those seen between the last commit
+of the first fault and the second fault, and where there were none the second
+fault came 400 cycles after that commit. The drained count covers the whole
+run, and the time is the wall-clock time of the run in minutes and seconds.
+
+====  ========  ========  ====  ================  =======  =======  ============  ======  =====
+Seed  Protocol  Time-out  Rate  Faults            Packets  Drained  Reinjections  Result  Time
+====  ========  ========  ====  ================  =======  =======  ============  ======  =====
+101   fa-sel    32        126   node, link        3503     5        0             pass    7:17
+102   fa-sel    64        221   link, one way     4056     23       3             pass    3:02
+103   fa-sel    64        186   one way, link     3330     8        2             pass    8:03
+104   ud-sel    32        193   one way, one way  4107     0        0             pass    7:03
+105   ud-sel    32        130   link, one way     3055     0        0             pass    8:06
+106   throttle  32        134   node, one way     3586     0        0             pass    16:03
+107   fa-sel    32        231   one way, link     4523     14       4             pass    11:29
+108   static    64        125   one way, one way  2431     186      2             pass    6:21
+109   ud-sel    64        141   node, one way     3586     0        0             pass    8:11
+110   static    64        152   link, one way     3000     229      1             pass    3:08
+111   ud-sel    32        200   node, one way     5185     0        0             pass    6:19
+112   static    64        166   one way, link     3475     203      5             pass    5:00
+113   static    32        196   node, link        4590     207      7             pass    5:41
+114   fa-sel    32        162   link, link        3413     0        0             pass    4:39
+115   fa-sel    32        214   link, one way     4299     9        1             pass    3:00
+116   throttle  32        202   node, one way     5391     0        0             pass    5:27
+117   static    64        166   link, one way     3399     225      8             pass    3:08
+118   ud-sel    64        230   one way, link     5120     0        0             pass    2:43
+119   fa-sel    64        126   node, link        3563     2        0             pass    3:42
+120   ud-sel    64        164   link, one way     3921     0        0             pass    2:48
+121   fa-sel    64        216   link, one way     4418     22       4             pass    2:48
+122   ud-sel    64        114   one way, link     2533     0        0             pass    2:37
+123   fa-sel    64        135   link, one way     3071     1        0             pass    2:23
+124   throttle  32        118   link, one way     2742     0        0             pass    2:41
+125   ud-sel    64        241   one way, one way  5198     0        0             pass    3:40
+126   throttle  64        123   one way, link     2827     0        0             pass    2:55
+127   fa-sel    32        148   link, one way     3213     8        0             pass    1:58
+128   throttle  32        241   one way, link     5503     0        0             pass    2:18
+129   throttle  64        135   link, link        3060     0        0             pass    2:29
+130   ud-sel    32        240   link, link        5913     0        0             pass    2:49
+131   static    64        166   link, link        3080     186      4             pass    1:49
+132   ud-sel    64        121   node, one way     3383     0        0             pass    3:18
+133   static    64        130   node, one way     3269     208      1             pass    3:13
+134   fa-sel    64        116   link, link        2217     14       2             pass    2:49
+135   ud-sel    32        134   one way, link     3010     0        0             pass    3:11
+136   fa-sel    64        178   link, one way     3246     4        2             pass    2:36
+137   static    32        180   link, one way     3529     190      1             pass    2:59
+138   static    64        177   one way, link     3250     169      1             pass    2:18
+139   static    32        217   node, link        5042     178      9             pass    3:32
+140   fa-sel    64        207   one way, one way  4486     0        0             pass    2:18
+141   ud-sel    64        194   node, link        5250     0        0             pass    3:25
+142   ud-sel    32        244   one way, one way  5556     0        0             pass    2:47
+143   ud-sel    32        218   node, one way     5649     0        0             pass    3:20
+144   fa-sel    32        201   node, link        5738     8        0             pass    3:30
+145   ud-sel    64        172   one way, one way  3900     0        0             pass    2:04
+146   fa-sel    32        152   link, link        3450     1        0             pass    1:54
+147   ud-sel    32        141   node, link        3790     0        0             pass    3:24
+148   throttle  64        168   node, one way     4319     0        0             pass    3:24
+149   fa-sel    64        118   link, link        2786     2        0             pass    2:12
+150   ud-sel    32        153   node, one way     4247     0        0             pass    3:29
+151   ud-sel    64        150   one way, one way  3451     0        0             pass    2:24
+152   static    32        120   one way, one way  2341     195      2             pass    1:30
+153   throttle  64        231   one way, one way  5004     0        0             pass    1:26
+154   ud-sel    64        180   one way, link     3971     0        0             pass    1:19
+155   throttle  64        186   node, link        5287     0        0             pass    3:03
+156   static    32        156   node, link        3878     183      2             pass    3:02
+157   fa-sel    64        124   link, one way     2358     19       2             pass    1:41
+158   static    32        103   node, link        2452     175      1             pass    2:06
+159   ud-sel    64        156   link, one way     3509     0        0             pass    1:32
+160   static    32        106   one way, one way  1969     181      1             pass    1:25
+161   throttle  64        104   node, link        2835     0        0             pass    2:11
+162   ud-sel    32        168   link, one way     3934     0        0             pass    1:36
+163   throttle  32        146   one way, one way  3126     0        0             pass    1:48
+164   static    32        105   link, one way     2234     197      1             pass    1:42
+165   static    64        106   one way, one way  2031     183      2             pass    1:13
+166   ud-sel    32        111   link, one way     2513     0        0             pass    1:22
+167   static    64        200   one way, one way  3804     166      1             pass    1:43
+168   fa-sel    32        163   link, one way     3105     16       5             pass    1:38
+169   fa-sel    32        137   node, link        3710     2        0             pass    3:17
+170   throttle  64        156   one way, one way  3712     0        0             pass    2:22
+171   static    64        112   one way, one way  2140     213      2             pass    2:03
+172   ud-sel    64        161   one way, link     3316     0        0             pass    2:16
+173   throttle  64        202   node, link        5367     0        0             pass    3:31
+174   ud-sel    32        126   link, one way     2744     0        0             pass    2:18
+175   static    32        141   one way, link     2638     203      7             pass    2:04
+176   ud-sel    32        214   one way, one way  4549     0        0             pass    2:23
+177   fa-sel    32        235   link, one way     5438     12       0             pass    2:55
+178   fa-sel    32        212   one way, one way  4041     24       3             pass    2:07
+====  ========  ========  ====  ================  =======  =======  ============  ======  =====
+
+Seed 116 (throttle, time-out 32, 202 thousandths) failed on an earlier tree,
 before the fix of case D4 of the design review.
 Node 102 fails in cycle 1,233, and in cycle 3,603 the direction from node 123
 to node 133 (port 2 of node 123) is cut. In that cycle packet 3122 (120 to 033)
@@ -455,8 +504,8 @@ tail is pending on channel 2 without an open worm from about cycle 3,779 on,
 node 120 ejects a 13-beat frame with the header of 2523 in cycle 3,818, so
 2523 is delivered twice, and 3122 is never delivered. With the fix the link
 holds the looped-back head of 3122 until the poisoned tail of 2523 has left,
-and the seed passes, with 5,387 of 5,391 packets delivered and 4 excused for
-the failed node.
+and the seed passes on this tree, with 5,387 of 5,391 packets delivered and 4
+excused for the failed node.
 
 Model checking
 --------------
