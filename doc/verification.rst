@@ -412,12 +412,13 @@ is not excused.
 (default 20 from 101) into ``build/regress-net`` and runs it two benches at a
 time (``NET_JOBS``).
 
-The table lists the runs of the random test on the tree of this release,
-which has the last controller and loop-back fixes. Seeds 101 to 144 were run,
-including 134 to 137, which had not been run before, and then seeds 145 to
-178 in the time that remained. All 78 passed. Earlier runs of seeds 101
-to 133 and 138 to 144 were made before those fixes and are no longer counted.
-Seeds 1 and 2 run in ``make test`` and are not in the table.
+The table lists the runs of the random test on this release. They ran on
+its RTL before the controller's event queue and the register block's table
+access path became modules of their own. Those moves leave the behaviour
+unchanged: the synthesized controller is the same netlist with the moved
+names prefixed, and the routed register block is proved equal to the new RTL
+by ``make pnr``. Seeds 101 to 178 were run, and all 78 passed. Seeds 1 and 2
+run in ``make test`` and are not in the table.
 
 The runs were made two benches at a time on the shared build machine (8 cores
 and 23 GiB), with a limit of 1,800 seconds per run (``TEST_TIMEOUT``). Other

@@ -127,7 +127,7 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 42 seeds: 41 passed, and seed 116 failed on a design fault (a looped-back packet joined a cut worm), which is fixed. Seeds 1, 2 and 116 pass in `make test` on this release, and the other 39 seeds ran before the last controller and loop-back fixes | `make regress-net`, `make test` (agr_tb_net random) |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 78 of 78 seeds pass (101 to 178), and seeds 1, 2 and 116 pass in `make test` | `make regress-net`, `make test` (agr_tb_net random) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +81.4 ps (an input unit's channel state into the switch's output free flags), total 0, 408,877 cells | `make synth` |
