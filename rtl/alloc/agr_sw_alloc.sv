@@ -58,7 +58,7 @@ module agr_sw_alloc
     head_asked_d = '0;
     for (int i = 0; i < NumPorts; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        escape_head[i][v] = escape_i[i][v] && class_i[i][v][ClassSpeculative];
+        escape_head[i][v]  = escape_i[i][v] && class_i[i][v][ClassSpeculative];
         escape_entry[i][v] = escape_i[i][v] && class_i[i][v][ClassEscEntry];
         head_asked_d |= escape_head[i][v] ? target_i[i][v] : '0;
         bid_class[i][v] = class_i[i][v];

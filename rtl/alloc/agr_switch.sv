@@ -170,7 +170,7 @@ module agr_switch
     end
 
     agr_output_unit #(
-        .Cfg   (Cfg),
+        .Cfg           (Cfg),
         .Sink          (Sink),
         .DiscardChannel(o == PortService),
         .flit_t        (flit_t)

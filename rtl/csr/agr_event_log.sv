@@ -32,12 +32,12 @@ module agr_event_log
   typedef logic [LogCountWidth-1:0] log_count_t;
 
   typedef struct packed {
-    logic [TimeWidth-1:0]  time_stamp;
-    agr_route_word_t       header;
-    logic [6:0]            info;
-    agr_epoch_t epoch;
-    logic [PortWidth-1:0]  port;
-    agr_event_kind_e       kind;
+    logic [TimeWidth-1:0] time_stamp;
+    agr_route_word_t      header;
+    logic [6:0]           info;
+    agr_epoch_t           epoch;
+    logic [PortWidth-1:0] port;
+    agr_event_kind_e      kind;
   } hold_entry_t;
 
   // one log entry as stored

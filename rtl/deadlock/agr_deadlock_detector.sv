@@ -3,23 +3,23 @@ module agr_deadlock_detector
 #(
     parameter int unsigned NumChannels = NumVcs,
     // channels below this one carry control and escape packets and have no timer
-    parameter int unsigned FirstTimed = int'(VcAdaptive0)
+    parameter int unsigned FirstTimed  = int'(VcAdaptive0)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic           [  TimeoutWidth-1:0] timeout_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic        [TimeoutWidth-1:0] timeout_i,
     // the pending epoch matters to the input's static-window rule only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  agr_window_t                         window_i,
+    input  agr_window_t                    window_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                table_active_i,
+    input  logic                           table_active_i,
     // registered state of every channel
-    input  logic           [   NumChannels-1:0] blocked_i,
+    input  logic        [ NumChannels-1:0] blocked_i,
     // late, from switch allocation
-    input  logic           [   NumChannels-1:0] granted_i,
+    input  logic        [ NumChannels-1:0] granted_i,
     // decisions for a head that is not granted in this cycle
-    output logic           [   NumChannels-1:0] enter_o,
-    output logic           [   NumChannels-1:0] drain_o
+    output logic        [ NumChannels-1:0] enter_o,
+    output logic        [ NumChannels-1:0] drain_o
 );
 
   typedef logic [TimeoutWidth-1:0] timer_t;

@@ -6,32 +6,32 @@ module agr_drain
     parameter type axi_rsp_t = agr_axi_rsp_t,
     localparam int unsigned RingPtrWidth = 16
 ) (
-    input  logic                                    clk_i,
+    input  logic                               clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
-    input  logic                                    rst_ni,
+    input  logic                               rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
     // only the high-water mark is used here
-    input  agr_csr_cfg_t                            cfg_i,
+    input  agr_csr_cfg_t                       cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                    valid_i,
-    input  agr_flit_t                               flit_i,
-    output logic                                    credit_o,
-    input  logic            [     AxiAddrWidth-1:0] ring_base_i,
-    input  logic            [     RingPtrWidth-1:0] ring_slots_i,
-    output logic            [     RingPtrWidth-1:0] ring_write_ptr_o,
-    output logic            [     RingPtrWidth-1:0] ring_read_ptr_o,
-    output logic                                    reinject_valid_o,
-    output agr_flit_t                               reinject_flit_o,
-    input  logic                                    reinject_ready_i,
-    output logic            [     ApbDataWidth-1:0] status_o,
-    output axi_req_t                                req_o,
-    input  axi_rsp_t                                rsp_i,
-    output agr_event_t                              event_o,
+    input  logic                               valid_i,
+    input  agr_flit_t                          flit_i,
+    output logic                               credit_o,
+    input  logic         [   AxiAddrWidth-1:0] ring_base_i,
+    input  logic         [   RingPtrWidth-1:0] ring_slots_i,
+    output logic         [   RingPtrWidth-1:0] ring_write_ptr_o,
+    output logic         [   RingPtrWidth-1:0] ring_read_ptr_o,
+    output logic                               reinject_valid_o,
+    output agr_flit_t                          reinject_flit_o,
+    input  logic                               reinject_ready_i,
+    output logic         [   ApbDataWidth-1:0] status_o,
+    output axi_req_t                           req_o,
+    input  axi_rsp_t                           rsp_i,
+    output agr_event_t                         event_o,
     // events replaced while waiting for the log
-    output logic            [                  2:0] event_lost_o,
-    output logic            [  NumNodeCounters-1:0] count_o
+    output logic         [                2:0] event_lost_o,
+    output logic         [NumNodeCounters-1:0] count_o
 );
 
   localparam int unsigned StageDepth = Cfg.EjectDepth;
@@ -243,20 +243,20 @@ module agr_drain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_write_q <= '0;
-      desc_read_q <= '0;
-      desc_count_q <= '0;
+      desc_write_q  <= '0;
+      desc_read_q   <= '0;
+      desc_count_q  <= '0;
       ready_count_q <= '0;
-      next_start_q <= '0;
+      next_start_q  <= '0;
     end else begin
       if (desc_push) begin
         desc_write_q <= desc_write_q + 1'b1;
       end
       if (desc_pop) begin
-        desc_read_q <= desc_read_q + 1'b1;
+        desc_read_q  <= desc_read_q + 1'b1;
         next_start_q <= buf_advance(next_start_q, desc_head_length);
       end
-      desc_count_q <= desc_count_q + DescCountWidth'(desc_push) - DescCountWidth'(desc_pop);
+      desc_count_q  <= desc_count_q + DescCountWidth'(desc_push) - DescCountWidth'(desc_pop);
       // a packet is ready once its tail is in a bank, not while it waits in the skid
       ready_count_q <= ready_count_q + DescCountWidth'(written_tail) - DescCountWidth'(desc_pop);
     end
@@ -454,10 +454,10 @@ module agr_drain
       end
 
       if (start_buffer || start_keep) begin
-        rein_addr_q <= start_keep ? window_q[keep_slot_q].addr : next_start_q;
-        rein_left_q <= start_keep ? window_q[keep_slot_q].length : desc_head_length;
+        rein_addr_q   <= start_keep ? window_q[keep_slot_q].addr : next_start_q;
+        rein_left_q   <= start_keep ? window_q[keep_slot_q].length : desc_head_length;
         rein_length_q <= start_keep ? window_q[keep_slot_q].length : desc_head_length;
-        rein_slot_q <= start_keep ? keep_slot_q : window_tail_q;
+        rein_slot_q   <= start_keep ? keep_slot_q : window_tail_q;
       end else if (read_rein) begin
         rein_addr_q <= buf_next(rein_addr_q);
         rein_left_q <= rein_left_q - 1'b1;
@@ -607,7 +607,7 @@ module agr_drain
   logic poison_drop;
 
   assign out_of_credit = stage_total_q == StageCountWidth'(StageDepth) && !buffer_room;
-  assign poison_drop = stage_pop && drop;
+  assign poison_drop   = stage_pop && drop;
 
   agr_drain_log u_log (
       .clk_i            (clk_i),

@@ -32,14 +32,17 @@ module agr_drain_buffer
 
   // skid register, filled when a read takes the bank of the write
   write_t skid_q;
-  logic skid_valid_q;
+  logic   skid_valid_q;
   write_t candidate;
-  logic candidate_valid;
-  logic conflict;
-  logic write_go;
+  logic   candidate_valid;
+  logic   conflict;
+  logic   write_go;
 
-  assign candidate = skid_valid_q ? skid_q :
-      '{addr: write_addr_i, tail: write_tail_i, data: write_data_i};
+  assign candidate = skid_valid_q ? skid_q : '{
+          addr: write_addr_i,
+          tail: write_tail_i,
+          data: write_data_i
+      };
   assign candidate_valid = skid_valid_q || write_valid_i;
   assign conflict = read_i && (read_addr_i[0] == candidate.addr[0]);
   assign write_go = candidate_valid && !conflict;
@@ -77,10 +80,10 @@ module agr_drain_buffer
         .Depth(BankDepth),
         .Width(FlitWidth)
     ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (bank_read || bank_write),
-        .we_i   (bank_write),
-        .addr_i (bank_read ? BankAddrWidth'(read_addr_i >> 1) : BankAddrWidth'(candidate.addr >> 1)),
+        .clk_i(clk_i),
+        .req_i(bank_read || bank_write),
+        .we_i(bank_write),
+        .addr_i(bank_read ? BankAddrWidth'(read_addr_i >> 1) : BankAddrWidth'(candidate.addr >> 1)),
         .wdata_i(candidate.data),
         .rdata_o(bank_rdata[bank])
     );

@@ -3,25 +3,25 @@ module agr_drain_log
 #(
     localparam int unsigned LostWidth = 3
 ) (
-    input  logic                   clk_i,
+    input  logic                              clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
-    input  logic                   rst_ni,
+    input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                   full_i,
-    input  logic                   spill_i,
-    input  logic                   write_error_i,
-    input  logic [            1:0] write_resp_i,
-    input  agr_route_word_t        write_header_i,
-    input  logic                   read_error_i,
-    input  logic [            1:0] read_resp_i,
-    input  logic                   read_bad_length_i,
-    input  agr_route_word_t        read_header_i,
-    input  logic                   poison_i,
-    input  agr_route_word_t        poison_header_i,
-    input  logic [LengthWidth-1:0] poison_flits_i,
-    output agr_event_t             event_o,
-    output logic [  LostWidth-1:0] lost_o
+    input  logic                              full_i,
+    input  logic                              spill_i,
+    input  logic                              write_error_i,
+    input  logic            [            1:0] write_resp_i,
+    input  agr_route_word_t                   write_header_i,
+    input  logic                              read_error_i,
+    input  logic            [            1:0] read_resp_i,
+    input  logic                              read_bad_length_i,
+    input  agr_route_word_t                   read_header_i,
+    input  logic                              poison_i,
+    input  agr_route_word_t                   poison_header_i,
+    input  logic            [LengthWidth-1:0] poison_flits_i,
+    output agr_event_t                        event_o,
+    output logic            [  LostWidth-1:0] lost_o
 );
 
   localparam int unsigned NumKinds = 5;
@@ -43,15 +43,15 @@ module agr_drain_log
   logic emit_read;
   logic emit_poison;
 
-  assign emit_full = full_pending_q;
-  assign emit_spill = spill_pending_q && !emit_full;
-  assign emit_write = write_pending_q && !emit_full && !emit_spill;
-  assign emit_read = read_pending_q && !emit_full && !emit_spill && !emit_write;
+  assign emit_full   = full_pending_q;
+  assign emit_spill  = spill_pending_q && !emit_full;
+  assign emit_write  = write_pending_q && !emit_full && !emit_spill;
+  assign emit_read   = read_pending_q && !emit_full && !emit_spill && !emit_write;
   assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write && !emit_read;
 
   // An event that arrives while one of its kind still waits takes its place, so the waiting
   // one is never logged and is counted as lost instead.
-  logic [NumKinds-1:0] replaced;
+  logic [ NumKinds-1:0] replaced;
   logic [LostWidth-1:0] replaced_count;
 
   assign replaced = {
@@ -122,11 +122,23 @@ module agr_drain_log
 
       event_o <= '0;
       if (emit_full) begin
-        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0,
-                     info: InfoNoCredit, header: '0};
+        event_o <= '{
+            valid: 1'b1,
+            kind: EventDrain,
+            port: PortService,
+            epoch: '0,
+            info: InfoNoCredit,
+            header: '0
+        };
       end else if (emit_spill) begin
-        event_o <= '{valid: 1'b1, kind: EventDrain, port: PortService, epoch: '0, info: InfoSpill,
-                     header: '0};
+        event_o <= '{
+            valid: 1'b1,
+            kind: EventDrain,
+            port: PortService,
+            epoch: '0,
+            info: InfoSpill,
+            header: '0
+        };
       end else if (emit_write) begin
         event_o <= write_event_q;
       end else if (emit_read) begin
@@ -151,8 +163,9 @@ module agr_drain_log
                    poison_flits_i <= LengthWidth'(MaxPacketFlits))
   else $error("agr_drain_log: poison drop of an impossible length");
 
-  assert property (event_o.valid |-> $past(full_pending_q || spill_pending_q ||
-                   write_pending_q || read_pending_q || poison_pending_q))
+  assert property (event_o.valid |-> $past(
+      full_pending_q || spill_pending_q || write_pending_q || read_pending_q || poison_pending_q
+  ))
   else $error("agr_drain_log: event reported that was not waiting");
 
   cover_drain_event_replaced :

@@ -4,28 +4,28 @@ module agr_drain_reinject
     parameter int unsigned Depth = 12,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                            clk_i,
+    input  logic                             clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
-    input  logic                            rst_ni,
+    input  logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                            read_valid_i,
-    input  agr_flit_type_e                  read_ftype_i,
-    input  logic           [ FlitWidth-1:0] read_data_i,
-    input  logic                            fetch_start_i,
-    input  logic                            fetch_beat_i,
-    input  logic           [ FlitWidth-1:0] fetch_data_i,
-    input  logic           [           1:0] fetch_resp_i,
-    input  logic                            fetch_last_i,
-    output logic                            fetch_active_o,
-    output logic                            fetch_lost_o,
-    output logic           [           1:0] fetch_error_o,
-    output logic                            fetch_bad_length_o,
-    output agr_route_word_t                 fetch_header_o,
-    output logic           [CountWidth-1:0] total_o,
-    output logic                            valid_o,
-    output agr_flit_t                       flit_o,
-    input  logic                            ready_i
+    input  logic                             read_valid_i,
+    input  agr_flit_type_e                   read_ftype_i,
+    input  logic            [ FlitWidth-1:0] read_data_i,
+    input  logic                             fetch_start_i,
+    input  logic                             fetch_beat_i,
+    input  logic            [ FlitWidth-1:0] fetch_data_i,
+    input  logic            [           1:0] fetch_resp_i,
+    input  logic                             fetch_last_i,
+    output logic                             fetch_active_o,
+    output logic                             fetch_lost_o,
+    output logic            [           1:0] fetch_error_o,
+    output logic                             fetch_bad_length_o,
+    output agr_route_word_t                  fetch_header_o,
+    output logic            [CountWidth-1:0] total_o,
+    output logic                             valid_o,
+    output agr_flit_t                        flit_o,
+    input  logic                             ready_i
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
@@ -108,12 +108,12 @@ module agr_drain_reinject
   logic [CountWidth-1:0] visible;
 
   assign push = read_valid_i || fetch_push;
-  assign entry = read_valid_i ? '{ftype: read_ftype_i, data: read_data_i} : '{
-      ftype: agr_flit_type_e'({
-        fetch_length == fetch_index_q + 1'b1, fetch_index_q == '0
-      }),
-      data: fetch_data_i
-  };
+  assign entry = read_valid_i ?
+      '{ftype: read_ftype_i, data: read_data_i} :
+      '{
+          ftype: agr_flit_type_e'({fetch_length == fetch_index_q + 1'b1, fetch_index_q == '0}),
+          data: fetch_data_i
+      };
   assign visible = total_q - pending_q;
   assign take = valid_o && ready_i;
 
@@ -141,8 +141,7 @@ module agr_drain_reinject
         end else if (fetch_push) begin
           pending_q <= pending_q + 1'b1;
         end
-        total_q <= total_q + CountWidth'(push) -
-            CountWidth'(take);
+        total_q <= total_q + CountWidth'(push) - CountWidth'(take);
       end
       if (take) begin
         read_q <= next_addr(read_q);
@@ -158,11 +157,11 @@ module agr_drain_reinject
 
   assign valid_o = visible != '0;
   assign flit_o = '{
-      poison: 1'b0,
-      ftype: queue_q[read_q].ftype,
-      vc: '0,
-      data: queue_q[read_q].data
-  };
+          poison: 1'b0,
+          ftype: queue_q[read_q].ftype,
+          vc: '0,
+          data: queue_q[read_q].data
+      };
 
   assign fetch_active_o = fetch_active_q;
   assign fetch_lost_o = fetch_lost;

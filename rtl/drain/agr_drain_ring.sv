@@ -8,38 +8,38 @@ module agr_drain_ring
     localparam int unsigned RingPtrWidth = 16,
     localparam int unsigned DataCountWidth = $clog2(DataDepth + 1)
 ) (
-    input  logic                         clk_i,
+    input  logic                          clk_i,
     // verilator lint_off SYNCASYNCNET
     // the reset also disables the assertions, which Verilator counts as a synchronous use
-    input  logic                         rst_ni,
+    input  logic                          rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic [     AxiAddrWidth-1:0] ring_base_i,
-    input  logic [     RingPtrWidth-1:0] ring_slots_i,
-    output logic [     RingPtrWidth-1:0] write_ptr_o,
-    output logic [     RingPtrWidth-1:0] read_ptr_o,
-    output logic                         full_o,
+    input  logic     [  AxiAddrWidth-1:0] ring_base_i,
+    input  logic     [  RingPtrWidth-1:0] ring_slots_i,
+    output logic     [  RingPtrWidth-1:0] write_ptr_o,
+    output logic     [  RingPtrWidth-1:0] read_ptr_o,
+    output logic                          full_o,
     // spill, up to WriteDepth bursts outstanding
-    output logic                         spill_ready_o,
-    input  logic                         spill_start_i,
-    input  logic [      LengthWidth-1:0] spill_length_i,
-    output logic [      DataCountWidth-1:0] spill_space_o,
-    input  logic                         spill_beat_i,
-    input  logic                         spill_last_i,
-    input  logic [        FlitWidth-1:0] spill_data_i,
-    output logic                         spill_done_o,
-    output logic                         spill_ok_o,
-    output logic                         spill_error_o,
-    output logic [                  1:0] spill_resp_o,
+    output logic                          spill_ready_o,
+    input  logic                          spill_start_i,
+    input  logic     [   LengthWidth-1:0] spill_length_i,
+    output logic     [DataCountWidth-1:0] spill_space_o,
+    input  logic                          spill_beat_i,
+    input  logic                          spill_last_i,
+    input  logic     [     FlitWidth-1:0] spill_data_i,
+    output logic                          spill_done_o,
+    output logic                          spill_ok_o,
+    output logic                          spill_error_o,
+    output logic     [               1:0] spill_resp_o,
     // read-back, one burst at a time
-    output logic                         fetch_ready_o,
-    input  logic                         fetch_start_i,
-    output logic                         fetch_beat_o,
-    output logic [        FlitWidth-1:0] fetch_data_o,
-    output logic [                  1:0] fetch_resp_o,
-    output logic                         fetch_last_o,
+    output logic                          fetch_ready_o,
+    input  logic                          fetch_start_i,
+    output logic                          fetch_beat_o,
+    output logic     [     FlitWidth-1:0] fetch_data_o,
+    output logic     [               1:0] fetch_resp_o,
+    output logic                          fetch_last_o,
     // axi4 manager
-    output axi_req_t                     req_o,
-    input  axi_rsp_t                     rsp_i
+    output axi_req_t                      req_o,
+    input  axi_rsp_t                      rsp_i
 );
 
   localparam int unsigned SlotShift = 9;
@@ -50,12 +50,12 @@ module agr_drain_ring
   localparam logic [1:0] BurstIncr = 2'b01;
 
   function automatic logic [RingPtrWidth-1:0] next_slot(logic [RingPtrWidth-1:0] slot,
-                                                       logic [RingPtrWidth-1:0] slots);
+                                                        logic [RingPtrWidth-1:0] slots);
     return (slot + 1'b1 == slots) ? '0 : slot + 1'b1;
   endfunction
 
   function automatic logic [RingPtrWidth-1:0] prev_slot(logic [RingPtrWidth-1:0] slot,
-                                                       logic [RingPtrWidth-1:0] slots);
+                                                        logic [RingPtrWidth-1:0] slots);
     return (slot == '0) ? slots - 1'b1 : slot - 1'b1;
   endfunction
 
@@ -128,7 +128,7 @@ module agr_drain_ring
       room_q <= 1'b0;
     end else begin
       // one cycle late, which is safe because a start holds AWVALID for at least a cycle
-      room_q <= count_q + CountWidth'(writes_q) < CountWidth'(ring_slots_i);
+      room_q   <= count_q + CountWidth'(writes_q) < CountWidth'(ring_slots_i);
       writes_q <= writes_after;
       flush_q  <= (flush_q || (b_take && b_error)) && writes_after != '0;
       if (spill_start_i) begin
@@ -168,8 +168,8 @@ module agr_drain_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_fill_q <= '0;
-      w_sent_q <= '0;
+      w_fill_q  <= '0;
+      w_sent_q  <= '0;
       w_count_q <= '0;
     end else begin
       if (spill_beat_i) begin

@@ -192,7 +192,8 @@ module agr_input_buffer
   else $error("agr_input_buffer: slot lost from the free list");
 
   // control flits are taken by the controller on arrival, so channel 0's reserved slots stay free
-  cover_buffer_full : cover property (free_count_q == count_t'(Cfg.BufReserved));
+  cover_buffer_full :
+  cover property (free_count_q == count_t'(Cfg.BufReserved));
 `endif
 
 endmodule

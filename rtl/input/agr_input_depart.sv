@@ -10,25 +10,25 @@ module agr_input_depart
     /* verilator lint_off UNUSEDSIGNAL */
     input  agr_grant_t                            grant_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [        NumVcs-1:0]   routed_i,
-    input  logic           [        NumVcs-1:0]   nonempty_i,
-    input  agr_route_t     [        NumVcs-1:0]   route_i,
-    input  logic           [        NumVcs-1:0]   stale_i,
-    input  logic           [        NumVcs-1:0]   window_drain_i,
+    input  logic            [         NumVcs-1:0] routed_i,
+    input  logic            [         NumVcs-1:0] nonempty_i,
+    input  agr_route_t      [         NumVcs-1:0] route_i,
+    input  logic            [         NumVcs-1:0] stale_i,
+    input  logic            [         NumVcs-1:0] window_drain_i,
     // buffer read, cycle 3
     input  logic                                  read_poison_i,
     input  agr_flit_type_e                        read_ftype_i,
-    input  logic           [     FlitWidth-1:0]   read_data_i,
+    input  logic            [      FlitWidth-1:0] read_data_i,
     // write side, cycle 1
     input  logic                                  head_write_i,
-    input  logic           [       VcWidth-1:0]   write_vc_i,
+    input  logic            [        VcWidth-1:0] write_vc_i,
     input  agr_route_word_t                       arrival_word_i,
-    input  logic           [        NumVcs-1:0]   cut_start_i,
+    input  logic            [         NumVcs-1:0] cut_start_i,
     input  logic                                  consumed_i,
     output agr_xbar_in_t                          xbar_o,
-    output logic           [        NumVcs-1:0]   rx_freed_o,
+    output logic            [         NumVcs-1:0] rx_freed_o,
     output agr_event_t                            event_o,
-    output logic           [NumNodeCounters-1:0]  count_o
+    output logic            [NumNodeCounters-1:0] count_o
 );
 
   // flit leaving in cycle 3
@@ -48,22 +48,22 @@ module agr_input_depart
     logic                  window_drain;
   } departure_t;
 
-  logic            [NumVcs-1:0] grant_onehot;
-  logic            [NumVcs-1:0] pop;
-  departure_t                   departure_q;
-  departure_t                   departure_d;
-  agr_route_word_t              departure_word;
-  agr_route_word_t              out_word;
+  logic            [    NumVcs-1:0] grant_onehot;
+  logic            [    NumVcs-1:0] pop;
+  departure_t                       departure_q;
+  departure_t                       departure_d;
+  agr_route_word_t                  departure_word;
+  agr_route_word_t                  out_word;
 
-  logic            [NumVcs-1:0] cut_q;
-  logic            [NumVcs-1:0] cut_d;
-  logic            [NumVcs-1:0] cut_log;
-  agr_route_word_t [NumVcs-1:0] header_q;
+  logic            [    NumVcs-1:0] cut_q;
+  logic            [    NumVcs-1:0] cut_d;
+  logic            [    NumVcs-1:0] cut_log;
+  agr_route_word_t [    NumVcs-1:0] header_q;
 
   logic            [CountWidth-1:0] control_free_q;
   logic            [CountWidth-1:0] control_free_d;
-  logic            [NumVcs-1:0] freed_q;
-  logic            [NumVcs-1:0] freed_d;
+  logic            [    NumVcs-1:0] freed_q;
+  logic            [    NumVcs-1:0] freed_d;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin

@@ -27,18 +27,18 @@ module agr_input_route
     output logic             [      VcWidth-1:0] reread_vc_o
 );
 
-  logic                    reread_q;
-  logic [     VcWidth-1:0] reread_vc_q;
-  agr_route_word_t         reread_word_q;
-  agr_route_word_t         reread_word_d;
-  logic                    reread_issue;
-  logic [     VcWidth-1:0] reread_vc;
-  logic                    compute_arrival;
-  logic                    deferred;
-  agr_route_word_t         compute_word;
-  agr_route_t              computed_route;
-  logic                    computed_unreachable;
-  logic                    computed_stale;
+  logic                          reread_q;
+  logic            [VcWidth-1:0] reread_vc_q;
+  agr_route_word_t               reread_word_q;
+  agr_route_word_t               reread_word_d;
+  logic                          reread_issue;
+  logic            [VcWidth-1:0] reread_vc;
+  logic                          compute_arrival;
+  logic                          deferred;
+  agr_route_word_t               compute_word;
+  agr_route_t                    computed_route;
+  logic                          computed_unreachable;
+  logic                          computed_stale;
 
   // A read of a buffered head takes the table port from the lookahead. The head that lookahead
   // was for is stored unrouted and gets its own read when it reaches the front of its channel.

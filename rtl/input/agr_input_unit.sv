@@ -104,68 +104,68 @@ module agr_input_unit
   /* verilator lint_on UNUSEDSIGNAL */
 
   // shared buffer
-  addr_t           [    NumVcs-1:0]                  second_addr;
-  addr_t           [    NumVcs-1:0]                  second_next;
-  logic            [    NumVcs-1:0][1:0]             second_ftype;
-  logic            [    NumVcs-1:0]                  nonempty;
-  count_t                                            free_count;
-  logic                                              releasing;
+  addr_t           [  NumVcs-1:0]                         second_addr;
+  addr_t           [  NumVcs-1:0]                         second_next;
+  logic            [  NumVcs-1:0][       1:0]             second_ftype;
+  logic            [  NumVcs-1:0]                         nonempty;
+  count_t                                                 free_count;
+  logic                                                   releasing;
 
   // channel state
-  logic            [    NumVcs-1:0]                  open_q;
-  logic            [    NumVcs-1:0]                  open_d;
-  logic            [    NumVcs-1:0]                  cut_start;
+  logic            [  NumVcs-1:0]                         open_q;
+  logic            [  NumVcs-1:0]                         open_d;
+  logic            [  NumVcs-1:0]                         cut_start;
 
-  channel_t        [    NumVcs-1:0]                  channel_q;
-  logic                                              poisoned;
-  channel_t        [           1:0][1:0][NumVcs-1:0] next_case;
-  logic            [    NumVcs-1:0]                  push;
-  channel_t        [    NumVcs-1:0]                  channel_d;
-  logic            [           1:0][    NumVcs-1:0]  fetch_case;
+  channel_t        [  NumVcs-1:0]                         channel_q;
+  logic                                                   poisoned;
+  channel_t        [         1:0][       1:0][NumVcs-1:0] next_case;
+  logic            [  NumVcs-1:0]                         push;
+  channel_t        [  NumVcs-1:0]                         channel_d;
+  logic            [         1:0][NumVcs-1:0]             fetch_case;
 
   // second-entry route fetch, one channel per cycle
-  logic                                              fetch_q;
-  logic            [   VcWidth-1:0]                  fetch_vc_q;
-  logic                                              fetch_d;
-  logic            [   VcWidth-1:0]                  fetch_vc_d;
-  head_route_t                                       fetched;
-  logic                                              fetched_reroute;
+  logic                                                   fetch_q;
+  logic            [ VcWidth-1:0]                         fetch_vc_q;
+  logic                                                   fetch_d;
+  logic            [ VcWidth-1:0]                         fetch_vc_d;
+  head_route_t                                            fetched;
+  logic                                                   fetched_reroute;
 
   // table reads of heads already in the buffer
-  logic                                              reread_q;
-  logic            [   VcWidth-1:0]                  reread_vc_q;
-  logic                                              swap;
-  logic            [  NumPorts-1:0]                  live_wide;
+  logic                                                   reread_q;
+  logic            [ VcWidth-1:0]                         reread_vc_q;
+  logic                                                   swap;
+  logic            [NumPorts-1:0]                         live_wide;
 
   // blocked timers and the window
-  logic            [    NumVcs-1:0]                  blocked;
-  logic            [    NumVcs-1:0]                  enter_escape;
-  logic            [    NumVcs-1:0]                  timeout_drain;
-  logic                                              table_active;
-  logic                                              static_window;
+  logic            [  NumVcs-1:0]                         blocked;
+  logic            [  NumVcs-1:0]                         enter_escape;
+  logic            [  NumVcs-1:0]                         timeout_drain;
+  logic                                                   table_active;
+  logic                                                   static_window;
 
   // write side, cycle 1
-  logic                                              rx_control;
-  logic                                              write_valid;
-  logic            [   VcWidth-1:0]                  write_vc;
-  logic                                              write_head;
-  logic                                              write_tail;
-  addr_t                                             write_addr;
-  logic                                              consumed;
+  logic                                                   rx_control;
+  logic                                                   write_valid;
+  logic            [ VcWidth-1:0]                         write_vc;
+  logic                                                   write_head;
+  logic                                                   write_tail;
+  addr_t                                                  write_addr;
+  logic                                                   consumed;
 
   // route compute
-  agr_route_word_t                                   arrival_word;
-  head_route_t                                       computed_info;
-  head_route_t                                       arrival_info;
+  agr_route_word_t                                        arrival_word;
+  head_route_t                                            computed_info;
+  head_route_t                                            arrival_info;
 
   // grant side, cycle 2
-  logic            [    NumVcs-1:0]                  grant_onehot;
-  logic                                              read_valid;
-  addr_t                                             read_addr;
+  logic            [  NumVcs-1:0]                         grant_onehot;
+  logic                                                   read_valid;
+  addr_t                                                  read_addr;
 
   // departure side, cycle 3
-  slot_t                                             read_slot;
-  slot_t                                             write_slot;
+  slot_t                                                  read_slot;
+  slot_t                                                  write_slot;
 
   assign swap = table_state_i.swap;
   assign live_wide = {2'b00, live_ports_i};
@@ -457,12 +457,13 @@ module agr_input_unit
 
           // the next packet's head reaches the front
           if (packet_done) begin
-            outcome.entering = 1'b0;
+            outcome.entering  = 1'b0;
             outcome.old_table = front_reroute && !front_route.unrouted;
             if (front_head) begin
               outcome.head = front_route;
               outcome.state = (front_route.unrouted ||
-                  (front_reroute && escape_hop(front_route.route))) ? ChanReroute : ChanRouted;
+                               (front_reroute && escape_hop(front_route.route))) ? ChanReroute :
+                  ChanRouted;
             end else begin
               outcome.state = ChanIdle;
             end
@@ -668,8 +669,15 @@ module agr_input_unit
 
   assert property (grant_i.valid && channel_q[grant_i.vc].state == ChanRouted &&
                    !channel_q[grant_i.vc].front_tail |=>
-                   channel_q[$past(grant_i.vc)].out_port == $past(grant_i.out_port) &&
-                   channel_q[$past(grant_i.vc)].out_vc == $past(grant_i.out_vc))
+                   channel_q[$past(
+      grant_i.vc
+  )].out_port == $past(
+      grant_i.out_port
+  ) && channel_q[$past(
+      grant_i.vc
+  )].out_vc == $past(
+      grant_i.out_vc
+  ))
   else $error("agr_input_unit: active channel without the output of its grant");
 
 
@@ -728,8 +736,9 @@ module agr_input_unit
                      table_state_i.bank[table_state_i.active_bank].epoch[EpochWidth-1:0])
     else $error("agr_input_unit: escape entry under a table that is not active");
 
-    assert property (swap && channel.state == ChanRouted && escape_hop(channel.head.route) |->
-                     !alloc_req_o[v].valid)
+    assert property (swap && channel.state == ChanRouted && escape_hop(
+        channel.head.route
+    ) |-> !alloc_req_o[v].valid)
     else $error("agr_input_unit: escape head bids on the old bank's route in a swap cycle");
 
     assert property (reread_q && reread_vc_q == VcWidth'(v) |-> channel.state == ChanReroute)

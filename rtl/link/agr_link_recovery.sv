@@ -4,41 +4,41 @@ module agr_link_recovery
     parameter agr_cfg_t    Cfg  = AgrDefaultCfg,
     parameter int unsigned Port = 0
 ) (
-    input  logic                                clk_i,
+    input  logic                              clk_i,
     // the assertions use the reset in disable iff, which lint takes for a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           [  TimeoutWidth-1:0] timeout_i,
-    input  logic                                start_i,
-    input  logic                                notice_i,
-    input  logic           [      SeqWidth-1:0] notice_seq_i,
-    output logic                                active_o,
-    output logic                                ack_force_o,
-    output logic           [      SeqWidth-1:0] ack_seq_o,
-    output logic                                ack_hold_o,
-    input  logic                                store_empty_i,
-    input  logic                                arriving_i,
-    input  logic           [        NumVcs-1:0] open_i,
-    input  logic           [      SeqWidth-1:0] next_seq_i,
-    input  logic                                walk_idle_i,
-    output logic                                scan_start_o,
-    output logic                                scan_take_o,
-    output logic                                scan_finish_o,
-    input  logic                                scan_valid_i,
-    input  logic                                scan_stored_i,
-    input  logic           [      SeqWidth-1:0] scan_seq_i,
-    input  logic           [       VcWidth-1:0] scan_vc_i,
-    input  agr_flit_type_e                      scan_ftype_i,
-    input  logic                                scan_read_i,
-    input  agr_flit_t                           scan_flit_i,
-    input  logic                                rx_valid_i,
-    input  logic           [       VcWidth-1:0] rx_vc_i,
-    input  logic           [        NumVcs-1:0] rx_freed_i,
-    input  logic           [        NumVcs-1:0] rx_poison_i,
-    output logic                                loop_valid_o,
-    output agr_flit_t                           loop_flit_o,
-    output agr_event_t                          event_o
+    input  logic           [TimeoutWidth-1:0] timeout_i,
+    input  logic                              start_i,
+    input  logic                              notice_i,
+    input  logic           [    SeqWidth-1:0] notice_seq_i,
+    output logic                              active_o,
+    output logic                              ack_force_o,
+    output logic           [    SeqWidth-1:0] ack_seq_o,
+    output logic                              ack_hold_o,
+    input  logic                              store_empty_i,
+    input  logic                              arriving_i,
+    input  logic           [      NumVcs-1:0] open_i,
+    input  logic           [    SeqWidth-1:0] next_seq_i,
+    input  logic                              walk_idle_i,
+    output logic                              scan_start_o,
+    output logic                              scan_take_o,
+    output logic                              scan_finish_o,
+    input  logic                              scan_valid_i,
+    input  logic                              scan_stored_i,
+    input  logic           [    SeqWidth-1:0] scan_seq_i,
+    input  logic           [     VcWidth-1:0] scan_vc_i,
+    input  agr_flit_type_e                    scan_ftype_i,
+    input  logic                              scan_read_i,
+    input  agr_flit_t                         scan_flit_i,
+    input  logic                              rx_valid_i,
+    input  logic           [     VcWidth-1:0] rx_vc_i,
+    input  logic           [      NumVcs-1:0] rx_freed_i,
+    input  logic           [      NumVcs-1:0] rx_poison_i,
+    output logic                              loop_valid_o,
+    output agr_flit_t                         loop_flit_o,
+    output agr_event_t                        event_o
 );
 
   localparam int unsigned OccWidth = $clog2(Cfg.BufDepth + 1);
@@ -190,7 +190,7 @@ module agr_link_recovery
   end
 
   assign scan_take_o = (state_q == RecoverScan) && scan_valid_i && !scan_wait;
-  assign loop_issue = scan_read_i && scan_loop;
+  assign loop_issue  = scan_read_i && scan_loop;
 
   // logged entries, one for each looped-back or discarded packet
   logic log_q;
@@ -253,7 +253,7 @@ module agr_link_recovery
 
   assign notice_take = notice_i && (state_q == RecoverWait || (state_q == RecoverIdle && start_i));
   assign ack_force_o = apply_q;
-  assign ack_seq_o = apply_seq_q;
+  assign ack_seq_o   = apply_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,16 +276,16 @@ module agr_link_recovery
       RecoverIdle: begin
         if (start_i) begin
           state_d = notice_i ? RecoverSettle : RecoverWait;
-          far_d = notice_i;
+          far_d   = notice_i;
         end
       end
       RecoverWait: begin
         if (notice_i) begin
           state_d = RecoverSettle;
-          far_d = 1'b1;
+          far_d   = 1'b1;
         end else if (timed_out) begin
           state_d = RecoverSettle;
-          far_d = 1'b0;
+          far_d   = 1'b0;
         end else if (store_empty_i && quiet) begin
           state_d = RecoverIdle;
         end
@@ -325,7 +325,7 @@ module agr_link_recovery
     end
   end
 
-  assign active_o = state_q != RecoverIdle;
+  assign active_o   = state_q != RecoverIdle;
   assign ack_hold_o = (state_q == RecoverSettle) || (state_q == RecoverScan);
 
   // assertions

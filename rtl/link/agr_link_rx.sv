@@ -66,8 +66,8 @@ module agr_link_rx
       lookahead_o.valid = is_head(loop_flit_i.ftype) && (loop_flit_i.vc != VcControl);
       lookahead_o.index = loop_word.dst;
     end else begin
-      lookahead_o.valid = word_valid && word.ctrl.is_data && is_head(word.ctrl.ftype)
-                        && (word.ctrl.vc != VcControl);
+      lookahead_o.valid = word_valid && word.ctrl.is_data && is_head(word.ctrl.ftype) &&
+          (word.ctrl.vc != VcControl);
       lookahead_o.index = route_word.dst;
     end
   end

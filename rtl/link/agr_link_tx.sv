@@ -4,52 +4,52 @@ module agr_link_tx
     parameter agr_cfg_t Cfg = AgrDefaultCfg,
     parameter type phy_req_t = agr_phy_req_t
 ) (
-    input  logic                                        clk_i,
+    input  logic                                          clk_i,
     // the assertions use the reset in disable iff, which lint takes for a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                        rst_ni,
+    input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // the transmitter reads three of the configuration fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  agr_csr_cfg_t                                cfg_i,
+    input  agr_csr_cfg_t                                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        enable_i,
-    input  logic                                        link_up_i,
-    input  logic                                        link_down_i,
-    input  logic                                        hold_i,
-    input  agr_train_e                                  train_i,
-    input  logic                                        clear_i,
-    input  logic                                        tx_valid_i,
-    input  agr_flit_t                                   tx_flit_i,
-    output logic                                        tx_ready_o,
-    output logic         [  NumVcs-1:0]                 tx_store_ok_o,
-    input  logic                                        ack_valid_i,
-    input  logic         [SeqWidth-1:0]                 ack_i,
-    input  logic                                        replay_req_i,
-    input  logic         [SeqWidth-1:0]                 last_seq_i,
-    input  logic                                        request_pending_i,
-    input  logic         [  NumVcs-1:0][FreedWidth-1:0] freed_i,
-    output logic                                        request_sent_o,
-    output logic                                        empty_o,
-    output logic                                        replay_o,
-    output logic                                        replay_limit_o,
-    output logic                                        flit_out_o,
-    output phy_req_t                                    phy_tx_o,
-    output logic                                        arriving_o,
-    output logic                                        store_empty_o,
-    output logic         [  NumVcs-1:0]                 open_o,
-    output logic         [SeqWidth-1:0]                 next_seq_o,
-    output logic                                        walk_idle_o,
-    input  logic                                        scan_start_i,
-    input  logic                                        scan_take_i,
-    input  logic                                        scan_finish_i,
-    output logic                                        scan_valid_o,
-    output logic                                        scan_stored_o,
-    output logic         [SeqWidth-1:0]                 scan_seq_o,
-    output logic         [ VcWidth-1:0]                 scan_vc_o,
-    output agr_flit_type_e                              scan_ftype_o,
-    output logic                                        scan_read_o,
-    output agr_flit_t                                   scan_flit_o
+    input  logic                                          enable_i,
+    input  logic                                          link_up_i,
+    input  logic                                          link_down_i,
+    input  logic                                          hold_i,
+    input  agr_train_e                                    train_i,
+    input  logic                                          clear_i,
+    input  logic                                          tx_valid_i,
+    input  agr_flit_t                                     tx_flit_i,
+    output logic                                          tx_ready_o,
+    output logic           [  NumVcs-1:0]                 tx_store_ok_o,
+    input  logic                                          ack_valid_i,
+    input  logic           [SeqWidth-1:0]                 ack_i,
+    input  logic                                          replay_req_i,
+    input  logic           [SeqWidth-1:0]                 last_seq_i,
+    input  logic                                          request_pending_i,
+    input  logic           [  NumVcs-1:0][FreedWidth-1:0] freed_i,
+    output logic                                          request_sent_o,
+    output logic                                          empty_o,
+    output logic                                          replay_o,
+    output logic                                          replay_limit_o,
+    output logic                                          flit_out_o,
+    output phy_req_t                                      phy_tx_o,
+    output logic                                          arriving_o,
+    output logic                                          store_empty_o,
+    output logic           [  NumVcs-1:0]                 open_o,
+    output logic           [SeqWidth-1:0]                 next_seq_o,
+    output logic                                          walk_idle_o,
+    input  logic                                          scan_start_i,
+    input  logic                                          scan_take_i,
+    input  logic                                          scan_finish_i,
+    output logic                                          scan_valid_o,
+    output logic                                          scan_stored_o,
+    output logic           [SeqWidth-1:0]                 scan_seq_o,
+    output logic           [ VcWidth-1:0]                 scan_vc_o,
+    output agr_flit_type_e                                scan_ftype_o,
+    output logic                                          scan_read_o,
+    output agr_flit_t                                     scan_flit_o
 );
 
   localparam int unsigned SkidCountWidth = $clog2(Cfg.SkidDepth + 1);
@@ -325,7 +325,9 @@ module agr_link_tx
   // assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tx_store_ok_o == (store_ok & {NumVcs{$past(link_up_i)}}))
+                   tx_store_ok_o == (store_ok & {NumVcs{$past(
+      link_up_i
+  )}}))
   else $error("agr_link_tx: store space offered apart from the link state");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

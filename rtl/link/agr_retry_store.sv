@@ -696,11 +696,11 @@ module agr_retry_store
     else $error("agr_retry_store: channel charge out of range");
   end
 
-  cover_replay_restart : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                         replay_start_i && replay_pending);
+  cover_replay_restart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) replay_start_i && replay_pending);
 
-  cover_store_held : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                     arrive_valid_i && store_ok_q != '1);
+  cover_store_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arrive_valid_i && store_ok_q != '1);
 `endif
 
 endmodule

@@ -312,12 +312,12 @@ package agr_pkg;
   } agr_event_kind_e;
 
   typedef struct packed {
-    logic                  valid;
-    agr_event_kind_e       kind;
-    logic [PortWidth-1:0]  port;
-    agr_epoch_t            epoch;
-    logic [6:0]            info;
-    agr_route_word_t       header;
+    logic                 valid;
+    agr_event_kind_e      kind;
+    logic [PortWidth-1:0] port;
+    agr_epoch_t           epoch;
+    logic [6:0]           info;
+    agr_route_word_t      header;
   } agr_event_t;
 
   // sources of the event log, one entry each

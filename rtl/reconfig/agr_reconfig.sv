@@ -348,7 +348,7 @@ module agr_reconfig
   end
 
   assign ready_ports = avail_q & live_ports_i & ~closed_early;
-  assign send_ports  = control_avail_i & live_ports_i & ~closed_early;
+  assign send_ports = control_avail_i & live_ports_i & ~closed_early;
   assign ack_seen = arrival_ack & ~closed_early;
 
   always_comb begin

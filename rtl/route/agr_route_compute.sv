@@ -102,7 +102,9 @@ module agr_route_compute
 
   // an entry with bad parity counts as unreachable, so the packet is discarded and logged
   assign bad_parity = table_valid && !eject && (!word_i.escape || own_epoch || older_epoch) &&
-      entry.parity != entry_parity(entry);
+      entry.parity != entry_parity(
+      entry
+  );
   assign reachable = entry.reachable && !bad_parity;
 
   assign use_down = word_i.escape && word_i.phase_down;

@@ -127,7 +127,7 @@ module agr_table_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_state_q <= '0;
+      copy_state_q   <= '0;
       active_epoch_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumTableCopies; c++) copy_state_q[c] <= state_d;
@@ -135,7 +135,7 @@ module agr_table_mgr
     end
   end
 
-  assign copy_state_o = copy_state_q;
+  assign copy_state_o   = copy_state_q;
   assign active_epoch_o = active_epoch_q;
 
   // drain flag and parity of a new pair

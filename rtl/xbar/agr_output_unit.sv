@@ -102,7 +102,7 @@ module agr_output_unit
     always_comb begin
       can_send_sent = '0;
       for (int v = 0; v < NumVcs; v++) begin
-        occupancy_d[v] = increment[v] ? occupancy_pre[v] + CreditWidth'(1) : occupancy_pre[v];
+        occupancy_d[v]   = increment[v] ? occupancy_pre[v] + CreditWidth'(1) : occupancy_pre[v];
         can_send_idle[v] = low_now[v] || shared_now;
         for (int sent = 0; sent < NumVcs; sent++) begin
           can_send_each[sent][v] = (sent == v ? low_after[v] : low_now[v])
@@ -184,10 +184,11 @@ module agr_output_unit
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_pre <= CreditWidth'(Shared));
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_q == (free_q & can_send_q));
 
-    cover_shared_full : cover property (@(posedge clk_i) disable iff (!rst_ni) !shared_now);
+    cover_shared_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) !shared_now);
 
-    cover_credit_reset_held : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                              credit_reset_i && occupancy_q != '0);
+    cover_credit_reset_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) credit_reset_i && occupancy_q != '0);
 `endif
   end else begin : g_sink
     localparam int unsigned SinkWidth = $clog2(Cfg.EjectDepth + 1);
