@@ -1168,31 +1168,30 @@ Cover properties are counted in Verilator only. The simulator of ``make test``
 reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
-``make coverage`` of the final tree, over the regression lines of five benches
-(the network lines left out), passed with ``JOBS=8`` in 529 s of wall time in
-a clean clone, with every one of the 54 cover points hit. One test failed
-under Verilator: ``agr_tb_pair loop_cut 2``, whose scenario draws other values
-there and never makes a looped-back head meet a pending poisoned tail, which
-the test requires (it passes in the simulator). The figures per unit were:
+``make coverage`` of the release tree, over the 164 regression lines of five
+benches (the network lines left out), passed with ``JOBS=6`` in 1,458 s of wall
+time in a clean clone on a machine shared with other jobs, with every one of
+the 54 cover points hit and no test failing under Verilator. The figures per
+unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
 alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
-csr       396 of 409       96.8    81 of 82         98.8
+csr       401 of 410       97.8    85 of 86         98.8
 deadlock  25 of 25         100.0   8 of 8           100.0
 drain     429 of 429       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
 inject    267 of 280       95.4    120 of 126       95.2
 input     444 of 444       100.0   125 of 126       99.2
 link      670 of 671       99.9    193 of 200       96.5
-reconfig  655 of 656       99.8    140 of 142       98.6
+reconfig  643 of 644       99.8    140 of 142       98.6
 route     71 of 74         95.9    21 of 22         95.5
 table     111 of 111       100.0   40 of 40         100.0
 top       6 of 6           100.0   0 of 0           n/a
 xbar      127 of 127       100.0   48 of 48         100.0
-All       3550 of 3582     99.1    1018 of 1038     98.1
+All       3543 of 3571     99.2    1022 of 1042     98.1
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not

@@ -134,7 +134,7 @@ set).
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 10 of 10 units proved equal, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
-| Line and branch coverage, every unit | 90% | 99.1% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
+| Line and branch coverage, every unit | 90% | 99.2% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
 | Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | no error: the replay model 1,775,930 states in 87 s, the flood model's six scopes up to 1,262,799 states in 48 s, and the scope with a 2-bit epoch compare fails as it must | `make model` |
