@@ -1546,10 +1546,13 @@ ejection unit, whose repair would otherwise run out of buffers). The table
 gives the synthesized cell count, then the cells, area (cells and macros, in
 square micrometres) and slacks (in picoseconds) of the routed layout, which
 include the buffers that the layout adds at the ports, in the clock tree and
-for hold. The rows were measured on the final RTL of each unit: the switch,
-injection, ejection, drain, table manager and reset synchronizer
-in one ``make -j2 pnr`` run, and the controller, the link layer, the input
-unit and the CSR block again with ``make pnr UNIT=...`` after their last changes.
+for hold. The controller and the CSR block were laid out with
+``make pnr UNIT=...`` on the RTL of this release. The link layer and the input
+unit were laid out the same way, and the switch, injection, ejection, drain,
+table manager and reset synchronizer in one ``make -j2 pnr`` run, on earlier
+trees whose RTL of those units differs from this release only in white space
+and in a package function that they do not use, so they were not laid out
+again.
 
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 Unit            Synthesis  Cells   Area    Macros  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Make target
@@ -1559,7 +1562,7 @@ agr_input_unit  17,581     23,838  4,228   5       628.1     29.7     1078.1    
 agr_switch      28,346     49,159  5,313   0       69.2      28.3     721.9     19.6     0      0         pass         ``make pnr UNIT=agr_switch``
 agr_inject      22,227     30,572  4,955   4       643.9     30.8     1001.6    19.6     0      0         pass         ``make pnr UNIT=agr_inject``
 agr_eject       3,177      6,739   2,021   5       1203.1    31.9     1507.0    10.6     0      0         pass         ``make pnr UNIT=agr_eject``
-agr_reconfig    44,844     52,275  6,656   0       475.7     20.2     985.6     19.1     0      0         pass         ``make pnr UNIT=agr_reconfig``
+agr_reconfig    44,844     53,074  6,660   0       319.2     19.1     927.6     18.9     0      0         pass         ``make pnr UNIT=agr_reconfig``
 agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
 agr_table_mgr   1,218      4,119   47,783  14      810.1     46.8     1287.7    18.9     0      0         pass         ``make pnr UNIT=agr_table_mgr``
 agr_csr         15,395     25,776  3,883   2       572.7     38.6     986.9     21.1     0      0         pass         ``make pnr UNIT=agr_csr``

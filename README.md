@@ -152,8 +152,10 @@ The router is about 410,000 cells, so it is laid out unit by unit from one
 configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>` on the tree
-of this release (the table in `doc/verification.rst` says which run measured each row). The method and the port budgets are in `doc/verification.rst`.
+micrometres, and every row is measured by `make pnr UNIT=<unit>`. The
+controller and the CSR block were laid out on this release, and the other
+units on earlier trees whose RTL of those units differs from it only in white
+space (`doc/verification.rst` says which run measured each row). The method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
