@@ -126,7 +126,7 @@ set).
 | Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input. After a commit while the head waits for a full escape channel, 1 at both inputs | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout, escape_wait_commit) |
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
-| Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.0%) | `make test` (agr_tb_net link_fault 4 and 2) |
+| Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 78 of 78 seeds pass (101 to 178), and seeds 1, 2 and 116 pass in `make test` | `make regress-net`, `make test` (agr_tb_net random) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
