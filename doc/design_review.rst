@@ -353,7 +353,9 @@ own benches before release. These cases were found and fixed.
      - low
      - The controller's event queue is the module ``agr_reconfig_events``,
        and the register block's table access path is ``agr_csr_table``,
-       each with its own assertions. Behaviour is unchanged.
+       each with its own assertions. The controller synthesizes to the
+       same netlist as before. The register block differs only in
+       ``PREADY`` outside an access phase, where APB4 does not define it.
      - Every controller and register test of ``make test``, the record jobs
        of ``make formal``, and ``make pnr UNIT=agr_reconfig`` and
        ``UNIT=agr_csr``, whose routed netlists are proved equal to the new
