@@ -986,31 +986,32 @@ followed by reinjection from the buffer are left to ``agr_drain_tb``.
 Results
 ~~~~~~~
 
-Every job passed. The times below are wall times from one run of
-``make formal`` (four jobs at a time) in a clean clone of the final tree, on
-eight cores shared with one other run. The whole target took 105 s.
+Every job passed. The times below are wall times from the run of
+``make formal`` (four jobs at a time) inside ``.ci/run`` in a clean clone of
+the release tree, on eight cores.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         5
-agr_drain_order            PASS         20
-agr_drain_spill            PASS         5
-agr_input_buffer_order     PASS         32
-agr_input_buffer_owner     PASS         8
-agr_output_unit_credit     PASS         1
-agr_record                 PASS         24
-agr_record_busy            PASS         19
-agr_record_pending         PASS         17
-agr_retry_store            PASS         15
-agr_switch                 PASS         73
-agr_table_swap             PASS         4
-agr_table_swap_grant       PASS         5
+agr_arbiter                PASS         11
+agr_drain_order            PASS         48
+agr_drain_spill            PASS         10
+agr_input_buffer_order     PASS         64
+agr_input_buffer_owner     PASS         16
+agr_output_unit_credit     PASS         2
+agr_record                 PASS         73
+agr_record_busy            PASS         45
+agr_record_pending         PASS         39
+agr_retry_store            PASS         33
+agr_switch                 PASS         126
+agr_table_swap             PASS         7
+agr_table_swap_grant       PASS         10
 =========================  ===========  ========
 
-Each job ends at 600 s. Under a load average near 50, four at a time, the
-input buffer order and switch jobs took 393 and 382 s in an earlier run, so
-these two are the first to fail on an overloaded machine.
+Each job ends at 600 s, which counts as a failure. Under a load average of
+50 to 90 on the same machine, the record, drain order and input buffer order
+jobs reached that limit, and passed in 81 to 112 s when run again, so a run on
+an overloaded machine can fail on time alone.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -1169,10 +1170,9 @@ reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
 ``make coverage`` of the release tree, over the 164 regression lines of five
-benches (the network lines left out), passed with ``JOBS=6`` in 1,458 s of wall
-time in a clean clone on a machine shared with other jobs, with every one of
-the 54 cover points hit and no test failing under Verilator. The figures per
-unit were:
+benches (the network lines left out), passed inside ``.ci/run`` in a clean
+clone, with every one of the 54 cover points hit and no test failing under
+Verilator. The figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
@@ -1181,17 +1181,17 @@ alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
 csr       401 of 410       97.8    85 of 86         98.8
 deadlock  25 of 25         100.0   8 of 8           100.0
-drain     429 of 429       100.0   162 of 162       100.0
+drain     440 of 440       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
 inject    267 of 280       95.4    120 of 126       95.2
-input     444 of 444       100.0   125 of 126       99.2
-link      670 of 671       99.9    193 of 200       96.5
+input     445 of 445       100.0   125 of 126       99.2
+link      669 of 670       99.9    193 of 200       96.5
 reconfig  643 of 644       99.8    140 of 142       98.6
 route     71 of 74         95.9    21 of 22         95.5
 table     111 of 111       100.0   40 of 40         100.0
 top       6 of 6           100.0   0 of 0           n/a
 xbar      127 of 127       100.0   48 of 48         100.0
-All       3543 of 3571     99.2    1022 of 1042     98.1
+All       3554 of 3582     99.2    1022 of 1042     98.1
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not

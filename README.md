@@ -199,4 +199,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB. `.ci/run` was not timed in one piece at the end: in a clean clone on eight cores `make lint`, `elab`, `test` and `mutants` took about 18 minutes, then `make coverage` 9 minutes and `make formal` 2 minutes in a second clone, so the whole is about half an hour. It was not timed on two cores.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB. `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 2,054 s (188 tests, 28 mutants caught and 2 waived, 54 of 54 cover points, 13 of 13 proofs). It was not timed on two cores.
