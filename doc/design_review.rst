@@ -354,8 +354,9 @@ own benches before release. These cases were found and fixed.
      - The controller's event queue is the module ``agr_reconfig_events``,
        and the register block's table access path is ``agr_csr_table``,
        each with its own assertions. The controller synthesizes to the
-       same netlist as before. The register block differs only in
-       ``PREADY`` outside an access phase, where APB4 does not define it.
+       same netlist as before. A reading of the old and new register block
+       finds its outputs unchanged, because every response is still gated by
+       the access phase. No proof of that was completed.
      - Every controller and register test of ``make test``, the record jobs
        of ``make formal``, and ``make pnr UNIT=agr_reconfig`` and
        ``UNIT=agr_csr``, whose routed netlists are proved equal to the new

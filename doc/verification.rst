@@ -415,9 +415,9 @@ time (``NET_JOBS``).
 The table lists the runs of the random test on this release. They ran on
 its RTL before the controller's event queue and the register block's table
 access path became modules of their own. The synthesized controller is the
-same netlist with the moved names prefixed, and the register block differs
-only in ``PREADY`` outside an access phase, which the network bench's hosts
-do not read there. Seeds 101 to 178 were run, and all 78 passed. Seeds 1 and 2
+same netlist with the moved names prefixed. A reading of the old and new
+register block finds its outputs unchanged, because its responses are still
+gated by the access phase, but no proof of that was completed. Seeds 101 to 178 were run, and all 78 passed. Seeds 1 and 2
 run in ``make test`` and are not in the table.
 
 The runs were made two benches at a time on the shared build machine (8 cores
