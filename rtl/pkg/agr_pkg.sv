@@ -123,7 +123,7 @@ package agr_pkg;
     logic [PortWidth-1:0]  origin_port;
     agr_node_t             origin;
     agr_epoch_t            epoch;
-    logic                  spare;
+    logic                  resend;
     agr_control_kind_e     kind;
   } agr_control_flit_t;
 
@@ -135,6 +135,32 @@ package agr_pkg;
     agr_node_t            origin;
     agr_epoch_t           epoch;
   } agr_notice_t;
+
+  // link map, one row per node and one field per torus port of the row
+  typedef struct packed {
+    logic       down;
+    logic       pending;
+    logic       origin;
+    agr_epoch_t epoch;
+  } agr_map_field_t;
+
+  localparam int unsigned MapFieldWidth = $bits(agr_map_field_t);
+
+  typedef agr_map_field_t [NumTorusPorts-1:0] agr_map_row_t;
+
+  typedef enum logic {
+    MapWrite  = 1'b0,
+    MapLookup = 1'b1
+  } agr_map_op_kind_e;
+
+  // controller operation on one field of the map
+  typedef struct packed {
+    agr_map_op_kind_e     kind;
+    agr_node_t            row;
+    logic [PortWidth-1:0] port;
+    agr_epoch_t           epoch;
+    logic                 origin;
+  } agr_map_op_t;
 
   // link training field of the link word
   typedef enum logic [1:0] {
@@ -490,6 +516,9 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegTableStatus = 16'h0114;
   localparam logic [ApbAddrWidth-1:0] RegTableEpoch = 16'h0118;
   localparam logic [ApbAddrWidth-1:0] RegWindow = 16'h011C;
+  localparam logic [ApbAddrWidth-1:0] RegMapAddr = 16'h0120;
+  localparam logic [ApbAddrWidth-1:0] RegMapData = 16'h0124;
+  localparam logic [ApbAddrWidth-1:0] RegMapStatus = 16'h0128;
   localparam logic [ApbAddrWidth-1:0] RegEventCount = 16'h0200;
   localparam logic [ApbAddrWidth-1:0] RegEventPop = 16'h0204;
   localparam logic [ApbAddrWidth-1:0] RegEventLost = 16'h0208;
