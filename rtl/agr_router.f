@@ -40,4 +40,5 @@ drain/agr_drain_ring.sv
 drain/agr_drain_reinject.sv
 drain/agr_drain_log.sv
 drain/agr_drain.sv
+map/agr_link_map.sv
 top/agr_router.sv

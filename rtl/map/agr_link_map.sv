@@ -1,0 +1,520 @@
+module agr_link_map
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter type map_op_t = agr_map_op_t
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  agr_node_t                      dim_last_i,
+    // accepted commit of the table manager
+    input  logic                           commit_i,
+    input  agr_epoch_t                     commit_epoch_i,
+    output logic                           sweep_busy_o,
+    // controller operations
+    input  logic                           op_valid_i,
+    output logic                           op_ready_o,
+    input  map_op_t                        op_i,
+    output logic                           op_done_o,
+    output agr_map_field_t                 op_field_o,
+    // field access of the register block
+    input  logic                           apb_valid_i,
+    input  logic                           apb_write_i,
+    input  agr_node_t                      apb_row_i,
+    input  logic           [PortWidth-1:0] apb_port_i,
+    input  agr_map_field_t                 apb_field_i,
+    output logic                           apb_done_o,
+    output agr_map_field_t                 apb_field_o
+);
+
+  localparam int unsigned Rows = Cfg.TableDepth;
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned HalfFields = NumTorusPorts / NumHalves;
+  localparam int unsigned HalfWidth = HalfFields * MapFieldWidth;
+  localparam bit DepthLegal = Rows >= 2 && RowWidth <= NodeWidth && (1 << RowWidth) == Rows;
+
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [HalfWidth-1:0] half_t;
+
+  typedef enum logic [2:0] {
+    KindLookup,
+    KindWrite,
+    KindApbRead,
+    KindApbWrite,
+    KindSweep
+  } kind_e;
+
+  typedef struct packed {
+    logic                 valid;
+    kind_e                kind;
+    agr_node_t            node;
+    logic [PortWidth-1:0] port;
+    agr_epoch_t           epoch;
+    logic                 origin;
+    agr_map_field_t       field;
+  } stage_t;
+
+  function automatic logic port_half(logic [PortWidth-1:0] port);
+    return port >= PortWidth'(HalfFields);
+  endfunction
+
+  function automatic logic writes(logic valid, kind_e kind);
+    return valid && (kind == KindWrite || kind == KindApbWrite || kind == KindSweep);
+  endfunction
+
+  // controller write of a notice, whose result does not depend on the order of notices
+  function automatic agr_map_field_t merge_field(agr_map_field_t field, agr_epoch_t epoch,
+                                                 logic origin);
+    agr_map_field_t result;
+    result = field;
+    if (!field.down || (field.pending && epoch_ahead(field.epoch, epoch))) begin
+      result = '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
+    end else if (field.pending && field.epoch == epoch) begin
+      result.origin = field.origin | origin;
+    end
+    return result;
+  endfunction
+
+  // a pending field of the committed epoch or older
+  function automatic logic committed(logic pending, agr_epoch_t field_epoch, agr_epoch_t epoch);
+    agr_epoch_t distance;
+    distance = epoch - field_epoch;
+    return pending && !distance[EpochNumWidth-1];
+  endfunction
+
+  // reset sweep
+  logic reset_sweep_q;
+  row_t reset_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_sweep_q <= 1'b1;
+      reset_row_q   <= '0;
+    end else if (reset_sweep_q) begin
+      reset_row_q <= reset_row_q + RowWidth'(1);
+      if (reset_row_q == row_t'(Rows - 1)) begin
+        reset_sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  // issue slot
+  stage_t stage_b_q;
+  stage_t stage_c_q;
+  stage_t stage_b_d;
+  logic slot_free;
+  logic apb_pending_q;
+  logic apb_any;
+  logic apb_issue;
+  logic sweep_issue;
+  logic op_issue;
+  logic commit_pending_q;
+  agr_epoch_t commit_epoch_q;
+  logic sweep_active_q;
+  logic sweep_start;
+  logic sweep_last;
+  agr_epoch_t sweep_epoch_q;
+  agr_node_t sweep_node_q;
+  agr_node_t sweep_bound_q;
+  logic sweep_in_flight;
+
+  // The one-port RAM takes a read in a cycle without a write, and the operation issued two
+  // cycles before writes now.
+  assign slot_free = !reset_sweep_q && !writes(stage_c_q.valid, stage_c_q.kind);
+  assign apb_any = apb_valid_i || apb_pending_q;
+  assign apb_issue = slot_free && apb_any;
+  assign sweep_issue = slot_free && !apb_any && sweep_active_q;
+  assign op_ready_o = slot_free && !apb_any && !sweep_busy_o;
+  assign op_issue = op_valid_i && op_ready_o;
+
+  assign sweep_in_flight = (stage_b_q.valid && stage_b_q.kind == KindSweep) ||
+      (stage_c_q.valid && stage_c_q.kind == KindSweep);
+  assign sweep_busy_o = reset_sweep_q || commit_pending_q || sweep_active_q || sweep_in_flight;
+
+  // register access, held until its slot
+  logic apb_write_q;
+  agr_node_t apb_row_q;
+  logic [PortWidth-1:0] apb_port_q;
+  agr_map_field_t apb_field_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_pending_q <= 1'b0;
+    end else begin
+      apb_pending_q <= apb_any && !apb_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apb_valid_i) begin
+      apb_write_q <= apb_write_i;
+      apb_row_q   <= apb_row_i;
+      apb_port_q  <= apb_port_i;
+      apb_field_q <= apb_field_i;
+    end
+  end
+
+  // commit sweep over the programmed torus, x fastest
+  assign sweep_start = commit_pending_q && !sweep_active_q && !reset_sweep_q && !apb_any;
+  assign sweep_last = sweep_node_q.x == sweep_bound_q.x && sweep_node_q.y == sweep_bound_q.y &&
+      sweep_node_q.z == sweep_bound_q.z;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+      commit_epoch_q <= '0;
+      sweep_active_q <= 1'b0;
+      sweep_epoch_q <= '0;
+      sweep_node_q <= '0;
+      sweep_bound_q <= '0;
+    end else begin
+      if (sweep_start) begin
+        commit_pending_q <= 1'b0;
+        sweep_active_q <= 1'b1;
+        sweep_epoch_q <= commit_epoch_q;
+        sweep_node_q <= '0;
+        sweep_bound_q <= dim_last_i;
+      end else if (sweep_issue) begin
+        sweep_active_q <= !sweep_last;
+        if (sweep_node_q.x != sweep_bound_q.x) begin
+          sweep_node_q.x <= sweep_node_q.x + CoordWidth'(1);
+        end else begin
+          sweep_node_q.x <= '0;
+          if (sweep_node_q.y != sweep_bound_q.y) begin
+            sweep_node_q.y <= sweep_node_q.y + CoordWidth'(1);
+          end else begin
+            sweep_node_q.y <= '0;
+            sweep_node_q.z <= sweep_node_q.z + CoordWidth'(1);
+          end
+        end
+      end
+
+      // a commit during a sweep is kept, and its epoch covers every older one
+      if (commit_i) begin
+        commit_pending_q <= 1'b1;
+        commit_epoch_q   <= commit_epoch_i;
+      end
+    end
+  end
+
+  // issue, register access first, then the sweep, then the controller
+  always_comb begin
+    stage_b_d = '0;
+    if (apb_issue) begin
+      stage_b_d.valid = 1'b1;
+      if (apb_pending_q) begin
+        stage_b_d.kind  = apb_write_q ? KindApbWrite : KindApbRead;
+        stage_b_d.node  = apb_row_q;
+        stage_b_d.port  = apb_port_q;
+        stage_b_d.field = apb_field_q;
+      end else begin
+        stage_b_d.kind  = apb_write_i ? KindApbWrite : KindApbRead;
+        stage_b_d.node  = apb_row_i;
+        stage_b_d.port  = apb_port_i;
+        stage_b_d.field = apb_field_i;
+      end
+    end else if (sweep_issue) begin
+      stage_b_d.valid = 1'b1;
+      stage_b_d.kind  = KindSweep;
+      stage_b_d.node  = sweep_node_q;
+      stage_b_d.epoch = sweep_epoch_q;
+    end else if (op_issue) begin
+      stage_b_d.valid  = 1'b1;
+      stage_b_d.kind   = (op_i.kind == MapWrite) ? KindWrite : KindLookup;
+      stage_b_d.node   = op_i.row;
+      stage_b_d.port   = op_i.port;
+      stage_b_d.epoch  = op_i.epoch;
+      stage_b_d.origin = op_i.origin;
+    end
+  end
+
+  // ram, one instance per half row
+  logic [NumHalves-1:0] ram_req;
+  logic [NumHalves-1:0] ram_we;
+  row_t ram_addr;
+  half_t [NumHalves-1:0] ram_wdata;
+  half_t [NumHalves-1:0] ram_rdata;
+  logic [NumHalves-1:0] write_half;
+  agr_map_row_t write_row;
+
+  always_comb begin
+    for (int h = 0; h < NumHalves; h++) begin
+      if (reset_sweep_q) begin
+        ram_req[h]   = 1'b1;
+        ram_we[h]    = 1'b1;
+        ram_wdata[h] = '0;
+      end else if (write_half[h]) begin
+        ram_req[h]   = 1'b1;
+        ram_we[h]    = 1'b1;
+        ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
+      end else begin
+        ram_req[h] = stage_b_d.valid &&
+            (stage_b_d.kind == KindSweep || port_half(stage_b_d.port) == 1'(h));
+        ram_we[h] = 1'b0;
+        ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
+      end
+    end
+    if (reset_sweep_q) begin
+      ram_addr = reset_row_q;
+    end else if (writes(stage_c_q.valid, stage_c_q.kind)) begin
+      ram_addr = stage_c_q.node[RowWidth-1:0];
+    end else begin
+      ram_addr = stage_b_d.node[RowWidth-1:0];
+    end
+  end
+
+  for (genvar h = 0; h < NumHalves; h++) begin : g_half
+    agr_ram_1p #(
+        .Depth(Rows),
+        .Width(HalfWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[h]),
+        .we_i   (ram_we[h]),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata[h]),
+        .rdata_o(ram_rdata[h])
+    );
+  end
+
+  // read data registered ahead of the merge
+  agr_map_row_t read_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_b_q <= '0;
+      stage_c_q <= '0;
+    end else begin
+      stage_b_q <= stage_b_d;
+      stage_c_q <= stage_b_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_b_q.valid) begin
+      read_row_q <= {ram_rdata[1], ram_rdata[0]};
+    end
+  end
+
+  // The operation issued one cycle earlier wrote its row after this one was read, so its write
+  // data replaces the stale half.
+  logic [NumHalves-1:0] last_write_q;
+  row_t last_row_q;
+  agr_map_row_t last_data_q;
+  agr_map_row_t old_row;
+  agr_map_field_t old_field;
+
+  always_comb begin
+    old_row = read_row_q;
+    for (int h = 0; h < NumHalves; h++) begin
+      if (last_write_q[h] && last_row_q == stage_c_q.node[RowWidth-1:0]) begin
+        old_row[h*HalfFields+:HalfFields] = last_data_q[h*HalfFields+:HalfFields];
+      end
+    end
+
+    old_field = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (stage_c_q.port == PortWidth'(p)) begin
+        old_field = old_row[p];
+      end
+    end
+  end
+
+  // merge and write
+  always_comb begin
+    write_row = old_row;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (stage_c_q.kind == KindSweep) begin
+        if (committed(old_row[p].pending, old_row[p].epoch, stage_c_q.epoch)) begin
+          write_row[p].pending = 1'b0;
+        end
+      end else if (stage_c_q.port == PortWidth'(p)) begin
+        if (stage_c_q.kind == KindApbWrite) begin
+          write_row[p] = stage_c_q.field;
+        end else if (stage_c_q.kind == KindWrite) begin
+          write_row[p] = merge_field(old_row[p], stage_c_q.epoch, stage_c_q.origin);
+        end
+      end
+    end
+
+    for (int h = 0; h < NumHalves; h++) begin
+      write_half[h] = writes(stage_c_q.valid, stage_c_q.kind) &&
+          (stage_c_q.kind == KindSweep || port_half(stage_c_q.port) == 1'(h));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_q <= '0;
+    end else begin
+      last_write_q <= write_half;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_row_q  <= stage_c_q.node[RowWidth-1:0];
+    last_data_q <= write_row;
+  end
+
+  // completion, in issue order
+  logic op_done_q;
+  logic apb_done_q;
+  agr_map_field_t field_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_done_q  <= 1'b0;
+      apb_done_q <= 1'b0;
+      field_q    <= '0;
+    end else begin
+      op_done_q <= stage_c_q.valid && (stage_c_q.kind == KindWrite || stage_c_q.kind == KindLookup);
+      apb_done_q <= stage_c_q.valid &&
+          (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite);
+      if (stage_c_q.valid && stage_c_q.kind != KindSweep) begin
+        field_q <= old_field;
+      end
+    end
+  end
+
+  assign op_done_o   = op_done_q;
+  assign op_field_o  = field_q;
+  assign apb_done_o  = apb_done_q;
+  assign apb_field_o = field_q;
+
+  // assertions
+  initial begin
+    assert (DepthLegal)
+    else $fatal(1, "agr_link_map needs a power-of-two depth of 2 to 4096 rows");
+  end
+
+  localparam int unsigned OpLatency = 3;
+  localparam int unsigned CountWidth = NodeWidth + 1;
+
+  logic [CountWidth-1:0] sweep_count_q;
+  logic [CountWidth-1:0] sweep_rows;
+  agr_node_t sweep_prior_q;
+  logic sweep_seen_q;
+  logic apb_in_flight;
+  logic sweep_row;
+  logic sweep_finish;
+  logic c_write_op;
+  agr_map_field_t c_field;
+  agr_map_field_t c_new_field;
+
+  assign sweep_rows = CountWidth'((32'(sweep_bound_q.x) + 1) * (32'(sweep_bound_q.y) + 1) *
+                                  (32'(sweep_bound_q.z) + 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_count_q <= '0;
+      sweep_prior_q <= '0;
+      sweep_seen_q  <= 1'b0;
+    end else if (sweep_start) begin
+      sweep_count_q <= '0;
+      sweep_seen_q  <= 1'b0;
+    end else if (sweep_issue) begin
+      sweep_count_q <= sweep_count_q + CountWidth'(1);
+      sweep_prior_q <= sweep_node_q;
+      sweep_seen_q  <= 1'b1;
+    end
+  end
+
+  assign apb_in_flight = (stage_b_q.valid && (stage_b_q.kind == KindApbRead ||
+                                               stage_b_q.kind == KindApbWrite)) ||
+      (stage_c_q.valid && (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite));
+  assign sweep_row = stage_c_q.valid && stage_c_q.kind == KindSweep;
+  assign sweep_finish = sweep_row && !sweep_active_q &&
+      !(stage_b_q.valid && stage_b_q.kind == KindSweep);
+  assign c_write_op = stage_c_q.valid && stage_c_q.kind == KindWrite;
+  assign c_field = old_field;
+
+  always_comb begin
+    c_new_field = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (stage_c_q.port == PortWidth'(p)) begin
+        c_new_field = write_row[p];
+      end
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // the reset only disables the checks, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // handshakes
+  a_op_held :
+  assert property (op_valid_i && !op_ready_o |=> op_valid_i && $stable(op_i));
+  a_op_port :
+  assert property (op_valid_i |-> op_i.port < PortWidth'(NumTorusPorts));
+  a_apb_port :
+  assert property (apb_valid_i |-> apb_port_i < PortWidth'(NumTorusPorts));
+  a_apb_one :
+  assert property (apb_valid_i |-> !apb_pending_q && !apb_in_flight);
+  a_apb_bound :
+  assert property (apb_valid_i |-> ##[OpLatency:OpLatency+2] apb_done_o);
+  a_apb_before_sweep :
+  assert property (apb_any |-> !sweep_start);
+
+  // in-order completion at a fixed latency
+  a_op_done :
+  assert property (op_issue |-> ##OpLatency op_done_o);
+  a_op_done_issued :
+  assert property (op_done_o |-> $past(op_issue, OpLatency));
+
+  // sweeps
+  a_no_op_in_sweep :
+  assert property (sweep_busy_o |-> !op_ready_o);
+  a_no_issue_in_reset_sweep :
+  assert property (reset_sweep_q |-> !stage_b_d.valid);
+  a_one_port :
+  assert property (!(stage_b_d.valid && writes(stage_c_q.valid, stage_c_q.kind)));
+  a_sweep_first_row :
+  assert property (sweep_issue && !sweep_seen_q |-> sweep_node_q == '0);
+  a_sweep_in_torus :
+  assert property (sweep_issue |-> sweep_node_q.x <= sweep_bound_q.x &&
+                   sweep_node_q.y <= sweep_bound_q.y && sweep_node_q.z <= sweep_bound_q.z);
+  a_sweep_ascending :
+  assert property (sweep_issue && sweep_seen_q |-> sweep_node_q > sweep_prior_q);
+  a_sweep_all_rows :
+  assert property (sweep_issue && sweep_last |-> sweep_count_q + CountWidth'(1) == sweep_rows);
+
+  // merge rule on the written field
+  a_merge_up :
+  assert property (c_write_op && !c_field.down |-> c_new_field == agr_map_field_t
+'{1'b1, 1'b1, stage_c_q.origin, stage_c_q.epoch}
+  );
+  a_merge_committed :
+  assert property (c_write_op && c_field.down && !c_field.pending |-> c_new_field == c_field);
+  a_merge_same_epoch :
+  assert property (c_write_op && c_field.down && c_field.pending &&
+                   c_field.epoch == stage_c_q.epoch |->
+                   c_new_field == agr_map_field_t
+'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, c_field.epoch}
+  );
+  a_merge_older :
+  assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
+      c_field.epoch, stage_c_q.epoch
+  ) |-> c_new_field == agr_map_field_t
+'{1'b1, 1'b1, stage_c_q.origin, stage_c_q.epoch}
+  );
+  a_merge_newer :
+  assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
+      stage_c_q.epoch, c_field.epoch
+  ) |-> c_new_field == c_field);
+
+  a_outputs_known :
+  assert property (!$isunknown({sweep_busy_o, op_ready_o, op_done_o, apb_done_o}));
+
+  cover_op_waits_sweep :
+  cover property (op_valid_i && sweep_busy_o && !reset_sweep_q);
+  cover_apb_beside_op :
+  cover property (apb_issue && op_valid_i);
+  cover_commit_sweep_done :
+  cover property (sweep_finish);
+
+endmodule
