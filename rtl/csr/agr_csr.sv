@@ -34,6 +34,14 @@ module agr_csr
     input  logic                                                         table_readback_valid_i,
     input  agr_table_entry_t [                 1:0]                      table_readback_i,
     input  agr_table_state_t                                             table_state_i,
+    input  logic                                                         map_busy_i,
+    output logic                                                         map_valid_o,
+    output logic                                                         map_write_o,
+    output agr_node_t                                                    map_row_o,
+    output logic             [       PortWidth-1:0]                      map_port_o,
+    output agr_map_field_t                                               map_field_o,
+    input  logic                                                         map_done_i,
+    input  agr_map_field_t                                               map_field_i,
     input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
     input  logic             [                 4:0]                      event_dropped_i,
     input  logic             [                 2:0]                      drain_event_lost_i,
@@ -82,6 +90,7 @@ module agr_csr
     SelLinkStatus,
     SelTable,
     SelWindow,
+    SelMap,
     SelEventCount,
     SelEventPop,
     SelEventLost,
@@ -133,6 +142,10 @@ module agr_csr
         result.index = address[4:2];
       end
       RegWindow:          result.sel = SelWindow;
+      RegMapAddr, RegMapData, RegMapStatus: begin
+        result.sel   = SelMap;
+        result.index = address[4:2];
+      end
       RegEventCount:      result.sel = SelEventCount;
       RegEventPop:        result.sel = SelEventPop;
       RegEventLost:       result.sel = SelEventLost;
@@ -186,6 +199,7 @@ module agr_csr
 
   // table access
   logic table_read;
+  logic table_access;
   logic table_error;
   logic table_wait;
   data_t table_rdata;
@@ -237,6 +251,7 @@ module agr_csr
   assign transfer_done = access && pready;
   assign write_done = transfer_done && apb_req_i.pwrite && !slave_error;
   assign table_read = access && ready_q && !apb_req_i.pwrite && !slave_error;
+  assign table_access = access && ready_q && !slave_error;
 
   // the decode is taken in every selected cycle, so a setup phase during reset is covered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,7 +272,7 @@ module agr_csr
 
   assign slave_error = decode_q.sel == SelNone || strobe_error_q || table_error;
 
-  // a table data read waits for the table manager
+  // a table data read waits for the table manager, and a map data access for the map
   assign pready = ready_q && !table_wait;
 
   // register writes
@@ -335,10 +350,12 @@ module agr_csr
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .select_i              (decode_q.sel == SelTable),
+      .map_select_i          (decode_q.sel == SelMap),
       .word_i                (decode_q.index),
       .write_i               (apb_req_i.pwrite),
       .wdata_i               (wdata),
       .read_i                (table_read),
+      .access_i              (table_access),
       .write_done_i          (write_done),
       .error_o               (table_error),
       .wait_o                (table_wait),
@@ -358,7 +375,15 @@ module agr_csr
       .table_readback_pair_o (table_readback_pair_o),
       .table_readback_valid_i(table_readback_valid_i),
       .table_readback_i      (table_readback_i),
-      .table_state_i         (table_state_i)
+      .table_state_i         (table_state_i),
+      .map_busy_i            (map_busy_i),
+      .map_valid_o           (map_valid_o),
+      .map_write_o           (map_write_o),
+      .map_row_o             (map_row_o),
+      .map_port_o            (map_port_o),
+      .map_field_o           (map_field_o),
+      .map_done_i            (map_done_i),
+      .map_field_i           (map_field_i)
   );
 
   // configuration out
@@ -477,7 +502,7 @@ module agr_csr
           end
         end
       end
-      SelTable:          rdata = table_rdata;
+      SelTable, SelMap:  rdata = table_rdata;
       SelWindow: begin
         rdata[0] = window_i.open;
         rdata[1] = flood_busy_i;

@@ -3,8 +3,9 @@ module agr_csr_table
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    // table group selected in the access phase, and its word
+    // table or map group selected in the access phase, and its word
     input  logic                                 select_i,
+    input  logic                                 map_select_i,
     input  logic             [              2:0] word_i,
     input  logic                                 write_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -13,6 +14,7 @@ module agr_csr_table
     // verilator lint_on UNUSEDSIGNAL
     // a read without error in its access phase, and a write that completes
     input  logic                                 read_i,
+    input  logic                                 access_i,
     input  logic                                 write_done_i,
     output logic                                 error_o,
     output logic                                 wait_o,
@@ -34,8 +36,16 @@ module agr_csr_table
     input  agr_table_entry_t [              1:0] table_readback_i,
     // verilator lint_off UNUSEDSIGNAL
     // the swap pulse is for the input units only
-    input  agr_table_state_t                     table_state_i
+    input  agr_table_state_t                     table_state_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                 map_busy_i,
+    output logic                                 map_valid_o,
+    output logic                                 map_write_o,
+    output agr_node_t                            map_row_o,
+    output logic             [    PortWidth-1:0] map_port_o,
+    output agr_map_field_t                       map_field_o,
+    input  logic                                 map_done_i,
+    input  agr_map_field_t                       map_field_i
 );
 
   localparam int unsigned DataWidth = ApbDataWidth;
@@ -51,6 +61,10 @@ module agr_csr_table
   localparam logic [2:0] WordCommit = RegCommit[4:2];
   localparam logic [2:0] WordStatus = RegTableStatus[4:2];
   localparam logic [2:0] WordEpoch = RegTableEpoch[4:2];
+  localparam logic [2:0] WordMapAddr = RegMapAddr[4:2];
+  localparam logic [2:0] WordMapData = RegMapData[4:2];
+  localparam logic [2:0] WordMapStatus = RegMapStatus[4:2];
+  localparam int unsigned MapPortLow = 16;
 
   typedef enum logic [1:0] {
     ReadbackIdle,
@@ -86,6 +100,51 @@ module agr_csr_table
 
   assign data_selected = select_i && word_i == WordData;
 
+  // map field access
+  logic map_data_selected;
+  logic map_waiting_q;
+  logic map_error;
+  logic map_valid_q;
+  logic map_write_q;
+  agr_map_field_t map_field_q;
+  agr_node_t map_row_q;
+  logic [PortWidth-1:0] map_port_q;
+
+  assign map_data_selected = map_select_i && word_i == WordMapData;
+  assign map_error = map_data_selected && !map_waiting_q &&
+      (map_busy_i || map_port_q >= PortWidth'(NumTorusPorts));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_waiting_q <= 1'b0;
+      map_valid_q <= 1'b0;
+      map_write_q <= 1'b0;
+      map_field_q <= '0;
+      map_row_q <= '0;
+      map_port_q <= '0;
+    end else begin
+      map_valid_q <= 1'b0;
+      if (map_waiting_q) begin
+        map_waiting_q <= !map_done_i;
+      end else if (access_i && map_data_selected) begin
+        map_waiting_q <= 1'b1;
+        map_valid_q   <= 1'b1;
+        map_write_q   <= write_i;
+        map_field_q   <= wdata_i[MapFieldWidth-1:0];
+      end
+      if (write_done_i && map_select_i && word_i == WordMapAddr) begin
+        map_row_q  <= wdata_i[NodeWidth-1:0];
+        map_port_q <= wdata_i[MapPortLow+:PortWidth];
+      end
+    end
+  end
+
+  assign map_valid_o = map_valid_q;
+  assign map_write_o = map_write_q;
+  assign map_row_o = map_row_q;
+  assign map_port_o = map_port_q;
+  assign map_field_o = map_field_q;
+
   // bank view
   assign shadow_bank = ~table_state_i.active_bank;
   assign active_info = table_state_i.bank[table_state_i.active_bank];
@@ -102,9 +161,13 @@ module agr_csr_table
         default:  error_o = 1'b0;
       endcase
     end
+    if (map_error) begin
+      error_o = 1'b1;
+    end
   end
 
-  assign wait_o = read_i && data_selected && readback_state_q != ReadbackDone;
+  assign wait_o = (read_i && data_selected && readback_state_q != ReadbackDone) ||
+      (access_i && map_data_selected && !(map_waiting_q && map_done_i));
 
   // read-back wait states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,26 +295,38 @@ module agr_csr_table
   // read data
   always_comb begin
     rdata_o = '0;
-    unique case (word_i)
-      WordDirs: rdata_o = data_t'(shadow_info.up_dirs);
-      WordAddr: rdata_o = data_t'(table_addr_q);
-      WordData: rdata_o = {6'b0, readback_data_q[1], 6'b0, readback_data_q[0]};
-      WordEpoch: begin
-        rdata_o[7:0]  = active_info.epoch;
-        rdata_o[15:8] = shadow_info.epoch;
-      end
-      WordStatus: begin
-        rdata_o[0] = active_info.state == BankActive;
-        rdata_o[1] = table_state_i.active_bank;
-        rdata_o[5:4] = active_info.epoch[EpochWidth-1:0];
-        rdata_o[9:8] = shadow_info.state;
-        rdata_o[13:12] = shadow_info.epoch[EpochWidth-1:0];
-        rdata_o[16] = commit_refused;
-        rdata_o[17] = begin_refused;
-        rdata_o[29:24] = active_info.up_dirs;
-      end
-      default:  rdata_o = '0;
-    endcase
+    if (map_select_i) begin
+      unique case (word_i)
+        WordMapAddr: begin
+          rdata_o[NodeWidth-1:0] = map_row_q;
+          rdata_o[MapPortLow+:PortWidth] = map_port_q;
+        end
+        WordMapData: rdata_o = data_t'(map_field_i);
+        WordMapStatus: rdata_o[0] = map_busy_i;
+        default: rdata_o = '0;
+      endcase
+    end else begin
+      unique case (word_i)
+        WordDirs: rdata_o = data_t'(shadow_info.up_dirs);
+        WordAddr: rdata_o = data_t'(table_addr_q);
+        WordData: rdata_o = {6'b0, readback_data_q[1], 6'b0, readback_data_q[0]};
+        WordEpoch: begin
+          rdata_o[7:0]  = active_info.epoch;
+          rdata_o[15:8] = shadow_info.epoch;
+        end
+        WordStatus: begin
+          rdata_o[0] = active_info.state == BankActive;
+          rdata_o[1] = table_state_i.active_bank;
+          rdata_o[5:4] = active_info.epoch[EpochWidth-1:0];
+          rdata_o[9:8] = shadow_info.state;
+          rdata_o[13:12] = shadow_info.epoch[EpochWidth-1:0];
+          rdata_o[16] = commit_refused;
+          rdata_o[17] = begin_refused;
+          rdata_o[29:24] = active_info.up_dirs;
+        end
+        default:  rdata_o = '0;
+      endcase
+    end
   end
 
   // assertions
@@ -278,5 +353,9 @@ module agr_csr_table
   assert property (table_readback_valid_i |-> readback_state_q == ReadbackWait);
   a_one_table_strobe :
   assert property ($onehot0(table_strobes));
+  a_map_done_when_waiting :
+  assert property (map_done_i |-> map_waiting_q);
+  a_map_no_request_when_busy :
+  assert property (map_valid_q |-> !$past(map_busy_i));
 
 endmodule

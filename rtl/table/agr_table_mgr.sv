@@ -19,6 +19,9 @@ module agr_table_mgr
     input  logic                                       commit_i,
     input  agr_epoch_t                                 commit_epoch_i,
     output logic                                       commit_done_o,
+    output agr_epoch_t                                 commit_done_epoch_o,
+    output logic                                       begin_done_o,
+    output agr_epoch_t                                 begin_done_epoch_o,
     output logic                                       commit_refused_o,
     output logic                                       begin_refused_o,
     input  logic                                       readback_i,
@@ -65,6 +68,9 @@ module agr_table_mgr
   logic readback_source_q;
 
   logic commit_done_q;
+  agr_epoch_t commit_done_epoch_q;
+  logic begin_done_q;
+  agr_epoch_t begin_done_epoch_q;
   logic commit_refused_q;
   logic begin_refused_q;
   agr_event_t event_q;
@@ -258,11 +264,21 @@ module agr_table_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_done_q <= 1'b0;
+      commit_done_epoch_q <= '0;
+      begin_done_q <= 1'b0;
+      begin_done_epoch_q <= '0;
       commit_refused_q <= 1'b0;
       begin_refused_q <= 1'b0;
       event_q <= '0;
     end else begin
       commit_done_q <= commit_accept;
+      begin_done_q  <= begin_accept;
+      if (commit_accept) begin
+        commit_done_epoch_q <= commit_epoch_i;
+      end
+      if (begin_accept) begin
+        begin_done_epoch_q <= begin_epoch_i;
+      end
       commit_refused_q <= commit_i && !commit_accept;
       begin_refused_q <= begin_i && !begin_accept;
       event_q <= '0;
@@ -287,6 +303,9 @@ module agr_table_mgr
   end
 
   assign commit_done_o = commit_done_q;
+  assign commit_done_epoch_o = commit_done_epoch_q;
+  assign begin_done_o = begin_done_q;
+  assign begin_done_epoch_o = begin_done_epoch_q;
   assign commit_refused_o = commit_refused_q;
   assign begin_refused_o = begin_refused_q;
   assign event_o = event_q;

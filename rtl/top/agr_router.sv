@@ -82,12 +82,32 @@ module agr_router
   logic table_commit;
   agr_epoch_t table_commit_epoch;
   logic table_commit_done;
+  agr_epoch_t table_commit_done_epoch;
+  logic table_begin_done;
+  agr_epoch_t table_begin_done_epoch;
   logic table_commit_refused;
   logic table_begin_refused;
   logic table_readback;
   logic [NodeWidth-2:0] table_readback_pair;
   logic table_readback_valid;
   agr_table_entry_t [1:0] table_readback_entry;
+
+  // link map
+  logic map_op_valid;
+  agr_map_op_t map_op;
+  logic map_op_ready;
+  logic map_op_done;
+  agr_map_field_t map_op_field;
+  logic raise_valid;
+  agr_epoch_t raise_epoch;
+  logic map_busy;
+  logic map_valid;
+  logic map_write;
+  agr_node_t map_row;
+  logic [PortWidth-1:0] map_port;
+  agr_map_field_t map_write_field;
+  logic map_done;
+  agr_map_field_t map_read_field;
 
   // allocation and crossbar
   agr_alloc_req_t [NumPorts-1:0][NumVcs-1:0] alloc_req;
@@ -354,29 +374,63 @@ module agr_router
   agr_table_mgr #(
       .Cfg(Cfg)
   ) u_table_mgr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .read_i          (table_read),
-      .entry_o         (table_entry),
-      .state_o         (table_state),
-      .copy_state_o    (copy_table_state),
-      .active_epoch_o  (active_epoch),
-      .write_i         (table_write),
-      .begin_i         (table_begin),
-      .begin_epoch_i   (table_begin_epoch),
-      .dirs_valid_i    (table_dirs_valid),
-      .dirs_i          (table_dirs),
-      .finish_i        (table_finish),
-      .commit_i        (table_commit),
-      .commit_epoch_i  (table_commit_epoch),
-      .commit_done_o   (table_commit_done),
-      .commit_refused_o(table_commit_refused),
-      .begin_refused_o (table_begin_refused),
-      .readback_i      (table_readback),
-      .readback_pair_i (table_readback_pair),
-      .readback_valid_o(table_readback_valid),
-      .readback_o      (table_readback_entry),
-      .event_o         (events[EventSrcTable])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .read_i             (table_read),
+      .entry_o            (table_entry),
+      .state_o            (table_state),
+      .copy_state_o       (copy_table_state),
+      .active_epoch_o     (active_epoch),
+      .write_i            (table_write),
+      .begin_i            (table_begin),
+      .begin_epoch_i      (table_begin_epoch),
+      .dirs_valid_i       (table_dirs_valid),
+      .dirs_i             (table_dirs),
+      .finish_i           (table_finish),
+      .commit_i           (table_commit),
+      .commit_epoch_i     (table_commit_epoch),
+      .commit_done_o      (table_commit_done),
+      .commit_done_epoch_o(table_commit_done_epoch),
+      .begin_done_o       (table_begin_done),
+      .begin_done_epoch_o (table_begin_done_epoch),
+      .commit_refused_o   (table_commit_refused),
+      .begin_refused_o    (table_begin_refused),
+      .readback_i         (table_readback),
+      .readback_pair_i    (table_readback_pair),
+      .readback_valid_o   (table_readback_valid),
+      .readback_o         (table_readback_entry),
+      .event_o            (events[EventSrcTable])
+  );
+
+  // link map
+  assign map_op_valid = 1'b0;
+  assign map_op = '0;
+
+  assign raise_valid = table_begin_done;
+  assign raise_epoch = table_begin_done_epoch;
+
+  agr_link_map #(
+      .Cfg     (Cfg),
+      .map_op_t(agr_map_op_t)
+  ) u_link_map (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .dim_last_i    (cfg.dim_last),
+      .commit_i      (table_commit_done),
+      .commit_epoch_i(table_commit_done_epoch),
+      .sweep_busy_o  (map_busy),
+      .op_valid_i    (map_op_valid),
+      .op_ready_o    (map_op_ready),
+      .op_i          (map_op),
+      .op_done_o     (map_op_done),
+      .op_field_o    (map_op_field),
+      .apb_valid_i   (map_valid),
+      .apb_write_i   (map_write),
+      .apb_row_i     (map_row),
+      .apb_port_i    (map_port),
+      .apb_field_i   (map_write_field),
+      .apb_done_o    (map_done),
+      .apb_field_o   (map_read_field)
   );
 
   // registers
@@ -409,6 +463,14 @@ module agr_router
       .table_readback_valid_i(table_readback_valid),
       .table_readback_i      (table_readback_entry),
       .table_state_i         (table_state),
+      .map_busy_i            (map_busy),
+      .map_valid_o           (map_valid),
+      .map_write_o           (map_write),
+      .map_row_o             (map_row),
+      .map_port_o            (map_port),
+      .map_field_o           (map_write_field),
+      .map_done_i            (map_done),
+      .map_field_i           (map_read_field),
       .event_i               (events),
       .event_dropped_i       (control_events_dropped),
       .drain_event_lost_i    (drain_events_lost),
