@@ -28,6 +28,9 @@
 #define AGR_REG_TABLE_STATUS       0x0114u  /* RO */
 #define AGR_REG_TABLE_EPOCH        0x0118u  /* RO */
 #define AGR_REG_WINDOW             0x011Cu  /* RO */
+#define AGR_REG_MAP_ADDR           0x0120u  /* RW */
+#define AGR_REG_MAP_DATA           0x0124u  /* RW */
+#define AGR_REG_MAP_STATUS         0x0128u  /* RO */
 #define AGR_REG_EVENT_COUNT        0x0200u  /* RO */
 #define AGR_REG_EVENT_POP          0x0204u  /* WO */
 #define AGR_REG_EVENT_LOST         0x0208u  /* RW */
@@ -194,6 +197,29 @@
 #define AGR_WINDOW_PENDING_SHIFT        8u
 #define AGR_WINDOW_PENDING_MASK         0x0000FF00u
 
+/* MAP_ADDR, the row is a node identifier */
+#define AGR_MAP_ADDR_ROW_SHIFT          0u
+#define AGR_MAP_ADDR_ROW_MASK           0x00000FFFu
+#define AGR_MAP_ADDR_PORT_SHIFT         16u
+#define AGR_MAP_ADDR_PORT_MASK          0x00070000u
+#define AGR_MAP_ADDR(row, port) \
+  ((((row) & 0xFFFu) << AGR_MAP_ADDR_ROW_SHIFT) | (((port) & 0x7u) << AGR_MAP_ADDR_PORT_SHIFT))
+
+/* MAP_DATA, one port's field of a link map row */
+#define AGR_MAP_DATA_EPOCH_SHIFT        0u
+#define AGR_MAP_DATA_EPOCH_MASK         0x000000FFu
+#define AGR_MAP_DATA_ORIGIN_SHIFT       8u
+#define AGR_MAP_DATA_ORIGIN_MASK        0x00000100u
+#define AGR_MAP_DATA_PENDING_SHIFT      9u
+#define AGR_MAP_DATA_PENDING_MASK       0x00000200u
+#define AGR_MAP_DATA_DOWN_SHIFT         10u
+#define AGR_MAP_DATA_DOWN_MASK          0x00000400u
+#define AGR_MAP_DATA_MASK               0x000007FFu
+
+/* MAP_STATUS */
+#define AGR_MAP_STATUS_SWEEP_SHIFT      0u
+#define AGR_MAP_STATUS_SWEEP_MASK       0x00000001u
+
 /* COMMIT */
 #define AGR_COMMIT_EPOCH_SHIFT          0u
 #define AGR_COMMIT_EPOCH_MASK           0x000000FFu
@@ -263,6 +289,7 @@
 #define AGR_NOTICE_RECEIVED             1u
 #define AGR_NOTICE_RESENT               2u
 #define AGR_NOTICE_RECORD_FULL          3u
+#define AGR_NOTICE_LOOKUP_BUSY          4u
 
 /* event sources */
 #define AGR_EVENT_SRC_LINK(port)        (0u + (port))
