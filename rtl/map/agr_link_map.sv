@@ -507,6 +507,31 @@ module agr_link_map
       stage_c_q.epoch, c_field.epoch
   ) |-> c_new_field == c_field);
 
+  // a sweep clears only pending bits of the committed epoch and older, and a field write leaves
+  // the other fields of its half row
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_field_checks
+    agr_epoch_t age;
+    assign age = stage_c_q.epoch - old_row[p].epoch;
+
+    a_sweep_field :
+    assert property (sweep_row |-> write_row[p] == agr_map_field_t
+'{
+        old_row[p].down,
+        old_row[p].pending && age >= agr_epoch_t'(1 << (EpochNumWidth - 1)),
+        old_row[p].origin,
+        old_row[p].epoch
+    }
+    );
+    a_other_fields :
+    assert property (stage_c_q.valid && stage_c_q.kind != KindSweep &&
+                     stage_c_q.port != PortWidth'(p) &&
+                     port_half(
+        stage_c_q.port
+    ) == port_half(
+        PortWidth'(p)
+    ) |-> write_row[p] == old_row[p]);
+  end
+
   a_outputs_known :
   assert property (!$isunknown({sweep_busy_o, op_ready_o, op_done_o, apb_done_o}));
 
