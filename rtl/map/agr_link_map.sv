@@ -383,6 +383,7 @@ module agr_link_map
   assign apb_field_o = field_q;
 
   // assertions
+`ifndef SYNTHESIS
   initial begin
     assert (DepthLegal)
     else $fatal(1, "agr_link_map needs a power-of-two depth of 2 to 4096 rows");
@@ -542,4 +543,5 @@ module agr_link_map
   cover_commit_sweep_done :
   cover property (sweep_finish);
 
+`endif
 endmodule
