@@ -3,18 +3,26 @@ set -e
 model=$(dirname "$0")/agr_flood.m
 build=${1:-build/murphi}
 mkdir -p "$build"
+status=0
 
-check() {
+build_scope() {
   name=$1
   shift
   sed -e "" "$@" "$model" > "$build/$name.m"
   rumur --quiet --pack-state off --threads "${THREADS:-0}" "$build/$name.m" -o "$build/$name.c"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+}
+
+check() {
+  name=$1
+  shift
+  build_scope "$name" "$@"
+  start=$(date +%s)
   if timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
-    echo "$name: $(grep -a 'states,' "$build/$name.log")"
+    echo "$name: $(grep -a 'states,' "$build/$name.log" | sed 's/ in [0-9]*s\.$//'), $(($(date +%s) - start)) s"
   else
-    echo "$name: FAILED, see $build/$name.log"
-    exit 1
+    echo "$name: FAILED after $(($(date +%s) - start)) s, see $build/$name.log"
+    status=1
   fi
 }
 
@@ -23,59 +31,59 @@ check_fails() {
   name=$1
   message=$2
   shift 2
-  sed -e "" "$@" "$model" > "$build/$name.m"
-  rumur --quiet --pack-state off --threads "${THREADS:-0}" "$build/$name.m" -o "$build/$name.c"
-  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  build_scope "$name" "$@"
   if timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
     echo "$name: passed, expected the error \"$message\""
-    exit 1
+    status=1
   elif grep -q -a "$message" "$build/$name.log"; then
     echo "$name: fails as expected ($message)"
   else
     echo "$name: FAILED with another error, see $build/$name.log"
-    exit 1
+    status=1
   fi
 }
 
-# each scope narrows the faults of the specified design to fit the time limit
-check one_fault \
+pair="s/NUM_NODES: 4;/NUM_NODES: 2;/"
+pinned="s/LATER_LINK: 2;/LATER_LINK: -1;/"
+other_ports="s/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/"
+lost_ack="s/ACK_DROPS: 0;/ACK_DROPS: 1;/"
+declared_lookup="s/DECLARED_PORT_LOOKUP: false;/DECLARED_PORT_LOOKUP: true;/"
+origin_kept="s/ORIGIN_KEPT: false;/ORIGIN_KEPT: true;/"
+no_liveness='/^-- once the last fault/,$d'
+
+# faults of the specified rules, each kept until its rule changes
+check declared_port_copy -e "$pair" -e "$pinned" -e "$other_ports"
+check origin_lost_in_merge -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack"
+check record_full_cycle -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 1;/'
+
+# the scopes below take both changed rules
+check one_fault -e "$declared_lookup" -e "$origin_kept" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
-  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
+  -e "$pinned" \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check two_faults_no_acks \
-  -e 's/ACKS: true;/ACKS: false;/' \
-  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
+check two_nodes -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check two_faults_far \
-  -e 's/COMMITS: true;/COMMITS: false;/'
-check two_faults_near \
-  -e 's/LATER_LINK: 2;/LATER_LINK: 1;/' \
-  -e 's/COMMITS: true;/COMMITS: false;/'
-check two_nodes \
-  -e 's/NUM_NODES: 4;/NUM_NODES: 2;/' \
-  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
-  -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
-  -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/' \
-  -e 's/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/'
+check record_full -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 2;/'
+check lost_acknowledgment -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e "$lost_ack"
+check start_without_window -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e 's/IDLE_STARTS: false;/IDLE_STARTS: true;/' \
+  -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/'
 
-# commit sweeps with three faults on a pair, with the 8-bit and with the old 2-bit comparison
-check commit_sweep \
-  -e 's/NUM_NODES: 4;/NUM_NODES: 2;/' \
-  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 3;/' \
-  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 6;/' \
+# known-bad rules
+check_fails start_without_raise "a fault announced with an epoch already committed" \
+  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e 's/IDLE_STARTS: false;/IDLE_STARTS: true;/' \
   -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
-  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
-  -e 's/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/' \
-  -e 's/ACKS: true;/ACKS: false;/'
-check_fails commit_sweep_two_bit "a newer notice taken for an old one" \
-  -e 's/NUM_NODES: 4;/NUM_NODES: 2;/' \
-  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 3;/' \
-  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 6;/' \
-  -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
-  -e 's/LATER_LINK: 2;/LATER_LINK: -1;/' \
-  -e 's/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/' \
-  -e 's/ACKS: true;/ACKS: false;/' \
-  -e 's/EPOCH_MOD: 256;/EPOCH_MOD: 4;/'
+  -e '/^    raise_pending(n, sweep);$/d'
+check_fails free_before_map_write "a resend of a recorded notice found unseen in the map" \
+  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack" \
+  -e 's/r.held\[k\] & !r.map_write\[k\] &/r.held[k] \&/' \
+  -e '/^invariant "an entry is held until its map writes are done"/,/^$/d'
+
+exit $status
