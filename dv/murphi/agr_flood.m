@@ -11,6 +11,8 @@ const
   -- the record holds 32 entries in the design, a scope shrinks it to make it fill
   RECORD_SIZE: 4;
 
+  -- two changed rules, both off in the specified design
+
   -- a first copy taken from the buffer of a declared port that misses the record is looked up
   -- as a resend is, instead of being taken as new
   DECLARED_PORT_LOOKUP: false;
@@ -231,8 +233,8 @@ begin
 end;
 
 -- a round of flood-busy reads that finds the bit clear everywhere, once every cut is declared.
--- Flits left on a failed link arrive within the PHY latency, long before any such round, so
--- the round also waits for them; on a live link only the busy bits stand for the flits.
+-- Flits left on a failed link arrive within the PHY latency, long before any such round, so the
+-- round also waits for them. On a live link only the busy bits stand for the flits.
 function flood_over(): boolean;
 begin
   return forall n: node_t do

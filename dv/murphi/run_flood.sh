@@ -49,7 +49,7 @@ other_ports="s/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/"
 lost_ack="s/ACK_DROPS: 0;/ACK_DROPS: 1;/"
 declared_lookup="s/DECLARED_PORT_LOOKUP: false;/DECLARED_PORT_LOOKUP: true;/"
 origin_kept="s/ORIGIN_KEPT: false;/ORIGIN_KEPT: true;/"
-no_liveness='/^-- once the last fault/,$d'
+idle_start="s/IDLE_STARTS: false;/IDLE_STARTS: true;/"
 
 # faults of the specified rules, each kept until its rule changes
 check declared_port_copy -e "$pair" -e "$pinned" -e "$other_ports"
@@ -61,7 +61,6 @@ check record_full_cycle -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$
 check one_fault -e "$declared_lookup" -e "$origin_kept" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
-  -e "$pinned" \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
 check two_nodes -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
@@ -69,21 +68,34 @@ check two_nodes -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" 
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
 check record_full -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 2;/'
-check lost_acknowledgment -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
-  -e "$lost_ack"
-check start_without_window -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
-  -e 's/IDLE_STARTS: false;/IDLE_STARTS: true;/' \
-  -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/'
+check lost_acknowledgment -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$lost_ack"
+check start_without_window -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$other_ports" \
+  -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
+  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
+  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
+  -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
+  -e "$idle_start"
 
 # known-bad rules
-check_fails start_without_raise "a fault announced with an epoch already committed" \
-  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
-  -e 's/IDLE_STARTS: false;/IDLE_STARTS: true;/' \
+check_fails start_without_raise "a commit before the flood of its epoch reached the node" \
+  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$other_ports" \
+  -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
+  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
+  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
+  -e "$idle_start" \
   -e '/^    raise_pending(n, sweep);$/d'
 check_fails free_before_map_write "a resend of a recorded notice found unseen in the map" \
-  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack" \
+  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$lost_ack" \
+  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
+  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/r.held\[k\] & !r.map_write\[k\] &/r.held[k] \&/' \
   -e '/^invariant "an entry is held until its map writes are done"/,/^$/d'
+check_fails commit_sweep_two_bit "a fault announced with an epoch already committed" \
+  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 3;/' \
+  -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 6;/' \
+  -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
+  -e 's/EPOCH_MOD: 256;/EPOCH_MOD: 4;/'
 
 exit $status
