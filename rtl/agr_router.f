@@ -34,6 +34,8 @@ eject/agr_eject.sv
 reconfig/agr_reconfig_record.sv
 reconfig/agr_reconfig_send.sv
 reconfig/agr_reconfig_events.sv
+reconfig/agr_reconfig_map.sv
+reconfig/agr_reconfig_epoch.sv
 reconfig/agr_reconfig.sv
 drain/agr_drain_buffer.sv
 drain/agr_drain_ring.sv

@@ -6,6 +6,8 @@ module agr_reconfig
     parameter type grant_t = agr_grant_t,
     parameter type xbar_in_t = agr_xbar_in_t,
     parameter type flit_t = agr_flit_t,
+    parameter type map_op_t = agr_map_op_t,
+    parameter type map_field_t = agr_map_field_t,
     localparam int unsigned LostWidth = 5
 ) (
     input  logic                                               clk_i,
@@ -15,6 +17,8 @@ module agr_reconfig
     input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  agr_epoch_t                                         active_epoch_i,
+    input  logic                                               raise_valid_i,
+    input  agr_epoch_t                                         raise_epoch_i,
     // links
     input  logic             [NumTorusPorts-1:0]               live_ports_i,
     input  agr_link_status_t [NumTorusPorts-1:0]               link_status_i,
@@ -32,6 +36,12 @@ module agr_reconfig
     output req_t                                               alloc_req_o,
     input  grant_t                                             grant_i,
     output xbar_in_t                                           xbar_o,
+    // link map
+    output logic                                               map_op_valid_o,
+    input  logic                                               map_op_ready_i,
+    output map_op_t                                            map_op_o,
+    input  logic                                               map_op_done_i,
+    input  map_field_t                                         map_op_field_i,
     // window, events
     output agr_window_t                                        window_o,
     output logic                                               flood_busy_o,
@@ -40,8 +50,9 @@ module agr_reconfig
     output logic             [    LostWidth-1:0]               event_lost_o
 );
 
-  localparam int unsigned NumNew = NumTorusPorts + 1;
-  localparam int unsigned DeclareSlot = NumTorusPorts;
+  localparam int unsigned NumNew = NumTorusPorts + 2;
+  localparam int unsigned LookupSlot = NumTorusPorts;
+  localparam int unsigned DeclareSlot = NumTorusPorts + 1;
   localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
 
   // helpers, each reads only some bits of its argument
@@ -63,15 +74,13 @@ module agr_reconfig
 
   // epochs
   agr_epoch_t active;
-  agr_epoch_t pending_q, pending_d;
-  agr_epoch_t pending;
   logic window_open;
-  agr_protocol_e protocol_q;
-  logic open_q;
+  logic window_was_open;
+  agr_protocol_e protocol;
+  agr_epoch_t report;
+  agr_epoch_t pending_lead;
 
   assign active = active_epoch_i;
-  assign window_open = epoch_ahead(pending_q, active);
-  assign pending = window_open ? pending_q : active;
 
   // neighbour on every port, with the torus wraparound
   agr_node_t [NumTorusPorts-1:0] neighbour;
@@ -105,6 +114,10 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] arrival_ahead;
   logic [NumTorusPorts-1:0] arrival_hit;
   logic [NumTorusPorts-1:0] arrival_twin;
+  logic [NumTorusPorts-1:0] arrival_resend;
+  logic [NumTorusPorts-1:0] arrival_lookup;
+  logic [NumTorusPorts-1:0] arrival_slot;
+  logic [NumTorusPorts-1:0] arrival_refused;
   logic [NumTorusPorts-1:0] arrival_new;
   logic [NumTorusPorts-1:0] arrival_seen;
   logic [NumTorusPorts-1:0] arrival_old;
@@ -119,17 +132,26 @@ module agr_reconfig
       arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
       arrival_ahead[p] = epoch_ahead(arrival[p].epoch, active);
-      // a second copy in the same cycle counts as seen
+      arrival_resend[p] = arrival_flit[p].resend;
+    end
+    // a first copy seen on a lower port, or on any other port for a resend, makes a copy seen
+    for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_twin[p] = 1'b0;
-      for (int q = 0; q < p; q++) begin
-        arrival_twin[p] |= arrival_notice[q] && same_key(arrival[q], arrival[p]);
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q != p && (q < p || arrival_resend[p])) begin
+          arrival_twin[p] |= arrival_notice[q] && !arrival_resend[q] &&
+              same_key(arrival[q], arrival[p]);
+        end
       end
     end
   end
 
-  assign arrival_new  = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin;
+  assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
+      ~arrival_resend;
   assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
-  assign arrival_old  = arrival_notice & ~arrival_ahead;
+  assign arrival_old = arrival_notice & ~arrival_ahead;
+  assign arrival_lookup = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
+      arrival_resend;
 
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
@@ -152,10 +174,24 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] fixed_q;
   agr_epoch_t [NumTorusPorts-1:0] fixed_epoch_q;
   logic [NumTorusPorts-1:0] far_done_q;
-  logic [NumTorusPorts-1:0][NumTorusPorts-1:0] names_far;
+  logic [NumTorusPorts:0][NumTorusPorts-1:0] names_far;
   logic [NumTorusPorts-1:0] far_seen;
   logic [NumTorusPorts-1:0] far_new;
   agr_notice_t [NumTorusPorts-1:0] far_notice;
+
+  // notices heard in this cycle, the arrivals and a decided lookup
+  agr_notice_t [NumTorusPorts:0] heard;
+  logic [NumTorusPorts:0] heard_accepted;
+  logic [NumTorusPorts:0] heard_recorded;
+  agr_notice_t decide_key;
+  logic decide_valid;
+  logic decide_new;
+  logic decide_seen;
+  logic decide_accepted;
+  logic [PortWidth-1:0] decide_port;
+
+  assign heard = {decide_key, arrival};
+  assign heard_accepted = {decide_accepted, arrival_accepted};
 
   // the far end of local port l is the neighbour there, on the opposite port
   always_comb begin
@@ -163,13 +199,13 @@ module agr_reconfig
       far_seen[l] = 1'b0;
       far_new[l] = 1'b0;
       far_notice[l] = '0;
-      for (int p = NumTorusPorts - 1; p >= 0; p--) begin
-        names_far[p][l] = arrival[p].origin == neighbour[l] &&
-            arrival[p].origin_port == port_opposite(PortWidth'(l));
-        if (arrival_accepted[p] && names_far[p][l]) begin
+      for (int p = NumTorusPorts; p >= 0; p--) begin
+        names_far[p][l] = heard[p].origin == neighbour[l] &&
+            heard[p].origin_port == port_opposite(PortWidth'(l));
+        if (heard_accepted[p] && names_far[p][l]) begin
           far_seen[l] = 1'b1;
-          far_new[l] |= arrival_recorded[p];
-          far_notice[l] = arrival[p];
+          far_new[l] |= heard_recorded[p];
+          far_notice[l] = heard[p];
         end
       end
     end
@@ -218,7 +254,6 @@ module agr_reconfig
     logic fixed;
     agr_epoch_t fixed_epoch;
     logic [PortWidth-1:0] port;
-    agr_epoch_t lead;
     fault = FaultSoftware;
     fixed = 1'b0;
     fixed_epoch = '0;
@@ -231,14 +266,11 @@ module agr_reconfig
         fixed_epoch = fixed_epoch_q[p];
       end
     end
-    // the epoch comes from the registered pending epoch, which keeps the record lookup of the
-    // declared key off the path through this cycle's arrivals; it is worked out from
-    // pending_q - active directly rather than through the pending mux, to shorten that lookup
-    lead = pending_q - active;
-    declare_merge = !fixed && !lead[EpochNumWidth-1] && lead >= EpochNumWidth'(2);
+    // the epoch comes from the registered pending and raised epochs, which keeps the record
+    // lookup of the declared key off the path through this cycle's arrivals
+    declare_merge = !fixed && pending_lead >= EpochNumWidth'(2);
     declare_notice.epoch = fixed ? fixed_epoch :
-        declare_merge ? pending_q :
-        window_open ? pending_q + EpochNumWidth'(1) : active + EpochNumWidth'(1);
+        declare_merge ? report : report + EpochNumWidth'(1);
     declare_notice.origin = cfg_i.node;
     declare_notice.origin_port = port;
     declare_notice.fault = fault;
@@ -325,6 +357,7 @@ module agr_reconfig
   agr_notice_t record_notice;
   logic [NumTorusPorts-1:0] record_ports;
   logic record_retire;
+  logic record_resend;
   logic record_take;
   logic [NumTorusPorts-1:0] expected_ports;
   logic [NumTorusPorts-1:0] queued_ports;
@@ -335,6 +368,9 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] done_return;
   logic [NumTorusPorts-1:0] busy_ports;
   logic [CountWidth-1:0] record_used;
+  logic [Cfg.RecordDepth-1:0] entry_written;
+  agr_notice_t [Cfg.RecordDepth-1:0] entry_notice;
+  logic [Cfg.RecordDepth-1:0] entry_busy;
 
   // The choice takes channel-0 credit as it stood a cycle earlier, so that the output state
   // drives few loads here. A port chosen without a credit leaves the flit in allocation, which
@@ -357,6 +393,9 @@ module agr_reconfig
       alloc_notice[p] = arrival[p];
       alloc_ports[p]  = live_ports_i & ~closed_early & ~(NumTorusPorts'(1) << p);
     end
+    alloc_valid[LookupSlot]   = decide_new;
+    alloc_notice[LookupSlot]  = decide_key;
+    alloc_ports[LookupSlot]   = live_ports_i & ~closed_early & ~(NumTorusPorts'(1) << decide_port);
     alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
     alloc_ports[DeclareSlot]  = declare_ports;
@@ -366,7 +405,51 @@ module agr_reconfig
   assign declare_held = lookup_hit[DeclareSlot];
   assign arrival_recorded = alloc_ok[NumTorusPorts-1:0];
   assign arrival_full = arrival_new & ~arrival_recorded;
-  assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full;
+  assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full & ~arrival_lookup;
+  assign heard_recorded = {alloc_ok[LookupSlot], arrival_recorded};
+  assign decide_accepted = decide_valid && epoch_ahead(
+      decide_key.epoch, active
+  ) && !(decide_new && !alloc_ok[LookupSlot]);
+
+  // resends that missed the record go to their port's lookup slot, or are refused when it is
+  // occupied
+  logic [NumTorusPorts-1:0] slot_busy;
+  logic map_busy;
+
+  assign arrival_slot = arrival_lookup & ~slot_busy & ~declare_drop;
+  assign arrival_refused = arrival_lookup & slot_busy;
+
+  agr_reconfig_map #(
+      .Cfg        (Cfg),
+      .map_op_t   (map_op_t),
+      .map_field_t(map_field_t)
+  ) u_map (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active),
+      .dim_last_i     (cfg_i.dim_last),
+      .entry_written_i(entry_written),
+      .entry_notice_i (entry_notice),
+      .entry_busy_o   (entry_busy),
+      .slot_take_i    (arrival_slot),
+      .slot_notice_i  (arrival),
+      .slot_drop_i    (declare_drop),
+      .slot_busy_o    (slot_busy),
+      .decide_key_o   (decide_key),
+      .decide_hit_i   (lookup_hit[LookupSlot]),
+      .arrival_i      (arrival),
+      .arrival_new_i  (arrival_new),
+      .decide_valid_o (decide_valid),
+      .decide_port_o  (decide_port),
+      .decide_new_o   (decide_new),
+      .decide_seen_o  (decide_seen),
+      .map_op_valid_o (map_op_valid_o),
+      .map_op_ready_i (map_op_ready_i),
+      .map_op_o       (map_op_o),
+      .map_op_done_i  (map_op_done_i),
+      .map_op_field_i (map_op_field_i),
+      .busy_o         (map_busy)
+  );
 
   agr_reconfig_record #(
       .Cfg     (Cfg),
@@ -375,7 +458,7 @@ module agr_reconfig
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active),
-      .lookup_i        ({declare_notice, arrival}),
+      .lookup_i        ({declare_notice, decide_key, arrival}),
       .lookup_hit_o    (lookup_hit),
       .ack_valid_i     (ack_seen),
       .ack_i           (arrival),
@@ -389,6 +472,7 @@ module agr_reconfig
       .select_notice_o (record_notice),
       .select_ports_o  (record_ports),
       .select_retire_o (record_retire),
+      .select_resend_o (record_resend),
       .take_i          (record_take),
       .done_valid_i    (done_valid),
       .done_i          (done_notice),
@@ -398,14 +482,20 @@ module agr_reconfig
       .resend_ports_i  (resend_ports),
       .expected_ports_o(expected_ports),
       .queued_ports_o  (queued_ports),
-      .used_o          (record_used)
+      .used_o          (record_used),
+      .written_o       (entry_written),
+      .notice_o        (entry_notice),
+      .map_busy_i      (entry_busy)
   );
 
   // sending
   logic [NumTorusPorts-1:0] ack_owed;
+  logic [NumTorusPorts-1:0] late_ack_owed;
   logic [NumTorusPorts-1:0] sent_ports;
 
-  assign ack_owed = arrival_notice & ~arrival_full & ~closed_early;
+  assign ack_owed = arrival_notice & ~arrival_full & ~arrival_lookup & ~closed_early;
+  assign late_ack_owed = (decide_seen || alloc_ok[LookupSlot]) ?
+      (NumTorusPorts'(1) << decide_port) & ~closed_early : '0;
 
   agr_reconfig_send #(
       .req_t    (req_t),
@@ -413,43 +503,46 @@ module agr_reconfig
       .xbar_in_t(xbar_in_t),
       .NumNew   (NumNew)
   ) u_send (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .resend_timeout_i(cfg_i.resend_timeout),
-      .active_i        (active),
-      .live_ports_i    (live_ports_i),
-      .ready_ports_i   (ready_ports),
-      .send_ports_i    (send_ports),
-      .closed_ports_i  (closed),
-      .request_closed_i(closed_early),
-      .declare_now_i   (declare_drop),
-      .ack_owed_i      (ack_owed),
-      .ack_notice_i    (arrival),
-      .ack_seen_i      (ack_seen),
-      .record_valid_i  (record_valid),
-      .record_notice_i (record_notice),
-      .record_ports_i  (record_ports),
-      .record_retire_i (record_retire),
-      .record_take_o   (record_take),
-      .expected_ports_i(expected_ports),
-      .resend_ports_o  (resend_ports),
-      .done_valid_o    (done_valid),
-      .done_notice_o   (done_notice),
-      .done_sent_o     (done_sent),
-      .done_return_o   (done_return),
-      .busy_ports_o    (busy_ports),
-      .new_valid_i     (alloc_ok),
-      .new_notice_i    (alloc_notice),
-      .new_ports_i     (alloc_ports),
-      .new_taken_o     (alloc_taken),
-      .alloc_req_o     (alloc_req_o),
-      .grant_i         (grant_i),
-      .xbar_o          (xbar_o),
-      .sent_ports_o    (sent_ports)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .resend_timeout_i (cfg_i.resend_timeout),
+      .active_i         (active),
+      .live_ports_i     (live_ports_i),
+      .ready_ports_i    (ready_ports),
+      .send_ports_i     (send_ports),
+      .closed_ports_i   (closed),
+      .request_closed_i (closed_early),
+      .declare_now_i    (declare_drop),
+      .ack_owed_i       (ack_owed),
+      .ack_notice_i     (arrival),
+      .ack_seen_i       (ack_seen),
+      .late_ack_owed_i  (late_ack_owed),
+      .late_ack_notice_i(decide_key),
+      .record_valid_i   (record_valid),
+      .record_notice_i  (record_notice),
+      .record_ports_i   (record_ports),
+      .record_retire_i  (record_retire),
+      .record_resend_i  (record_resend),
+      .record_take_o    (record_take),
+      .expected_ports_i (expected_ports),
+      .resend_ports_o   (resend_ports),
+      .done_valid_o     (done_valid),
+      .done_notice_o    (done_notice),
+      .done_sent_o      (done_sent),
+      .done_return_o    (done_return),
+      .busy_ports_o     (busy_ports),
+      .new_valid_i      (alloc_ok),
+      .new_notice_i     (alloc_notice),
+      .new_ports_i      (alloc_ports),
+      .new_taken_o      (alloc_taken),
+      .alloc_req_o      (alloc_req_o),
+      .grant_i          (grant_i),
+      .xbar_o           (xbar_o),
+      .sent_ports_o     (sent_ports)
   );
 
-  // flood busy, a notice of the record still to send or to be acknowledged on an open port, or a
-  // declaration still to be recorded
+  // flood busy, a notice of the record still to send or to be acknowledged on an open port, a
+  // declaration still to be recorded, a map write not done or a lookup slot in use
   logic flood_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -457,94 +550,59 @@ module agr_reconfig
       flood_busy_q <= 1'b0;
     end else begin
       flood_busy_q <= |((queued_ports | expected_ports | busy_ports) & live_ports_i & ~closed_q) ||
-          |(link_declare_q | settle_q | waiting_q);
+          |(link_declare_q | settle_q | waiting_q) || map_busy;
     end
   end
 
   assign flood_busy_o = flood_busy_q;
 
-  // window
-  logic window_opening;
-  logic declare_ahead;
-  logic declare_behind;
-
-  // While the window is closed, the pending epoch moves ahead exactly when a notice is recorded,
-  // unless a recorded declaration's epoch lies behind the active one. Taking the opening from
-  // the grants keeps the protocol register off the pending epoch's compare chain.
-  always_comb begin
-    agr_epoch_t lead;
-    lead = declare_notice.epoch - active;
-    declare_ahead = epoch_ahead(declare_notice.epoch, active);
-    declare_behind = lead[EpochNumWidth-1];
-    window_opening = !window_open &&
-        ((|arrival_recorded && !(alloc_ok[DeclareSlot] && declare_behind)) ||
-         (alloc_ok[DeclareSlot] && declare_ahead));
-  end
-
-  // The pending epoch after this cycle's new notices is the one furthest ahead of the active
-  // epoch. Every pair of candidates is compared at once, so the grants only gate the choice.
-  localparam int unsigned NumPending = NumTorusPorts + 2;
+  // window and pending epoch
+  agr_epoch_t [NumNew-1:0] new_epoch;
 
   always_comb begin
-    agr_epoch_t [NumPending-1:0] choice;
-    agr_epoch_t [NumPending-1:0] ahead_by;
-    logic [NumPending-1:0] counted;
-    logic [NumPending-1:0] furthest;
-    choice[0]  = pending;
-    counted[0] = 1'b1;
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      choice[p+1]  = arrival[p].epoch;
-      counted[p+1] = arrival_recorded[p];
-    end
-    choice[NumPending-1]  = declare_notice.epoch;
-    counted[NumPending-1] = alloc_ok[DeclareSlot];
-    for (int c = 0; c < NumPending; c++) begin
-      ahead_by[c] = choice[c] - active;
-    end
-    pending_d = '0;
-    for (int c = 0; c < NumPending; c++) begin
-      furthest[c] = counted[c];
-      for (int other = 0; other < NumPending; other++) begin
-        if (other != c && counted[other] && (ahead_by[other] > ahead_by[c] ||
-            (ahead_by[other] == ahead_by[c] && other < c))) begin
-          furthest[c] = 1'b0;
-        end
-      end
-      if (furthest[c]) begin
-        pending_d |= choice[c];
-      end
+    for (int k = 0; k < NumNew; k++) begin
+      new_epoch[k] = alloc_notice[k].epoch;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-      protocol_q <= ProtocolStatic;
-      open_q <= 1'b0;
-    end else begin
-      pending_q <= pending_d;
-      open_q <= window_open;
-      if (window_opening) begin
-        protocol_q <= cfg_i.protocol;
-      end
-    end
-  end
+  agr_reconfig_epoch #(
+      .NumNew(NumNew)
+  ) u_epoch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (active),
+      .protocol_i       (cfg_i.protocol),
+      .raise_valid_i    (raise_valid_i),
+      .raise_epoch_i    (raise_epoch_i),
+      .new_valid_i      (alloc_ok),
+      .new_epoch_i      (new_epoch),
+      .window_open_o    (window_open),
+      .window_was_open_o(window_was_open),
+      .protocol_o       (protocol),
+      .report_o         (report),
+      .report_lead_o    (pending_lead)
+  );
 
-  assign window_o = '{open: window_open, protocol: protocol_q, pending: pending};
+  assign window_o = '{open: window_open, protocol: protocol, pending: report};
 
   // events, several per cycle into a short queue
   agr_reconfig_events u_events (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .active_i          (active),
-      .pending_i         (pending),
+      .pending_i         (report),
       .window_open_i     (window_open),
-      .window_was_open_i (open_q),
-      .protocol_i        (protocol_q),
+      .window_was_open_i (window_was_open),
+      .protocol_i        (protocol),
       .arrival_i         (arrival),
       .arrival_new_i     (arrival_new),
       .arrival_full_i    (arrival_full),
+      .arrival_refused_i (arrival_refused),
       .resend_ports_i    (resend_ports),
+      .lookup_new_i      (decide_new),
+      .lookup_recorded_i (alloc_ok[LookupSlot]),
+      .lookup_port_i     (decide_port),
+      .lookup_notice_i   (decide_key),
       .declare_valid_i   (declare_valid),
       .declare_held_i    (declare_held),
       .declare_recorded_i(alloc_ok[DeclareSlot]),
@@ -578,29 +636,11 @@ module agr_reconfig
   assert property ((sent_ports & closed_early) == '0)
   else $error("agr_reconfig: control flit sent on a declared port");
 
-  agr_epoch_t pending_serial;
+  assert property ((u_record.retire & entry_busy) == '0)
+  else $error("agr_reconfig: record entry freed before its map writes were done");
 
-  always_comb begin
-    agr_epoch_t distance;
-    agr_epoch_t newest;
-    newest = pending - active;
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      distance = arrival[p].epoch - active;
-      if (arrival_recorded[p] && distance > newest) begin
-        newest = distance;
-      end
-    end
-    pending_serial = active + newest;
-    if (alloc_ok[DeclareSlot] && declare_notice.epoch - active > newest) begin
-      pending_serial = declare_notice.epoch;
-    end
-  end
-
-  assert property (pending_d == pending_serial)
-  else $error("agr_reconfig: pending epoch not the furthest ahead of the new notices");
-
-  assert property (window_opening == (!window_open && epoch_ahead(pending_d, active)))
-  else $error("agr_reconfig: window opening differs from the pending epoch");
+  assert property (decide_valid |-> $onehot({decide_seen, decide_new}))
+  else $error("agr_reconfig: lookup decided in two ways");
 
   assert property ($onehot0(declare_pick))
   else $error("agr_reconfig: two declarations recorded in one cycle");
@@ -613,13 +653,13 @@ module agr_reconfig
     assert property (control_valid_i[p] |-> !$isunknown(arrival_flit[p].kind))
     else $error("agr_reconfig: control flit of unknown kind");
     assert property (control_valid_i[p] |-> $onehot0(
-        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_ack[p]}
+        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_lookup[p], arrival_ack[p]}
     ))
     else $error("agr_reconfig: control flit taken in two ways");
     assert property (arrival_notice[p] |-> $onehot(
-        {arrival_new[p], arrival_seen[p], arrival_old[p]}
+        {arrival_new[p], arrival_seen[p], arrival_old[p], arrival_lookup[p]}
     ))
-    else $error("agr_reconfig: notice neither new, seen nor old");
+    else $error("agr_reconfig: notice neither new, seen, old nor looked up");
     assert property (far_notice_o[p] |-> !far_done_q[p])
     else $error("agr_reconfig: second far notice in one down episode");
     assert property (far_notice_o[p] |=> !far_notice_o[p])
@@ -648,7 +688,7 @@ module agr_reconfig
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_three_ahead[p] = arrival_new[p] && arrival[p].epoch - active == agr_epoch_t'(3);
-      arrival_joins[p] = arrival_new[p] && window_open && arrival[p].epoch == pending_q;
+      arrival_joins[p] = arrival_new[p] && window_open && arrival[p].epoch == report;
       both_ends[p] = far_new[p] && closed_q[p] && !fixed_q[p] && !waiting_q[p] &&
           far_notice[p].epoch == declared_epoch_q[p];
     end
@@ -668,6 +708,15 @@ module agr_reconfig
   cover property (|arrival_joins);
   cover_notice_twins :
   cover property (|(arrival_notice & arrival_twin));
+  cover_lookup_seen :
+  cover property (decide_seen && epoch_ahead(decide_key.epoch, active));
+  cover_lookup_new :
+  cover property (alloc_ok[LookupSlot]);
+  cover_lookup_refused :
+  cover property (|arrival_refused);
+  cover_full_record_freed :
+  cover property (record_used == CountWidth'(Cfg.RecordDepth) &&
+                  |(u_record.retire & ~u_record.behind & ~u_record.stale_q));
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 module agr_reconfig_events
   import agr_pkg::*;
 #(
-    localparam int unsigned NumCandidates = 2 * NumTorusPorts + 4,
+    localparam int unsigned NumCandidates = 2 * NumTorusPorts + 5,
     localparam int unsigned LostWidth = $clog2(NumCandidates + 1)
 ) (
     input  logic                              clk_i,
@@ -16,7 +16,13 @@ module agr_reconfig_events
     input  agr_notice_t   [NumTorusPorts-1:0] arrival_i,
     input  logic          [NumTorusPorts-1:0] arrival_new_i,
     input  logic          [NumTorusPorts-1:0] arrival_full_i,
+    input  logic          [NumTorusPorts-1:0] arrival_refused_i,
     input  logic          [NumTorusPorts-1:0] resend_ports_i,
+    // resend taken as new after its lookup
+    input  logic                              lookup_new_i,
+    input  logic                              lookup_recorded_i,
+    input  logic          [    PortWidth-1:0] lookup_port_i,
+    input  agr_notice_t                       lookup_notice_i,
     // own declaration
     input  logic                              declare_valid_i,
     input  logic                              declare_held_i,
@@ -39,7 +45,8 @@ module agr_reconfig_events
     InfoDeclare    = 7'd0,
     InfoNewNotice  = 7'd1,
     InfoResend     = 7'd2,
-    InfoRecordFull = 7'd3
+    InfoRecordFull = 7'd3,
+    InfoSlotBusy   = 7'd4
   } info_e;
 
   // only the routing word of the flit built here is logged
@@ -77,12 +84,21 @@ module agr_reconfig_events
     candidate = '0;
     candidate_valid = '0;
     for (int p = 0; p < NumTorusPorts; p++) begin
-      candidate_valid[p] = arrival_new_i[p];
+      candidate_valid[p] = arrival_new_i[p] || arrival_refused_i[p];
       candidate[p] = '{
           kind: EventNotice,
           port: PortWidth'(p),
           epoch: arrival_i[p].epoch,
-          info: arrival_full_i[p] ? InfoRecordFull : InfoNewNotice,
+          info:
+          arrival_refused_i[p]
+          ?
+          InfoSlotBusy
+          :
+          arrival_full_i[p]
+          ?
+          InfoRecordFull
+          :
+          InfoNewNotice,
           has_notice: 1'b1,
           notice: arrival_i[p]
       };
@@ -96,8 +112,17 @@ module agr_reconfig_events
           notice: '0
       };
     end
-    candidate_valid[2*NumTorusPorts] = declare_valid_i && !declare_held_i && (declare_recorded_i || !declare_logged_i);
+    candidate_valid[2*NumTorusPorts] = lookup_new_i;
     candidate[2*NumTorusPorts] = '{
+        kind: EventNotice,
+        port: lookup_port_i,
+        epoch: lookup_notice_i.epoch,
+        info: lookup_recorded_i ? InfoNewNotice : InfoRecordFull,
+        has_notice: 1'b1,
+        notice: lookup_notice_i
+    };
+    candidate_valid[2*NumTorusPorts+1] = declare_valid_i && !declare_held_i && (declare_recorded_i || !declare_logged_i);
+    candidate[2*NumTorusPorts+1] = '{
         kind: EventNotice,
         port: declare_notice_i.origin_port,
         epoch: declare_notice_i.epoch,
@@ -105,8 +130,8 @@ module agr_reconfig_events
         has_notice: 1'b1,
         notice: declare_notice_i
     };
-    candidate_valid[2*NumTorusPorts+1] = declare_recorded_i && declare_merge_i;
-    candidate[2*NumTorusPorts+1] = '{
+    candidate_valid[2*NumTorusPorts+2] = declare_recorded_i && declare_merge_i;
+    candidate[2*NumTorusPorts+2] = '{
         kind: EventMerge,
         port: declare_notice_i.origin_port,
         epoch: declare_notice_i.epoch,
@@ -114,8 +139,8 @@ module agr_reconfig_events
         has_notice: 1'b1,
         notice: declare_notice_i
     };
-    candidate_valid[2*NumTorusPorts+2] = window_open_i && !window_was_open_i;
-    candidate[2*NumTorusPorts+2] = '{
+    candidate_valid[2*NumTorusPorts+3] = window_open_i && !window_was_open_i;
+    candidate[2*NumTorusPorts+3] = '{
         kind: EventWindowOpen,
         port: '0,
         epoch: pending_i,
@@ -123,8 +148,8 @@ module agr_reconfig_events
         has_notice: 1'b0,
         notice: '0
     };
-    candidate_valid[2*NumTorusPorts+3] = !window_open_i && window_was_open_i;
-    candidate[2*NumTorusPorts+3] = '{
+    candidate_valid[2*NumTorusPorts+4] = !window_open_i && window_was_open_i;
+    candidate[2*NumTorusPorts+4] = '{
         kind: EventWindowClose,
         port: '0,
         epoch: active_i,

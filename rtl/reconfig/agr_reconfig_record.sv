@@ -30,6 +30,7 @@ module agr_reconfig_record
     output notice_t                                           select_notice_o,
     output logic       [NumTorusPorts-1:0]                    select_ports_o,
     output logic                                              select_retire_o,
+    output logic                                              select_resend_o,
     input  logic                                              take_i,
     // the notice in allocation, with the ports it was sent on and those it was not
     input  logic                                              done_valid_i,
@@ -41,7 +42,11 @@ module agr_reconfig_record
     input  logic       [NumTorusPorts-1:0]                    resend_ports_i,
     output logic       [NumTorusPorts-1:0]                    expected_ports_o,
     output logic       [NumTorusPorts-1:0]                    queued_ports_o,
-    output logic       [   CountWidth-1:0]                    used_o
+    output logic       [   CountWidth-1:0]                    used_o,
+    // map writes of each entry
+    output logic       [        Depth-1:0]                    written_o,
+    output notice_t    [        Depth-1:0]                    notice_o,
+    input  logic       [        Depth-1:0]                    map_busy_i
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -52,6 +57,10 @@ module agr_reconfig_record
   notice_t [Depth-1:0] notice_q;
   logic [Depth-1:0][NumTorusPorts-1:0] queued_q, queued_d;
   logic [Depth-1:0][NumTorusPorts-1:0] expected_q, expected_d;
+  // queued again by a resend since it was recorded
+  logic [Depth-1:0] resend_q, resend_d;
+  // dropped by a commit and waiting for its map writes
+  logic [Depth-1:0] stale_q;
   // older_q[i][j] is set when entry i was written before entry j
   logic [Depth-1:0][Depth-1:0] older_q, older_d;
 
@@ -77,7 +86,7 @@ module agr_reconfig_record
     for (int k = 0; k < NumAlloc; k++) begin
       lookup_hit_o[k] = 1'b0;
       for (int i = 0; i < Depth; i++) begin
-        lookup_hit_o[k] |= valid_q[i] && same_key(notice_q[i], lookup_i[k]);
+        lookup_hit_o[k] |= valid_q[i] && !stale_q[i] && same_key(notice_q[i], lookup_i[k]);
       end
       for (int s = 0; s < NumAlloc; s++) begin
         lookup_hit_o[k] |= stage_valid_q[s] && same_key(stage_notice_q[s], lookup_i[k]);
@@ -190,7 +199,7 @@ module agr_reconfig_record
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      eligible[i] = valid_q[i] && |(queued_q[i] & ready_ports_i);
+      eligible[i] = valid_q[i] && !stale_q[i] && |(queued_q[i] & ready_ports_i);
     end
     for (int i = 0; i < Depth; i++) begin
       pick[i] = eligible[i];
@@ -207,9 +216,11 @@ module agr_reconfig_record
     select_valid_o = |eligible || |stage_eligible;
     select_notice_o = '0;
     select_ports_o = '0;
+    select_resend_o = 1'b0;
     for (int i = 0; i < Depth; i++) begin
       if (pick[i]) begin
         select_notice_o |= notice_q[i];
+        select_resend_o |= resend_q[i];
         select_ports_o |= queued_q[i] & ready_ports_i;
       end
     end
@@ -221,14 +232,23 @@ module agr_reconfig_record
     end
   end
 
-  // entries of the active epoch or behind are dropped
+  // An entry is freed once no port waits for it, or at the commit that leaves its epoch behind,
+  // and in both cases only after its map writes. A committed entry still waiting for the map is
+  // kept, and from the next cycle no longer looked up, chosen or counted.
+  logic [Depth-1:0] in_alloc;
+  logic [Depth-1:0] behind;
+  logic [Depth-1:0] idle;
+
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      retire[i] = valid_q[i] && !epoch_ahead(notice_q[i].epoch, active_i);
+      in_alloc[i] = done_valid_i && same_key(notice_q[i], done_i);
+      behind[i] = valid_q[i] && !stale_q[i] && !epoch_ahead(notice_q[i].epoch, active_i);
+      idle[i] = queued_q[i] == '0 && expected_q[i] == '0 && !in_alloc[i];
+      retire[i] = valid_q[i] && !map_busy_i[i] && (behind[i] || stale_q[i] || idle[i]);
     end
   end
 
-  assign select_retire_o = |(pick & retire);
+  assign select_retire_o = |(pick & behind);
 
   // port bits of a staged entry, as they are written
   logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_next;
@@ -272,15 +292,17 @@ module agr_reconfig_record
   logic [Depth-1:0] written;
 
   always_comb begin
-    valid_d = valid_q & ~retire;
-    written = '0;
+    valid_d  = valid_q & ~retire;
+    resend_d = resend_q;
+    written  = '0;
     for (int i = 0; i < Depth; i++) begin
       logic [NumTorusPorts-1:0] acked;
       acked = '0;
       for (int p = 0; p < NumTorusPorts; p++) begin
         acked[p] = ack_valid_i[p] && same_key(notice_q[i], ack_i[p]);
       end
-      queued_d[i]   = queued_q[i] | (expected_q[i] & resend_ports_i);
+      queued_d[i] = queued_q[i] | (expected_q[i] & resend_ports_i);
+      resend_d[i] |= |(expected_q[i] & resend_ports_i);
       expected_d[i] = expected_q[i] & ~acked;
       if (take_i && pick[i]) begin
         queued_d[i] &= ~ready_ports_i;
@@ -293,6 +315,7 @@ module agr_reconfig_record
         if (rank_written_q[r] && free_slot_q[r][i]) begin
           written[i] = 1'b1;
           valid_d[i] = 1'b1;
+          resend_d[i] = 1'b0;
           queued_d[i] = rank_queued[r];
           expected_d[i] = rank_expected[r];
         end
@@ -300,7 +323,7 @@ module agr_reconfig_record
       queued_d[i] &= ~drop_ports_i;
       expected_d[i] &= ~drop_ports_i;
       // the port bits of a dropped entry are cleared a cycle later, off the epoch compare
-      if (!valid_q[i] && !written[i]) begin
+      if ((!valid_q[i] || stale_q[i]) && !written[i]) begin
         queued_d[i]   = '0;
         expected_d[i] = '0;
       end
@@ -345,6 +368,8 @@ module agr_reconfig_record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      resend_q <= '0;
+      stale_q <= '0;
       queued_q <= '0;
       expected_q <= '0;
       older_q <= '0;
@@ -359,6 +384,8 @@ module agr_reconfig_record
       end
     end else begin
       valid_q <= valid_d;
+      resend_q <= resend_d;
+      stale_q <= (stale_q | behind) & valid_d;
       queued_q <= queued_d;
       expected_q <= expected_d;
       older_q <= older_d;
@@ -392,8 +419,8 @@ module agr_reconfig_record
     queued_ports_o = '0;
     used_o = '0;
     for (int i = 0; i < Depth; i++) begin
-      expected_ports_o |= valid_q[i] ? expected_q[i] : '0;
-      queued_ports_o |= valid_q[i] ? queued_q[i] : '0;
+      expected_ports_o |= valid_q[i] && !stale_q[i] ? expected_q[i] : '0;
+      queued_ports_o |= valid_q[i] && !stale_q[i] ? queued_q[i] : '0;
       used_o += CountWidth'(valid_q[i]);
     end
     for (int s = 0; s < NumAlloc; s++) begin
@@ -401,6 +428,9 @@ module agr_reconfig_record
       used_o += CountWidth'(stage_valid_q[s]);
     end
   end
+
+  assign written_o = written;
+  assign notice_o  = notice_q;
 
   // assertions
 `ifndef SYNTHESIS
@@ -452,18 +482,26 @@ module agr_reconfig_record
     assert property (stage_valid_q[s] ? $onehot(ranks) : ranks == '0)
     else $error("agr_reconfig_record: staged notice without exactly one rank");
     for (genvar i = 0; i < Depth; i++) begin : g_held
-      assert property (stage_valid_q[s] && valid_q[i] |-> !same_key(stage_notice_q[s], notice_q[i]))
+      assert property (stage_valid_q[s] && valid_q[i] && !stale_q[i] |-> !same_key(
+          stage_notice_q[s], notice_q[i]
+      ))
       else $error("agr_reconfig_record: one notice held twice");
     end
   end
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
+    assert property (retire[i] |-> !map_busy_i[i])
+    else $error("agr_reconfig_record: entry freed before its map writes were done");
+    assert property (stale_q[i] |-> valid_q[i])
+    else $error("agr_reconfig_record: dropped entry marked without being held");
     assert property (!valid_q[i] && !retired_q[i] |-> queued_q[i] == '0 && expected_q[i] == '0)
     else $error("agr_reconfig_record: port bits on a free entry");
     for (genvar j = i + 1; j < Depth; j++) begin : g_pair
       assert property (valid_q[i] && valid_q[j] |-> older_q[i][j] != older_q[j][i])
       else $error("agr_reconfig_record: two entries without an age order");
-      assert property (valid_q[i] && valid_q[j] |-> !same_key(notice_q[i], notice_q[j]))
+      assert property (valid_q[i] && valid_q[j] && !stale_q[i] && !stale_q[j] |-> !same_key(
+          notice_q[i], notice_q[j]
+      ))
       else $error("agr_reconfig_record: one notice held twice");
     end
   end

@@ -25,11 +25,15 @@ module agr_reconfig_send
     input  logic       [NumTorusPorts-1:0]                    ack_owed_i,
     input  notice_t    [NumTorusPorts-1:0]                    ack_notice_i,
     input  logic       [NumTorusPorts-1:0]                    ack_seen_i,
+    // acknowledgment owed by a lookup decided in this cycle, queued after the arrival's
+    input  logic       [NumTorusPorts-1:0]                    late_ack_owed_i,
+    input  notice_t                                           late_ack_notice_i,
     // oldest queued notice of the record
     input  logic                                              record_valid_i,
     input  notice_t                                           record_notice_i,
     input  logic       [NumTorusPorts-1:0]                    record_ports_i,
     input  logic                                              record_retire_i,
+    input  logic                                              record_resend_i,
     output logic                                              record_take_o,
     input  logic       [NumTorusPorts-1:0]                    expected_ports_i,
     output logic       [NumTorusPorts-1:0]                    resend_ports_o,
@@ -81,6 +85,8 @@ module agr_reconfig_send
   logic [NumTorusPorts-1:0][AckCountWidth-1:0] ack_count_q;
   logic [NumTorusPorts-1:0] ack_accepted;
   logic [NumTorusPorts-1:0] ack_push;
+  logic [NumTorusPorts-1:0] late_accepted;
+  logic [NumTorusPorts-1:0] late_push;
   logic [NumTorusPorts-1:0] ack_pop;
   logic [NumTorusPorts-1:0] ack_waiting;
 
@@ -88,6 +94,9 @@ module agr_reconfig_send
     for (int p = 0; p < NumTorusPorts; p++) begin
       ack_accepted[p] = ack_owed_i[p] && ack_count_q[p] != AckCountWidth'(AckDepth);
       ack_push[p] = ack_accepted[p] && !declare_now_i[p];
+      late_accepted[p] = late_ack_owed_i[p] &&
+          ack_count_q[p] + AckCountWidth'(ack_push[p]) < AckCountWidth'(AckDepth);
+      late_push[p] = late_accepted[p] && !declare_now_i[p];
       // an acknowledgment in allocation leaves its queue only when it is granted
       ack_waiting[p] = ack_count_q[p] != '0 && ready_ports_i[p] &&
           !(req_valid_q && !req_notice_q && req_ports_q[p]);
@@ -106,14 +115,12 @@ module agr_reconfig_send
           ack_tail_q[p]  <= '0;
           ack_count_q[p] <= '0;
         end else begin
-          if (ack_push[p]) begin
-            ack_tail_q[p] <= ack_tail_q[p] + AckPtrWidth'(1);
-          end
+          ack_tail_q[p] <= ack_tail_q[p] + AckPtrWidth'(ack_push[p]) + AckPtrWidth'(late_push[p]);
           if (ack_pop[p]) begin
             ack_head_q[p] <= ack_head_q[p] + AckPtrWidth'(1);
           end
-          ack_count_q[p] <= ack_count_q[p] + AckCountWidth'(ack_push[p]) -
-              AckCountWidth'(ack_pop[p]);
+          ack_count_q[p] <= ack_count_q[p] + AckCountWidth'(ack_push[p]) +
+              AckCountWidth'(late_push[p]) - AckCountWidth'(ack_pop[p]);
         end
       end
     end
@@ -123,6 +130,9 @@ module agr_reconfig_send
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (ack_push[p]) begin
         ack_queue_q[p][ack_tail_q[p]] <= ack_notice_i[p];
+      end
+      if (late_push[p]) begin
+        ack_queue_q[p][ack_tail_q[p]+AckPtrWidth'(ack_push[p])] <= late_ack_notice_i;
       end
     end
   end
@@ -254,6 +264,7 @@ module agr_reconfig_send
       req_epoch_q  <= record_valid_i ? record_notice_i.epoch : new_epoch;
       if (record_valid_i) begin
         base_flit_q <= control_flit(record_notice_i, ControlNotice);
+        base_flit_q.resend <= record_resend_i;
       end else begin
         for (int p = 0; p < NumTorusPorts; p++) begin
           if (ack_pick[p]) begin

@@ -1,0 +1,173 @@
+module agr_reconfig_epoch
+  import agr_pkg::*;
+#(
+    parameter int unsigned NumNew = NumTorusPorts + 2
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  agr_epoch_t                 active_i,
+    input  agr_protocol_e              protocol_i,
+    input  logic                       raise_valid_i,
+    input  agr_epoch_t                 raise_epoch_i,
+    // notices recorded in this cycle, the declaration last
+    input  logic          [NumNew-1:0] new_valid_i,
+    input  agr_epoch_t    [NumNew-1:0] new_epoch_i,
+    output logic                       window_open_o,
+    output logic                       window_was_open_o,
+    output agr_protocol_e              protocol_o,
+    // pending epoch as reported, and its distance ahead of the active epoch
+    output agr_epoch_t                 report_o,
+    output agr_epoch_t                 report_lead_o
+);
+
+  localparam int unsigned Declare = NumNew - 1;
+
+  agr_epoch_t active;
+  agr_epoch_t pending_q, pending_d;
+  agr_epoch_t pending;
+  logic window_open;
+  agr_protocol_e protocol_q;
+  logic open_q;
+
+  assign active = active_i;
+  assign window_open = epoch_ahead(pending_q, active);
+  assign pending = window_open ? pending_q : active;
+
+  // A raised epoch moves the reported pending epoch, and so the epoch of the next declaration,
+  // without opening a window. It is forgotten once it is no longer ahead of the active epoch,
+  // so that it cannot come round again.
+  agr_epoch_t raised_q;
+  logic raised_valid_q;
+  logic raised_ahead;
+  agr_epoch_t lead;
+
+  always_comb begin
+    agr_epoch_t raised_lead;
+    raised_lead = raised_q - active;
+    lead = pending_q - active;
+    raised_ahead = raised_valid_q && epoch_ahead(raised_q, active) &&
+        (!window_open || raised_lead > lead);
+    if (raised_ahead) begin
+      lead = raised_lead;
+    end else if (!window_open) begin
+      lead = '0;
+    end
+  end
+
+  assign report_lead_o = lead;
+  assign report_o = active + lead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raised_valid_q <= 1'b0;
+      raised_q <= '0;
+    end else if (raise_valid_i && epoch_ahead(raise_epoch_i, report_o)) begin
+      raised_valid_q <= 1'b1;
+      raised_q <= raise_epoch_i;
+    end else begin
+      raised_valid_q <= raised_valid_q && epoch_ahead(raised_q, active);
+    end
+  end
+
+  // While the window is closed, the pending epoch moves ahead exactly when a notice is recorded,
+  // unless a recorded declaration's epoch lies behind the active one. Taking the opening from
+  // the grants keeps the protocol register off the pending epoch's compare chain.
+  logic window_opening;
+
+  always_comb begin
+    agr_epoch_t declare_lead;
+    declare_lead = new_epoch_i[Declare] - active;
+    window_opening = !window_open &&
+        ((|new_valid_i[Declare-1:0] && !(new_valid_i[Declare] && declare_lead[EpochNumWidth-1])) ||
+         (new_valid_i[Declare] && epoch_ahead(new_epoch_i[Declare], active)));
+  end
+
+  // The pending epoch after this cycle's new notices is the one furthest ahead of the active
+  // epoch. Every pair of candidates is compared at once, so the grants only gate the choice.
+  localparam int unsigned NumPending = NumNew + 1;
+
+  always_comb begin
+    agr_epoch_t [NumPending-1:0] choice;
+    agr_epoch_t [NumPending-1:0] ahead_by;
+    logic [NumPending-1:0] counted;
+    logic [NumPending-1:0] furthest;
+    choice  = {new_epoch_i, pending};
+    counted = {new_valid_i, 1'b1};
+    for (int c = 0; c < NumPending; c++) begin
+      ahead_by[c] = choice[c] - active;
+    end
+    pending_d = '0;
+    for (int c = 0; c < NumPending; c++) begin
+      furthest[c] = counted[c];
+      for (int other = 0; other < NumPending; other++) begin
+        if (other != c && counted[other] && (ahead_by[other] > ahead_by[c] ||
+            (ahead_by[other] == ahead_by[c] && other < c))) begin
+          furthest[c] = 1'b0;
+        end
+      end
+      if (furthest[c]) begin
+        pending_d |= choice[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      protocol_q <= ProtocolStatic;
+      open_q <= 1'b0;
+    end else begin
+      pending_q <= pending_d;
+      open_q <= window_open;
+      if (window_opening) begin
+        protocol_q <= protocol_i;
+      end
+    end
+  end
+
+  assign window_open_o = window_open;
+  assign window_was_open_o = open_q;
+  assign protocol_o = protocol_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  agr_epoch_t pending_serial;
+
+  always_comb begin
+    agr_epoch_t distance;
+    agr_epoch_t newest;
+    newest = pending - active;
+    for (int k = 0; k < Declare; k++) begin
+      distance = new_epoch_i[k] - active;
+      if (new_valid_i[k] && distance > newest) begin
+        newest = distance;
+      end
+    end
+    pending_serial = active + newest;
+    if (new_valid_i[Declare] && new_epoch_i[Declare] - active > newest) begin
+      pending_serial = new_epoch_i[Declare];
+    end
+  end
+
+  assert property (pending_d == pending_serial)
+  else $error("agr_reconfig_epoch: pending epoch not the furthest ahead of the new notices");
+
+  assert property (window_opening == (!window_open && epoch_ahead(pending_d, active)))
+  else $error("agr_reconfig_epoch: window opening differs from the pending epoch");
+
+  assert property (raised_valid_q |-> !epoch_ahead(active, raised_q))
+  else $error("agr_reconfig_epoch: raised epoch kept behind the active epoch");
+
+  assert property (!window_open |-> !epoch_ahead(report_o, active) || raised_ahead)
+  else $error("agr_reconfig_epoch: pending epoch reported ahead without a window or a raise");
+
+  cover_pending_raised :
+  cover property (raise_valid_i && epoch_ahead(raise_epoch_i, report_o) && !window_open);
+`endif
+
+endmodule

@@ -1,0 +1,394 @@
+module agr_reconfig_map
+  import agr_pkg::*;
+#(
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter type notice_t = agr_notice_t,
+    parameter type map_op_t = agr_map_op_t,
+    parameter type map_field_t = agr_map_field_t,
+    parameter int unsigned TagDepth = 4,
+    localparam int unsigned Depth = Cfg.RecordDepth,
+    localparam int unsigned IndexWidth = $clog2(Depth)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  agr_epoch_t                     active_i,
+    input  agr_node_t                      dim_last_i,
+    // record entries, each written to the map twice
+    input  logic       [        Depth-1:0] entry_written_i,
+    input  notice_t    [        Depth-1:0] entry_notice_i,
+    output logic       [        Depth-1:0] entry_busy_o,
+    // resends that missed the record, one lookup slot per torus port
+    input  logic       [NumTorusPorts-1:0] slot_take_i,
+    input  notice_t    [NumTorusPorts-1:0] slot_notice_i,
+    input  logic       [NumTorusPorts-1:0] slot_drop_i,
+    output logic       [NumTorusPorts-1:0] slot_busy_o,
+    // lookup decided in the cycle its field returns
+    output notice_t                        decide_key_o,
+    input  logic                           decide_hit_i,
+    input  notice_t    [NumTorusPorts-1:0] arrival_i,
+    input  logic       [NumTorusPorts-1:0] arrival_new_i,
+    output logic                           decide_valid_o,
+    output logic       [    PortWidth-1:0] decide_port_o,
+    output logic                           decide_new_o,
+    output logic                           decide_seen_o,
+    // link map
+    output logic                           map_op_valid_o,
+    input  logic                           map_op_ready_i,
+    output map_op_t                        map_op_o,
+    input  logic                           map_op_done_i,
+    // a lookup reads only the origin bit and the epoch
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  map_field_t                     map_op_field_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           busy_o
+);
+
+  localparam int unsigned TagPtrWidth = $clog2(TagDepth);
+  localparam int unsigned TagCountWidth = $clog2(TagDepth + 1);
+  localparam int unsigned TagIndexWidth = IndexWidth > PortWidth ? IndexWidth : PortWidth;
+
+  typedef logic [TagIndexWidth-1:0] tag_index_t;
+  typedef logic [Depth-1:0] mask_t;
+
+  typedef struct packed {
+    logic       lookup;
+    logic       far_end;
+    logic       live;
+    tag_index_t index;
+  } tag_t;
+
+  // helpers, each reads only some bits of its argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_key(notice_t a, notice_t b);
+    return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // neighbour across a port, with the torus wraparound
+  function automatic agr_node_t neighbour_of(agr_node_t node, logic [PortWidth-1:0] port,
+                                             agr_node_t last);
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] limit;
+    logic [CoordWidth-1:0] next;
+    agr_node_t result;
+    result = node;
+    coord  = '0;
+    limit  = '0;
+    case (port[PortWidth-1:1])
+      2'd0: begin
+        coord = node.x;
+        limit = last.x;
+      end
+      2'd1: begin
+        coord = node.y;
+        limit = last.y;
+      end
+      default: begin
+        coord = node.z;
+        limit = last.z;
+      end
+    endcase
+    if (!port[0]) begin
+      next = (coord == limit) ? '0 : coord + CoordWidth'(1);
+    end else begin
+      next = (coord == '0) ? limit : coord - CoordWidth'(1);
+    end
+    case (port[PortWidth-1:1])
+      2'd0: result.x = next;
+      2'd1: result.y = next;
+      2'd2: result.z = next;
+      default: result = node;
+    endcase
+    return result;
+  endfunction
+
+  // writes of each entry, not yet issued and not yet done
+  logic [Depth-1:0][1:0] unissued_q, unissued_d;
+  logic [Depth-1:0][1:0] undone_q, undone_d;
+
+  // lookup slots
+  logic [NumTorusPorts-1:0] slot_valid_q, slot_valid_d;
+  logic [NumTorusPorts-1:0] slot_issued_q, slot_issued_d;
+  notice_t [NumTorusPorts-1:0] slot_notice_q;
+
+  // operation register
+  logic op_valid_q;
+  map_op_t op_q;
+  tag_t op_tag_q;
+  logic op_accept;
+  logic op_load;
+
+  // operations in flight, completed in order
+  tag_t [TagDepth-1:0] tag_q;
+  logic [TagPtrWidth-1:0] tag_head_q;
+  logic [TagPtrWidth-1:0] tag_tail_q;
+  logic [TagCountWidth-1:0] tag_count_q;
+  tag_t head;
+
+  assign op_accept = op_valid_q && map_op_ready_i;
+  assign head = tag_q[tag_head_q];
+
+  // The next operation is loaded only while a tag is free for it, so the map unit is never
+  // asked for more than the tags can follow.
+  logic room;
+
+  assign room = tag_count_q + TagCountWidth'(op_accept) < TagCountWidth'(TagDepth);
+  assign op_load = (!op_valid_q || op_accept) && room;
+
+  // pick, lookups first
+  logic [NumTorusPorts-1:0] slot_waiting;
+  logic [NumTorusPorts-1:0] slot_pick;
+  logic [Depth-1:0] entry_waiting;
+  logic [Depth-1:0] entry_pick;
+  logic pick_lookup;
+  logic pick_write;
+
+  always_comb begin
+    slot_waiting = slot_valid_q & ~slot_issued_q & ~slot_drop_i;
+    slot_pick = slot_waiting & (~slot_waiting + NumTorusPorts'(1));
+    for (int i = 0; i < Depth; i++) begin
+      entry_waiting[i] = |unissued_q[i];
+    end
+    entry_pick  = entry_waiting & (~entry_waiting + mask_t'(1));
+    pick_lookup = |slot_waiting;
+    pick_write  = !pick_lookup && |entry_waiting;
+  end
+
+  map_op_t op_d;
+  tag_t op_tag_d;
+
+  // an operation carries only the key of its notice
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    notice_t notice;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic far_end;
+    notice   = '0;
+    far_end  = 1'b0;
+    op_tag_d = '0;
+    if (pick_lookup) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (slot_pick[p]) begin
+          notice = slot_notice_q[p];
+          op_tag_d.index = tag_index_t'(p);
+        end
+      end
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (entry_pick[i]) begin
+          notice = entry_notice_i[i];
+          far_end = !unissued_q[i][0];
+          op_tag_d.index = tag_index_t'(i);
+        end
+      end
+    end
+    op_tag_d.lookup = pick_lookup;
+    op_tag_d.far_end = far_end;
+    op_tag_d.live = 1'b1;
+    op_d.kind = pick_lookup ? MapLookup : MapWrite;
+    op_d.epoch = notice.epoch;
+    if (far_end) begin
+      op_d.row = neighbour_of(notice.origin, notice.origin_port, dim_last_i);
+      op_d.port = port_opposite(notice.origin_port);
+      op_d.origin = 1'b0;
+    end else begin
+      op_d.row = notice.origin;
+      op_d.port = notice.origin_port;
+      op_d.origin = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      op_tag_q   <= '0;
+    end else begin
+      if (op_load) begin
+        op_valid_q <= pick_lookup || pick_write;
+        op_tag_q   <= op_tag_d;
+      end else if (op_accept) begin
+        op_valid_q <= 1'b0;
+      end
+      // a lookup of a dropped slot still goes out, and its field is ignored
+      if (op_valid_q && op_tag_q.lookup && slot_drop_i[op_tag_q.index[PortWidth-1:0]] &&
+          !op_load) begin
+        op_tag_q.live <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_load) begin
+      op_q <= op_d;
+    end
+  end
+
+  assign map_op_valid_o = op_valid_q;
+  assign map_op_o = op_q;
+
+  // tags
+  logic tag_pop;
+
+  assign tag_pop = map_op_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_head_q  <= '0;
+      tag_tail_q  <= '0;
+      tag_count_q <= '0;
+      tag_q       <= '0;
+    end else begin
+      for (int t = 0; t < TagDepth; t++) begin
+        if (tag_q[t].lookup && slot_drop_i[tag_q[t].index[PortWidth-1:0]]) begin
+          tag_q[t].live <= 1'b0;
+        end
+      end
+      if (op_accept) begin
+        tag_q[tag_tail_q] <= op_tag_q;
+        if (op_tag_q.lookup && slot_drop_i[op_tag_q.index[PortWidth-1:0]]) begin
+          tag_q[tag_tail_q].live <= 1'b0;
+        end
+        tag_tail_q <= tag_tail_q + TagPtrWidth'(1);
+      end
+      if (tag_pop) begin
+        tag_head_q <= tag_head_q + TagPtrWidth'(1);
+      end
+      tag_count_q <= tag_count_q + TagCountWidth'(op_accept) - TagCountWidth'(tag_pop);
+    end
+  end
+
+  // decision
+  logic [PortWidth-1:0] head_slot;
+  logic arrival_twin;
+  logic seen_in_map;
+  logic ahead;
+
+  assign head_slot = head.index[PortWidth-1:0];
+
+  always_comb begin
+    decide_key_o = slot_notice_q[head_slot];
+    arrival_twin = 1'b0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], decide_key_o);
+    end
+    ahead = epoch_ahead(decide_key_o.epoch, active_i);
+    seen_in_map = map_op_field_i.origin && map_op_field_i.epoch == decide_key_o.epoch;
+    decide_valid_o = tag_pop && head.lookup && head.live;
+    decide_port_o = head_slot;
+    decide_new_o = decide_valid_o && ahead && !decide_hit_i && !arrival_twin && !seen_in_map;
+    decide_seen_o = decide_valid_o && !decide_new_o;
+  end
+
+  // slots
+  always_comb begin
+    slot_valid_d  = slot_valid_q;
+    slot_issued_d = slot_issued_q;
+    if (op_load && pick_lookup) begin
+      slot_issued_d |= slot_pick;
+    end
+    if (decide_valid_o) begin
+      slot_valid_d[head_slot]  = 1'b0;
+      slot_issued_d[head_slot] = 1'b0;
+    end
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (slot_take_i[p]) begin
+        slot_valid_d[p]  = 1'b1;
+        slot_issued_d[p] = 1'b0;
+      end
+    end
+    slot_valid_d &= ~slot_drop_i;
+    slot_issued_d &= ~slot_drop_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q  <= '0;
+      slot_issued_q <= '0;
+    end else begin
+      slot_valid_q  <= slot_valid_d;
+      slot_issued_q <= slot_issued_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (slot_take_i[p]) begin
+        slot_notice_q[p] <= slot_notice_i[p];
+      end
+    end
+  end
+
+  assign slot_busy_o = slot_valid_q;
+
+  // entry writes
+  always_comb begin
+    unissued_d = unissued_q;
+    undone_d   = undone_q;
+    if (op_load && pick_write) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (entry_pick[i]) begin
+          unissued_d[i][op_tag_d.far_end] = 1'b0;
+        end
+      end
+    end
+    if (tag_pop && !head.lookup) begin
+      undone_d[head.index[IndexWidth-1:0]][head.far_end] = 1'b0;
+    end
+    for (int i = 0; i < Depth; i++) begin
+      if (entry_written_i[i]) begin
+        unissued_d[i] = 2'b11;
+        undone_d[i]   = 2'b11;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unissued_q <= '0;
+      undone_q   <= '0;
+    end else begin
+      unissued_q <= unissued_d;
+      undone_q   <= undone_d;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      entry_busy_o[i] = |undone_q[i];
+    end
+  end
+
+  assign busy_o = |entry_busy_o || |slot_valid_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (map_op_valid_o && !map_op_ready_i |=> map_op_valid_o && $stable(map_op_o))
+  else $error("agr_reconfig_map: map operation changed before it was accepted");
+
+  assert property (tag_count_q <= TagCountWidth'(TagDepth))
+  else $error("agr_reconfig_map: more operations in flight than tags");
+
+  assert property (map_op_done_i |-> tag_count_q != '0)
+  else $error("agr_reconfig_map: map operation done with none in flight");
+
+  assert property (op_accept |-> tag_count_q != TagCountWidth'(TagDepth) || tag_pop)
+  else $error("agr_reconfig_map: operation accepted without a free tag");
+
+  assert property ((entry_written_i & entry_busy_o) == '0)
+  else $error("agr_reconfig_map: entry written again before its map writes were done");
+
+  assert property ((slot_take_i & slot_valid_q & ~slot_drop_i) == '0)
+  else $error("agr_reconfig_map: lookup slot taken while occupied");
+
+  for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
+    assert property ((unissued_q[i] & ~undone_q[i]) == '0)
+    else $error("agr_reconfig_map: write done before it was issued");
+  end
+`endif
+
+endmodule
