@@ -105,6 +105,9 @@ bind agr_reconfig agr_record_checker #(
     .expected_i     (u_record.expected_q),
     .retire_i       (u_record.retire),
     .retired_i      (u_record.retired_q),
+    .stale_i        (u_record.stale_q),
+    .behind_i       (u_record.behind),
+    .map_busy_i     (entry_busy),
     .stage_valid_i  (u_record.stage_valid_q),
     .stage_notice_i (u_record.stage_notice_q),
     .stage_queued_i (u_record.stage_queued_q),
@@ -129,6 +132,8 @@ bind agr_reconfig agr_record_checker #(
     .ack_chosen_i   (u_send.load && u_send.choose_ack ? u_send.ack_pick : '0),
     .ack_push_i     (u_send.ack_push),
     .ack_count_i    (u_send.ack_count_q),
+    .lookup_new_i   (decide_new),
     .declaring_i    (|(link_declare_q | settle_q | waiting_q)),
+    .map_waiting_i  (map_busy),
     .flood_busy_i   (flood_busy_o)
 );

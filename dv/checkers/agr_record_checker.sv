@@ -25,6 +25,9 @@ module agr_record_checker
     input logic    [   Depth-1:0][NumTorusPorts-1:0]           expected_i,
     input logic    [   Depth-1:0]                              retire_i,
     input logic    [   Depth-1:0]                              retired_i,
+    input logic    [   Depth-1:0]                              stale_i,
+    input logic    [   Depth-1:0]                              behind_i,
+    input logic    [   Depth-1:0]                              map_busy_i,
     input logic    [NumAlloc-1:0]                              stage_valid_i,
     input notice_t [NumAlloc-1:0]                              stage_notice_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           stage_queued_i,
@@ -50,7 +53,9 @@ module agr_record_checker
     input logic    [NumTorusPorts-1:0]                         ack_chosen_i,
     input logic    [NumTorusPorts-1:0]                         ack_push_i,
     input logic    [NumTorusPorts-1:0][AckCountWidth-1:0]      ack_count_i,
+    input logic                                                lookup_new_i,
     input logic                                                declaring_i,
+    input logic                                                map_waiting_i,
     input logic                                                flood_busy_i
 );
 
@@ -59,6 +64,13 @@ module agr_record_checker
   function automatic logic same_key(notice_t a, notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
+
+  // An entry dropped by a commit may wait for its map writes, and is no longer held from then.
+  logic [Depth-1:0] held;
+  logic [Depth-1:0] dropped;
+
+  assign held = valid_i & ~stale_i;
+  assign dropped = retire_i | behind_i;
 
   // held and staged notices, with the ports each is queued, in allocation or expected on
   logic [Slots-1:0] slot_valid;
@@ -74,6 +86,8 @@ module agr_record_checker
   ports_t arrival_notice;
   ports_t arrival_ack;
   ports_t arrival_new;
+  ports_t arrival_resend;
+  ports_t arrival_lookup;
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -83,11 +97,12 @@ module agr_record_checker
       arrival[p].origin = arrival_flit[p].origin;
       arrival[p].origin_port = arrival_flit[p].origin_port;
       arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
+      arrival_resend[p] = arrival_flit[p].resend;
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
     end
 
     for (int i = 0; i < Depth; i++) begin
-      slot_valid[i] = valid_i[i];
+      slot_valid[i] = held[i];
       slot_notice[i] = notice_i[i];
       slot_queued[i] = queued_i[i];
       slot_pending[i] = queued_i[i] | expected_i[i];
@@ -114,19 +129,25 @@ module agr_record_checker
       end
     end
 
+    // a first copy on a lower port, or on any other port for a resend, makes a copy seen
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
-      for (int q = 0; q < p; q++) begin
-        arrival_new[p] &= !(arrival_notice[q] && same_key(arrival[q], arrival[p]));
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q != p && (q < p || arrival_resend[p])) begin
+          arrival_new[p] &= !(arrival_notice[q] && !arrival_resend[q] &&
+                              same_key(arrival[q], arrival[p]));
+        end
       end
+      arrival_lookup[p] = arrival_new[p] && arrival_resend[p];
+      arrival_new[p] &= !arrival_resend[p];
     end
   end
 
-  // record full for the new notice of each slot, counting entries dropped a cycle ago and the
-  // new notices of lower slots
+  // record full for the new notice of each slot, counting entries dropped a cycle ago, dropped
+  // entries still waiting for the map and the new notices of lower slots
   logic [NumAlloc-1:0] full_before;
 
   always_comb begin
@@ -236,11 +257,16 @@ module agr_record_checker
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     a_entry_kept :
-    assert property (valid_i[i] && !retire_i[i] |=> valid_i[i] &&
+    assert property (held[i] && !dropped[i] |=> held[i] &&
                      same_key(notice_i[i], $past(notice_i[i])));
     a_entry_pending :
-    assert property (valid_i[i] && !retire_i[i] |=>
+    assert property (held[i] && !dropped[i] |=>
                      ($past(slot_pending[i] & ~slot_released[i]) & ~slot_pending[i]) == '0);
+    // no recorded notice leaves the record before both of its map writes are done
+    a_entry_mapped :
+    assert property (retire_i[i] |-> !map_busy_i[i]);
+    a_entry_freed :
+    assert property (retire_i[i] |-> stale_i[i] || behind_i[i] || slot_pending[i] == '0);
   end
 
   for (genvar s = 0; s < NumAlloc; s++) begin : g_stage
@@ -265,7 +291,7 @@ module agr_record_checker
     a_only_new_recorded :
     assert property (alloc_ok_i[p] |-> arrival_new[p] && same_key(alloc_notice_i[p], arrival[p]));
     a_ack_owed :
-    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) &&
+    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) && !arrival_lookup[p] &&
                      !closed_early_i[p] && !drop_ports_i[p] &&
                      ack_count_i[p] != AckCountWidth'(AckDepth) |-> ack_push_i[p]);
     a_port_order :
@@ -287,6 +313,9 @@ module agr_record_checker
 
   a_request_held :
   assert property (in_alloc_i |-> alloc_held != alloc_gone_i);
+
+  a_lookup_recorded :
+  assert property (alloc_ok_i[NumTorusPorts] |-> lookup_new_i);
 
   a_ack_one_port :
   assert property (ack_request_i |-> $countones(alloc_ports_i) <= 1);
@@ -318,9 +347,9 @@ module agr_record_checker
   assert property (ages_ordered);
 
   a_flood_busy :
-  assert property (busy_cause |=> flood_busy_i);
+  assert property (busy_cause || map_waiting_i |=> flood_busy_i);
 
   a_flood_busy_only :
-  assert property (!busy_cause && !declaring_i |=> !flood_busy_i);
+  assert property (!busy_cause && !declaring_i && !map_waiting_i |=> !flood_busy_i);
 
 endmodule
