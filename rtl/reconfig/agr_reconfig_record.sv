@@ -385,7 +385,7 @@ module agr_reconfig_record
     end else begin
       valid_q <= valid_d;
       resend_q <= resend_d;
-      stale_q <= (stale_q | behind) & valid_d;
+      stale_q <= (stale_q | behind) & valid_d & ~written;
       queued_q <= queued_d;
       expected_q <= expected_d;
       older_q <= older_d;
