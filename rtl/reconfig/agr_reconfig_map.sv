@@ -373,6 +373,9 @@ module agr_reconfig_map
   assert property (tag_count_q <= TagCountWidth'(TagDepth))
   else $error("agr_reconfig_map: more operations in flight than tags");
 
+  assert property (tag_tail_q - tag_head_q == tag_count_q[TagPtrWidth-1:0])
+  else $error("agr_reconfig_map: tag pointers differ from the tag count");
+
   assert property (map_op_done_i |-> tag_count_q != '0)
   else $error("agr_reconfig_map: map operation done with none in flight");
 
