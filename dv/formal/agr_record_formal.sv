@@ -13,7 +13,12 @@ module agr_record_formal
     input agr_control_flit_t [NumTorusPorts-1:0]               control_word_i,
     input logic              [NumTorusPorts-1:0]               control_avail_i,
     input logic                                                grant_valid_i,
-    input logic                                                event_ready_i
+    input logic                                                event_ready_i,
+    input logic                                                raise_valid_i,
+    input agr_epoch_t                                          raise_epoch_i,
+    input logic                                                map_op_ready_i,
+    input logic                                                map_op_done_i,
+    input agr_map_field_t                                      map_op_field_i
 );
 
   // four entries
@@ -26,7 +31,7 @@ module agr_record_formal
 
   localparam agr_cfg_t Cfg = small_cfg();
   localparam int unsigned Depth = Cfg.RecordDepth;
-  localparam int unsigned NumNew = NumTorusPorts + 1;
+  localparam int unsigned NumNew = NumTorusPorts + 2;
   localparam int unsigned Slots = Depth + NumNew;
 
   typedef logic [NumTorusPorts-1:0] ports_t;
@@ -50,6 +55,8 @@ module agr_record_formal
   logic [NumTorusPorts-1:0] far_notice;
   logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq;
   logic [4:0] event_lost;
+  logic map_op_valid;
+  agr_map_op_t map_op;
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -69,6 +76,8 @@ module agr_record_formal
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .active_epoch_i (active_i),
+      .raise_valid_i  (raise_valid_i),
+      .raise_epoch_i  (raise_epoch_i),
       .live_ports_i   (live_ports_i),
       .link_status_i  (link_status_i),
       .link_down_i    (link_down_i),
@@ -83,6 +92,11 @@ module agr_record_formal
       .alloc_req_o    (alloc_req),
       .grant_i        (grant),
       .xbar_o         (xbar),
+      .map_op_valid_o (map_op_valid),
+      .map_op_ready_i (map_op_ready_i),
+      .map_op_o       (map_op),
+      .map_op_done_i  (map_op_done_i),
+      .map_op_field_i (map_op_field_i),
       .window_o       (window),
       .flood_busy_o   (flood_busy),
       .event_o        (event_out),
@@ -105,8 +119,9 @@ module agr_record_formal
   endfunction
 
 
-  // record and send state
+  // record and send state, an entry dropped by a commit and waiting for the map no longer kept
   logic [Depth-1:0] held;
+  logic [Depth-1:0] kept;
   agr_notice_t [Depth-1:0] held_notice;
   logic [NumNew-1:0] staged;
   agr_notice_t [NumNew-1:0] staged_notice;
@@ -118,6 +133,7 @@ module agr_record_formal
   ports_t drop;
 
   assign held = u_dut.u_record.valid_q;
+  assign kept = held & ~u_dut.u_record.stale_q;
   assign held_notice = u_dut.u_record.notice_q;
   assign staged = u_dut.u_record.stage_valid_q;
   assign staged_notice = u_dut.u_record.stage_notice_q;
@@ -147,7 +163,7 @@ module agr_record_formal
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      slot_valid[i] = held[i];
+      slot_valid[i] = kept[i];
       slot_notice[i] = held_notice[i];
       slot_queued[i] = u_dut.u_record.queued_q[i];
       slot_pending[i] = u_dut.u_record.queued_q[i] | u_dut.u_record.expected_q[i];
@@ -170,7 +186,10 @@ module agr_record_formal
   ports_t arrival_notice;
   ports_t arrival_ack;
   ports_t arrival_new;
+  ports_t arrival_lookup;
 
+  // a first copy on a lower port, or on any other port for a resend, makes a copy seen, and a
+  // resend that misses is looked up
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival[p] = notice_of(control_word_i[p]);
@@ -182,16 +201,23 @@ module agr_record_formal
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
-      for (int q = 0; q < p; q++) begin
-        arrival_new[p] &= !(arrival_notice[q] && same_key(arrival[q], arrival[p]));
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q != p && (q < p || control_word_i[p].resend)) begin
+          arrival_new[p] &= !(arrival_notice[q] && !control_word_i[q].resend &&
+                              same_key(arrival[q], arrival[p]));
+        end
       end
+      arrival_lookup[p] = arrival_new[p] && control_word_i[p].resend;
+      arrival_new[p] &= !control_word_i[p].resend;
     end
   end
 
   // Environment: the configuration is fixed, and the switch grants input 7 only when every
-  // port its request names has a channel-0 credit. A notice naming this node as its origin and
-  // ahead of the active epoch comes back only while the node holds it, because only this node
-  // records such a notice first.
+  // port its request names has a channel-0 credit. A first copy of a notice naming this node as
+  // its origin and ahead of the active epoch comes back only while the node holds it, because
+  // only this node records such a notice first, and a lookup of such a notice finds it in the
+  // map, which the node wrote before it freed the entry. The map completes only operations it
+  // has taken.
   (* keep *) logic env_ok;
   agr_csr_cfg_t cfg_q;
 
@@ -203,8 +229,12 @@ module agr_record_formal
     env_ok = !rst_q || cfg_i == cfg_q;
     env_ok &= !grant_valid_i ||
         (alloc_req.valid && (alloc_req.route.min_ports & ~control_avail_i) == '0);
+    env_ok &= !map_op_done_i || u_dut.u_map.tag_count_q != '0;
+    if (u_dut.decide_key.origin == cfg_i.node) begin
+      env_ok &= map_op_field_i.origin && map_op_field_i.epoch == u_dut.decide_key.epoch;
+    end
     for (int p = 0; p < NumTorusPorts; p++) begin
-      if (arrival_notice[p] && arrival[p].origin == cfg_i.node &&
+      if (arrival_notice[p] && !control_word_i[p].resend && arrival[p].origin == cfg_i.node &&
           epoch_ahead(arrival[p].epoch, active_i)) begin
         logic found;
         found = 1'b0;
@@ -269,6 +299,7 @@ module agr_record_formal
     ok_capacity &= 32'(u_dut.u_record.free_count_q) + used +
         $countones(u_dut.u_record.retired_q) == Depth;
     ok_capacity &= (u_dut.u_record.retired_q & held) == '0;
+    ok_capacity &= (u_dut.u_record.stale_q & ~held) == '0;
     ok_capacity &= u_dut.u_record.free_slot_q == rank_expected;
     for (int r = 0; r < NumNew; r++) begin
       ok_capacity &= $countones(u_dut.u_record.rank_slot_q[r]) <= 1;
@@ -355,7 +386,7 @@ module agr_record_formal
       ok_consumed &= !u_dut.alloc_ok[p] || arrival_new[p];
       ok_consumed &= !u_dut.alloc_ok[p] ||
           same_key(u_dut.u_record.alloc_notice_i[p], arrival[p]);
-      if (arrival_notice[p] && !(arrival_new[p] && !u_dut.alloc_ok[p]) &&
+      if (arrival_notice[p] && !(arrival_new[p] && !u_dut.alloc_ok[p]) && !arrival_lookup[p] &&
           !u_dut.closed_early[p] && !drop[p] &&
           u_dut.u_send.ack_count_q[p] != 3'd4) begin
         ok_consumed &= u_dut.u_send.ack_push[p];
@@ -386,7 +417,7 @@ module agr_record_formal
     for (int a = 0; a < Slots; a++) begin
       release_q[a] <= released(slot_notice[a], drop | declared, arrival_ack, arrival);
     end
-    retire_q <= u_dut.u_record.retire;
+    retire_q <= u_dut.u_record.retire | u_dut.u_record.behind;
     target_q <= staged_target;
     alloc_ok_q <= u_dut.alloc_ok;
     new_notice_q <= u_dut.alloc_notice;
@@ -399,7 +430,7 @@ module agr_record_formal
     if (rst_q) begin
       for (int i = 0; i < Depth; i++) begin
         if (valid_q[i] && !retire_q[i]) begin
-          ok_pending &= held[i] && same_key(held_notice[i], notice_q[i]);
+          ok_pending &= kept[i] && same_key(held_notice[i], notice_q[i]);
           ok_pending &= (pending_q[i] & ~release_q[i] & ~slot_pending[i]) == '0;
         end
       end
@@ -407,7 +438,7 @@ module agr_record_formal
         if (valid_q[Depth+s]) begin
           for (int i = 0; i < Depth; i++) begin
             if (target_q[s][i]) begin
-              ok_pending &= held[i] && same_key(held_notice[i], notice_q[Depth+s]);
+              ok_pending &= kept[i] && same_key(held_notice[i], notice_q[Depth+s]);
               ok_pending &= (pending_q[Depth+s] & ~release_q[Depth+s] & ~slot_pending[i]) == '0;
             end
           end
@@ -509,12 +540,12 @@ module agr_record_formal
   end
 
   // FLOOD_BUSY follows, a cycle later, every recorded notice queued, in allocation or expected
-  // on a live port that is not declared
+  // on a live port that is not declared, and every map write not done or lookup slot in use
   logic busy_cause_q;
   (* keep *) logic ok_busy;
 
   always_ff @(posedge clk_i) begin
-    busy_cause_q <= 1'b0;
+    busy_cause_q <= u_dut.map_busy;
     for (int a = 0; a < Slots; a++) begin
       if (slot_valid[a] && (slot_pending[a] & live_ports_i & ~declared) != '0) begin
         busy_cause_q <= 1'b1;
@@ -533,5 +564,208 @@ module agr_record_formal
   end
 
   assign ok_busy_only = !rst_q || !flood_busy || busy_cause_q || declaring_q;
+
+  // Map side. Every operation the map takes is kept here in order until it is done, and each
+  // entry notes which of its two writes, as this harness works them out, the map has completed.
+  localparam int unsigned TagDepth = 4;
+
+  function automatic agr_node_t far_node(agr_node_t node, logic [PortWidth-1:0] port,
+                                         agr_node_t last);
+    agr_node_t result;
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] limit;
+    result = node;
+    coord = port < 2 ? node.x : port < 4 ? node.y : node.z;
+    limit = port < 2 ? last.x : port < 4 ? last.y : last.z;
+    if (port[0] == 1'b0) begin
+      coord = coord == limit ? '0 : coord + 1'b1;
+    end else begin
+      coord = coord == '0 ? limit : coord - 1'b1;
+    end
+    if (port < 2) begin
+      result.x = coord;
+    end else if (port < 4) begin
+      result.y = coord;
+    end else if (port < 6) begin
+      result.z = coord;
+    end
+    return result;
+  endfunction
+
+  function automatic agr_map_op_t write_of(agr_notice_t notice, logic far_end, agr_node_t last);
+    agr_map_op_t op;
+    op.kind = MapWrite;
+    op.epoch = notice.epoch;
+    op.origin = !far_end;
+    op.row = far_end ? far_node(notice.origin, notice.origin_port, last) : notice.origin;
+    op.port = far_end ? {notice.origin_port[PortWidth-1:1], !notice.origin_port[0]} :
+        notice.origin_port;
+    return op;
+  endfunction
+
+  agr_map_op_t [TagDepth-1:0] taken_op_q;
+  logic [1:0] taken_head_q;
+  logic [1:0] taken_tail_q;
+  logic [2:0] taken_count_q;
+  logic [Depth-1:0][1:0] mapped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      taken_head_q  <= '0;
+      taken_tail_q  <= '0;
+      taken_count_q <= '0;
+      mapped_q      <= '0;
+    end else begin
+      if (map_op_valid && map_op_ready_i) begin
+        taken_op_q[taken_tail_q] <= map_op;
+        taken_tail_q <= taken_tail_q + 1'b1;
+      end
+      if (map_op_done_i) begin
+        taken_head_q <= taken_head_q + 1'b1;
+        for (int i = 0; i < Depth; i++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (held[i] && taken_op_q[taken_head_q] == write_of(held_notice[i], k[0], cfg_i.dim_last))
+            begin
+              mapped_q[i][k] <= 1'b1;
+            end
+          end
+        end
+      end
+      taken_count_q <= taken_count_q + 3'(map_op_valid && map_op_ready_i) - 3'(map_op_done_i);
+      for (int i = 0; i < Depth; i++) begin
+        if (u_dut.entry_written[i]) begin
+          mapped_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // no entry is freed before the map has completed both of its writes
+  (* keep *) logic ok_mapped;
+
+  always_comb begin
+    ok_mapped = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      ok_mapped &= !u_dut.u_record.retire[i] || mapped_q[i] == 2'b11;
+    end
+  end
+
+  // What the induction needs: the operations taken match the controller's tags, each write in
+  // flight or in the operation register is its entry's and appears once, and a write is done
+  // only once the map completed it.
+  (* keep *) logic ok_map_tracked;
+
+  always_comb begin
+    logic [Depth-1:0][1:0] seen;
+    ports_t looked;
+    seen = '0;
+    looked = '0;
+    ok_map_tracked = taken_head_q == u_dut.u_map.tag_head_q &&
+        taken_tail_q == u_dut.u_map.tag_tail_q && taken_count_q == u_dut.u_map.tag_count_q;
+    ok_map_tracked &= taken_count_q <= TagDepth;
+    ok_map_tracked &= taken_tail_q == taken_head_q + taken_count_q[1:0];
+    ok_map_tracked &= !u_dut.u_map.op_valid_q || taken_count_q < TagDepth;
+    for (int t = 0; t < TagDepth; t++) begin
+      logic [1:0] slot;
+      slot = taken_head_q + 2'(t);
+      if (t < taken_count_q) begin
+        if (u_dut.u_map.tag_q[slot].lookup) begin
+          ok_map_tracked &= taken_op_q[slot].kind == MapLookup;
+          ok_map_tracked &= u_dut.u_map.tag_q[slot].index < 5'(NumTorusPorts);
+          for (int p = 0; p < NumTorusPorts; p++) begin
+            if (u_dut.u_map.tag_q[slot].index == 5'(p) && u_dut.u_map.tag_q[slot].live) begin
+              ok_map_tracked &= u_dut.u_map.slot_valid_q[p] && u_dut.u_map.slot_issued_q[p] &&
+                  !looked[p];
+              looked[p] = 1'b1;
+            end
+          end
+        end else begin
+          for (int i = 0; i < Depth; i++) begin
+            if (u_dut.u_map.tag_q[slot].index == 5'(i)) begin
+              for (int k = 0; k < 2; k++) begin
+                if (u_dut.u_map.tag_q[slot].far_end == k[0]) begin
+                  ok_map_tracked &= held[i] && u_dut.u_map.undone_q[i][k] &&
+                      !u_dut.u_map.unissued_q[i][k] && !seen[i][k] &&
+                      taken_op_q[slot] == write_of(held_notice[i], k[0], cfg_i.dim_last);
+                  seen[i][k] = 1'b1;
+                end
+              end
+            end
+          end
+          ok_map_tracked &= u_dut.u_map.tag_q[slot].index < 5'(Depth);
+        end
+      end
+    end
+    if (u_dut.u_map.op_valid_q) begin
+      if (u_dut.u_map.op_tag_q.lookup) begin
+        ok_map_tracked &= u_dut.u_map.op_q.kind == MapLookup;
+        ok_map_tracked &= u_dut.u_map.op_tag_q.index < 5'(NumTorusPorts);
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (u_dut.u_map.op_tag_q.index == 5'(p) && u_dut.u_map.op_tag_q.live) begin
+            ok_map_tracked &= u_dut.u_map.slot_valid_q[p] && u_dut.u_map.slot_issued_q[p] &&
+                !looked[p];
+            looked[p] = 1'b1;
+          end
+        end
+      end else begin
+        ok_map_tracked &= u_dut.u_map.op_tag_q.index < 5'(Depth);
+        for (int i = 0; i < Depth; i++) begin
+          if (u_dut.u_map.op_tag_q.index == 5'(i)) begin
+            for (int k = 0; k < 2; k++) begin
+              if (u_dut.u_map.op_tag_q.far_end == k[0]) begin
+                ok_map_tracked &= held[i] && u_dut.u_map.undone_q[i][k] &&
+                    !u_dut.u_map.unissued_q[i][k] && !seen[i][k] &&
+                    u_dut.u_map.op_q == write_of(held_notice[i], k[0], cfg_i.dim_last);
+              end
+            end
+          end
+        end
+      end
+    end
+    // an issued slot has exactly one live lookup, and an unissued one none
+    ok_map_tracked &= looked == (u_dut.u_map.slot_valid_q & u_dut.u_map.slot_issued_q);
+    ok_map_tracked &= (u_dut.u_map.slot_issued_q & ~u_dut.u_map.slot_valid_q) == '0;
+    for (int i = 0; i < Depth; i++) begin
+      ok_map_tracked &= (u_dut.u_map.unissued_q[i] & ~u_dut.u_map.undone_q[i]) == '0;
+      if (held[i]) begin
+        ok_map_tracked &= (~u_dut.u_map.undone_q[i] & ~mapped_q[i]) == '0;
+      end else begin
+        ok_map_tracked &= u_dut.u_map.undone_q[i] == '0;
+      end
+    end
+  end
+
+  // No notice is lost on the lookup path: a resend that misses the record takes its port's free
+  // slot or is refused, neither of them acknowledged, and a decided lookup is acknowledged
+  // exactly when it is seen or recorded.
+  ports_t lookup_taken_q;
+  agr_notice_t [NumTorusPorts-1:0] lookup_notice_q;
+  (* keep *) logic ok_lookup;
+
+  always_ff @(posedge clk_i) begin
+    lookup_taken_q  <= u_dut.arrival_slot;
+    lookup_notice_q <= arrival;
+  end
+
+  always_comb begin
+    logic [PortWidth-1:0] port;
+    port = u_dut.decide_port;
+    ok_lookup = arrival_lookup == u_dut.arrival_lookup;
+    ok_lookup &= u_dut.arrival_slot == (arrival_lookup & ~u_dut.slot_busy & ~drop);
+    ok_lookup &= (u_dut.u_send.ack_push & arrival_lookup) == '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (rst_q && lookup_taken_q[p]) begin
+        ok_lookup &= u_dut.u_map.slot_valid_q[p] &&
+            same_key(u_dut.u_map.slot_notice_q[p], lookup_notice_q[p]);
+      end
+    end
+    if (u_dut.decide_valid) begin
+      ok_lookup &= (u_dut.late_ack_owed != '0) == (u_dut.decide_seen || u_dut.alloc_ok[NumTorusPorts])
+          || u_dut.closed_early[port];
+      ok_lookup &= !u_dut.alloc_ok[NumTorusPorts] || u_dut.decide_new;
+    end else begin
+      ok_lookup &= u_dut.late_ack_owed == '0 && !u_dut.alloc_ok[NumTorusPorts];
+    end
+  end
 
 endmodule
