@@ -28,6 +28,13 @@ module agr_record_checker
     input logic    [   Depth-1:0]                              stale_i,
     input logic    [   Depth-1:0]                              behind_i,
     input logic    [   Depth-1:0]                              map_busy_i,
+    input logic    [   Depth-1:0]                              written_i,
+    // link map operations
+    input agr_node_t                                           dim_last_i,
+    input logic                                                map_op_valid_i,
+    input logic                                                map_op_ready_i,
+    input agr_map_op_t                                         map_op_i,
+    input logic                                                map_op_done_i,
     input logic    [NumAlloc-1:0]                              stage_valid_i,
     input notice_t [NumAlloc-1:0]                              stage_notice_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           stage_queued_i,
@@ -345,6 +352,74 @@ module agr_record_checker
 
   a_age_order :
   assert property (ages_ordered);
+
+  // Every operation the map takes is kept in order until it is done, and each entry notes which
+  // of its two writes, the origin's row and the far end's, the map has completed.
+  localparam int unsigned TagDepth = 4;
+
+  function automatic agr_map_op_t write_of(notice_t notice, logic far_end, agr_node_t last);
+    agr_map_op_t op;
+    agr_node_t row;
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] limit;
+    int unsigned dim;
+    dim = int'(notice.origin_port) / 2;
+    row = notice.origin;
+    coord = row[CoordWidth*dim+:CoordWidth];
+    limit = last[CoordWidth*dim+:CoordWidth];
+    if (notice.origin_port[0]) coord = coord == '0 ? limit : coord - 1'b1;
+    else coord = coord == limit ? '0 : coord + 1'b1;
+    if (dim < 3) row[CoordWidth*dim+:CoordWidth] = coord;
+    op.kind = MapWrite;
+    op.epoch = notice.epoch;
+    op.origin = !far_end;
+    op.row = far_end ? row : notice.origin;
+    op.port = far_end ? notice.origin_port ^ 3'd1 : notice.origin_port;
+    return op;
+  endfunction
+
+  agr_map_op_t taken_q[$];
+  logic [Depth-1:0][1:0] mapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q.delete();
+      mapped_q <= '0;
+    end else begin
+      if (map_op_done_i && taken_q.size() != 0) begin
+        for (int i = 0; i < Depth; i++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (valid_i[i] && taken_q[0] == write_of(notice_i[i], k[0], dim_last_i)) begin
+              mapped_q[i][k] <= 1'b1;
+            end
+          end
+        end
+        void'(taken_q.pop_front());
+      end
+      if (map_op_valid_i && map_op_ready_i) begin
+        taken_q.push_back(map_op_i);
+      end
+      for (int i = 0; i < Depth; i++) begin
+        if (written_i[i]) begin
+          mapped_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  a_map_done_taken :
+  assert property (map_op_done_i |-> taken_q.size() != 0);
+
+  a_map_in_flight :
+  assert property (taken_q.size() <= TagDepth);
+
+  a_map_held :
+  assert property (map_op_valid_i && !map_op_ready_i |=> map_op_valid_i && $stable(map_op_i));
+
+  for (genvar i = 0; i < Depth; i++) begin : g_mapped
+    a_freed_after_map :
+    assert property (retire_i[i] |-> mapped_q[i] == 2'b11);
+  end
 
   a_flood_busy :
   assert property (busy_cause || map_waiting_i |=> flood_busy_i);
