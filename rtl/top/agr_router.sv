@@ -273,6 +273,8 @@ module agr_router
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .active_epoch_i (active_epoch),
+      .raise_valid_i  (raise_valid),
+      .raise_epoch_i  (raise_epoch),
       .live_ports_i   (live_ports),
       .link_status_i  (link_status),
       .link_down_i    (link_down),
@@ -287,6 +289,11 @@ module agr_router
       .alloc_req_o    (alloc_req[PortService][0]),
       .grant_i        (grant[PortService]),
       .xbar_o         (xbar_in[PortService]),
+      .map_op_valid_o (map_op_valid),
+      .map_op_ready_i (map_op_ready),
+      .map_op_o       (map_op),
+      .map_op_done_i  (map_op_done),
+      .map_op_field_i (map_op_field),
       .window_o       (window),
       .flood_busy_o   (flood_busy),
       .event_o        (events[EventSrcControl]),
@@ -403,9 +410,6 @@ module agr_router
   );
 
   // link map
-  assign map_op_valid = 1'b0;
-  assign map_op = '0;
-
   assign raise_valid = table_begin_done;
   assign raise_epoch = table_begin_done_epoch;
 
