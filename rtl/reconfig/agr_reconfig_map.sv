@@ -64,6 +64,16 @@ module agr_reconfig_map
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // bit of a port mask named by a tag index, by compare so that no index reads past the mask
+  function automatic logic port_bit(logic [NumTorusPorts-1:0] mask, tag_index_t index);
+    logic result;
+    result = 1'b0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      result |= mask[p] && index == tag_index_t'(p);
+    end
+    return result;
+  endfunction
+
   // neighbour across a port, with the torus wraparound
   function automatic agr_node_t neighbour_of(agr_node_t node, logic [PortWidth-1:0] port,
                                              agr_node_t last);
@@ -210,8 +220,7 @@ module agr_reconfig_map
         op_valid_q <= 1'b0;
       end
       // a lookup of a dropped slot still goes out, and its field is ignored
-      if (op_valid_q && op_tag_q.lookup && slot_drop_i[op_tag_q.index[PortWidth-1:0]] &&
-          !op_load) begin
+      if (op_valid_q && op_tag_q.lookup && port_bit(slot_drop_i, op_tag_q.index) && !op_load) begin
         op_tag_q.live <= 1'b0;
       end
     end
@@ -239,13 +248,13 @@ module agr_reconfig_map
       tag_q       <= '0;
     end else begin
       for (int t = 0; t < TagDepth; t++) begin
-        if (tag_q[t].lookup && slot_drop_i[tag_q[t].index[PortWidth-1:0]]) begin
+        if (tag_q[t].lookup && port_bit(slot_drop_i, tag_q[t].index)) begin
           tag_q[t].live <= 1'b0;
         end
       end
       if (op_accept) begin
         tag_q[tag_tail_q] <= op_tag_q;
-        if (op_tag_q.lookup && slot_drop_i[op_tag_q.index[PortWidth-1:0]]) begin
+        if (op_tag_q.lookup && port_bit(slot_drop_i, op_tag_q.index)) begin
           tag_q[tag_tail_q].live <= 1'b0;
         end
         tag_tail_q <= tag_tail_q + TagPtrWidth'(1);
@@ -266,7 +275,12 @@ module agr_reconfig_map
   assign head_slot = head.index[PortWidth-1:0];
 
   always_comb begin
-    decide_key_o = slot_notice_q[head_slot];
+    decide_key_o = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (head_slot == PortWidth'(p)) begin
+        decide_key_o = slot_notice_q[p];
+      end
+    end
     arrival_twin = 1'b0;
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], decide_key_o);
@@ -286,11 +300,11 @@ module agr_reconfig_map
     if (op_load && pick_lookup) begin
       slot_issued_d |= slot_pick;
     end
-    if (decide_valid_o) begin
-      slot_valid_d[head_slot]  = 1'b0;
-      slot_issued_d[head_slot] = 1'b0;
-    end
     for (int p = 0; p < NumTorusPorts; p++) begin
+      if (decide_valid_o && head_slot == PortWidth'(p)) begin
+        slot_valid_d[p]  = 1'b0;
+        slot_issued_d[p] = 1'b0;
+      end
       if (slot_take_i[p]) begin
         slot_valid_d[p]  = 1'b1;
         slot_issued_d[p] = 1'b0;
