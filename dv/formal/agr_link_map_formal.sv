@@ -127,9 +127,8 @@ module agr_link_map_formal
   function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin);
     if (!field.down) return '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
     if (!field.pending) return field;
-    if (field.epoch == epoch) return '{1'b1, 1'b1, field.origin | origin, field.epoch};
-    if (epoch_ahead(field.epoch, epoch)) return '{1'b1, 1'b1, origin, epoch};
-    return field;
+    if (epoch_ahead(field.epoch, epoch)) return '{1'b1, 1'b1, field.origin | origin, epoch};
+    return '{1'b1, 1'b1, field.origin | origin, field.epoch};
   endfunction
 
   function automatic agr_map_field_t swept(agr_map_field_t field, agr_epoch_t epoch);

@@ -68,10 +68,15 @@ module agr_link_map
                                                  logic origin);
     agr_map_field_t result;
     result = field;
-    if (!field.down || (field.pending && epoch_ahead(field.epoch, epoch))) begin
+    if (!field.down) begin
       result = '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
-    end else if (field.pending && field.epoch == epoch) begin
+    end else if (field.pending) begin
+      // the origin bit is kept when an older epoch takes the field, so that a resend of the
+      // origin's own notice is still found
       result.origin = field.origin | origin;
+      if (epoch_ahead(field.epoch, epoch)) begin
+        result.epoch = epoch;
+      end
     end
     return result;
   endfunction
@@ -501,12 +506,14 @@ module agr_link_map
   assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
       c_field.epoch, stage_c_q.epoch
   ) |-> c_new_field == agr_map_field_t
-'{1'b1, 1'b1, stage_c_q.origin, stage_c_q.epoch}
+'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, stage_c_q.epoch}
   );
   a_merge_newer :
   assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
       stage_c_q.epoch, c_field.epoch
-  ) |-> c_new_field == c_field);
+  ) |-> c_new_field == agr_map_field_t
+'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, c_field.epoch}
+  );
 
   // a sweep clears only pending bits of the committed epoch and older, and a field write leaves
   // the other fields of its half row

@@ -286,7 +286,7 @@ module agr_reconfig_map
       arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], decide_key_o);
     end
     ahead = epoch_ahead(decide_key_o.epoch, active_i);
-    seen_in_map = map_op_field_i.origin && map_op_field_i.epoch == decide_key_o.epoch;
+    seen_in_map = map_op_field_i.origin && !epoch_ahead(map_op_field_i.epoch, decide_key_o.epoch);
     decide_valid_o = tag_pop && head.lookup && head.live;
     decide_port_o = head_slot;
     decide_new_o = decide_valid_o && ahead && !decide_hit_i && !arrival_twin && !seen_in_map;
