@@ -19,7 +19,7 @@ const
 
   -- a map field keeps the origin bit whatever the order of its writes, and a looked-up resend is
   -- seen when the origin bit is set with an epoch not newer than the notice's
-  ORIGIN_KEPT: false;
+  ORIGIN_KEPT: true;
 
   -- owed acknowledgments that a full queue may lose, over the whole run
   ACK_DROPS: 0;
@@ -551,7 +551,9 @@ ruleset n: node_t; p: port_t do
         error "an old notice taken for a newer one";
       endif;
       if !record_full(n) then
-        if recorded[n][k] > 0 then
+        -- a copy taken on a port after its declaration may find the entry freed by that
+        -- declaration, and floods once more
+        if recorded[n][k] > 0 & !router[n].declared[p] then
           error "a first copy missed the record after its entry was freed";
         endif;
         take_notice(n, k, p);

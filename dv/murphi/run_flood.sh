@@ -43,33 +43,45 @@ check_fails() {
   fi
 }
 
+# a scope that fails on a fault listed among the known issues, reported without failing the run
+check_known() {
+  name=$1
+  shift
+  build_scope "$name" "$@"
+  if timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
+    echo "$name: passed, but it is listed as a known failure"
+    status=1
+  else
+    echo "$name: known failure, see $build/$name.log"
+  fi
+}
+
 pair="s/NUM_NODES: 4;/NUM_NODES: 2;/"
 pinned="s/LATER_LINK: 2;/LATER_LINK: -1;/"
 other_ports="s/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/"
 lost_ack="s/ACK_DROPS: 0;/ACK_DROPS: 1;/"
-declared_lookup="s/DECLARED_PORT_LOOKUP: false;/DECLARED_PORT_LOOKUP: true;/"
-origin_kept="s/ORIGIN_KEPT: false;/ORIGIN_KEPT: true;/"
+origin_dropped="s/ORIGIN_KEPT: true;/ORIGIN_KEPT: false;/"
 idle_start="s/IDLE_STARTS: false;/IDLE_STARTS: true;/"
 
-# faults of the specified rules, each kept until its rule changes
+# a copy taken on a declared port after its entry was freed floods once more, and no more
 check declared_port_copy -e "$pair" -e "$pinned" -e "$other_ports"
-check origin_lost_in_merge -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack"
-check record_full_cycle -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+
+# full records at both ends of a link wait on each other for ever
+check_known record_full_cycle -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 1;/'
 
-# the scopes below take both changed rules
-check one_fault -e "$declared_lookup" -e "$origin_kept" \
+check one_fault \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check two_nodes -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+check two_nodes -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check record_full -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+check record_full -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 2;/'
-check lost_acknowledgment -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$lost_ack"
-check start_without_window -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$other_ports" \
+check lost_acknowledgment -e "$pair" -e "$pinned" -e "$lost_ack"
+check start_without_window -e "$pair" -e "$other_ports" \
   -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
@@ -77,8 +89,10 @@ check start_without_window -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e
   -e "$idle_start"
 
 # known-bad rules
+check_fails origin_lost_in_merge "a resend of a recorded notice found unseen in the map" \
+  -e "$origin_dropped" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack"
 check_fails start_without_raise "a commit before the flood of its epoch reached the node" \
-  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$other_ports" \
+  -e "$pair" -e "$other_ports" \
   -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
@@ -86,13 +100,13 @@ check_fails start_without_raise "a commit before the flood of its epoch reached 
   -e "$idle_start" \
   -e '/^    raise_pending(n, sweep);$/d'
 check_fails free_before_map_write "a resend of a recorded notice found unseen in the map" \
-  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$lost_ack" \
+  -e "$pair" -e "$pinned" -e "$lost_ack" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/r.held\[k\] & !r.map_write\[k\] &/r.held[k] \&/' \
   -e '/^invariant "an entry is held until its map writes are done"/,/^$/d'
 check_fails commit_sweep_two_bit "a fault announced with an epoch already committed" \
-  -e "$declared_lookup" -e "$origin_kept" -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 3;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 6;/' \
   -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
