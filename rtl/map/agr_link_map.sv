@@ -387,6 +387,14 @@ module agr_link_map
   assign apb_done_o  = apb_done_q;
   assign apb_field_o = field_q;
 
+  // last row of a sweep written, read by the proof harness
+  logic sweep_row;
+  logic sweep_finish;
+
+  assign sweep_row = stage_c_q.valid && stage_c_q.kind == KindSweep;
+  assign sweep_finish = sweep_row && !sweep_active_q &&
+      !(stage_b_q.valid && stage_b_q.kind == KindSweep);
+
   // assertions
 `ifndef SYNTHESIS
   initial begin
@@ -402,8 +410,6 @@ module agr_link_map
   agr_node_t sweep_prior_q;
   logic sweep_seen_q;
   logic apb_in_flight;
-  logic sweep_row;
-  logic sweep_finish;
   logic c_write_op;
   agr_map_field_t c_field;
   agr_map_field_t c_new_field;
@@ -429,9 +435,6 @@ module agr_link_map
   assign apb_in_flight = (stage_b_q.valid && (stage_b_q.kind == KindApbRead ||
                                                stage_b_q.kind == KindApbWrite)) ||
       (stage_c_q.valid && (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite));
-  assign sweep_row = stage_c_q.valid && stage_c_q.kind == KindSweep;
-  assign sweep_finish = sweep_row && !sweep_active_q &&
-      !(stage_b_q.valid && stage_b_q.kind == KindSweep);
   assign c_write_op = stage_c_q.valid && stage_c_q.kind == KindWrite;
   assign c_field = old_field;
 
