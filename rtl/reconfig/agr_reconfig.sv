@@ -371,6 +371,12 @@ module agr_reconfig
   logic [Cfg.RecordDepth-1:0] entry_written;
   agr_notice_t [Cfg.RecordDepth-1:0] entry_notice;
   logic [Cfg.RecordDepth-1:0] entry_busy;
+  logic free_hold;
+
+  // A declaration can leave an entry with no port to wait for while the declared link still
+  // delivers the flits it took. No entry is freed in those cycles, so that a neighbour's first
+  // copy arriving then still finds its entry.
+  assign free_hold = |(declare_drop | link_declare_q | settle_q);
 
   // The choice takes channel-0 credit as it stood a cycle earlier, so that the output state
   // drives few loads here. A port chosen without a credit leaves the flit in allocation, which
@@ -485,7 +491,7 @@ module agr_reconfig
       .used_o          (record_used),
       .written_o       (entry_written),
       .notice_o        (entry_notice),
-      .map_busy_i      (entry_busy)
+      .map_busy_i      (entry_busy | {Cfg.RecordDepth{free_hold}})
   );
 
   // sending
