@@ -551,9 +551,7 @@ ruleset n: node_t; p: port_t do
         error "an old notice taken for a newer one";
       endif;
       if !record_full(n) then
-        -- a copy taken on a port after its declaration may find the entry freed by that
-        -- declaration, and floods once more
-        if recorded[n][k] > 0 & !router[n].declared[p] then
+        if recorded[n][k] > 0 then
           error "a first copy missed the record after its entry was freed";
         endif;
         take_notice(n, k, p);

@@ -61,27 +61,27 @@ pinned="s/LATER_LINK: 2;/LATER_LINK: -1;/"
 other_ports="s/OTHER_PORT_FAULTS: false;/OTHER_PORT_FAULTS: true;/"
 lost_ack="s/ACK_DROPS: 0;/ACK_DROPS: 1;/"
 origin_dropped="s/ORIGIN_KEPT: true;/ORIGIN_KEPT: false;/"
+# the router holds every entry while a declared link can still deliver flits, which the model,
+# without time, shows as a lookup of a copy taken on a declared port
+declared_lookup="s/DECLARED_PORT_LOOKUP: false;/DECLARED_PORT_LOOKUP: true;/"
 idle_start="s/IDLE_STARTS: false;/IDLE_STARTS: true;/"
 
-# a copy taken on a declared port after its entry was freed floods once more, and no more
-check declared_port_copy -e "$pair" -e "$pinned" -e "$other_ports"
-
 # full records at both ends of a link wait on each other for ever
-check_known record_full_cycle -e "$pair" -e "$pinned" -e "$other_ports" \
+check_known record_full_cycle -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 1;/'
 
-check one_fault \
+check one_fault -e "$declared_lookup" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check two_nodes -e "$pair" -e "$pinned" -e "$other_ports" \
+check two_nodes -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/ONE_WAY_FAULTS: false;/ONE_WAY_FAULTS: true;/' \
   -e 's/WIRE_LOSS: false;/WIRE_LOSS: true;/'
-check record_full -e "$pair" -e "$pinned" -e "$other_ports" \
+check record_full -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/RECORD_SIZE: 4;/RECORD_SIZE: 2;/'
-check lost_acknowledgment -e "$pair" -e "$pinned" -e "$lost_ack"
-check start_without_window -e "$pair" -e "$other_ports" \
+check lost_acknowledgment -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$lost_ack"
+check start_without_window -e "$declared_lookup" -e "$pair" -e "$other_ports" \
   -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
@@ -89,10 +89,12 @@ check start_without_window -e "$pair" -e "$other_ports" \
   -e "$idle_start"
 
 # known-bad rules
+check_fails declared_port_copy "a first copy missed the record after its entry was freed" \
+  -e "$pair" -e "$pinned" -e "$other_ports"
 check_fails origin_lost_in_merge "a resend of a recorded notice found unseen in the map" \
-  -e "$origin_dropped" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack"
+  -e "$declared_lookup" -e "$origin_dropped" -e "$pair" -e "$pinned" -e "$other_ports" -e "$lost_ack"
 check_fails start_without_raise "a commit before the flood of its epoch reached the node" \
-  -e "$pair" -e "$other_ports" \
+  -e "$declared_lookup" -e "$pair" -e "$other_ports" \
   -e 's/LATER_LINK: 2;/LATER_LINK: 0;/' \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
@@ -100,13 +102,13 @@ check_fails start_without_raise "a commit before the flood of its epoch reached 
   -e "$idle_start" \
   -e '/^    raise_pending(n, sweep);$/d'
 check_fails free_before_map_write "a resend of a recorded notice found unseen in the map" \
-  -e "$pair" -e "$pinned" -e "$lost_ack" \
+  -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$lost_ack" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 1;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 2;/' \
   -e 's/r.held\[k\] & !r.map_write\[k\] &/r.held[k] \&/' \
   -e '/^invariant "an entry is held until its map writes are done"/,/^$/d'
 check_fails commit_sweep_two_bit "a fault announced with an epoch already committed" \
-  -e "$pair" -e "$pinned" -e "$other_ports" \
+  -e "$declared_lookup" -e "$pair" -e "$pinned" -e "$other_ports" \
   -e 's/MAX_FAULTS: 2;/MAX_FAULTS: 3;/' \
   -e 's/MAX_NOTICES: 4;/MAX_NOTICES: 6;/' \
   -e 's/MAX_EPOCH: 2;/MAX_EPOCH: 3;/' \
