@@ -244,7 +244,14 @@ that has not acknowledged within the resend time-out.
 
 The controller takes the control flits of the six torus inputs in stage 1 and
 deduplicates notices against a 32-entry record of keys (epoch, origin node,
-origin port) with one queued and one expected bit per port. A new notice is
+origin port) with one queued and one expected bit per port. The record holds
+the notices still being sent, and an entry is freed once every port it was
+queued to has acknowledged it or gone down and both of its writes into the
+link map are done. The link map holds the fault state of the pod, so a resend
+that misses the record (a bit in the notice marks it) is looked up there
+through one lookup slot per port, while a first copy that misses is new. Only
+a resend can arrive after its entry was freed, because a neighbour sends its
+first copy of a notice before its acknowledgment of ours. A new notice is
 written into the record in stage 1, and the controller registers its request
 to input 7 for stage 2, so a forwarded notice leaves in the same 5 cycles as a
 data head and the crossbar multicasts it to every port it is queued for. A
@@ -258,11 +265,26 @@ per port and go after every queued notice. The record registers the rank of the
 free entry that each granted notice will take together with the grant, so the
 write one cycle later starts at registers, and the controller reports in
 ``FLOOD_BUSY`` whether it still has a notice to send or to see acknowledged.
-The module is split into the window and declaration logic (``agr_reconfig``),
-the record (``agr_reconfig_record``), the sending side with the
-acknowledgment queues and resend timers (``agr_reconfig_send``), and the
-eight-entry queue that collects the controller's events, several a cycle, for
-the event log (``agr_reconfig_events``).
+The module is split into the arrival and declaration logic (``agr_reconfig``),
+the pending epoch, its raise by a table begin and the window
+(``agr_reconfig_epoch``), the record (``agr_reconfig_record``), the map side
+with the picking of map writes, the operations in flight and the lookup slots
+(``agr_reconfig_map``), the sending side with the acknowledgment queues and
+resend timers (``agr_reconfig_send``), and the eight-entry queue that collects
+the controller's events, several a cycle, for the event log
+(``agr_reconfig_events``).
+
+The link map (``agr_link_map``) has one row per node, with a field per torus
+port of down, pending and origin bits and the 8-bit epoch of the notice that
+took the port down. It is two one-port RAMs of three fields each behind the
+RAM wrapper (four 2048x39 macros at full size), so a field update is a read,
+a merge and a write of half a row, with the read data registered before the
+merge and the last write forwarded to a read that overtook it. Controller
+operations complete in order three cycles after they are taken. A sweep
+clears every row after reset, one row per cycle, and at every commit a sweep
+reads and writes every row of the programmed torus at two cycles a row,
+clearing the pending bits of the committed epoch. Register accesses go ahead of
+controller operations, and neither is taken during a sweep.
 
 When a link goes down, the input unit at each end closes every open worm of
 that port with a poisoned tail. The transmitter keeps its retry store. When the
@@ -325,13 +347,14 @@ Registers
 
 An APB4 register block on the core clock holds identity, coordinates and torus
 size, protocol and time-outs, link control and status, table programming and
-commit, an event log of 64 entries, per-port and per-node counters and a level
+commit, access to the link map, an event log of 64 entries, per-port and per-node counters and a level
 interrupt. The C header ``sw/include/agr_regs.h`` gives the map.
 
 The block (``agr_csr``) decodes the address, holds the configuration
 registers, the interrupt and the read data multiplexer, and has three
 submodules. The table access path (``agr_csr_table``) takes the seven table
-registers as one group. It presents the writing bank to software, holds the
+registers and the three map registers as one group, and stretches a
+``MAP_DATA`` access until the map answers. It presents the writing bank to software, holds the
 table strobes and their payload, stretches a ``TABLE_DATA`` read until the
 table manager returns the pair, and keeps the outcome of the last begin and
 commit. The counters (``agr_counters``) and the event log (``agr_event_log``)

@@ -1329,16 +1329,18 @@ Bus behaviour
 
 Every transfer completes with zero wait states, except a read of
 ``TABLE_DATA`` (at most six cycles from the start of its access phase to
-``PREADY``) and a transfer in the first cycle after reset (see
-`Reset behaviour`_). ``PSLVERR`` is asserted with ``PREADY``, and the transfer
-has no effect, when:
+``PREADY``), an accepted read or write of ``MAP_DATA`` (at most seven cycles),
+and a transfer in the first cycle after reset (see `Reset behaviour`_).
+``PSLVERR`` is asserted with ``PREADY``, and the transfer has no effect, when:
 
 * the address is not in the map, which includes ``PADDR[1:0]`` not zero and
   the unused words of the link status, port counter and node counter groups
 * a write has ``PSTRB`` other than ``4'b1111``
 * a table access needs a bank in the writing state and none is
   (see `Table programming and commit`_)
-* a ``TABLE_CTRL`` write has both ``BEGIN`` and ``FINISH`` set.
+* a ``TABLE_CTRL`` write has both ``BEGIN`` and ``FINISH`` set
+* a ``MAP_DATA`` access finds ``MAP_STATUS.SWEEP`` set, or ``MAP_ADDR.PORT``
+  above 5.
 
 A write to a read-only register is ignored and completes without error, and a
 read of a write-only register returns zero. ``PPROT`` is ignored. Read data is
@@ -1489,6 +1491,21 @@ Register map
      - RO
      - 0x00000000
      - reconfiguration window state
+   * - 0x0120
+     - ``MAP_ADDR``
+     - RW
+     - 0x00000000
+     - row and port of the link map field
+   * - 0x0124
+     - ``MAP_DATA``
+     - RW
+     - none
+     - one field of the link map
+   * - 0x0128
+     - ``MAP_STATUS``
+     - RO
+     - 0x00000001
+     - link map sweep state
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1720,7 +1737,23 @@ Table registers
    * - ``WINDOW``
      - 15:8
      - ``PENDING_EPOCH``
-     - newest pending epoch number, the active epoch while no window is open
+     - the pending epoch number, see `Windows and protocols`_
+   * - ``MAP_ADDR``
+     - 11:0
+     - ``ROW``
+     - node identifier {z, y, x} of the row
+   * - ``MAP_ADDR``
+     - 18:16
+     - ``PORT``
+     - torus port of the field, 0 to 5
+   * - ``MAP_DATA``
+     - 10:0
+     - ``FIELD``
+     - the field at ``MAP_ADDR``, laid out as in `Link map`_
+   * - ``MAP_STATUS``
+     - 0
+     - ``SWEEP``
+     - 1 while a sweep of the link map runs or waits to start
 
 ``TABLE_DIRS`` reads the up directions of the bank that is not active.
 
@@ -1929,7 +1962,9 @@ committed as follows.
 #. Write ``TABLE_CTRL`` with ``BEGIN`` and the new epoch, which must be the
    active epoch number plus one (modulo 256) once a table is active. The inactive bank
    enters the writing state with that epoch, its up directions are cleared and
-   ``TABLE_ADDR`` is set to zero.
+   ``TABLE_ADDR`` is set to zero. The node's pending epoch is raised to the
+   new epoch when that is ahead of it, without opening a window (see
+   `Windows and protocols`_).
 #. Write ``TABLE_DIRS`` before the first entry, because the drain flags are
    computed from it.
 #. Write all 2,048 pairs through ``TABLE_DATA``. ``TABLE_ADDR`` advances by
@@ -2181,8 +2216,10 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - controller
      - declared, arrival or resending port
      - epoch of the notice, the pending epoch for a resend
-     - 0 declaration, 1 new notice received, 2 resend, 3 notice or
-       declaration not recorded because the record is full
+     - 0 declaration, 1 new notice received (also a looked-up resend found
+       new), 2 resend, 3 notice or declaration not recorded because the
+       record is full, 4 resend refused because its port's lookup slot is
+       occupied
      - bits 63:0 of the notice, zero for a resend
    * - 3
      - ``WINDOW_OPEN``
@@ -2274,6 +2311,12 @@ A reset in mid-traffic loses every flit inside the router. A frame partly taken
 on the injection stream is lost, and the source must send it again from its
 first beat. A frame partly shown on the ejection stream ends without
 ``TLAST``, and the node must discard the beats it has taken of it.
+
+The link map is swept after every reset, one row per cycle from the first
+cycle after reset, so ``MAP_DATA`` answers with ``PSLVERR`` until the sweep
+ends (4,096 cycles at full size). A reset during the sweep starts it again
+from row 0. Notices received meanwhile are recorded, forwarded and
+acknowledged as usual, and their map writes wait for the sweep's end.
 
 To its neighbours a reset of one router looks like a node fault. The link of
 each neighbour goes down on the first word with ``train`` = 1, or on its
@@ -2428,8 +2471,9 @@ Control packets
 ~~~~~~~~~~~~~~~
 
 Control packets are single flits on channel 0, a notice or an acknowledgment.
-An acknowledgment repeats every field of the notice it acknowledges with
-``kind`` 2. A control flit of any other kind is taken and ignored.
+An acknowledgment repeats every field of the notice it acknowledges other than
+``resend``, with ``kind`` 2. A control flit of any other kind is taken and
+ignored.
 
 .. list-table:: Control flit (``agr_control_flit_t``)
    :header-rows: 1
@@ -2441,8 +2485,9 @@ An acknowledgment repeats every field of the notice it acknowledges with
      - ``kind``
      - 1 notice, 2 acknowledgment (``agr_control_kind_e``)
    * - 2
-     - ``spare``
-     - zero
+     - ``resend``
+     - 1 on a notice sent again, see `Receiving and sending`_. Zero in an
+       acknowledgment, and ignored in a received one
    * - 10:3
      - ``epoch``
      - epoch number of the notice
@@ -2466,14 +2511,24 @@ Windows and protocols
 ~~~~~~~~~~~~~~~~~~~~~
 
 Epoch numbers are 8 bits wide and compared modulo 256. An epoch e is ahead of
-the active epoch a when (e - a) mod 256 lies between 1 and 127. The pending
-epoch is the newest epoch the node has recorded while it is ahead of the
-active epoch, and the active epoch otherwise. A window is open while the
-pending epoch is ahead of the active epoch. It opens in the cycle after the
-first declaration or new notice of a newer epoch is recorded, and it closes in
-the cycle after the commit that makes the active epoch equal to the pending
+the active epoch a when (e - a) mod 256 lies between 1 and 127. The recorded
+epoch is the newest epoch of a notice the node has recorded. The raised epoch
+is the newest epoch named by an accepted ``BEGIN`` (see `Table programming and
+commit`_). The pending epoch is the newer of the two while one of them is
+ahead of the active epoch, and the active epoch otherwise. A window is open
+while the recorded epoch is ahead of the active epoch, so a ``BEGIN`` raises
+the pending epoch without opening a window. The window opens in the cycle after
+the first declaration or new notice of a newer epoch is recorded, and it closes
+in the cycle after the commit that makes the active epoch equal to the recorded
 epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
 window opens.
+
+A ``BEGIN`` of epoch e raises the pending epoch to e when e is ahead of it, so
+a fault declared at a node that has begun e is announced with e + 1 and never
+with an epoch that another node may already have committed. The manager makes
+one round of ``WINDOW`` reads after its last ``BEGIN`` of an epoch and before
+its first commit of it, so that a fault announced with e before a node began e
+is in the table of e at every node or the round finds the flood not over.
 
 .. list-table:: Window output of the controller (``agr_window_t``), also read in ``WINDOW``
    :header-rows: 1
@@ -2485,7 +2540,7 @@ window opens.
    * - ``protocol``
      - protocol latched at the opening of the window
    * - ``pending``
-     - the pending epoch
+     - the pending epoch, raised epoch included
 
 .. list-table:: Protocols
    :header-rows: 1
@@ -2579,12 +2634,29 @@ Notices and declaration
 
 A notice is identified by its key, the epoch, origin node and origin port. Two
 notices with the same epoch and different origins are different notices, and
-both are flooded to every node. The controller keeps the notices it has taken
-in a record of 32 entries, with one queued and one expected bit per torus port.
-An entry is dropped when its epoch is no longer ahead of the active epoch, so
-the record holds the keys of every notice ahead of the active epoch and a node
-forwards a notice at most once. A notice of the active epoch or behind is only
-acknowledged.
+both are flooded to every node. The controller keeps the notices it is still
+sending in a record of 32 entries, with one queued and one expected bit per
+torus port, and writes every notice it records into the link map (see `Link
+map`_), which holds the fault state of the pod. An entry is freed once none of
+its ports is queued or expected, that is once every port it was queued to has
+acknowledged it or was declared, and not before both of its map writes are
+done. An entry whose epoch is no longer ahead of the active epoch is freed as
+well, once its map writes are done. So the record holds the notices in flight
+and not the fault set, and nothing bounds the number of notices of one epoch.
+A notice of the active epoch or behind is only acknowledged.
+
+A notice that misses the record is new unless it carries ``resend``. A
+neighbour's first copy of a notice always arrives before that neighbour's
+acknowledgment of the same notice, because channel 0 is in order and a port
+sends a queued notice before an owed acknowledgment, so a first copy never
+arrives after the entry it would hit was freed. Only a resend can, and a
+resend that misses the record is looked up in the map, so a node forwards a
+notice at most once. A declaration drops the port's queued and expected bits
+and can leave an entry with nothing to wait for while the declared link still
+delivers the flits it took, for up to two cycles after a software or far-end
+declaration. No entry is freed in the cycle of a declaration or in the two
+cycles after it, so a first copy taken on the port then still finds its
+entry.
 
 A node declares a port down when its link reports down (``LINK_DOWN``), when
 software writes ``FAULT_DECLARE`` for a port whose link is up, or by the
@@ -2644,22 +2716,52 @@ waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
    * - notice already recorded, or whose epoch is not ahead of the active
        epoch
      - an acknowledgment is owed on the arrival port
-   * - new notice
-     - recorded, the pending epoch is raised to its epoch, an acknowledgment
-       is owed on the arrival port and the notice is queued for every other
-       live port that is not declared, and ``NOTICE`` is logged with
-       ``INFO`` 1
+   * - notice that misses the record, ``resend`` 0
+     - new: recorded and written to the map, the recorded epoch is raised to
+       its epoch, an acknowledgment is owed on the arrival port and the notice
+       is queued for every other live port that is not declared, and
+       ``NOTICE`` is logged with ``INFO`` 1
+   * - notice that misses the record, ``resend`` 1
+     - held in the arrival port's lookup slot and looked up in the map, see
+       below
+   * - notice that misses the record, ``resend`` 1, while the arrival port's
+       lookup slot is occupied
+     - refused: not recorded and not acknowledged, so that the sender resends
+       it later, and ``NOTICE`` is logged with ``INFO`` 4
    * - new notice while the record is full
-     - not recorded and not acknowledged, so that the sender resends it,
-       and ``NOTICE`` is logged with ``INFO`` 3
-   * - new notice in the cycle after a commit freed entries of a full record
+     - refused: not recorded and not acknowledged, so that the sender resends
+       it, and ``NOTICE`` is logged with ``INFO`` 3
+   * - new notice in the cycle after entries of a full record were freed
      - refused as with a full record, because freed entries can be taken one
-       cycle after the commit
+       cycle after they are freed
 
 No acknowledgment is owed on a declared port. An acknowledgment that finds its
 port's queue full is not sent, and the sender's resend brings the notice
-again. Two copies of one new notice that arrive in the same cycle are taken as
-one new notice, on the lower port, and one copy already recorded.
+again. Two copies of one notice that miss the record in the same cycle count
+once: when any of them has ``resend`` 0, the lowest such port takes it as new
+and every other copy as recorded, and when all of them have ``resend`` 1 each
+is held in its own port's lookup slot.
+
+Each torus port has one lookup slot. A held notice reads its origin's field
+of the map (row = ``origin``, port = ``origin_port``), and in the cycle the
+field returns it is decided against the record as it then stands, this
+cycle's new notices included:
+
+* a notice now in the record is recorded, and an acknowledgment is owed on its
+  arrival port;
+* otherwise a notice whose field has ``ORIGIN`` set and an ``EPOCH`` equal to
+  the notice's epoch or older has been seen before, and an acknowledgment is
+  owed;
+* otherwise it is new and is taken as a new notice arriving in that cycle,
+  ordered after the arrivals of the cycle and before a declaration, with a
+  full record refusing it as above;
+* a notice whose epoch is no longer ahead of the active epoch is only
+  acknowledged.
+
+The slot is free again from the cycle after the decision, and is emptied when
+its port is declared. A notice sent by this node carries ``resend`` 0 until
+its entry has been queued again by a resend time-out on any port, and 1 on
+every copy after that.
 
 The controller sends through input 7 of the switch, one control flit per
 cycle, which the crossbar copies to every port the flit names. A port can send
@@ -2763,6 +2865,29 @@ is taken as failed at the recovery time-out.
        above once credit returns
    * - a commit while ``FLOOD_BUSY`` is set
      - accepted, see `Flood busy and commit`_
+   * - a neighbour's acknowledgment of a notice was lost and it resends the
+       notice after this node freed the entry
+     - the resend is looked up in the map, found, and only acknowledged
+   * - a resend of a notice this node never received
+     - looked up, not found, and taken as new
+   * - a resend and a first copy of the same notice in one cycle, on two
+       ports
+     - the first copy is new and the resend counts as recorded
+   * - a first copy arrives while a resend of the same notice waits in a
+       lookup slot
+     - the first copy is new, and the resend is acknowledged as recorded when
+       its lookup returns
+   * - a notice arrives during a sweep of the map
+     - recorded, forwarded and acknowledged at once. Its map writes wait for
+       the sweep's end and its entry stays held until they are done
+   * - two notices name one port with different epochs
+     - the field keeps the older epoch whichever arrives first, see `Link
+       map`_
+   * - a fault is declared after a ``BEGIN`` of e with no window open
+     - its notice takes e + 1 and opens the window
+   * - the record is full and entries are freed by acknowledgments
+     - a notice arriving in the cycle after the entries are freed is still
+       refused, and the entries take new notices from the cycle after that
 
 Flood busy and commit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2773,6 +2898,8 @@ node:
 * a recorded notice is queued for, or in allocation on, a port that is live
   and not declared;
 * a recorded notice was sent on such a port and is not yet acknowledged there;
+* a recorded notice has a map write not yet done;
+* a lookup slot holds a notice;
 * a declaration of the node waits to be recorded.
 
 The bit is registered, so it rises in the cycle after the first of these
@@ -2793,14 +2920,91 @@ round that finds it set anywhere, or takes longer, is repeated. The manager
 must commit an epoch at any node only after such a round.
 
 The router does not check this rule, and accepts a commit whatever
-``FLOOD_BUSY`` reads. The commit drops the record's entries that are no longer
-ahead of the new active epoch, with their queued and expected ports, so the bit
-can fall through the commit itself, and those notices are neither sent nor
-resent again. Such a notice in allocation in the cycle its entry is dropped is
-withdrawn in that cycle and is granted on no port. A notice of the committed
-epoch that arrives later is only acknowledged, so its flood stops at that node,
-and a far-end notice among them is not passed to its link, whose recovery then
-ends at the recovery time-out.
+``FLOOD_BUSY`` reads. The commit frees the record's entries that are no longer
+ahead of the new active epoch once their map writes are done, with their queued
+and expected ports, so the bit can fall through the commit itself, and those
+notices are neither sent nor resent again. Such a notice in allocation in the
+cycle its entry is freed is withdrawn in that cycle and is granted on no port.
+A notice of the committed epoch that arrives later is only acknowledged and is
+not written to the map, so its flood stops at that node and the node's map
+lacks it, and a far-end notice among them is not passed to its link, whose
+recovery then ends at the recovery time-out.
+
+Link map
+~~~~~~~~
+
+The link map holds the fault state of the pod as this node has heard it. It
+has one row per node, indexed by the node identifier {z, y, x} like the
+routing table, and one field per torus port of the row.
+
+.. list-table:: Map field (``agr_map_field_t``), also ``MAP_DATA``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``EPOCH``
+     - epoch number of the notice that took the port down
+   * - 8
+     - ``ORIGIN``
+     - the notice came from this row's node, naming this port
+   * - 9
+     - ``PENDING``
+     - the epoch has not been committed at this node
+   * - 10
+     - ``DOWN``
+     - the port is down
+
+When the controller records a new notice it writes two fields: the origin's
+own field (row ``origin``, port ``origin_port``) with ``ORIGIN`` set, and the
+far end's field (the neighbour of ``origin`` across ``origin_port`` with
+wraparound, the opposite port) with ``ORIGIN`` clear, both with the notice's
+epoch. A notice write of epoch E and origin bit O changes a field as follows,
+so the field does not depend on the order in which the node hears notices. The
+two ends of one link can announce it with different epochs, and the field then
+keeps the older epoch and the origin bit of either notice.
+
+.. list-table:: Notice write into a field
+   :header-rows: 1
+
+   * - Field before
+     - Field after
+   * - ``DOWN`` 0
+     - ``DOWN`` 1, ``PENDING`` 1, ``ORIGIN`` O, ``EPOCH`` E
+   * - ``DOWN`` 1, ``PENDING`` 0
+     - unchanged
+   * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` E, or E ahead of ``EPOCH``
+     - ``ORIGIN`` set when O is 1, otherwise unchanged
+   * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` ahead of E
+     - ``EPOCH`` E, ``ORIGIN`` set when O is 1, otherwise unchanged
+
+After reset a sweep writes zero into every row, one row per cycle from the
+first cycle after reset, so ``MAP_STATUS.SWEEP`` reads 1 for 4,096 cycles at
+full size. At every accepted commit of epoch e a sweep visits every row of the
+programmed torus, x fastest, then y, then z, and clears ``PENDING`` in every
+field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127). It
+takes two cycles per row, and ``SWEEP`` is already 1 for a register access
+that follows the ``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for
+N rows (66 cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs
+or waits to start. During a sweep the map takes no notice write and no lookup,
+and they wait in the controller, whose record entries stay held meanwhile, so
+no notice is lost. A commit during a commit sweep starts another sweep of the
+newest committed epoch when the first ends.
+
+A field access from software waits for the controller operations that have
+already started, at most two, and then goes ahead of the others. So a notice
+write to the same field that has started is replaced by a software write, and
+one still waiting merges into the written field by the rule above. ``MAP_DATA`` reads bits 10:0
+with zeros above, and a write takes bits 10:0 and ignores the rest. A read of
+``WINDOW`` shows the pending epoch raised by a ``BEGIN`` when its access phase
+is at least four cycles after that of the ``BEGIN``, and a fault declared
+earlier than that builds on the pending epoch before the raise. Software reads and writes single fields through ``MAP_ADDR`` and
+``MAP_DATA`` whenever no sweep runs, window or not. A write replaces the whole
+field. The manager uses this for links known to be bad when a pod is brought
+up, for a retrained link, and for a node that rejoins after its own reset,
+whose map is otherwise clear. It must finish each such update at every node
+before its next ``BEGIN``.
 
 Flood model
 ~~~~~~~~~~~
@@ -2810,16 +3014,22 @@ The flood and acknowledgment protocol was model-checked with rumur
 on a ring with two torus ports each, and on two routers joined by two links as
 in a dimension of size 2. Every input has a channel-0 buffer of two slots. A
 link fault cuts one or both directions and can lose the last message on the
-wire, time-outs are untimed, and each port resends at most twice. A manager
-commits the epochs in order, at every node before the next epoch begins, and
-epoch numbers are compared modulo 256. The model checks that every node still
-connected to an origin gets its notice, that no state is stuck with work left,
-that no node takes a newer notice for an old one, that a node resends only on a
-link with a cut direction and that two resends per port suffice, that the
-pending epoch never exceeds the number of faulted links, and that no unexpected
-acknowledgment, flit without credit or notice beyond the model's table appears.
-Its scopes, their sizes and what they leave out are listed in
-``doc/verification.rst``.
+wire, time-outs are untimed, and each port resends at most twice. Each router
+keeps a record whose entries are freed on acknowledgment once their map writes
+are done, a link map with the merge rule of `Link map`_, the resend bit, one
+lookup slot per port, and an owed acknowledgment that can be lost as if its
+queue were full. A manager starts an epoch once every node's ``FLOOD_BUSY`` is
+clear, raises the pending epoch at every node, reads every node again, and
+commits node by node, and it can start an epoch that no notice names. Epoch
+numbers are compared modulo 256. The model checks that every notice reaches
+both ends of every live link and that their maps agree once the flood is over,
+that no entry is freed before its map writes are done, that a first copy never
+misses the record at a node that recorded and freed it, that a looked-up resend
+is found exactly when the node recorded it, that no commit comes before the
+flood of its epoch reached the node, that no fault is announced with an epoch
+a node has committed, that no state is stuck with work left, and that the end
+of the flood stays reachable. Its scopes, their sizes and what they leave out
+are listed in ``doc/verification.rst``.
 
 .. list-table:: Findings of the flood model
    :header-rows: 1
@@ -2856,6 +3066,32 @@ Its scopes, their sizes and what they leave out are listed in
      - the manager commits an epoch at any node only once the flood of its
        notices and the far-end declarations they cause are over, which
        ``FLOOD_BUSY`` shows
+   * - a declaration dropped the last queued and expected ports of an entry,
+       which was freed while the declared link could still deliver a
+       neighbour's first copy of the notice, so the copy was taken as new and
+       flooded again
+     - no entry is freed in the cycle of a declaration or in the two cycles
+       after it (``agr_tb_ctrl declared_copy``)
+   * - the two ends of one link announced it with different epochs, the older
+       one took the origin's field and cleared its origin bit, and a resend of
+       the origin's notice after its entry was freed was found unseen and
+       flooded again
+     - the origin bit is kept when an older epoch takes a field, and a
+       looked-up resend is seen when the origin bit is set and the field's
+       epoch is the notice's or older (``agr_tb_ctrl origin_kept``)
+   * - entries freed before their map writes let a resend's lookup run ahead
+       of the write and find the notice unseen
+     - an entry is freed only after both map writes are done
+       (``agr_tb_ctrl resend_freed``, the ``agr_record_map`` proof)
+   * - a manager start with no window open let a fault at a started node take
+       the started epoch, which other nodes then committed without it
+     - a ``BEGIN`` raises the pending epoch (``agr_tb_ctrl begin_raise``,
+       ``agr_tb_net begin_no_window``)
+   * - two neighbours with full records, each holding notices queued towards
+       the other that the other does not hold, refuse each other's notices and
+       resends for ever, so the flood never ends
+     - none yet. It needs at least 64 distinct notices in flight between two
+       neighbours at full size, and it is a known issue
 
 Link replay model
 ~~~~~~~~~~~~~~~~~
