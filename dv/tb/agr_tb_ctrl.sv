@@ -180,6 +180,7 @@ module agr_tb_ctrl;
       if (control.kind == ControlNotice && auto_ack[port]) begin
         answer = control;
         answer.kind = ControlAck;
+        answer.resend = 1'b0;
         flits.delete();
         flits.push_back(control_flit(answer));
         bfm[port].push_packet(flits);
@@ -260,6 +261,7 @@ module agr_tb_ctrl;
     bit accepted;
     void'(agr_model_build(int'(epoch)));
     host.tables.load(int'(epoch));
+    reference.begin_table(epoch);
     host.tables.commit(int'(epoch), accepted);
     if (!accepted) fail($sformatf("commit of epoch %0d refused", epoch));
     reference.commit(epoch);
@@ -380,15 +382,17 @@ module agr_tb_ctrl;
     end
   endtask
 
+  // later copies from a neighbour are resends, and the entry may be freed by then, so they
+  // are found in the map
   task automatic test_duplicate();
     int unsigned first_port = random.range(0, NumTorusPorts - 1);
     int unsigned other_port = (first_port + 3) % NumTorusPorts;
     agr_control_flit_t flit = notice(1, distant_origin(), 4);
     send_control(first_port, flit);
     settle();
-    send_control(first_port, flit);
+    send_control(first_port, resend_of(flit));
     settle();
-    send_control(other_port, flit);
+    send_control(other_port, resend_of(flit));
     settle();
     for (int p = 0; p < NumTorusPorts; p++)
     if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) > 1)
@@ -458,33 +462,67 @@ module agr_tb_ctrl;
       fail($sformatf("port %0d forwarded a notice of the active epoch or older", p));
   endtask
 
+  // One neighbour holds back its acknowledgments, so 32 entries stay expected there and the
+  // next notice is refused. Once that neighbour acknowledges, the entries are freed, and the
+  // refused notice sent again as a resend is taken as new.
   task automatic test_record_full();
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t flits[$];
     agr_control_flit_t flit;
+    agr_control_flit_t answer;
     ctrl_event_t events[$];
-        int unsigned after;
+    int unsigned full;
+    int unsigned taken;
+    host.apb.write(RegResendTimeout, 32'd0);
+    auto_ack[silent] = 1'b0;
+    read_events(events);
     // paced, so that the four owed acknowledgments of the port never overflow
     for (int i = 0; i < Cfg.RecordDepth; i++) begin
-      send_control(in_port, notice(1, distant_origin(), i % 6));
+      flits.push_back(notice(1, distant_origin(), i % 6));
+      send_control(in_port, flits[i]);
       cycles(8);
     end
     settle(200);
-    read_events(events);
     flit = notice(2, distant_origin(), 5);
     send_control(in_port, flit);
     settle(200);
-    events.delete();
-    read_events(events);
-    after = 0;
-    foreach (events[i])
-    if (events[i].source == EventSrcControl && events[i].kind == EventNotice && events[i].info == 3)
-      after++;
     if (reference.refused != 1) fail("the reference recorded the last notice");
     for (int p = 0; p < NumTorusPorts; p++)
     if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 0 || count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 0)
       fail($sformatf("port %0d answered a notice that found the record full", p));
-    if (after == 0) fail("a notice refused by a full record was not logged");
     check_window("with a full record");
+    check_busy("with a full record");
+
+    // the held acknowledgments free every entry
+    foreach (flits[i]) begin
+      answer = flits[i];
+      answer.kind = ControlAck;
+      send_control(silent, answer);
+    end
+    auto_ack[silent] = 1'b1;
+    settle(100);
+    if (reference.record.size() != 0) fail("reference entries left after the acknowledgments");
+    check_busy("after the held acknowledgments");
+    send_control(in_port, resend_of(flit));
+    settle(200);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != (p == in_port ? 0 : 1))
+        fail($sformatf("port %0d sent the refused notice %0d times after it was sent again", p,
+                       count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
+      if (p != in_port && logged_notice(p, agr_tb_notice_key(flit)).resend)
+        fail($sformatf("port %0d: first copy of the refused notice with the resend bit", p));
+    end
+    if (count_sent(in_port, ControlAck, agr_tb_notice_key(flit)) != 1)
+      fail("the refused notice was not acknowledged when sent again");
+    read_events(events);
+    full = count_notice_events(events, 3);
+    taken = count_notice_events(events, 1);
+    if (full != 1 || taken != Cfg.RecordDepth + 1)
+      fail($sformatf("%0d notices logged as new and %0d as refused, expected %0d and 1", taken, full,
+                     Cfg.RecordDepth + 1));
+    check_window("after the record was freed");
+    check_busy("after the record was freed");
   endtask
 
   task automatic test_resend();
@@ -492,6 +530,7 @@ module agr_tb_ctrl;
     int unsigned silent_port = (in_port + 2) % NumTorusPorts;
     agr_control_flit_t flit = notice(1, distant_origin(), 2);
     longint unsigned sends[$];
+    int unsigned copy;
     host.apb.write(RegResendTimeout, ResendTimeout);
     auto_ack[silent_port] = 1'b0;
     send_control(in_port, flit);
@@ -501,6 +540,16 @@ module agr_tb_ctrl;
         agr_tb_notice_key(control_log[silent_port][i].flit) == agr_tb_notice_key(flit))
       sends.push_back(control_log[silent_port][i].cycle);
     $display("port %0d got the notice %0d times", silent_port, sends.size());
+    copy = 0;
+    for (int i = 0; i < control_log[silent_port].size(); i++) begin
+      if (control_log[silent_port][i].flit.kind != ControlNotice ||
+          agr_tb_notice_key(control_log[silent_port][i].flit) != agr_tb_notice_key(flit))
+        continue;
+      if (control_log[silent_port][i].flit.resend != (copy != 0))
+        fail($sformatf("copy %0d to the silent neighbour carries resend %0b", copy,
+                       control_log[silent_port][i].flit.resend));
+      copy++;
+    end
     if (sends.size() < 3) fail($sformatf("%0d sends to a silent neighbour in %0d cycles",
                                          sends.size(), 4 * ResendTimeout));
     for (int i = 1; i < sends.size(); i++) begin
@@ -1053,6 +1102,7 @@ module agr_tb_ctrl;
     host.apb.write(RegResendTimeout, 32'd0);
     void'(agr_model_build(1));
     host.tables.load(1);
+    reference.begin_table(1);
 
     // the held neighbour keeps its shared slots full, so channel 0 has its two reserved credits
     fill_held_neighbour(held, data_port);
@@ -1098,6 +1148,425 @@ module agr_tb_ctrl;
     if (reference.flood_busy()) fail("reference still busy after the commit");
   endtask
 
+  function automatic agr_control_flit_t resend_of(agr_control_flit_t flit);
+    agr_control_flit_t copy = flit;
+    copy.resend = 1'b1;
+    return copy;
+  endfunction
+
+  function automatic int unsigned count_notice_events(const ref ctrl_event_t events[$],
+                                                      input int unsigned info, input int port = -1);
+    int unsigned count = 0;
+    foreach (events[i])
+    if (events[i].source == EventSrcControl && events[i].kind == EventNotice &&
+        events[i].info == info && (port < 0 || events[i].port == port))
+      count++;
+    return count;
+  endfunction
+
+  // every other live port sent the notice once, as a first copy, and its arrival port
+  // acknowledged it once
+  task automatic check_flooded_once(agr_control_flit_t flit, int unsigned in_port, string what);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!reference.live[p]) continue;
+      if (count_sent(p, ControlNotice, key) != (p == in_port ? 0 : 1))
+        fail($sformatf("%s: port %0d sent %s %0d times", what, p, agr_tb_key_text(key),
+                       count_sent(p, ControlNotice, key)));
+      else if (p != in_port && logged_notice(p, key).resend)
+        fail($sformatf("%s: port %0d sent %s with the resend bit", what, p, agr_tb_key_text(key)));
+    end
+    if (count_sent(in_port, ControlAck, key) != 1)
+      fail($sformatf("%s: %0d acknowledgments of %s on port %0d", what,
+                     count_sent(in_port, ControlAck, key), agr_tb_key_text(key), in_port));
+  endtask
+
+  // link map registers
+  task automatic map_select(agr_node_t row, int unsigned port);
+    host.apb.write(RegMapAddr, 32'(row) | (32'(port) << 16));
+  endtask
+
+  task automatic map_read(agr_node_t row, int unsigned port, output agr_map_field_t field);
+    logic [31:0] value;
+    map_select(row, port);
+    host.apb.read(RegMapData, value);
+    if (value[31:MapFieldWidth] != 0)
+      fail($sformatf("MAP_DATA of row %03h port %0d reads 0x%08h, reserved bits set", row, port,
+                     value));
+    field = value[MapFieldWidth-1:0];
+  endtask
+
+  task automatic map_expect(agr_node_t row, int unsigned port, string when);
+    agr_map_field_t field;
+    agr_map_field_t expected = reference.map_field(row, port);
+    map_read(row, port, field);
+    if (field !== expected)
+      fail($sformatf("%s: map row %03h port %0d reads down %0b pending %0b origin %0b epoch %0d, expected %0b %0b %0b %0d",
+                     when, row, port, field.down, field.pending, field.origin, field.epoch,
+                     expected.down, expected.pending, expected.origin, expected.epoch));
+  endtask
+
+  // every field of the programmed torus and a few rows outside it
+  task automatic check_map(string when);
+    agr_node_t row;
+    int unsigned outside[4] = '{12'h004, 12'h0f0, 12'h400, 12'hfff};
+    for (int id = 0; id < 4096; id++) begin
+      row = NodeWidth'(id);
+      if (!reference.in_torus(row)) continue;
+      for (int p = 0; p < NumTorusPorts; p++) map_expect(row, p, when);
+    end
+    foreach (outside[i]) for (int p = 0; p < NumTorusPorts; p++) map_expect(NodeWidth'(outside[i]), p, when);
+  endtask
+
+  task automatic wait_sweep(int unsigned limit = 2000);
+    logic [31:0] status;
+    longint unsigned start = current_cycle;
+    do begin
+      host.apb.read(RegMapStatus, status);
+      if (current_cycle - start > limit) begin
+        fail($sformatf("MAP_STATUS reads 0x%08h %0d cycles on", status, limit));
+        return;
+      end
+    end while (status[0]);
+    if (status != 0) fail($sformatf("MAP_STATUS reads 0x%08h after the sweep", status));
+  endtask
+
+  // acknowledgments to one neighbour are lost in a full queue, the other neighbours
+  // acknowledge, and the neighbour's resend is found in the map
+  task automatic test_resend_freed();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned other = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t burst[6];
+    agr_control_flit_t again;
+    agr_tb_key_t key;
+    ctrl_event_t events[$];
+    int unsigned acks = 0;
+    int dropped = -1;
+    host.apb.write(RegResendTimeout, 32'd0);
+    wait_sweep();
+    read_events(events);
+    for (int i = 0; i < 6; i++) begin
+      burst[i] = notice(1, distant_origin(), PortYPlus + i % 4);
+      send_control(in_port, burst[i]);
+    end
+    settle();
+    for (int i = 0; i < 6; i++) begin
+      key = agr_tb_notice_key(burst[i]);
+      acks += count_sent(in_port, ControlAck, key);
+      if (dropped < 0 && count_sent(in_port, ControlAck, key) == 0) dropped = i;
+      for (int p = 0; p < NumTorusPorts; p++)
+      if (p != in_port && count_sent(p, ControlNotice, key) != 1)
+        fail($sformatf("port %0d sent burst notice %0d %0d times", p, i,
+                       count_sent(p, ControlNotice, key)));
+    end
+    $display("%0d of 6 notices acknowledged on port %0d", acks, in_port);
+    if (acks != 4)
+      fail($sformatf("%0d acknowledgments for six notices in a row, the queue holds 4", acks));
+    if (dropped < 0) return;
+    check_busy("after the other neighbours acknowledged");
+    events.delete();
+    read_events(events);
+
+    // the resend finds no entry and is seen in the map
+    again = resend_of(burst[dropped]);
+    key = agr_tb_notice_key(again);
+    send_control(in_port, again);
+    settle();
+    send_control(other, again);
+    settle();
+    if (count_sent(in_port, ControlAck, key) != 1)
+      fail($sformatf("resend of a freed notice acknowledged %0d times", count_sent(in_port, ControlAck, key)));
+    if (count_sent(other, ControlAck, key) != 1)
+      fail($sformatf("resend on port %0d acknowledged %0d times", other, count_sent(other, ControlAck, key)));
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (p != in_port && count_sent(p, ControlNotice, key) != 1)
+      fail($sformatf("port %0d sent a freed notice %0d times after its resend", p,
+                     count_sent(p, ControlNotice, key)));
+    if (reference.looked_up_seen != 2) fail("reference did not find the resends in the map");
+    events.delete();
+    read_events(events);
+    if (count_notice_events(events, 1) != 0 || count_notice_events(events, 4) != 0)
+      fail("a resend found in the map was logged as a new or refused notice");
+    check_busy("after the resends");
+    check_window("after the resends");
+  endtask
+
+  // a resend of a notice never seen is new, and so is one whose field lacks the origin bit or
+  // holds another epoch
+  task automatic test_resend_new();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t first = resend_of(notice(1, distant_origin(), PortYPlus));
+    agr_control_flit_t far_end;
+    agr_control_flit_t newer;
+    ctrl_event_t events[$];
+    wait_sweep();
+    read_events(events);
+    events.delete();
+    send_control(in_port, first);
+    settle();
+    check_flooded_once(first, in_port, "unseen resend");
+    read_events(events);
+    if (count_notice_events(events, 1, in_port) != 1)
+      fail("an unseen resend was not logged as a new notice");
+    check_window("after an unseen resend");
+
+    far_end = resend_of(notice(1, agr_tb_across(first.origin, PortYPlus, dim_last), PortYMinus));
+    send_control((in_port + 1) % NumTorusPorts, far_end);
+    settle();
+    check_flooded_once(far_end, (in_port + 1) % NumTorusPorts, "resend of the far end");
+    newer = resend_of(notice(2, first.origin, PortYPlus));
+    send_control((in_port + 2) % NumTorusPorts, newer);
+    settle();
+    check_flooded_once(newer, (in_port + 2) % NumTorusPorts, "resend of a newer epoch");
+    events.delete();
+    read_events(events);
+    if (count_notice_events(events, 1) != 2) fail("the two later resends were not logged as new");
+    map_expect(first.origin, PortYPlus, "after the resends");
+    map_expect(far_end.origin, PortYMinus, "after the resends");
+    check_window("after the resends");
+    check_busy("after the resends");
+  endtask
+
+  // Two resends reach one port while the commit sweep holds the map. The first waits in the
+  // port's lookup slot and is taken after the sweep, the second finds the slot occupied.
+  task automatic test_resend_slot();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    agr_control_flit_t waiting = resend_of(notice(2, distant_origin(), PortZPlus));
+    agr_control_flit_t refused = resend_of(notice(2, distant_origin(), PortZMinus));
+    ctrl_event_t events[$];
+    logic [31:0] status;
+    bit accepted;
+    wait_sweep();
+    read_events(events);
+    events.delete();
+    void'(agr_model_build(1));
+    host.tables.load(1);
+    reference.begin_table(1);
+    host.tables.commit(1, accepted);
+    if (!accepted) fail("commit of epoch 1 refused");
+    reference.commit(1);
+    send_control(port, waiting);
+    reference.slot_taken[port] = 1'b1;
+    send_control(port, refused);
+    reference.slot_taken[port] = 1'b0;
+    for (int i = 0; i < 100 && rx_cycle(port, refused) == 0; i++) cycles(1);
+    host.apb.read(RegMapStatus, status);
+    if (!status[0])
+      fail($sformatf("the commit sweep was over before the resends arrived, MAP_STATUS 0x%08h",
+                     status));
+    settle();
+    check_flooded_once(waiting, port, "resend that waited for the sweep");
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlNotice, agr_tb_notice_key(refused)) != 0 ||
+        count_sent(p, ControlAck, agr_tb_notice_key(refused)) != 0)
+      fail($sformatf("port %0d answered a resend refused for an occupied slot", p));
+    read_events(events);
+    if (count_notice_events(events, 4, port) != 1)
+      fail($sformatf("%0d refusals for an occupied slot logged on port %0d",
+                     count_notice_events(events, 4, port), port));
+    if (count_notice_events(events, 1, port) != 1)
+      fail("the resend that waited was not logged as new");
+
+    // sent again, the refused resend is taken
+    send_control(port, refused);
+    settle();
+    check_flooded_once(refused, port, "refused resend sent again");
+    check_window("after the refused resend was taken");
+    check_busy("after the refused resend was taken");
+  endtask
+
+  // the map after notices, the merge of two epochs in both orders, both ends of one link,
+  // this node's own declaration, and the commit sweeps
+  task automatic test_map_notices();
+    agr_node_t origins[4];
+    agr_control_flit_t single;
+    agr_control_flit_t late;
+    int unsigned declared = random.range(0, NumTorusPorts - 1);
+    wait_sweep();
+    check_map("after reset");
+    foreach (origins[i]) origins[i] = distant_origin();
+
+    single = notice(1, origins[0], PortZPlus);
+    send_control(random.range(0, NumTorusPorts - 1), single);
+    settle();
+    check_map("after one notice");
+
+    send_control(PortXPlus, notice(2, origins[1], PortYPlus));
+    settle();
+    send_control(PortYMinus, notice(1, origins[1], PortYPlus));
+    settle();
+    send_control(PortZPlus, notice(1, origins[2], PortYMinus));
+    settle();
+    send_control(PortXMinus, notice(2, origins[2], PortYMinus));
+    settle();
+    send_control(PortYPlus, notice(1, origins[3], PortZMinus));
+    send_control(PortZMinus, notice(1, agr_tb_across(origins[3], PortZMinus, dim_last), PortZPlus));
+    settle();
+    declare(declared);
+    settle();
+    check_map("after the merges and a declaration");
+    check_window("after the merges and a declaration");
+
+    commit_epoch(1);
+    wait_sweep();
+    check_map("after the commit of epoch 1");
+    commit_epoch(2);
+    wait_sweep();
+    check_map("after the commit of epoch 2");
+
+    late = notice(3, origins[1], PortYPlus);
+    send_control((declared + 1) % NumTorusPorts, late);
+    settle();
+    check_flooded_once(late, (declared + 1) % NumTorusPorts, "notice of a committed link");
+    check_map("after a notice of a committed link");
+  endtask
+
+  // MAP_ADDR and MAP_DATA over APB, the refused accesses, and the sweep of the programmed torus
+  task automatic test_map_apb();
+    agr_node_t rows[$];
+    int unsigned ports[$];
+    agr_map_field_t field;
+    agr_map_field_t written;
+    agr_control_flit_t flit;
+    agr_node_t row;
+    logic [31:0] status;
+    bit accepted;
+    wait_sweep();
+    host.apb.read_expect(RegMapStatus, 32'h0);
+    host.apb.write(RegMapAddr, 32'hffff_ffff);
+    host.apb.read_expect(RegMapAddr, 32'h0007_0fff);
+
+    // fields written over APB read back, the address stays
+    for (int i = 0; i < 16; i++) begin
+      if (i < 8) row = NodeWidth'(random.range(0, 4095));
+      else row = '{z: CoordWidth'(random.range(0, 3)), y: CoordWidth'(random.range(0, 3)),
+                   x: CoordWidth'(random.range(0, 3))};
+      ports.push_back(random.range(0, NumTorusPorts - 1));
+      rows.push_back(row);
+      written = MapFieldWidth'(random.word());
+      map_select(row, ports[i]);
+      host.apb.write(RegMapData, 32'(written) | 32'hffff_f800);
+      reference.map_replace(row, ports[i], written);
+      host.apb.read_expect(RegMapAddr, 32'(row) | (32'(ports[i]) << 16));
+    end
+    foreach (rows[i]) map_expect(rows[i], ports[i], "after APB writes");
+
+    // ports 6 and 7 are refused and change nothing
+    for (int port = NumTorusPorts; port < 8; port++) begin
+      map_select(rows[0], port);
+      host.apb.read_expect_error(RegMapData);
+      host.apb.write_expect_error(RegMapData, 32'h7ff);
+      host.apb.read_expect(RegMapAddr, 32'(rows[0]) | (32'(port) << 16));
+    end
+    for (int p = 0; p < NumTorusPorts; p++) map_expect(rows[0], p, "after refused ports");
+
+    // refused while the commit sweep runs, which clears pending only inside the torus
+    void'(agr_model_build(1));
+    host.tables.load(1);
+    reference.begin_table(1);
+    map_select(rows[8], ports[8]);
+    host.tables.commit(1, accepted);
+    if (!accepted) fail("commit of epoch 1 refused");
+    reference.commit(1);
+    host.apb.read_expect(RegMapStatus, 32'h1);
+    host.apb.read_expect_error(RegMapData);
+    host.apb.write_expect_error(RegMapData, ~32'(reference.map_field(rows[8], ports[8])));
+    host.apb.read_expect(RegMapStatus, 32'h1);
+    wait_sweep();
+    foreach (rows[i]) map_expect(rows[i], ports[i], "after the commit sweep");
+
+    // a notice on a field written down and committed leaves it unchanged
+    row = '{z: CoordWidth'(random.range(0, 3)), y: CoordWidth'(random.range(0, 3)),
+            x: CoordWidth'((HereX + 2) % SizeX)};
+    written = '0;
+    written.down = 1'b1;
+    map_select(row, PortZPlus);
+    host.apb.write(RegMapData, 32'(written));
+    reference.map_replace(row, PortZPlus, written);
+    flit = notice(2, row, PortZPlus);
+    send_control(PortXMinus, flit);
+    settle();
+    check_flooded_once(flit, PortXMinus, "notice of a link written down");
+    map_expect(row, PortZPlus, "after a notice of a link written down");
+    map_expect(agr_tb_across(row, PortZPlus, dim_last), PortZMinus,
+               "after a notice of a link written down");
+  endtask
+
+  // an accepted BEGIN raises the pending epoch without a window, and a fault then takes the
+  // epoch after it
+  task automatic test_begin_raise();
+    int unsigned port = random.range(0, NumTorusPorts - 1);
+    agr_tb_key_t key;
+    bit accepted;
+    check_window("before BEGIN");
+    void'(agr_model_build(1));
+    host.tables.start(1, accepted);
+    if (accepted) reference.begin_table(1);
+    check_window("after BEGIN of epoch 1");
+    check_busy("after BEGIN of epoch 1");
+    host.tables.start(3, accepted);
+    if (accepted) reference.begin_table(3);
+    check_window("after a refused BEGIN");
+
+    key = reference.declare_software(port);
+    host.apb.write(RegFaultDeclare, 32'(1 << port));
+    settle();
+    if (agr_tb_key_epoch(key) != 2) fail("reference epoch of the declaration");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == port) continue;
+      if (!sent_key(p, key))
+        fail($sformatf("port %0d never sent the declaration with epoch 2", p));
+    end
+    check_window("after a declaration");
+    commit_epoch(1);
+    settle();
+    check_window("after the commit of epoch 1");
+    commit_epoch(2);
+    settle();
+    check_window("after the commit of epoch 2");
+
+    // a notice of a raised epoch opens the window at that epoch
+    void'(agr_model_build(3));
+    host.tables.start(3, accepted);
+    if (accepted) reference.begin_table(3);
+    check_window("after BEGIN of epoch 3");
+    send_control((port + 1) % NumTorusPorts, notice(3, distant_origin(), PortYPlus));
+    settle();
+    check_window("after a notice of epoch 3");
+  endtask
+
+  // more notices of one epoch than the record holds, acknowledged as they are forwarded
+  task automatic test_record_free();
+    localparam int unsigned Notices = 40;
+    agr_control_flit_t flits[Notices];
+    int unsigned ports[Notices];
+    ctrl_event_t events[$];
+    agr_node_t origin;
+    wait_sweep();
+    read_events(events);
+    events.delete();
+    for (int i = 0; i < Notices; i++) begin
+      origin = '{z: CoordWidth'(i % 4), y: CoordWidth'(i / 4 % 4), x: CoordWidth'((HereX + 2) % SizeX)};
+      flits[i] = notice(1, origin, PortYPlus + i / 16);
+      ports[i] = i % NumTorusPorts;
+      send_control(ports[i], flits[i]);
+      cycles(3);
+    end
+    settle();
+    for (int i = 0; i < Notices; i++) check_flooded_once(flits[i], ports[i], $sformatf("notice %0d", i));
+    read_events(events);
+    if (count_notice_events(events, 1) != Notices || count_notice_events(events, 3) != 0)
+      fail($sformatf("%0d notices logged as new and %0d refused, expected %0d and 0",
+                     count_notice_events(events, 1), count_notice_events(events, 3), Notices));
+    if (reference.taken != Notices) fail("reference refused a notice");
+    check_busy("after the last acknowledgment");
+    check_window("after the last acknowledgment");
+    check_map("after the notices");
+    commit_epoch(1);
+    settle();
+    check_window("after the commit");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "forward": test_forward();
@@ -1119,6 +1588,13 @@ module agr_tb_ctrl;
       "flood_busy": test_flood_busy();
       "live_leave": test_live_leave();
       "commit_refused": test_commit_refused();
+      "resend_freed": test_resend_freed();
+      "resend_new": test_resend_new();
+      "resend_slot": test_resend_slot();
+      "map_notices": test_map_notices();
+      "map_apb": test_map_apb();
+      "begin_raise": test_begin_raise();
+      "record_free": test_record_free();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -1158,7 +1634,7 @@ module agr_tb_ctrl;
     dim_last = '{z: CoordWidth'(SizeZ - 1), y: CoordWidth'(SizeY - 1), x: CoordWidth'(SizeX - 1)};
     here_id = int'(here);
     void'(agr_model_reset(SizeX, SizeY, SizeZ));
-    reference = new(here_id, Cfg.RecordDepth);
+    reference = new(here_id, Cfg.RecordDepth, dim_last);
     reference.resend_timeout = ResendTimeout;
     foreach (auto_ack[p]) auto_ack[p] = 1'b1;
 

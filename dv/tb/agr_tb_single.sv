@@ -3447,6 +3447,154 @@ module agr_tb_single;
              Packets - renewed, renewed);
   endtask
 
+  // link map registers
+  task automatic map_write(agr_node_t row, int unsigned port, agr_map_field_t field);
+    host.apb.write(RegMapAddr, 32'(row) | (32'(port) << 16));
+    host.apb.write(RegMapData, 32'(field));
+  endtask
+
+  task automatic map_read(agr_node_t row, int unsigned port, output agr_map_field_t field);
+    logic [31:0] value;
+    host.apb.write(RegMapAddr, 32'(row) | (32'(port) << 16));
+    host.apb.read(RegMapData, value);
+    if (value[31:MapFieldWidth] != 0)
+      fail($sformatf("MAP_DATA of row %03h port %0d reads 0x%08h", row, port, value));
+    field = value[MapFieldWidth-1:0];
+  endtask
+
+  // polls MAP_STATUS and returns the cycles it read SWEEP
+  task automatic wait_map_sweep(output int unsigned waited, input int unsigned limit);
+    logic [31:0] status;
+    longint unsigned start = current_cycle;
+    do begin
+      host.apb.read(RegMapStatus, status);
+      if (current_cycle - start > limit) begin
+        fail($sformatf("MAP_STATUS still reads 0x%08h after %0d cycles", status, limit));
+        break;
+      end
+    end while (status[0]);
+    waited = int'(current_cycle - start);
+  endtask
+
+  // the bench's neighbours and records forget the traffic of a reset router
+  task automatic forget_traffic();
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].abandon_on_reset = 1'b1;
+      bfm[p].far_heartbeat = 0;
+      bfm[p].abandon();
+      for (int v = 0; v < NumVcs; v++) bfm[p].tx_queue[v].delete();
+      for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
+      monitor[p].resync();
+    end
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
+  endtask
+
+  // A reset in the middle of the reset sweep restarts it. In the first cycle after each reset a
+  // MAP_DATA access gets PSLVERR and MAP_STATUS reads SWEEP, and once the sweep is over every
+  // field written before reads zero. A notice taken while the sweep runs is forwarded at once
+  // and reaches the map after it.
+  task automatic test_map_reset();
+    int unsigned rows[$];
+    int unsigned ports[$];
+    agr_map_field_t field;
+    agr_control_flit_t notice;
+    agr_node_t far_row;
+    logic [31:0] value;
+    bit error;
+    int unsigned waited;
+    int unsigned sweep_cycles;
+    longint unsigned arrival = 0;
+    longint unsigned departure = 0;
+    sweep_cycles = Cfg.TableDepth + 16;
+    wait_map_sweep(waited, sweep_cycles);
+    rows = '{0, 1, 63, Cfg.TableDepth / 2 - 1, Cfg.TableDepth / 2, Cfg.TableDepth - 2,
+             Cfg.TableDepth - 1};
+    for (int i = 0; i < 5; i++) rows.push_back(random.range(0, Cfg.TableDepth - 1));
+    foreach (rows[i]) begin
+      ports.push_back(random.range(0, NumTorusPorts - 1));
+      field = MapFieldWidth'(random.word());
+      field.down = 1'b1;
+      map_write(NodeWidth'(rows[i]), ports[i], field);
+      map_read(NodeWidth'(rows[i]), ports[i], field);
+      if (!field.down) fail($sformatf("row %0d port %0d not written", rows[i], ports[i]));
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      forget_traffic();
+      reset.apply();
+      cycles(random.range(Cfg.TableDepth / 8, Cfg.TableDepth - Cfg.TableDepth / 8));
+      forget_traffic();
+      reset.apply();
+      if (round == 0) host.apb.transfer(1'b0, RegMapData, '0, value, error, '1, 1'b1);
+      else host.apb.transfer(1'b1, RegMapData, 32'h7ff, value, error, '1, 1'b1);
+      if (!error)
+        fail($sformatf("MAP_DATA %s in the first cycle after reset without pslverr",
+                       round == 0 ? "read" : "write"));
+      host.apb.read(RegMapStatus, value);
+      if (value != 32'h1) fail($sformatf("MAP_STATUS reads 0x%08h just after reset", value));
+      host.apb.transfer(1'b0, RegMapData, '0, value, error);
+      if (!error) fail("MAP_DATA read during the reset sweep without pslverr");
+      wait_map_sweep(waited, sweep_cycles);
+      $display("MEASURED map reset sweep over %0d cycles after reset (%0d rows)",
+               current_cycle - reset.release_cycle, Cfg.TableDepth);
+      foreach (rows[i]) begin
+        map_read(NodeWidth'(rows[i]), ports[i], field);
+        if (field != 0)
+          fail($sformatf("row %0d port %0d reads 0x%03h after the reset sweep", rows[i], ports[i],
+                         field));
+      end
+    end
+
+    // a notice while the sweep runs, forwarded at once and written to the map after it
+    forget_traffic();
+    reset.apply();
+    host.configure(misroute_limit);
+    host.apb.write(RegHeartbeat, 32'd32);
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    for (int waited_up = 0; waited_up < Cfg.TableDepth / 2; waited_up++) begin
+      bit all_up = 1'b1;
+      for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].state != BfmUp) all_up = 1'b0;
+      if (all_up) break;
+      cycles(1);
+    end
+    notice = push_notice(PortXMinus, 16 * PortZPlus + 5, 1);
+    for (int i = 0; i < 200 && arrival == 0; i++) begin
+      cycles(1);
+      foreach (monitor[PortXMinus].rx_heads[j])
+      if (monitor[PortXMinus].rx_heads[j].vc == VcControl &&
+          monitor[PortXMinus].rx_heads[j].data == FlitWidth'(notice))
+        arrival = monitor[PortXMinus].rx_heads[j].cycle;
+    end
+    host.apb.read(RegMapStatus, value);
+    if (arrival == 0) fail("the notice did not arrive during the reset sweep");
+    else if (value != 32'h1)
+      fail($sformatf("the reset sweep was over when the notice arrived, MAP_STATUS 0x%08h", value));
+    cycles(20);
+    foreach (monitor[PortYPlus].tx_heads[j])
+    if (monitor[PortYPlus].tx_heads[j].vc == VcControl &&
+        monitor[PortYPlus].tx_heads[j].data == FlitWidth'(notice))
+      departure = monitor[PortYPlus].tx_heads[j].cycle;
+    $display("MEASURED notice forward during the reset sweep: %0d cycles", departure - arrival);
+    if (departure == 0 || departure - arrival != ZeroLoadTarget)
+      fail($sformatf("notice left port %0d %0d cycles after it arrived during the sweep",
+                     PortYPlus, longint'(departure) - longint'(arrival)));
+    wait_map_sweep(waited, sweep_cycles);
+    cycles(20);
+    map_read(notice.origin, notice.origin_port, field);
+    if (field != {1'b1, 1'b1, 1'b1, notice.epoch})
+      fail($sformatf("origin field 0x%03h after a notice during the sweep", field));
+    far_row = notice.origin;
+    far_row.z = far_row.z == dim_last.z ? '0 : far_row.z + 1'b1;
+    map_read(far_row, PortZMinus, field);
+    if (field != {1'b1, 1'b1, 1'b0, notice.epoch})
+      fail($sformatf("far-end field 0x%03h after a notice during the sweep", field));
+
+    configure();
+    wait_links_up();
+    test_all_ports();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3493,6 +3641,7 @@ module agr_tb_single;
       "commit_busy_escape": test_commit_busy_escape();
       "escape_fault_window": test_escape_fault_window();
       "escape_swap_grant": test_escape_swap_grant();
+      "map_reset": test_map_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
