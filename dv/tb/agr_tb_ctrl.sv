@@ -1259,9 +1259,11 @@ module agr_tb_ctrl;
         fail($sformatf("port %0d sent burst notice %0d %0d times", p, i,
                        count_sent(p, ControlNotice, key)));
     end
-    $display("%0d of 6 notices acknowledged on port %0d", acks, in_port);
+    $display("%0d of 6 notices acknowledged on port %0d, arrivals in cycles %0d to %0d", acks,
+             in_port, rx_cycle(in_port, burst[0]), rx_cycle(in_port, burst[5]));
     if (acks != 4)
-      fail($sformatf("%0d acknowledgments for six notices in a row, the queue holds 4", acks));
+      fail($sformatf("%0d acknowledgments for six notices received in cycles %0d to %0d, the queue holds 4",
+                     acks, rx_cycle(in_port, burst[0]), rx_cycle(in_port, burst[5])));
     if (dropped < 0) return;
     check_busy("after the other neighbours acknowledged");
     events.delete();

@@ -3809,9 +3809,20 @@ module agr_tb_single;
     host.tables.load(active_epoch + 1);
   endtask
 
+  // The far end's notice declares the port with the notice's own epoch. A software declaration
+  // would take the epoch after the one that the table's BEGIN has already raised.
   task automatic open_declared_window(agr_protocol_e protocol, int unsigned port);
+    agr_control_flit_t notice = '0;
+    agr_flit_t flits[$];
     host.apb.write(RegProtocol, 32'(protocol));
-    host.apb.write(RegFaultDeclare, 32'(1 << port));
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = NodeWidth'(neighbour(port));
+    notice.origin_port = PortWidth'(port ^ 1);
+    notice.fault = FaultTimeout;
+    notice.last_seq = bfm[port].rx_expected - 1'b1;
+    flits.push_back('{poison: 1'b0, ftype: FlitHeadTail, vc: VcControl, data: notice});
+    bfm[(port + 2) % NumTorusPorts].push_packet(flits);
     wait_window(1'b1);
     for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
   endtask
