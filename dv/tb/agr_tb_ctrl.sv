@@ -1335,6 +1335,8 @@ module agr_tb_ctrl;
     int unsigned port = random.range(0, NumTorusPorts - 1);
     agr_control_flit_t waiting = resend_of(notice(2, distant_origin(), PortZPlus));
     agr_control_flit_t refused = resend_of(notice(2, distant_origin(), PortZMinus));
+    int unsigned fresh_port = (port + 1) % NumTorusPorts;
+    agr_control_flit_t fresh = notice(2, distant_origin(), PortYPlus);
     ctrl_event_t events[$];
     logic [31:0] status;
     bit accepted;
@@ -1351,13 +1353,30 @@ module agr_tb_ctrl;
     reference.slot_taken[port] = 1'b1;
     send_control(port, refused);
     reference.slot_taken[port] = 1'b0;
-    for (int i = 0; i < 100 && rx_cycle(port, refused) == 0; i++) cycles(1);
+    send_control(fresh_port, fresh);
+    for (int i = 0; i < 100 && (rx_cycle(port, refused) == 0 || rx_cycle(fresh_port, fresh) == 0); i++)
+      cycles(1);
     host.apb.read(RegMapStatus, status);
     if (!status[0])
-      fail($sformatf("the commit sweep was over before the resends arrived, MAP_STATUS 0x%08h",
+      fail($sformatf("the commit sweep was over before the notices arrived, MAP_STATUS 0x%08h",
                      status));
     settle();
     check_flooded_once(waiting, port, "resend that waited for the sweep");
+
+    // a new notice during the sweep is forwarded at once and reaches the map after it
+    check_flooded_once(fresh, fresh_port, "new notice during the sweep");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == fresh_port) continue;
+      $display("MEASURED ctrl forward during a commit sweep port %0d to %0d: %0d cycles (target %0d)",
+               fresh_port, p, tx_cycle(p, fresh) - rx_cycle(fresh_port, fresh), ForwardTarget);
+      if (tx_cycle(p, fresh) - rx_cycle(fresh_port, fresh) != ForwardTarget)
+        fail($sformatf("notice left port %0d %0d cycles after it arrived during the sweep", p,
+                       longint'(tx_cycle(p, fresh)) - longint'(rx_cycle(fresh_port, fresh))));
+    end
+    map_expect(fresh.origin, PortYPlus, "after a notice during the sweep");
+    map_expect(agr_tb_across(fresh.origin, PortYPlus, dim_last), PortYMinus,
+               "after a notice during the sweep");
+    map_expect(waiting.origin, PortZPlus, "after a resend during the sweep");
     for (int p = 0; p < NumTorusPorts; p++)
     if (count_sent(p, ControlNotice, agr_tb_notice_key(refused)) != 0 ||
         count_sent(p, ControlAck, agr_tb_notice_key(refused)) != 0)
@@ -1366,8 +1385,8 @@ module agr_tb_ctrl;
     if (count_notice_events(events, 4, port) != 1)
       fail($sformatf("%0d refusals for an occupied slot logged on port %0d",
                      count_notice_events(events, 4, port), port));
-    if (count_notice_events(events, 1, port) != 1)
-      fail("the resend that waited was not logged as new");
+    if (count_notice_events(events, 1, port) != 1 || count_notice_events(events, 1, fresh_port) != 1)
+      fail("the resend that waited, or the notice beside it, was not logged as new");
 
     // sent again, the refused resend is taken
     send_control(port, refused);
