@@ -19,6 +19,7 @@ module agr_tb_ctrl;
   localparam int unsigned ResendSlack = 8;
   localparam int unsigned Settle = 80;
   localparam int unsigned CreditLoop = 2 * Latency + 9;
+  localparam int unsigned MapAccessLimit = 8;
 
   agr_tb_clock_if clock_if ();
   agr_tb_node #(
@@ -1190,6 +1191,8 @@ module agr_tb_ctrl;
     logic [31:0] value;
     map_select(row, port);
     host.apb.read(RegMapData, value);
+    if (host.apb.last_wait_states > MapAccessLimit - 1)
+      fail($sformatf("MAP_DATA read took %0d cycles from its access phase", host.apb.last_wait_states + 1));
     if (value[31:MapFieldWidth] != 0)
       fail($sformatf("MAP_DATA of row %03h port %0d reads 0x%08h, reserved bits set", row, port,
                      value));
@@ -1449,6 +1452,7 @@ module agr_tb_ctrl;
     agr_map_field_t field;
     agr_map_field_t written;
     agr_control_flit_t flit;
+    agr_control_flit_t flits[NumTorusPorts];
     agr_node_t row;
     logic [31:0] status;
     bit accepted;
@@ -1495,6 +1499,19 @@ module agr_tb_ctrl;
     host.apb.read_expect(RegMapStatus, 32'h1);
     wait_sweep();
     foreach (rows[i]) map_expect(rows[i], ports[i], "after the commit sweep");
+
+    // reads beside the controller's writes of six notices at once
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      flits[p] = notice(2, distant_origin(), PortYPlus + p % 4);
+      send_control(p, flits[p]);
+    end
+    for (int i = 0; i < 24; i++) map_read(flits[i % NumTorusPorts].origin, PortYPlus + i % 4, field);
+    settle();
+    foreach (flits[p]) begin
+      map_expect(flits[p].origin, flits[p].origin_port, "after reads beside notices");
+      map_expect(agr_tb_across(flits[p].origin, flits[p].origin_port, dim_last),
+                 flits[p].origin_port ^ 1, "after reads beside notices");
+    end
 
     // a notice on a field written down and committed leaves it unchanged
     row = '{z: CoordWidth'(random.range(0, 3)), y: CoordWidth'(random.range(0, 3)),
