@@ -1363,6 +1363,7 @@ module agr_tb_ctrl;
     if (!status[0])
       fail($sformatf("the commit sweep was over before the notices arrived, MAP_STATUS 0x%08h",
                      status));
+    wait_sweep();
     settle();
     check_flooded_once(waiting, port, "resend that waited for the sweep");
 
