@@ -1648,6 +1648,8 @@ module agr_tb_ctrl;
     host.tables.load(0);
     host.tables.commit(0, accepted);
     if (!accepted) $fatal(1, "first commit refused");
+    // the reference takes map writes as done at once, so no test starts inside the commit sweep
+    wait_sweep();
   endtask
 
   task automatic wait_links_up(int unsigned limit = 5000);
