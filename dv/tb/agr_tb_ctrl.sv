@@ -1454,6 +1454,7 @@ module agr_tb_ctrl;
     agr_map_field_t written;
     agr_control_flit_t flit;
     agr_control_flit_t flits[NumTorusPorts];
+    agr_epoch_t edge_epochs[7] = '{8'd0, 8'd1, 8'd2, 8'd129, 8'd130, 8'd200, 8'd255};
     agr_node_t row;
     logic [31:0] status;
     bit accepted;
@@ -1476,6 +1477,24 @@ module agr_tb_ctrl;
       host.apb.read_expect(RegMapAddr, 32'(row) | (32'(ports[i]) << 16));
     end
     foreach (rows[i]) map_expect(rows[i], ports[i], "after APB writes");
+
+    // pending fields around the edge of what a commit of epoch 1 sweeps, and one outside the torus
+    foreach (edge_epochs[i]) begin
+      row = '{z: CoordWidth'(i / 4), y: CoordWidth'(i % 4), x: CoordWidth'((HereX + 1) % SizeX)};
+      written = '{down: 1'b1, pending: 1'b1, origin: i[0], epoch: edge_epochs[i]};
+      rows.push_back(row);
+      ports.push_back(PortXPlus);
+      map_select(row, PortXPlus);
+      host.apb.write(RegMapData, 32'(written));
+      reference.map_replace(row, PortXPlus, written);
+    end
+    row = '{z: CoordWidth'(0), y: CoordWidth'(SizeY), x: CoordWidth'(0)};
+    written = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    rows.push_back(row);
+    ports.push_back(PortXPlus);
+    map_select(row, PortXPlus);
+    host.apb.write(RegMapData, 32'(written));
+    reference.map_replace(row, PortXPlus, written);
 
     // ports 6 and 7 are refused and change nothing
     for (int port = NumTorusPorts; port < 8; port++) begin
