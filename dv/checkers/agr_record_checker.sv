@@ -25,6 +25,16 @@ module agr_record_checker
     input logic    [   Depth-1:0][NumTorusPorts-1:0]           expected_i,
     input logic    [   Depth-1:0]                              retire_i,
     input logic    [   Depth-1:0]                              retired_i,
+    input logic    [   Depth-1:0]                              stale_i,
+    input logic    [   Depth-1:0]                              behind_i,
+    input logic    [   Depth-1:0]                              map_busy_i,
+    input logic    [   Depth-1:0]                              written_i,
+    // link map operations
+    input agr_node_t                                           dim_last_i,
+    input logic                                                map_op_valid_i,
+    input logic                                                map_op_ready_i,
+    input agr_map_op_t                                         map_op_i,
+    input logic                                                map_op_done_i,
     input logic    [NumAlloc-1:0]                              stage_valid_i,
     input notice_t [NumAlloc-1:0]                              stage_notice_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           stage_queued_i,
@@ -50,7 +60,9 @@ module agr_record_checker
     input logic    [NumTorusPorts-1:0]                         ack_chosen_i,
     input logic    [NumTorusPorts-1:0]                         ack_push_i,
     input logic    [NumTorusPorts-1:0][AckCountWidth-1:0]      ack_count_i,
+    input logic                                                lookup_new_i,
     input logic                                                declaring_i,
+    input logic                                                map_waiting_i,
     input logic                                                flood_busy_i
 );
 
@@ -59,6 +71,13 @@ module agr_record_checker
   function automatic logic same_key(notice_t a, notice_t b);
     return a.epoch == b.epoch && a.origin == b.origin && a.origin_port == b.origin_port;
   endfunction
+
+  // An entry dropped by a commit may wait for its map writes, and is no longer held from then.
+  logic [Depth-1:0] held;
+  logic [Depth-1:0] dropped;
+
+  assign held = valid_i & ~stale_i;
+  assign dropped = retire_i | behind_i;
 
   // held and staged notices, with the ports each is queued, in allocation or expected on
   logic [Slots-1:0] slot_valid;
@@ -74,6 +93,8 @@ module agr_record_checker
   ports_t arrival_notice;
   ports_t arrival_ack;
   ports_t arrival_new;
+  ports_t arrival_resend;
+  ports_t arrival_lookup;
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -83,11 +104,12 @@ module agr_record_checker
       arrival[p].origin = arrival_flit[p].origin;
       arrival[p].origin_port = arrival_flit[p].origin_port;
       arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
+      arrival_resend[p] = arrival_flit[p].resend;
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
     end
 
     for (int i = 0; i < Depth; i++) begin
-      slot_valid[i] = valid_i[i];
+      slot_valid[i] = held[i];
       slot_notice[i] = notice_i[i];
       slot_queued[i] = queued_i[i];
       slot_pending[i] = queued_i[i] | expected_i[i];
@@ -114,19 +136,25 @@ module agr_record_checker
       end
     end
 
+    // a first copy on a lower port, or on any other port for a resend, makes a copy seen
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
-      for (int q = 0; q < p; q++) begin
-        arrival_new[p] &= !(arrival_notice[q] && same_key(arrival[q], arrival[p]));
+      for (int q = 0; q < NumTorusPorts; q++) begin
+        if (q != p && (q < p || arrival_resend[p])) begin
+          arrival_new[p] &= !(arrival_notice[q] && !arrival_resend[q] &&
+                              same_key(arrival[q], arrival[p]));
+        end
       end
+      arrival_lookup[p] = arrival_new[p] && arrival_resend[p];
+      arrival_new[p] &= !arrival_resend[p];
     end
   end
 
-  // record full for the new notice of each slot, counting entries dropped a cycle ago and the
-  // new notices of lower slots
+  // record full for the new notice of each slot, counting entries dropped a cycle ago, dropped
+  // entries still waiting for the map and the new notices of lower slots
   logic [NumAlloc-1:0] full_before;
 
   always_comb begin
@@ -236,11 +264,16 @@ module agr_record_checker
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     a_entry_kept :
-    assert property (valid_i[i] && !retire_i[i] |=> valid_i[i] &&
+    assert property (held[i] && !dropped[i] |=> held[i] &&
                      same_key(notice_i[i], $past(notice_i[i])));
     a_entry_pending :
-    assert property (valid_i[i] && !retire_i[i] |=>
+    assert property (held[i] && !dropped[i] |=>
                      ($past(slot_pending[i] & ~slot_released[i]) & ~slot_pending[i]) == '0);
+    // no recorded notice leaves the record before both of its map writes are done
+    a_entry_mapped :
+    assert property (retire_i[i] |-> !map_busy_i[i]);
+    a_entry_freed :
+    assert property (retire_i[i] |-> stale_i[i] || behind_i[i] || slot_pending[i] == '0);
   end
 
   for (genvar s = 0; s < NumAlloc; s++) begin : g_stage
@@ -265,7 +298,7 @@ module agr_record_checker
     a_only_new_recorded :
     assert property (alloc_ok_i[p] |-> arrival_new[p] && same_key(alloc_notice_i[p], arrival[p]));
     a_ack_owed :
-    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) &&
+    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) && !arrival_lookup[p] &&
                      !closed_early_i[p] && !drop_ports_i[p] &&
                      ack_count_i[p] != AckCountWidth'(AckDepth) |-> ack_push_i[p]);
     a_port_order :
@@ -287,6 +320,9 @@ module agr_record_checker
 
   a_request_held :
   assert property (in_alloc_i |-> alloc_held != alloc_gone_i);
+
+  a_lookup_recorded :
+  assert property (alloc_ok_i[NumTorusPorts] |-> lookup_new_i);
 
   a_ack_one_port :
   assert property (ack_request_i |-> $countones(alloc_ports_i) <= 1);
@@ -317,10 +353,78 @@ module agr_record_checker
   a_age_order :
   assert property (ages_ordered);
 
+  // Every operation the map takes is kept in order until it is done, and each entry notes which
+  // of its two writes, the origin's row and the far end's, the map has completed.
+  localparam int unsigned TagDepth = 4;
+
+  function automatic agr_map_op_t write_of(notice_t notice, logic far_end, agr_node_t last);
+    agr_map_op_t op;
+    agr_node_t row;
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] limit;
+    int unsigned dim;
+    dim = int'(notice.origin_port) / 2;
+    row = notice.origin;
+    coord = row[CoordWidth*dim+:CoordWidth];
+    limit = last[CoordWidth*dim+:CoordWidth];
+    if (notice.origin_port[0]) coord = coord == '0 ? limit : coord - 1'b1;
+    else coord = coord == limit ? '0 : coord + 1'b1;
+    if (dim < 3) row[CoordWidth*dim+:CoordWidth] = coord;
+    op.kind = MapWrite;
+    op.epoch = notice.epoch;
+    op.origin = !far_end;
+    op.row = far_end ? row : notice.origin;
+    op.port = far_end ? notice.origin_port ^ 3'd1 : notice.origin_port;
+    return op;
+  endfunction
+
+  agr_map_op_t taken_q[$];
+  logic [Depth-1:0][1:0] mapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q.delete();
+      mapped_q <= '0;
+    end else begin
+      if (map_op_done_i && taken_q.size() != 0) begin
+        for (int i = 0; i < Depth; i++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (valid_i[i] && taken_q[0] == write_of(notice_i[i], k[0], dim_last_i)) begin
+              mapped_q[i][k] <= 1'b1;
+            end
+          end
+        end
+        void'(taken_q.pop_front());
+      end
+      if (map_op_valid_i && map_op_ready_i) begin
+        taken_q.push_back(map_op_i);
+      end
+      for (int i = 0; i < Depth; i++) begin
+        if (written_i[i]) begin
+          mapped_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  a_map_done_taken :
+  assert property (map_op_done_i |-> taken_q.size() != 0);
+
+  a_map_in_flight :
+  assert property (taken_q.size() <= TagDepth);
+
+  a_map_held :
+  assert property (map_op_valid_i && !map_op_ready_i |=> map_op_valid_i && $stable(map_op_i));
+
+  for (genvar i = 0; i < Depth; i++) begin : g_mapped
+    a_freed_after_map :
+    assert property (retire_i[i] |-> mapped_q[i] == 2'b11);
+  end
+
   a_flood_busy :
-  assert property (busy_cause |=> flood_busy_i);
+  assert property (busy_cause || map_waiting_i |=> flood_busy_i);
 
   a_flood_busy_only :
-  assert property (!busy_cause && !declaring_i |=> !flood_busy_i);
+  assert property (!busy_cause && !declaring_i && !map_waiting_i |=> !flood_busy_i);
 
 endmodule
