@@ -1296,12 +1296,13 @@ module agr_tb_ctrl;
     check_window("after the resends");
   endtask
 
-  // a resend of a notice never seen is new, and so is one whose field lacks the origin bit or
-  // holds another epoch
+  // A resend of a notice never seen is new, and so are one whose field lacks the origin bit and
+  // one older than its field's epoch. One newer than its field's epoch has been seen.
   task automatic test_resend_new();
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
-    agr_control_flit_t first = resend_of(notice(1, distant_origin(), PortYPlus));
+    agr_control_flit_t first = resend_of(notice(2, distant_origin(), PortYPlus));
     agr_control_flit_t far_end;
+    agr_control_flit_t older;
     agr_control_flit_t newer;
     ctrl_event_t events[$];
     wait_sweep();
@@ -1315,19 +1316,32 @@ module agr_tb_ctrl;
       fail("an unseen resend was not logged as a new notice");
     check_window("after an unseen resend");
 
-    far_end = resend_of(notice(1, agr_tb_across(first.origin, PortYPlus, dim_last), PortYMinus));
+    far_end = resend_of(notice(2, agr_tb_across(first.origin, PortYPlus, dim_last), PortYMinus));
     send_control((in_port + 1) % NumTorusPorts, far_end);
     settle();
     check_flooded_once(far_end, (in_port + 1) % NumTorusPorts, "resend of the far end");
-    newer = resend_of(notice(2, first.origin, PortYPlus));
-    send_control((in_port + 2) % NumTorusPorts, newer);
+    older = resend_of(notice(1, first.origin, PortYPlus));
+    send_control((in_port + 2) % NumTorusPorts, older);
     settle();
-    check_flooded_once(newer, (in_port + 2) % NumTorusPorts, "resend of a newer epoch");
+    check_flooded_once(older, (in_port + 2) % NumTorusPorts, "resend of an older epoch");
     events.delete();
     read_events(events);
     if (count_notice_events(events, 1) != 2) fail("the two later resends were not logged as new");
     map_expect(first.origin, PortYPlus, "after the resends");
     map_expect(far_end.origin, PortYMinus, "after the resends");
+
+    newer = resend_of(notice(3, first.origin, PortYPlus));
+    send_control((in_port + 3) % NumTorusPorts, newer);
+    settle();
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlNotice, agr_tb_notice_key(newer)) != 0)
+      fail($sformatf("port %0d forwarded a resend whose field holds an older epoch", p));
+    if (count_sent((in_port + 3) % NumTorusPorts, ControlAck, agr_tb_notice_key(newer)) != 1)
+      fail("a resend whose field holds an older epoch was not acknowledged");
+    if (reference.looked_up_seen != 1) fail("reference took the newer resend as new");
+    events.delete();
+    read_events(events);
+    if (count_notice_events(events, 1) != 0) fail("a seen resend was logged as new");
     check_window("after the resends");
     check_busy("after the resends");
   endtask
@@ -1403,7 +1417,7 @@ module agr_tb_ctrl;
   // the map after notices, the merge of two epochs in both orders, both ends of one link,
   // this node's own declaration, and the commit sweeps
   task automatic test_map_notices();
-    agr_node_t origins[4];
+    agr_node_t origins[6];
     agr_control_flit_t single;
     agr_control_flit_t late;
     int unsigned declared = random.range(0, NumTorusPorts - 1);
@@ -1426,6 +1440,16 @@ module agr_tb_ctrl;
     settle();
     send_control(PortYPlus, notice(1, origins[3], PortZMinus));
     send_control(PortZMinus, notice(1, agr_tb_across(origins[3], PortZMinus, dim_last), PortZPlus));
+    settle();
+
+    // the two ends of one link with different epochs, in both orders
+    send_control(PortXPlus, notice(2, origins[4], PortZPlus));
+    settle();
+    send_control(PortXPlus, notice(1, agr_tb_across(origins[4], PortZPlus, dim_last), PortZMinus));
+    settle();
+    send_control(PortYMinus, notice(1, agr_tb_across(origins[5], PortZPlus, dim_last), PortZMinus));
+    settle();
+    send_control(PortYMinus, notice(2, origins[5], PortZPlus));
     settle();
     declare(declared);
     settle();

@@ -46,7 +46,8 @@ function automatic agr_node_t agr_tb_across(agr_node_t node, int unsigned port, 
   return next;
 endfunction
 
-// a field after a controller write of (epoch, origin), so that the order of notices is free
+// A field after a notice write of (epoch, origin), so that the order of notices is free. A
+// pending field keeps the older epoch and the origin bit of either notice.
 function automatic agr_map_field_t agr_tb_map_merge(agr_map_field_t field, agr_epoch_t epoch,
                                                     bit origin);
   agr_map_field_t merged = field;
@@ -55,11 +56,9 @@ function automatic agr_map_field_t agr_tb_map_merge(agr_map_field_t field, agr_e
     merged.pending = 1'b1;
     merged.origin = origin;
     merged.epoch = epoch;
-  end else if (field.pending && field.epoch == epoch) begin
+  end else if (field.pending) begin
     merged.origin = field.origin | origin;
-  end else if (field.pending && agr_tb_is_ahead(field.epoch, epoch)) begin
-    merged.origin = origin;
-    merged.epoch = epoch;
+    if (agr_tb_is_ahead(field.epoch, epoch)) merged.epoch = epoch;
   end
   return merged;
 endfunction
@@ -266,7 +265,7 @@ class agr_tb_ctrl_reference;
         return;
       end
       field = map_field(flit.origin, flit.origin_port);
-      if (field.origin && field.epoch == flit.epoch) begin
+      if (field.origin && (field.epoch == flit.epoch || agr_tb_is_ahead(flit.epoch, field.epoch))) begin
         looked_up_seen++;
         owe(port, key);
         return;
