@@ -1234,6 +1234,39 @@ module agr_tb_ctrl;
     if (status != 0) fail($sformatf("MAP_STATUS reads 0x%08h after the sweep", status));
   endtask
 
+  // Commit with MAP_STATUS polled from the next transfer on. SWEEP must read 1 from that
+  // transfer and 0 for every access phase more than 2N + 3 cycles after the commit's, N rows.
+  task automatic commit_timing_sweep(agr_epoch_t epoch);
+    int unsigned rows = (dim_last.x + 1) * (dim_last.y + 1) * (dim_last.z + 1);
+    int unsigned apb_idle = host.apb.max_idle;
+    longint unsigned commit_access;
+    longint unsigned last_busy = 0;
+    logic [31:0] status;
+    int unsigned reads = 0;
+    void'(agr_model_build(int'(epoch)));
+    host.tables.load(int'(epoch));
+    reference.begin_table(epoch);
+    if (agr_model_node_commit(int'(here_id), int'(epoch)) != 0)
+      fail($sformatf("the model refuses the commit of epoch %0d", epoch));
+    host.apb.max_idle = 0;
+    host.apb.write(RegCommit, 32'(epoch));
+    commit_access = current_cycle;
+    reference.commit(epoch);
+    do begin
+      host.apb.read(RegMapStatus, status);
+      reads++;
+      if (status[0]) last_busy = current_cycle;
+      if (reads == 1 && !status[0]) fail("MAP_STATUS reads no sweep in the transfer after COMMIT");
+    end while (status[0] && current_cycle - commit_access < 4 * rows);
+    host.apb.max_idle = apb_idle;
+    $display("MEASURED map commit sweep of %0d rows: SWEEP last read 1 %0d cycles after the commit's access phase (bound %0d)",
+             rows, last_busy - commit_access, 2 * rows + 3);
+    if (last_busy - commit_access > 2 * rows + 3)
+      fail($sformatf("SWEEP read 1 %0d cycles after the commit, bound %0d for %0d rows",
+                     last_busy - commit_access, 2 * rows + 3, rows));
+    if (status[0]) fail("the commit sweep did not end");
+  endtask
+
   // acknowledgments to one neighbour are lost in a full queue, the other neighbours
   // acknowledge, and the neighbour's resend is found in the map
   task automatic test_resend_freed();
@@ -1459,8 +1492,7 @@ module agr_tb_ctrl;
     commit_epoch(1);
     wait_sweep();
     check_map("after the commit of epoch 1");
-    commit_epoch(2);
-    wait_sweep();
+    commit_timing_sweep(2);
     check_map("after the commit of epoch 2");
 
     late = notice(3, origins[1], PortYPlus);
