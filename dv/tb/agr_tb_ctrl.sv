@@ -1604,6 +1604,18 @@ module agr_tb_ctrl;
     map_expect(row, PortZPlus, "after a notice of a link written down");
     map_expect(agr_tb_across(row, PortZPlus, dim_last), PortZMinus,
                "after a notice of a link written down");
+
+    // fields are written and read in an open window as well
+    if (!reference.open) fail("reference window closed after a notice of epoch 2");
+    check_window("before writes in an open window");
+    foreach (rows[i]) begin
+      written = MapFieldWidth'(random.word());
+      map_select(rows[i], ports[i]);
+      host.apb.write(RegMapData, 32'(written));
+      reference.map_replace(rows[i], ports[i], written);
+    end
+    foreach (rows[i]) map_expect(rows[i], ports[i], "after writes in an open window");
+    check_window("after writes in an open window");
   endtask
 
   // an accepted BEGIN raises the pending epoch without a window, and a fault then takes the
