@@ -1447,6 +1447,228 @@ module agr_tb_ctrl;
     check_busy("after the refused resend was taken");
   endtask
 
+  // controller NOTICE entries of the log with the key from their header, the log read empty
+  typedef struct {
+    int unsigned info;
+    agr_tb_key_t key;
+  } notice_entry_t;
+
+  task automatic read_notice_log(ref notice_entry_t entries[$]);
+    logic [31:0] count;
+    logic [31:0] word;
+    agr_control_flit_t header;
+    host.apb.read(RegEventCount, count);
+    for (int i = 0; i < int'(count[6:0]); i++) begin
+      header = '0;
+      host.apb.read(RegEventData, word);
+      host.apb.read(RegEventData + 16'd4, header[31:0]);
+      if (word[28:24] == EventSrcControl && word[3:0] == EventNotice)
+        entries.push_back('{word[22:16], agr_tb_notice_key(header)});
+      host.apb.write(RegEventPop, 32'h0);
+    end
+  endtask
+
+  function automatic int unsigned count_logged(const ref notice_entry_t entries[$],
+                                               input agr_tb_key_t key, input int unsigned info);
+    int unsigned count = 0;
+    foreach (entries[i]) if (entries[i].info == info && entries[i].key == key) count++;
+    return count;
+  endfunction
+
+  // A field left by the far end's notice of epoch 1 takes the origin bit from the origin's own
+  // notice of epoch 2 and keeps epoch 1. That notice's acknowledgment is lost in a full queue,
+  // and its resend after the entry was freed is found in the map.
+  task automatic test_origin_kept();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned other_port = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    int unsigned side = random.range(PortYPlus, PortYMinus);
+    agr_node_t origin = distant_origin();
+    agr_control_flit_t other_end = notice(1, agr_tb_across(origin, side, dim_last), side ^ 1);
+    agr_control_flit_t own = notice(2, origin, side);
+    agr_tb_key_t key = agr_tb_notice_key(own);
+    agr_control_flit_t burst[$];
+    agr_map_field_t field;
+    agr_map_field_t expected;
+    notice_entry_t entries[$];
+    logic [31:0] lost;
+    host.apb.write(RegResendTimeout, 32'd0);
+    wait_sweep();
+    read_notice_log(entries);
+    entries.delete();
+    host.apb.write(RegEventLost, 32'h0);
+
+    // the origin's field as the far end's notice leaves it, then that notice
+    expected = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    map_select(origin, side);
+    host.apb.write(RegMapData, 32'(expected));
+    reference.map_replace(origin, side, expected);
+    send_control(other_port, other_end);
+    settle();
+    check_window("after the far end's notice");
+    map_read(origin, side, field);
+    if (field !== expected)
+      fail($sformatf("origin field after the far end's notice: down %0b pending %0b origin %0b epoch %0d",
+                     field.down, field.pending, field.origin, field.epoch));
+
+    // four notices ahead of the origin's own fill the acknowledgment queue of the port
+    for (int i = 0; i < 4; i++) burst.push_back(notice(1, distant_origin(), PortZPlus + i % 2));
+    burst.push_back(own);
+    burst.push_back(notice(1, distant_origin(), PortZPlus));
+    foreach (burst[i]) send_control(in_port, burst[i]);
+    settle();
+    check_flooded_once(other_end, other_port, "far end's notice");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == in_port) continue;
+      if (count_sent(p, ControlNotice, key) != 1 || logged_notice(p, key).resend)
+        fail($sformatf("port %0d sent the origin's notice %0d times, resend bit %0b", p,
+                       count_sent(p, ControlNotice, key), logged_notice(p, key).resend));
+    end
+    if (count_sent(in_port, ControlAck, key) != 0)
+      fail($sformatf("the origin's notice was acknowledged on port %0d, so no resend can miss the record",
+                     in_port));
+    expected.origin = 1'b1;
+    map_read(origin, side, field);
+    if (field !== expected)
+      fail($sformatf("origin field after its own notice of epoch 2: down %0b pending %0b origin %0b epoch %0d, expected 1 1 1 1",
+                     field.down, field.pending, field.origin, field.epoch));
+    map_expect(origin, side, "after the origin's notice");
+    map_expect(other_end.origin, other_end.origin_port, "after the origin's notice");
+    check_busy("after the other neighbours acknowledged");
+
+    // the neighbour resends the notice it never saw acknowledged
+    send_control(in_port, resend_of(own));
+    settle();
+    if (count_sent(in_port, ControlAck, key) != 1)
+      fail($sformatf("resend of the origin's notice acknowledged %0d times",
+                     count_sent(in_port, ControlAck, key)));
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (p != in_port && count_sent(p, ControlNotice, key) != 1)
+      fail($sformatf("port %0d sent the origin's notice %0d times after its resend", p,
+                     count_sent(p, ControlNotice, key)));
+    if (reference.looked_up_seen != 1) fail("reference did not find the resend in the map");
+    read_notice_log(entries);
+    if (count_logged(entries, key, 1) != 1)
+      fail($sformatf("origin's notice logged as new %0d times", count_logged(entries, key, 1)));
+    foreach (entries[i])
+    if (entries[i].info inside {3, 4})
+      fail($sformatf("NOTICE with INFO %0d logged for %s", entries[i].info,
+                     agr_tb_key_text(entries[i].key)));
+    host.apb.read(RegEventLost, lost);
+    if (lost != 0) fail($sformatf("EVENT_LOST reads %0d", lost));
+    map_expect(origin, side, "after the resend");
+    check_window("after the resend");
+    check_busy("after the resend");
+  endtask
+
+  // A neighbour that never acknowledged a notice sends its own first copy of it around the
+  // declaration of its port, in the FAULT_DECLARE access phase or up to four cycles after it, one
+  // offset per port. The copy finds the entry whether or not the link still takes it.
+  task automatic test_declared_copy();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned apb_idle = host.apb.max_idle;
+    int unsigned port;
+    int offset;
+    int lead;
+    int after_access;
+    longint unsigned pushed;
+    longint unsigned delay;
+    longint unsigned arrival;
+    agr_control_flit_t flit;
+    agr_control_flit_t declared;
+    agr_tb_key_t key;
+    agr_tb_key_t declared_key;
+    agr_flit_t copy[$];
+    logic [SeqWidth-1:0] copy_seq;
+    notice_entry_t entries[$];
+    bit reached[int];
+    logic [31:0] lost;
+    host.apb.write(RegResendTimeout, 32'd0);
+    wait_sweep();
+
+    // every neighbour sends a flit first, so that the last sequence number in a notice is plain
+    send_control(in_port, notice(1, distant_origin(), PortZPlus));
+    settle();
+    read_notice_log(entries);
+    entries.delete();
+    host.apb.write(RegEventLost, 32'h0);
+    host.apb.max_idle = 0;
+
+    for (int round = 0; round < NumTorusPorts - 1; round++) begin
+      port = (in_port + 1 + round) % NumTorusPorts;
+      offset = round;
+      flit = notice(1, distant_origin(), PortYPlus + round % 4);
+      key = agr_tb_notice_key(flit);
+      auto_ack[port] = 1'b0;
+      @(negedge clock_if.clk);
+      pushed = current_cycle;
+      send_control(in_port, flit);
+      settle();
+      delay = rx_cycle(in_port, flit) - pushed;
+      check_busy($sformatf("with port %0d not acknowledging", port));
+
+      // A write called at a falling edge has its access phase two cycles later, so the copy is
+      // pushed offset + 2 - delay cycles after the write starts.
+      copy.delete();
+      copy.push_back(control_flit(flit));
+      reference.receive(port, flit, NumTorusPorts);
+      declared_key = reference.declare_software(port);
+      lead = offset + 2 - int'(delay);
+      @(negedge clock_if.clk);
+      fork
+        begin
+          repeat (lead < 0 ? -lead : 0) @(negedge clock_if.clk);
+          host.apb.write(RegFaultDeclare, 32'(1 << port));
+        end
+        begin
+          repeat (lead > 0 ? lead : 0) @(negedge clock_if.clk);
+          copy_seq = bfm[port].next_seq;
+          bfm[port].push_packet(copy);
+        end
+      join
+      settle();
+
+      // the strobe is in the cycle after the access phase
+      arrival = rx_cycle(port, flit);
+      after_access = int'(longint'(arrival) - longint'(declare_cycle[port]) + 1);
+      declared = logged_notice(in_port, declared_key);
+      if (arrival == 0) fail($sformatf("the copy on port %0d never reached the receive interface", port));
+      else reached[after_access] = 1'b1;
+      if (!sent_key(in_port, declared_key)) begin
+        fail($sformatf("port %0d never sent the declaration of port %0d", in_port, port));
+      end else begin
+        $display("port %0d: copy (seq %0d) on the receive interface %0d cycles after the FAULT_DECLARE access phase, %0s by the link",
+                 port, copy_seq, after_access,
+                 declared.last_seq == copy_seq ? "accepted" : "not accepted");
+        if (declared.last_seq != copy_seq && declared.last_seq != copy_seq - 1'b1)
+          fail($sformatf("declaration of port %0d carries sequence %0d, the copy had %0d", port,
+                         declared.last_seq, copy_seq));
+      end
+
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        int unsigned want = p != in_port && (reference.live[p] || p == port) ? 1 : 0;
+        if (count_sent(p, ControlNotice, key) != want)
+          fail($sformatf("port %0d sent %s %0d times, copy on port %0d %0d cycles after the access phase",
+                         p, agr_tb_key_text(key), count_sent(p, ControlNotice, key), port,
+                         after_access));
+      end
+      read_notice_log(entries);
+      if (count_logged(entries, key, 1) != 1)
+        fail($sformatf("%s logged as new %0d times, copy on port %0d %0d cycles after the access phase",
+                       agr_tb_key_text(key), count_logged(entries, key, 1), port, after_access));
+      entries.delete();
+      check_busy($sformatf("after the declaration of port %0d", port));
+      auto_ack[port] = 1'b1;
+    end
+    host.apb.max_idle = apb_idle;
+
+    for (int k = 1; k <= 3; k++)
+    if (!reached.exists(k))
+      fail($sformatf("no copy reached the receive interface %0d cycles after the access phase", k));
+    host.apb.read(RegEventLost, lost);
+    if (lost != 0) fail($sformatf("EVENT_LOST reads %0d", lost));
+    check_window("after the declarations");
+  endtask
+
   // the map after notices, the merge of two epochs in both orders, both ends of one link,
   // this node's own declaration, and the commit sweeps
   task automatic test_map_notices();
@@ -1717,6 +1939,8 @@ module agr_tb_ctrl;
       "resend_freed": test_resend_freed();
       "resend_new": test_resend_new();
       "resend_slot": test_resend_slot();
+      "origin_kept": test_origin_kept();
+      "declared_copy": test_declared_copy();
       "map_notices": test_map_notices();
       "map_apb": test_map_apb();
       "begin_raise": test_begin_raise();
