@@ -85,6 +85,7 @@ static int error_count;
 static int drain_count;
 static struct record_list packet_cuts;
 static struct record_list packet_poisons;
+static unsigned short link_map[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS];
 
 static int *queue;
 static int *distance_up;
@@ -196,6 +197,7 @@ int agr_model_reset(int size_x, int size_y, int size_z) {
   memset(&packet_cuts, 0, sizeof packet_cuts);
   memset(&packet_poisons, 0, sizeof packet_poisons);
   memset(channels, 0, sizeof channels);
+  memset(link_map, 0, sizeof link_map);
   error_count = 0;
   drain_count = 0;
   if (verbosity >= 2) printf("agr_model: torus %dx%dx%d\n", size_x, size_y, size_z);
@@ -930,4 +932,84 @@ static void match_poisons(void) {
       report("poison", packet_poisons.item[i].id, text);
     }
   }
+}
+
+/* link map */
+
+static int map_in_torus(int node) {
+  return node >= 0 && node < AGR_MAX_NODES && (node & 15) < size[0] && ((node >> 4) & 15) < size[1] &&
+         ((node >> 8) & 15) < size[2];
+}
+
+/* modulo 256, as the hardware compares epoch numbers */
+static int epoch_ahead(int epoch, int than) {
+  int difference = (epoch - than) & (AGR_NUM_EPOCH_NUMBERS - 1);
+  return difference >= 1 && difference <= 127;
+}
+
+/* the far end across a port, wrapping around from the last coordinate even in a ring of one */
+static int map_far_end(int node, int port) {
+  int c[3];
+  int dim = port >> 1;
+  c[0] = node & 15;
+  c[1] = (node >> 4) & 15;
+  c[2] = (node >> 8) & 15;
+  c[dim] = (c[dim] + ((port & 1) ? size[dim] - 1 : 1)) % size[dim];
+  return (c[2] << 8) | (c[1] << 4) | c[0];
+}
+
+/* one controller write; the result does not depend on the order of the writes */
+static void map_merge(int node, int port, int epoch, int origin) {
+  unsigned short *field = &link_map[node][port];
+  int fresh = AGR_MAP_DOWN | AGR_MAP_PENDING | (origin ? AGR_MAP_ORIGIN : 0) | (epoch & 0xff);
+  if (!(*field & AGR_MAP_DOWN)) {
+    *field = (unsigned short)fresh;
+  } else if (!(*field & AGR_MAP_PENDING)) {
+    return;
+  } else if (AGR_MAP_EPOCH(*field) == (epoch & 0xff)) {
+    if (origin) *field |= AGR_MAP_ORIGIN;
+  } else if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) {
+    *field = (unsigned short)fresh;
+  }
+}
+
+int agr_model_map_clear(void) {
+  memset(link_map, 0, sizeof link_map);
+  return 0;
+}
+
+int agr_model_map_notice(int epoch, int origin, int port) {
+  if (!map_in_torus(origin) || port < 0 || port >= AGR_NUM_TORUS_PORTS || epoch < 0) return -1;
+  map_merge(origin, port, epoch, 1);
+  map_merge(map_far_end(origin, port), opposite(port), epoch, 0);
+  if (verbosity >= 2) printf("agr_model: map notice %03x port %d epoch %d\n", origin, port, epoch & 0xff);
+  return 0;
+}
+
+int agr_model_map_write(int node, int port, int field) {
+  if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
+  link_map[node][port] = (unsigned short)(field & AGR_MAP_FIELD_MASK);
+  return 0;
+}
+
+int agr_model_map_commit(int epoch) {
+  int node;
+  int port;
+  int cleared = 0;
+  for (node = 0; node < AGR_MAX_NODES; node++) {
+    if (!map_in_torus(node)) continue;
+    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
+      unsigned short *field = &link_map[node][port];
+      if ((*field & AGR_MAP_PENDING) && !epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) {
+        *field &= (unsigned short)~AGR_MAP_PENDING;
+        cleared++;
+      }
+    }
+  }
+  return cleared;
+}
+
+int agr_model_map_field(int node, int port) {
+  if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
+  return link_map[node][port];
 }

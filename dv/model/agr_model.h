@@ -52,6 +52,13 @@ extern "C" {
 #define AGR_ESC_ACTION(r) (((r) >> 6) & 3)
 #define AGR_ESC_REASON(r) (((r) >> 8) & 15)
 
+/* agr_map_field_t */
+#define AGR_MAP_DOWN (1 << 10)
+#define AGR_MAP_PENDING (1 << 9)
+#define AGR_MAP_ORIGIN (1 << 8)
+#define AGR_MAP_EPOCH(f) ((f) & 0xff)
+#define AGR_MAP_FIELD_MASK 0x7ff
+
 #define AGR_REASON_NONE 0
 #define AGR_REASON_DRAIN_FLAG 1
 #define AGR_REASON_NO_DOWN_PORT 2
@@ -122,6 +129,14 @@ void agr_model_verbose(int level);
 int agr_model_sb_cut_packet(long long id, int node, int port);
 int agr_model_sb_poison_packet(long long id, int node);
 int agr_model_sb_drain_header(int node, int src, int dst);
+
+/* link map: a notice's two writes by the merge rule, a software write of a whole field, and the
+   commit sweep, which returns the fields it cleared */
+int agr_model_map_clear(void);
+int agr_model_map_notice(int epoch, int origin, int port);
+int agr_model_map_write(int node, int port, int field);
+int agr_model_map_commit(int epoch);
+int agr_model_map_field(int node, int port);
 
 #ifdef __cplusplus
 }

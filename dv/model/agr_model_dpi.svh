@@ -163,4 +163,22 @@ import "DPI-C" function int agr_model_sb_drain_header(
   input int dst
 );
 
+// link map
+import "DPI-C" function int agr_model_map_clear();
+import "DPI-C" function int agr_model_map_notice(
+  input int epoch,
+  input int origin,
+  input int port
+);
+import "DPI-C" function int agr_model_map_write(
+  input int node,
+  input int port,
+  input int field
+);
+import "DPI-C" function int agr_model_map_commit(input int epoch);
+import "DPI-C" function int agr_model_map_field(
+  input int node,
+  input int port
+);
+
 `endif

@@ -526,6 +526,101 @@ static void test_packet_cuts(void) {
   agr_model_verbose(1);
 }
 
+#define MAP_FIELD(down, pending, origin, epoch) \
+  (((down) ? AGR_MAP_DOWN : 0) | ((pending) ? AGR_MAP_PENDING : 0) | ((origin) ? AGR_MAP_ORIGIN : 0) | ((epoch) & 0xff))
+
+/* notices of one fault set applied in every order of a small set give one map */
+static int map_signature(void) {
+  int node;
+  int port;
+  int hash = 0;
+  for (node = 0; node < 0x200; node++)
+    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) hash = hash * 31 + agr_model_map_field(node, port);
+  return hash;
+}
+
+static void test_link_map(void) {
+  static const int notices[4][3] = {{5, 0x000, AGR_PORT_XPLUS}, {5, 0x001, AGR_PORT_XMINUS}, {6, 0x001, AGR_PORT_XMINUS},
+                                    {4, 0x000, AGR_PORT_XPLUS}};
+  int order[24][4];
+  int count = 0;
+  int a, b, c, d;
+  int first = 0;
+  int same = 1;
+  int i;
+
+  agr_model_reset(4, 4, 2);
+
+  /* far ends, with wraparound and across a ring of two */
+  agr_model_map_notice(7, 0x000, AGR_PORT_XMINUS);
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map origin row");
+  check_equal(agr_model_map_field(0x003, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 0, 7), "map far end across x wrap");
+  agr_model_map_notice(7, 0x133, AGR_PORT_ZPLUS);
+  check_equal(agr_model_map_field(0x033, AGR_PORT_ZMINUS), MAP_FIELD(1, 1, 0, 7), "map far end across z ring of two");
+  check_equal(agr_model_map_field(0x033, AGR_PORT_ZPLUS), 0, "map other z link untouched");
+  check(agr_model_map_notice(7, 0x004, AGR_PORT_XPLUS) < 0, "map notice off the torus refused");
+
+  /* merge rule */
+  agr_model_map_clear();
+  agr_model_map_notice(7, 0x000, AGR_PORT_XPLUS);
+  agr_model_map_notice(7, 0x001, AGR_PORT_XMINUS);
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map same epoch sets origin");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map both ends origin");
+  agr_model_map_notice(8, 0x001, AGR_PORT_XMINUS);
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map newer epoch ignored");
+  agr_model_map_notice(6, 0x010, AGR_PORT_YPLUS);
+  agr_model_map_notice(5, 0x020, AGR_PORT_YMINUS);
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 0, 5), "map older epoch replaces");
+  check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 1, 5), "map older epoch origin");
+  agr_model_map_write(0x030, AGR_PORT_YPLUS, MAP_FIELD(1, 0, 0, 2));
+  agr_model_map_notice(1, 0x030, AGR_PORT_YPLUS);
+  check_equal(agr_model_map_field(0x030, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 0, 2), "map committed down kept");
+
+  /* epochs compared modulo 256 */
+  agr_model_map_notice(2, 0x100, AGR_PORT_XPLUS);
+  agr_model_map_notice(254, 0x100, AGR_PORT_XPLUS);
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 254), "map older across wrap");
+
+  /* commit sweep: pending cleared at the committed epoch and older, kept when ahead */
+  check_equal(agr_model_map_commit(5), 5, "map sweep of epoch 5 clears five fields");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map sweep keeps a newer epoch");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 0, 5), "map sweep clears its epoch");
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 254), "map sweep clears across wrap");
+  check_equal(agr_model_map_commit(7), 2, "map sweep of epoch 7 clears two fields");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 7), "map sweep of 7");
+  agr_model_map_write(0x000, AGR_PORT_XPLUS, 0);
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), 0, "map software write replaces");
+
+  /* every order of four notices gives the same map */
+  for (a = 0; a < 4; a++)
+    for (b = 0; b < 4; b++)
+      for (c = 0; c < 4; c++)
+        for (d = 0; d < 4; d++) {
+          if (a == b || a == c || a == d || b == c || b == d || c == d) continue;
+          order[count][0] = a;
+          order[count][1] = b;
+          order[count][2] = c;
+          order[count][3] = d;
+          count++;
+        }
+  for (a = 0; a < count; a++) {
+    int signature;
+    agr_model_map_clear();
+    for (i = 0; i < 4; i++) {
+      const int *n = notices[order[a][i]];
+      agr_model_map_notice(n[0], n[1], n[2]);
+    }
+    signature = map_signature();
+    if (a == 0) first = signature;
+    same &= signature == first;
+  }
+  check(count == 24 && same, "map independent of notice order");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 4), "map order result origin row");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 0, 4), "map order result far row");
+  agr_model_reset(4, 4, 2);
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), 0, "map cleared by reset");
+}
+
 int main(void) {
   test_epoch_numbers();
   test_packet_cuts();
@@ -535,6 +630,7 @@ int main(void) {
   test_candidates();
   test_entry_pair();
   test_scoreboard();
+  test_link_map();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
