@@ -239,6 +239,22 @@ int agr_model_link_set(int node, int port, int up) {
   return 0;
 }
 
+int agr_model_link_tables(int node, int port, int up) {
+  int index = index_of_id(node);
+  int other;
+  if (index == NO_NODE || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
+  other = neighbor_index(index, port);
+  if (other == NO_NODE) return -1;
+  if (up) {
+    live[index] |= (unsigned char)(1 << port);
+    live[other] |= (unsigned char)(1 << opposite(port));
+  } else {
+    live[index] &= (unsigned char)~(1 << port);
+    live[other] &= (unsigned char)~(1 << opposite(port));
+  }
+  return 0;
+}
+
 int agr_model_live_ports(int node) {
   int index = index_of_id(node);
   return index == NO_NODE ? -1 : live_mask(index);

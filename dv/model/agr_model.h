@@ -84,6 +84,8 @@ int agr_model_node(int x, int y, int z);
 int agr_model_neighbor(int node, int port);
 int agr_model_link_set(int node, int port, int up);
 int agr_model_live_ports(int node);
+/* the link enters or leaves the tables only, and worms open on it stay open */
+int agr_model_link_tables(int node, int port, int up);
 
 /* table versions */
 int agr_model_build(int epoch);

@@ -22,6 +22,11 @@ import "DPI-C" function int agr_model_link_set(
   input int up
 );
 import "DPI-C" function int agr_model_live_ports(input int node);
+import "DPI-C" function int agr_model_link_tables(
+  input int node,
+  input int port,
+  input int up
+);
 
 // table versions
 import "DPI-C" function int agr_model_build(input int epoch);

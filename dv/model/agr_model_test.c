@@ -619,6 +619,16 @@ static void test_link_map(void) {
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 0, 4), "map order result far row");
   agr_model_reset(4, 4, 2);
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), 0, "map cleared by reset");
+
+  /* a link leaving the tables only keeps its open worms */
+  check_equal(agr_model_sb_expect(1, 0x000, 0x002, 2, 0), AGR_SB_OK, "tables-only link expect");
+  check_equal(agr_model_sb_flit(0x000, AGR_PORT_XPLUS, 2, 1, 1), AGR_SB_OK, "tables-only link head");
+  agr_model_link_tables(0x000, AGR_PORT_XPLUS, 0);
+  check_equal(agr_model_live_ports(0x000) & (1 << AGR_PORT_XPLUS), 0, "tables-only link down");
+  check_equal(agr_model_live_ports(0x001) & (1 << AGR_PORT_XMINUS), 0, "tables-only link down far end");
+  check_equal(agr_model_sb_flit(0x000, AGR_PORT_XPLUS, 2, 2, 1), AGR_SB_OK, "tables-only link tail");
+  agr_model_link_tables(0x000, AGR_PORT_XPLUS, 1);
+  check(agr_model_live_ports(0x000) & (1 << AGR_PORT_XPLUS), "tables-only link up");
 }
 
 int main(void) {
