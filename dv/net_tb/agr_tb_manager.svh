@@ -26,7 +26,12 @@ class agr_tb_manager;
   int unsigned delay = 2000;
   int unsigned table_pairs = 2048;
   int unsigned poll_interval = 64;
+  int unsigned flood_limit = 20000;
   bit watching;
+
+  // a BEGIN since the last round of WINDOW reads, and map updates not yet done at every node
+  bit round_owed;
+  int unsigned map_updates;
 
   // epochs as plain counts, the registers take the low eight bits
   int active_epoch = -1;
@@ -214,6 +219,7 @@ class agr_tb_manager;
     int unsigned pairs[$];
     bit accepted;
     tables.start(epoch, accepted);
+    round_owed = 1'b1;
     if (!accepted) return;
     apb.write(RegTableDirs, 32'(dirs));
     apb.max_idle = 0;
@@ -228,6 +234,7 @@ class agr_tb_manager;
   endtask
 
   task write_epoch(int epoch);
+    while (map_updates != 0) @(posedge hosts[0].apb.vif.clk);
     void'(agr_model_build(int'(register_epoch(epoch))));
     fork
       begin
@@ -266,11 +273,12 @@ class agr_tb_manager;
           wait fork;
         end
       join
-      if (busy_seen && current_cycle - started > 20000) begin
-        fail_at_cycle("manager: FLOOD_BUSY still set after 20000 cycles");
+      if (busy_seen && current_cycle - started > flood_limit) begin
+        fail_at_cycle($sformatf("manager: FLOOD_BUSY still set after %0d cycles", flood_limit));
         busy_seen = 1'b0;
       end
     end while (busy_seen);
+    round_owed = 1'b0;
   endtask
 
   task commit_epoch(int epoch);
@@ -298,6 +306,7 @@ class agr_tb_manager;
     active_epoch = epoch;
     commits++;
     commit_cycles.push_back(current_cycle);
+    void'(agr_model_map_commit(int'(register_epoch(epoch))));
     $display("[%0d] manager: epoch %0d committed at every node", current_cycle, epoch);
   endtask
 
@@ -314,6 +323,7 @@ class agr_tb_manager;
   // one node's commit, for sweeps that commit the nodes of an epoch at different times
   task commit_node(int unsigned node, int epoch, output longint unsigned done);
     bit accepted;
+    if (round_owed) wait_flood_over();
     hosts[node].tables.commit(register_epoch(epoch), accepted);
     done = current_cycle;
     if (!accepted) begin
@@ -328,9 +338,59 @@ class agr_tb_manager;
     active_epoch = epoch;
     commits++;
     commit_cycles.push_back(current_cycle);
+    void'(agr_model_map_commit(int'(register_epoch(epoch))));
     $display("[%0d] manager: epoch %0d committed at every node, sweep from %0d", current_cycle,
              epoch, started);
   endfunction
+
+  // MAP_DATA is refused while a sweep runs, so the status is read first. The manager starts no
+  // commit while it updates a map, so a refusal after a clear status is an error
+  task map_access(int unsigned node, bit write, agr_node_t row, int unsigned port,
+                  inout agr_map_field_t field);
+    agr_tb_apb_manager apb = hosts[node].apb;
+    logic [31:0] status;
+    logic [31:0] data;
+    bit error;
+    longint unsigned started = current_cycle;
+    do begin
+      apb.read(RegMapStatus, status);
+      if (status[0] && current_cycle - started > 5000) begin
+        fail_at_cycle($sformatf("manager: node %s map sweep still running after 5000 cycles",
+                                torus.label(node)));
+        return;
+      end
+    end while (status[0]);
+    apb.write(RegMapAddr, 32'(row) | (32'(port) << 16));
+    apb.transfer(write, RegMapData, 32'(field), data, error);
+    if (error) begin
+      fail_at_cycle($sformatf("manager: node %s map %s of row %03h port %0d got pslverr",
+                              torus.label(node), write ? "write" : "read", row, port));
+      return;
+    end
+    if (!write) field = data[MapFieldWidth-1:0];
+  endtask
+
+  // one field written at every live node, and in the model's map
+  task update_map(agr_node_t row, int unsigned port, agr_map_field_t field);
+    map_updates++;
+    void'(agr_model_map_write(int'(row), int'(port), int'(field)));
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          automatic agr_map_field_t value = field;
+          if (failed[node]) continue;
+          fork
+            map_access(node, 1'b1, row, port, value);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    map_updates--;
+    $display("[%0d] manager: map row %03h port %0d written with 0x%03h at every node",
+             current_cycle, row, port, field);
+  endtask
 
   // a BEGIN of any epoch but the active one plus one is refused and leaves both banks as they were
   task try_begin(int unsigned node, int epoch);

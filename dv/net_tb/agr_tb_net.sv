@@ -2584,6 +2584,8 @@ module agr_tb_net #(
                torus.label(reinjected_heads[i].node_index), reinjected_heads[i].cycle);
   endfunction
 
+  `include "agr_tb_net_map.svh"
+
   initial begin
     int unsigned seed;
     string protocol_name;
@@ -2625,6 +2627,9 @@ module agr_tb_net #(
       "random": test_random();
       "commit_drain": test_commit_drain();
       "drain_twice": test_drain_twice();
+      "many_notices": test_many_notices();
+      "begin_no_window": test_begin_no_window();
+      "map_window": test_map_window();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -34,6 +34,8 @@ class agr_tb_net_monitor;
   bit trace_heads;
   static agr_tb_head_step_t head_trace[int unsigned][$];
   static bit record_departures;
+  static longint unsigned notice_first[int unsigned];
+  static int unsigned resend_copies;
   static agr_tb_departure_t departures[$];
   static int unsigned reinjections[longint];
 
@@ -66,6 +68,11 @@ class agr_tb_net_monitor;
       sample(vif.tx.word);
     end
   endtask
+
+  // a notice's key, epoch above origin node above origin port
+  static function int unsigned notice_key(int epoch, int origin, int port);
+    return (int'(epoch & 255) << 16) | (int'(origin & 12'hfff) << 3) | int'(port & 7);
+  endfunction
 
   // a worm left open by a link that went down belongs to no later packet
   function void link_left_up();
@@ -105,7 +112,13 @@ class agr_tb_net_monitor;
   function void control_flit(agr_tb_flit_record_t flit);
     agr_control_flit_t control = flit.data;
     control_flits++;
-    if (control.kind == ControlNotice) flood.notice(far_index, flit.cycle + latency, int'(control.origin));
+    if (control.kind == ControlNotice) begin
+      int unsigned key = notice_key(int'(control.epoch), int'(control.origin),
+                                    int'(control.origin_port));
+      if (!notice_first.exists(key)) notice_first[key] = flit.cycle;
+      resend_copies += control.resend;
+      flood.notice(far_index, flit.cycle + latency, int'(control.origin));
+    end
     else if (control.kind == ControlAck) flood.acks_seen++;
   endfunction
 
