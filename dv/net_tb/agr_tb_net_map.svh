@@ -349,10 +349,21 @@
     repeat (100) @(posedge clock_if.clk);
     poll_logs();
     manager.wait_flood_over();
-    $display("[%0d] bench: floods over %0d cycles after the block failed", current_cycle,
-             current_cycle - struck);
-    $display("MEASURED many_notices_flood_over=%0d cycles", current_cycle - struck);
+    if (failures == 0) begin
+      $display("[%0d] bench: floods over %0d cycles after the block failed", current_cycle,
+               current_cycle - struck);
+      $display("MEASURED many_notices_flood_over=%0d cycles", current_cycle - struck);
+    end
     seen = check_notice_keys("block failure");
+    poll_logs();
+    begin
+      int unsigned by_info[8];
+      foreach (manager.events[i])
+        if (manager.events[i].kind == EventNotice) by_info[manager.events[i].info & 7]++;
+      $display("bench: NOTICE entries by INFO 0 to 4: %0d %0d %0d %0d %0d, %0d MERGE, %0d events lost",
+               by_info[0], by_info[1], by_info[2], by_info[3], by_info[4],
+               manager.kind_count[EventMerge], manager.lost_events);
+    end
     $display("MEASURED many_notices_distinct=%0d in epoch %0d, %0d ahead of the active epoch",
              keys_of_epoch(merged), merged & 255, seen);
 
