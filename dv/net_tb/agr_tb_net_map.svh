@@ -373,7 +373,7 @@
       $finish;
     end
     check_windows(1'b1, merged, "after the floods");
-    check_maps("before the commits");
+    check_maps("before the commits", 1'b1);
 
     // the two epochs, each swept from the maps
     write_next_epoch(epoch);
@@ -548,7 +548,7 @@
     $display("[%0d] bench: map updates at every node took %0d cycles", current_cycle,
              current_cycle - start);
     check_windows(1'b1, epoch + 1, "after the map updates");
-    check_maps("in the window");
+    check_maps("in the window", 1'b1);
 
     // the next epoch, built from the updated maps' fault set
     manager.wait_flood_over();
