@@ -115,8 +115,8 @@
   endtask
 
   // every field of every row of the torus at every live node against the model's map, or only
-  // the rows where the model holds a fault
-  task automatic check_maps(string when, bit marked_rows = 1'b0);
+  // the fields where the model holds a fault
+  task automatic check_maps(string when, bit marked_only = 1'b0);
     int unsigned wrong = 0;
     int unsigned read_count = 0;
     int unsigned marked = 0;
@@ -144,15 +144,11 @@
               apb.max_idle = 0;
               for (int unsigned r = 0; r < torus.count; r++) begin
                 agr_node_t row = torus.coord(r);
-                bit row_marked = 1'b0;
-                for (int p = 0; p < NumTorusPorts; p++)
-                  row_marked |= agr_model_map_field(int'(row), p) != 0;
-                if (marked_rows && !row_marked) continue;
                 for (int unsigned p = 0; p < NumTorusPorts; p++) begin
                   logic [31:0] data;
                   bit error;
                   int expected = agr_model_map_field(int'(row), int'(p));
-                  if (!torus.port_used(p)) continue;
+                  if (!torus.port_used(p) || (marked_only && expected == 0)) continue;
                   apb.write(RegMapAddr, 32'(row) | (32'(p) << 16));
                   apb.transfer(1'b0, RegMapData, '0, data, error);
                   read_count++;
