@@ -272,7 +272,7 @@
     fork
       unwatch_failed();
     join_none
-    repeat (500) @(posedge clock_if.clk);
+    repeat (300) @(posedge clock_if.clk);
     first = manager.active_epoch;
     merged = first + 2;
     for (int z = 0; z < 2; z++)
@@ -285,7 +285,7 @@
       if (!pick_survivor_link(node, port)) $fatal(1, "no link left to cut");
       foreach (block[i]) failed[block[i]] = 1'b0;
       cut_expected(node, port, first + fault);
-      repeat (300) @(posedge clock_if.clk);
+      repeat (150) @(posedge clock_if.clk);
     end
 
     // links elsewhere
@@ -382,9 +382,9 @@
     check_windows(1'b0, merged, "after the commits");
     check_maps("after the commits");
 
-    repeat (500) @(posedge clock_if.clk);
+    repeat (300) @(posedge clock_if.clk);
     stop_traffic();
-    repeat (2000) @(posedge clock_if.clk);
+    repeat (1000) @(posedge clock_if.clk);
     release_manager();
     excused = excuse_failed();
     $display("bench: %0d packets excused for the failed block", excused);
