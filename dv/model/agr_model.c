@@ -974,19 +974,17 @@ static int map_far_end(int node, int port) {
   return (c[2] << 8) | (c[1] << 4) | c[0];
 }
 
-/* one controller write; the result does not depend on the order of the writes */
+/* one controller write: a pending field keeps the older epoch and the origin bit of every notice,
+   so the result does not depend on the order of the writes */
 static void map_merge(int node, int port, int epoch, int origin) {
   unsigned short *field = &link_map[node][port];
-  int fresh = AGR_MAP_DOWN | AGR_MAP_PENDING | (origin ? AGR_MAP_ORIGIN : 0) | (epoch & 0xff);
   if (!(*field & AGR_MAP_DOWN)) {
-    *field = (unsigned short)fresh;
-  } else if (!(*field & AGR_MAP_PENDING)) {
+    *field = (unsigned short)(AGR_MAP_DOWN | AGR_MAP_PENDING | (origin ? AGR_MAP_ORIGIN : 0) | (epoch & 0xff));
     return;
-  } else if (AGR_MAP_EPOCH(*field) == (epoch & 0xff)) {
-    if (origin) *field |= AGR_MAP_ORIGIN;
-  } else if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) {
-    *field = (unsigned short)fresh;
   }
+  if (!(*field & AGR_MAP_PENDING)) return;
+  if (origin) *field |= AGR_MAP_ORIGIN;
+  if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) *field = (unsigned short)((*field & ~0xff) | (epoch & 0xff));
 }
 
 int agr_model_map_clear(void) {

@@ -567,10 +567,13 @@ static void test_link_map(void) {
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map same epoch sets origin");
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map both ends origin");
   agr_model_map_notice(8, 0x001, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map newer epoch ignored");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map newer epoch keeps the older");
+  agr_model_map_notice(8, 0x021, AGR_PORT_XPLUS);
+  agr_model_map_notice(9, 0x022, AGR_PORT_XMINUS);
+  check_equal(agr_model_map_field(0x021, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 8), "map newer epoch sets origin");
   agr_model_map_notice(6, 0x010, AGR_PORT_YPLUS);
   agr_model_map_notice(5, 0x020, AGR_PORT_YMINUS);
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 0, 5), "map older epoch replaces");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 1, 5), "map older epoch keeps origin");
   check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 1, 5), "map older epoch origin");
   agr_model_map_write(0x030, AGR_PORT_YPLUS, MAP_FIELD(1, 0, 0, 2));
   agr_model_map_notice(1, 0x030, AGR_PORT_YPLUS);
@@ -583,10 +586,12 @@ static void test_link_map(void) {
 
   /* commit sweep: pending cleared at the committed epoch and older, kept when ahead */
   check_equal(agr_model_map_commit(5), 5, "map sweep of epoch 5 clears five fields");
+  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 8), "map sweep keeps epoch 8");
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map sweep keeps a newer epoch");
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 0, 5), "map sweep clears its epoch");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 1, 5), "map sweep clears its epoch");
   check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 254), "map sweep clears across wrap");
   check_equal(agr_model_map_commit(7), 2, "map sweep of epoch 7 clears two fields");
+  check_equal(agr_model_map_commit(8), 2, "map sweep of epoch 8 clears two fields");
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 7), "map sweep of 7");
   agr_model_map_write(0x000, AGR_PORT_XPLUS, 0);
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), 0, "map software write replaces");
@@ -616,7 +621,7 @@ static void test_link_map(void) {
   }
   check(count == 24 && same, "map independent of notice order");
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 4), "map order result origin row");
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 0, 4), "map order result far row");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 4), "map order result far row");
   agr_model_reset(4, 4, 2);
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), 0, "map cleared by reset");
 
