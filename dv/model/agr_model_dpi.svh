@@ -22,6 +22,11 @@ import "DPI-C" function int agr_model_link_set(
   input int up
 );
 import "DPI-C" function int agr_model_live_ports(input int node);
+import "DPI-C" function int agr_model_link_tables(
+  input int node,
+  input int port,
+  input int up
+);
 
 // table versions
 import "DPI-C" function int agr_model_build(input int epoch);
@@ -161,6 +166,24 @@ import "DPI-C" function int agr_model_sb_drain_header(
   input int node,
   input int src,
   input int dst
+);
+
+// link map
+import "DPI-C" function int agr_model_map_clear();
+import "DPI-C" function int agr_model_map_notice(
+  input int epoch,
+  input int origin,
+  input int port
+);
+import "DPI-C" function int agr_model_map_write(
+  input int node,
+  input int port,
+  input int field
+);
+import "DPI-C" function int agr_model_map_commit(input int epoch);
+import "DPI-C" function int agr_model_map_field(
+  input int node,
+  input int port
 );
 
 `endif
