@@ -230,8 +230,8 @@ module agr_record_formal
     env_ok &= !grant_valid_i ||
         (alloc_req.valid && (alloc_req.route.min_ports & ~control_avail_i) == '0);
     env_ok &= !map_op_done_i || u_dut.u_map.tag_count_q != '0;
-    if (u_dut.decide_key.origin == cfg_i.node) begin
-      env_ok &= map_op_field_i.origin && map_op_field_i.epoch == u_dut.decide_key.epoch;
+    if (u_dut.u_map.head_key.origin == cfg_i.node) begin
+      env_ok &= map_op_field_i.origin && map_op_field_i.epoch == u_dut.u_map.head_key.epoch;
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (arrival_notice[p] && !control_word_i[p].resend && arrival[p].origin == cfg_i.node &&
@@ -266,6 +266,10 @@ module agr_record_formal
       for (int b = a + 1; b < Slots; b++) begin
         ok_unique &= !(slot_valid[a] && slot_valid[b] && same_key(slot_notice[a], slot_notice[b]));
       end
+    end
+    // a looked-up notice of this node waiting for its decision was found in the map
+    if (u_dut.u_map.pend_valid_q && u_dut.u_map.pend_key_q.origin == cfg_i.node) begin
+      ok_unique &= u_dut.u_map.pend_seen_q;
     end
   end
 
@@ -721,6 +725,17 @@ module agr_record_formal
           end
         end
       end
+    end
+    // a lookup whose field returned waits one cycle for its decision
+    if (u_dut.u_map.pend_valid_q) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (u_dut.u_map.pend_slot_q == 3'(p)) begin
+          ok_map_tracked &= u_dut.u_map.slot_valid_q[p] && u_dut.u_map.slot_issued_q[p] &&
+              !looked[p];
+          looked[p] = 1'b1;
+        end
+      end
+      ok_map_tracked &= u_dut.u_map.pend_slot_q < 3'(NumTorusPorts);
     end
     // an issued slot has exactly one live lookup, and an unissued one none
     ok_map_tracked &= looked == (u_dut.u_map.slot_valid_q & u_dut.u_map.slot_issued_q);

@@ -266,30 +266,64 @@ module agr_reconfig_map
     end
   end
 
-  // decision
+  // The field is compared when it returns, and the notice is decided against the record one
+  // cycle later from registers, which keeps the tag and slot multiplexers off the path through
+  // the record lookup into the allocation. The record still holds every entry whose map write
+  // the lookup did not see, because such an entry is freed only after its own write is done.
   logic [PortWidth-1:0] head_slot;
+  notice_t head_key;
+  logic head_dropped;
+  logic pend_valid_q;
+  logic [PortWidth-1:0] pend_slot_q;
+  notice_t pend_key_q;
+  logic pend_seen_q;
+  logic pend_dropped;
   logic arrival_twin;
-  logic seen_in_map;
   logic ahead;
 
   assign head_slot = head.index[PortWidth-1:0];
 
   always_comb begin
-    decide_key_o = '0;
+    head_key = '0;
+    head_dropped = 1'b0;
+    pend_dropped = 1'b0;
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (head_slot == PortWidth'(p)) begin
-        decide_key_o = slot_notice_q[p];
+        head_key = slot_notice_q[p];
+        head_dropped = slot_drop_i[p];
+      end
+      if (pend_slot_q == PortWidth'(p)) begin
+        pend_dropped = slot_drop_i[p];
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= tag_pop && head.lookup && head.live && !head_dropped;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_pop) begin
+      pend_slot_q <= head_slot;
+      pend_key_q  <= head_key;
+      pend_seen_q <= map_op_field_i.origin && !epoch_ahead(map_op_field_i.epoch, head_key.epoch);
+    end
+  end
+
+  always_comb begin
+    decide_key_o = pend_key_q;
     arrival_twin = 1'b0;
     for (int p = 0; p < NumTorusPorts; p++) begin
-      arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], decide_key_o);
+      arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], pend_key_q);
     end
-    ahead = epoch_ahead(decide_key_o.epoch, active_i);
-    seen_in_map = map_op_field_i.origin && !epoch_ahead(map_op_field_i.epoch, decide_key_o.epoch);
-    decide_valid_o = tag_pop && head.lookup && head.live;
-    decide_port_o = head_slot;
-    decide_new_o = decide_valid_o && ahead && !decide_hit_i && !arrival_twin && !seen_in_map;
+    ahead = epoch_ahead(pend_key_q.epoch, active_i);
+    decide_valid_o = pend_valid_q && !pend_dropped;
+    decide_port_o = pend_slot_q;
+    decide_new_o = decide_valid_o && ahead && !decide_hit_i && !arrival_twin && !pend_seen_q;
     decide_seen_o = decide_valid_o && !decide_new_o;
   end
 
@@ -301,7 +335,7 @@ module agr_reconfig_map
       slot_issued_d |= slot_pick;
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
-      if (decide_valid_o && head_slot == PortWidth'(p)) begin
+      if (decide_valid_o && pend_slot_q == PortWidth'(p)) begin
         slot_valid_d[p]  = 1'b0;
         slot_issued_d[p] = 1'b0;
       end
