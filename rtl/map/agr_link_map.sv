@@ -170,14 +170,12 @@ module agr_link_map
       commit_pending_q <= 1'b0;
       commit_epoch_q <= '0;
       sweep_active_q <= 1'b0;
-      sweep_epoch_q <= '0;
       sweep_node_q <= '0;
       sweep_bound_q <= '0;
     end else begin
       if (sweep_start) begin
         commit_pending_q <= 1'b0;
         sweep_active_q <= 1'b1;
-        sweep_epoch_q <= commit_epoch_q;
         sweep_node_q <= '0;
         sweep_bound_q <= dim_last_i;
       end else if (sweep_issue) begin
@@ -200,6 +198,13 @@ module agr_link_map
         commit_pending_q <= 1'b1;
         commit_epoch_q   <= commit_epoch_i;
       end
+    end
+  end
+
+  // the swept epoch is read only while a sweep runs, which always loads it first
+  always_ff @(posedge clk_i) begin
+    if (sweep_start) begin
+      sweep_epoch_q <= commit_epoch_q;
     end
   end
 
