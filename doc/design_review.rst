@@ -400,3 +400,82 @@ own benches before release. These cases were found and fixed.
        field of both events.
      - ``dv/model/agr_regs_test.c`` in ``make test`` compares every header
        value with the specification.
+
+Review of table computation in hardware
+---------------------------------------
+
+Before the link map was built, the plan with its new section on table
+computation in hardware was reviewed by one reader with only the requirements
+and the plan. The reader recomputed the compute budget (at most four states
+per node and half an entry pair, about 3.9 cycles a state within 16 cycles per
+node) and found it reachable. The cases below were checked and the plan was
+changed. The link map and the record rework that fix F1 to F3 are built. The
+table compute unit is not yet built, so the parts of F3 and F4 that concern it
+have no test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A 16-node board of a 16x16x16 pod loses power, and its 40 outside
+       neighbours each declare a port down in one of two epochs. The 32-entry
+       record, freed only at commit, takes the first 32 notices at each node,
+       a different 32 at each, and refuses the rest. They are resent for ever,
+       the flood is never over and the window never closes, in both table
+       sources.
+     - high
+     - Record entries are freed once every port they were queued to has
+       acknowledged or gone down, and the fault set of pending epochs lives
+       in the link map. A notice that misses the record is new unless it
+       carries the resend bit, and a resend that misses is looked up in the
+       map. A commit sweep clears the pending bits of its epoch.
+     - ``agr_tb_ctrl record_free`` (40 notices of one epoch), ``record_full``,
+       ``resend_freed``, ``resend_new``, ``resend_slot``, ``origin_kept`` and
+       ``declared_copy``, ``agr_tb_net many_notices``, and the flood model's
+       scopes in ``make model``. Cover points ``cover_full_record_freed``,
+       ``cover_lookup_seen`` and ``cover_lookup_new``.
+   * - F2
+     - No window is open and active = pending = 4 after map writes for a
+       retrained link. The manager begins 5 everywhere and commits it at the
+       z = 0 nodes. A link fault at a z = 1 node is announced as 5, which the
+       z = 0 nodes take as their active epoch and only acknowledge. The two
+       halves hold different trees in epoch 5.
+     - high
+     - A ``BEGIN`` of e (and, with the compute unit, a start of e) raises the
+       pending epoch to e without opening a window, so a later fault takes
+       e + 1. The manager makes one round of ``WINDOW`` reads after its last
+       ``BEGIN`` and before its first commit.
+     - ``agr_tb_ctrl begin_raise`` and ``agr_tb_net begin_no_window``, and
+       the flood model's ``start_without_window`` scope, whose copy without
+       the raise must fail. Cover point ``cover_pending_raised``.
+   * - F3
+     - A retrained link's map fields are cleared at 10 nodes when another
+       link fails and a window opens. With map writes refused in a window, 22
+       nodes kept the link down, and the tables or signatures never matched.
+     - medium
+     - Map writes over APB are accepted whenever no sweep (and, with the
+       compute unit, no computation) runs, window or not, and the manager
+       finishes each map update at every node before its next ``BEGIN``.
+     - ``agr_tb_ctrl map_apb`` (fields written and read in an open window) and
+       ``agr_tb_net map_window``. The computation's side of the case waits
+       for the compute unit.
+   * - F4
+     - Node 0 is alive with all six links down. Every node roots at node 1,
+       and at node 0 the first pass reaches the other 31 nodes, so the plan
+       marked them reachable while node 0's own passes found no port. An
+       injected packet with no candidate and no escape port blocked the
+       injection input.
+     - medium
+     - A destination is reachable only when both the pass from the root and
+       the pass from this node reach it, as in the model, and the model's
+       root rule (node 0, or the lowest-numbered node with a live link) is
+       stated in the verification document.
+     - The model's root rule is tested by its self-test in ``make test``. The
+       compute unit that must follow it is not built, so no bench case or
+       network test of it exists yet.
