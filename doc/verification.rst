@@ -190,6 +190,17 @@ reset value and code in it with values typed from the interface
 specification, so a header that drifts from the register map fails
 ``make test``.
 
+``agr_tb_single map_reset`` resets the router twice in the middle of the
+4,096-row reset sweep of the link map. In the first cycle after each reset a
+``MAP_DATA`` read and then a write get ``PSLVERR`` and ``MAP_STATUS`` reads 1.
+The sweep ends 4,099 to 4,101 cycles after the reset is released (checked
+against ``TableDepth`` + 16 only), the fields written before the reset read
+zero, and a notice received during the sweep is forwarded in 5 cycles and
+reaches the map afterwards. The protocol-window tests (``throttle``,
+``static_stop``, ``reinject``) open their window with the far end's notice of
+the next epoch, because the table of that epoch is begun before the fault and
+a software declaration would now take the epoch after it.
+
 Network bench
 -------------
 
@@ -244,10 +255,17 @@ its other 1,320 packets. Every packet was delivered and every other check passed
 The manager model polls the interrupt status and event log of every node over
 APB. A ``LINK_DOWN``, ``NOTICE`` or ``WINDOW_OPEN`` entry starts its delay
 (``+delay``, 2,000 cycles by default). It then builds the next BFS spanning
-tree and up*/down* tables in the model (root node 0, ties by node identifier),
+tree and up*/down* tables in the model (root node 0, or the lowest-numbered
+node with a live link when node 0 has none, ties by node identifier),
 writes and reads back the shadow bank of every node, and commits the epoch at
 every node only after all of them are ready and a round of ``WINDOW`` reads,
-issued to every node at once, finds ``FLOOD_BUSY`` clear at all of them.
+issued to every node at once, finds ``FLOOD_BUSY`` clear at all of them. It
+makes one more round of ``WINDOW`` reads after its last ``BEGIN`` and before
+its first commit, also when it commits node by node, and it finishes every map
+update at every node before its next ``BEGIN``, waiting for
+``MAP_STATUS.SWEEP`` to clear before each ``MAP_DATA`` access. The C model
+keeps a link map of its own with the notice-write rule of the specification,
+register writes of whole fields and the commit sweep, with its own self-test.
 Epochs are committed in order up
 to the newest one named by a notice, and every node has committed one epoch
 before the next is written. Drain flags and parity read back from the table
@@ -373,6 +391,34 @@ Test                       Checks
                            watchdog's bound grows by the time between the two
                            declarations, because a packet drained in both
                            windows waits for the second commit
+``many_notices``           two link cuts put the pending epoch two ahead, then
+                           a 2x2x2 block of nodes (x and y 1 to 2) loses every
+                           link in the cycle that nine more links are cut at
+                           both ends, so every declaration joins the pending
+                           epoch: 36 distinct notices of one epoch, 38 ahead
+                           of the active epoch. The monitors must see exactly
+                           the expected keys, a round of ``WINDOW`` reads must
+                           find ``FLOOD_BUSY`` clear at every live node within
+                           6,000 cycles, and the map fields holding a fault
+                           must equal the model's map before each commit and
+                           the whole map after the last commit sweep. Only
+                           packets for, from or through the block may be lost
+``begin_no_window``        link 000-010 is written down in every map and left
+                           out of the tables, the next epoch e is begun at
+                           every node with no window open (``WINDOW`` closed,
+                           pending e), e is committed node by node, z = 0
+                           first, and link 111-112 is cut between the halves.
+                           Both ends must announce e + 1, every ``NOTICE`` of
+                           the fault must carry e + 1, every node must read the
+                           window open with pending e + 1, the next tables are
+                           read back against the model and the maps must equal
+                           the model's
+``map_window``             a link is cut, repaired by its own epoch and
+                           retrained. A second cut opens a window, and inside
+                           it the retrained link's fields are cleared and a
+                           third link is written down in every map. The maps
+                           must equal the model's in the window and after the
+                           next commit
 =========================  ==================================================
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
@@ -386,7 +432,13 @@ case of an up hop after a down hop across a second drain is covered by the
 model's self-test and not by this seed. The five network tests added to
 ``make test`` took 603 seconds of simulation in all, one at a time on a shared
 machine, which is about 3.4 minutes at three benches at a time. Seed 116 of
-the random test adds 125 to 153 seconds more.
+the random test adds 125 to 153 seconds more. ``many_notices`` simulates about
+11,500 cycles, ``begin_no_window`` about 6,000 and ``map_window`` about 5,700,
+which took 9 to 15, 6 to 10 and 3.5 to 9.5 minutes of wall time on a heavily
+loaded machine. Seed 1 of ``many_notices`` saw 36 distinct notices in epoch 2,
+and the flood ended 3,577 cycles after the block failed, with 5,316 resent
+copies, 876 resends refused for a busy lookup slot and 114 for a full record.
+Its drains were 267 by the counters, 267 logged and 267 in the model.
 
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,68 +610,97 @@ Flood model
 The flood model (``dv/murphi/agr_flood.m``) holds routers on a ring of four
 nodes with two torus ports each, or two nodes joined by two links as in a
 dimension of size 2, with a channel-0 buffer of two slots per input. Notices
-are keyed by epoch, origin node and origin port, and every router keeps its
-active and pending epochs, a merge of a fault that would put the pending epoch
-three ahead, and the far-end rule. Epoch numbers are compared modulo 256 as the
-controller compares them. A manager commits the epochs in order, at every node
-before the next epoch begins, so active epochs differ by one across the nodes
-during a sweep. It begins a sweep only when every node has declared its own
-cut ports and holds every notice of the epoch that can still reach it.
+are keyed by epoch, origin node and origin port. Every router keeps its active
+and pending epochs, the merge of a fault that would put the pending epoch three
+ahead, the far-end rule, a record of notices whose entries are freed once no
+port has them queued or expected and their map writes are done, a link map
+with the merge rule of the specification, the resend bit, and one lookup slot
+per port. An entry's two map writes are one step that can lag behind every
+other step. A record can be full, so that a notice is refused and resent, and
+an owed acknowledgment can be lost, as if its queue were full, up to a budget
+per scope. The manager starts an epoch once every node's flood-busy bit is
+clear, raises the pending epoch at every node, reads every node again and
+commits node by node, and in some scopes it also starts an epoch that no
+notice names. Epoch numbers are compared modulo 256.
 
-The model checks that every notice reaches both ends of every live link once
-the flood is over, that no state with work left is stuck, that no node takes a
-newer notice for an old one or an old notice for a newer one, that a pending
-epoch is never more than three ahead of its own active epoch, that active
-epochs of two nodes are never more than one apart, that a node resends only on
-a link with a cut direction, and that the pending epoch never exceeds the
-number of faulted links. ``dv/murphi/run_flood.sh`` runs seven scopes, each
-stopped after five minutes, on every hardware thread unless ``THREADS`` is set.
-The figures below were taken with two threads on a shared machine.
+The model has no time, so a control flit can stay in the channel-0 buffer of a
+port after that port is declared, which the router never allows for more than
+the two cycles in which a declared link still delivers. The router holds every
+record entry in those cycles. The model stands for that hold by looking up in
+the map a copy that misses the record on a declared port, and the scope
+``declared_port_copy`` keeps the rule without it as one that must fail.
 
-=====================  ===========================================================  =========  =====
-Scope                  Faults                                                       States     Time
-=====================  ===========================================================  =========  =====
-one_fault              one, of every kind, with acknowledgments, wire loss and      29,559     6 s
-                       commits
-two_faults_no_acks     two, of every kind, with wire loss and commits, without      67,255     16 s
-                       acknowledgments
-two_faults_far         two, both directions, the second on the opposite link,       1,075,086  199 s
-                       without commits
-two_faults_near        two, both directions, on neighbouring links, without         1,262,799  299 s
-                       commits
-two_nodes              two, of every kind including faults outside the pair, with   364,639    37 s
-                       commits
-commit_sweep           three on a pair, including faults outside it, with commits   273,938    41 s
-                       and without acknowledgments
-commit_sweep_two_bit   as commit_sweep with a 2-bit comparison, which must fail     12,752     1 s
-=====================  ===========================================================  =========  =====
+The model checks that every notice reaches both ends of every live link and
+that their maps agree when the flood is over (pending bits compared where both
+ends have the same active epoch), that no entry is freed before its map writes
+are done and that the map then holds the fault, that a first copy never misses
+the record at a node that recorded and freed it, that a looked-up resend is
+found exactly when the node recorded it, that no node records a notice three
+times, that no node commits an epoch while a notice of it or older can still
+reach it, that no fault is announced with an epoch a node has committed, that
+active epochs of two nodes are at most one apart and a pending epoch at most
+three ahead of its own active epoch, that no state with work left is stuck,
+and that the end of the flood stays reachable once the last fault has
+happened. ``dv/murphi/run_flood.sh`` runs the scopes below, each stopped after
+five minutes, on every hardware thread unless ``THREADS`` is set, and fails
+unless every scope gives its expected result.
 
-With the 2-bit comparison the model finds the epoch alias of the design
-review. Node 0 announces a fault outside the pair with epoch 1, node 1 takes
-it and announces one of its own with epoch 2, the sweep of epoch 1 commits
-node 0, and node 0 then declares its link to node 1 with epoch 3. Node 1, still
-at epoch 0, reads epoch 3 as one behind. The scope keeps that trace and must
-fail. With 8-bit numbers no such state is reached. The trace is the
-directed test ``agr_tb_ctrl epoch_alias``.
+=======================  ==========================================================  =========  =====  ======================
+Scope                    Faults and rules                                            States     Time   Result
+=======================  ==========================================================  =========  =====  ======================
+one_fault                ring of four, one fault of every kind, one-way cuts and     791,971    126 s  pass
+                         wire loss
+two_nodes                pair, two faults of every kind including one outside the    1,222,066  197 s  pass
+                         pair, one-way cuts and wire loss
+record_full              pair, a record of 2 entries, two faults including one       1,820,213  149 s  pass
+                         outside
+lost_acknowledgment      pair, two link faults, one acknowledgment lost              43,524     3 s    pass
+start_without_window     pair, an epoch started with no window, then a fault,        17,049     1 s    pass
+                         epochs up to 3
+record_full_cycle        pair, a record of 1 entry, two faults including one         145,919    105 s  known failure
+                         outside
+declared_port_copy       pair, a copy on a declared port taken as a first copy       5,794      0 s    fails as it must
+origin_lost_in_merge     as two_nodes with one lost acknowledgment, the origin bit   26,764     1 s    fails as it must
+                         dropped when an older epoch takes a field
+start_without_raise      as start_without_window without the raise                   1,533      0 s    fails as it must
+free_before_map_write    pair, one fault, one lost acknowledgment, entries freed     1,255      0 s    fails as it must
+                         before their map writes
+commit_sweep_two_bit     pair, three faults, 2-bit epoch compare                     75,342     2 s    fails as it must
+=======================  ==========================================================  =========  =====  ======================
 
-Without the condition on the start of a sweep the model finds two more cases.
-A commit at a node that overtakes the far end's notice of the same epoch turns
-that notice into an old one, which is only acknowledged, so the node never
-gets the far end's sequence number for its failed link and its retry store
-waits for the recovery time-out. A notice still in a channel-0 buffer while its
-node commits twice arrives two epochs behind. The flood-model findings of the
-interface specification hold the rule taken for the manager.
-``agr_tb_ctrl window`` checks that an overtaken far-end notice is only
-acknowledged and leaves the link up.
+The ``one_fault`` and ``two_nodes`` figures are from a run of the same model
+and rules at a load average near 10, and the others from the run on this tree
+at a load average near 40, in which those two scopes reached the five-minute
+limit. ``record_full_cycle`` is the known issue of two full records that wait
+on each other. With a record of one entry, node 0 floods a fault outside the
+pair, the link from node 1's port 0 to node 0's port 1 is cut, both ends
+announce it, and each node holds only its own notice, queued on the remaining
+link, and refuses the other's for ever.
 
-The model leaves out retraining, time-out values and the flood-time target,
-the record's 32 entries and the removal of keys at a commit (a key once seen
-is kept), the queue of 4 owed acknowledgments per port, the multicast through
-input 7, the notice fields other than the key, and the data-path recovery. The
-two scopes on the ring with two faults leave out commits, with which they
-exceed five minutes, and ``commit_sweep`` leaves out acknowledgments. The runs
-with acknowledgments leave out one-direction cuts and wire loss combined with a
-second fault.
+The findings and the rules taken are in the interface specification. Each
+counterexample of a finding has a directed test: ``agr_tb_ctrl declared_copy``
+for a copy on a declared port, ``agr_tb_ctrl origin_kept`` for the origin bit,
+``agr_tb_ctrl resend_freed`` for a resend after the entry was freed, and
+``agr_tb_ctrl begin_raise`` with ``agr_tb_net begin_no_window`` for a fault
+after a start. The full-record cycle has none, because it needs 64 notices in
+flight between two neighbours.
+
+With a 2-bit epoch compare node 0 commits epoch 1 and announces epoch 3 while
+node 1, still at epoch 0, reads 3 as one behind. This is the epoch alias of the
+design review, whose directed test is ``agr_tb_ctrl epoch_alias``.
+
+The model leaves out retraining and register writes of the map (so no field is
+stale), the reset sweep, the time a commit sweep takes, the order of map
+operations (a lookup reads at once), the same-cycle arrival rules and the
+lower-port tie, time-out values and the flood-time target, the event log's
+info codes, the multicast through input 7, the notice fields other than the
+key, ``far_notice`` and ``last_seq``, and the table computation. The four-node
+ring with two faults, the ring with a lost acknowledgment or a start without a
+window, and the scopes without acknowledgments of the earlier model exceed five
+minutes or no longer describe the design, and are not run. Two rules of the
+earlier model (notices held in channel 0 until every port could take them, and
+keys of the epoch alone) are no longer in the model, so their findings in the
+specification cannot be reproduced by it.
 
 Controller bench
 ----------------
@@ -632,7 +713,14 @@ receives unless the test turns that off. The reference
 keeps the record of keys, the active and pending epochs, the window and its
 latched protocol, the acknowledgments owed and the notices queued per port, and
 the last send of every notice per port, and it checks every control flit the
-router sends against them. Most tests also compare the window with the
+router sends against them. It also keeps a link map with the merge rule, the
+commit sweep of the programmed torus and register writes, frees an entry once
+no live port has it queued or expected, looks up in its map the resends that
+miss, and checks the resend bit of every control flit. It takes map writes as
+done at once, so every test starts after the first commit sweep and
+``FLOOD_BUSY`` is checked only while no sweep runs. Acknowledgments beyond the
+fourth owed on a port may or may not be sent by its count, and only
+``resend_freed`` checks the drop exactly. Most tests also compare the window with the
 ``WINDOW`` register and with the controller's ``window`` output, and every
 test ends by checking that nothing owed or queued on a live port was left
 unsent.
@@ -643,13 +731,17 @@ Test           Case
 forward        a new notice is acknowledged on its arrival port and sent once
                on every other port, 5 cycles after the receive interface
 duplicate      the same notice again, on the same port and on another, is only
-               acknowledged
+               acknowledged. Later copies carry ``resend`` and are
+               acknowledged after the map lookup once the entry is freed
 same_cycle     two copies in one cycle, the lower port's copy taken as new
 two_origins    notices whose keys differ in the origin, the origin port or the
                epoch alone are all flooded
 old_epoch      notices of the active epoch and one behind are only acknowledged
-record_full    32 paced notices fill the record, and a 33rd is neither
-               recorded nor acknowledged and logs ``NOTICE`` with ``INFO`` 3
+record_full    one neighbour withholds its acknowledgments so that 32 entries
+               stay expected, and a 33rd notice is neither recorded nor
+               acknowledged and logs ``NOTICE`` with ``INFO`` 3. Once the
+               acknowledgments arrive the record is empty, and the refused
+               notice sent again as a resend is taken as new
 resend         a neighbour that does not acknowledge gets the notice again
                after ``RESEND_TIMEOUT``, the others never, and resends stop at
                its acknowledgment
@@ -681,6 +773,44 @@ credit_hold    one neighbour returns no credit and its shared slots are full. A
 flood_busy     ``FLOOD_BUSY`` rises with an unacknowledged notice and falls at
                the last acknowledgment, and a commit while it is set is
                accepted and clears it
+record_free    40 distinct notices of one epoch, 3 cycles apart from all six
+               neighbours, acknowledged as they are forwarded, are each
+               forwarded and acknowledged once, none is refused, ``FLOOD_BUSY``
+               falls and the map equals the reference's
+resend_freed   six notices in a row from one neighbour leave two
+               acknowledgments lost in its full queue. Once the others
+               acknowledge, the entries are freed, and a resend of a lost one,
+               on its port or another, is found in the map, acknowledged and
+               not forwarded again
+resend_new     a resend never seen, one for the far end of a recorded link and
+               one older than its field's epoch are taken as new (forwarded
+               with ``resend`` 0, acknowledged, ``INFO`` 1), and one newer than
+               its field's epoch is found
+resend_slot    two resends on one port during a commit sweep: the first waits
+               in the lookup slot and is taken after the sweep, the second is
+               refused with ``INFO`` 4 and taken when sent again, and a new
+               notice beside them is forwarded in 5 cycles and reaches the map
+               after the sweep
+origin_kept    the origin's field holds the far end's older epoch without the
+               origin bit, the origin's own notice sets the bit and keeps the
+               epoch, and its resend after the entry was freed is found and not
+               forwarded again
+declared_copy  a neighbour's first copy reaches the receive interface 0 to 4
+               cycles after a ``FAULT_DECLARE`` of its port (accepted by the
+               link up to one cycle after the strobe) and finds the entry held,
+               so the notice is logged new once and never forwarded twice
+map_notices    the map of the programmed torus and four rows outside it after
+               reset, after notices of two epochs on one field in both orders,
+               both ends of a link in one and in two epochs, a declaration, the
+               commits of epochs 1 and 2 (each sweep within 2N + 3 cycles) and
+               a notice on a committed field
+map_apb        ``MAP_ADDR`` and ``MAP_DATA`` written and read back, ``PSLVERR``
+               for ports 6 and 7 and during a sweep, the sweep's edge epochs
+               0, 1, 2, 129, 130, 200 and 255, reads beside six notices' writes
+               within 8 cycles, and writes in an open window
+begin_raise    a ``BEGIN`` with no window open reads ``OPEN`` 0 and the raised
+               ``PENDING_EPOCH``, a refused ``BEGIN`` changes nothing, and a
+               declaration then takes the next epoch and opens the window
 =============  ================================================================
 
 Every test also checks that each port sends its queued notices in the order
@@ -714,8 +844,9 @@ they arrived and its acknowledgments in the order they were owed.
 Mutants
 -------
 
-Thirty one-line faults are planned across the eleven units, apportioned by
-size and half of them in control logic. They are deliberate test bugs, applied
+Thirty one-line faults were planned across the eleven units of the first
+release, apportioned by size and half of them in control logic, and the link
+map added two. They are deliberate test bugs, applied
 only to copies of the tree by ``dv/mutants/run.sh``. ``dv/mutants/draw.sh``
 draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
 fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
@@ -740,6 +871,17 @@ clears both. An equivalence proof with eqy was tried for each and did not
 finish: row 33's partitions fail without the reset state, and the 40,736
 partitions of the controller for row 32 were not done after four minutes.
 
+The link map's rows were drawn with ``draw.sh map 1 1``, one control and one
+data line. Row 34 set the reset value of the register that holds the epoch of a
+commit sweep to all ones. That register is read only while a sweep runs, and
+every sweep loads it first, so no test could catch the fault, and a miter of
+the map and its mutant at two rows, started from one state, was proved equal
+by abc pdr. The reset was then removed from the register as redundant, so the
+row's line is gone and the row left the table, and row 36 was drawn in its
+place with ``DRAW_ROUND=2``. Rows 35 and 36 are caught by
+``agr_tb_ctrl map_notices``. The controller rework moved the lines of rows 25
+to 27, which ``run.sh`` finds by their text.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -757,6 +899,8 @@ Deadlock detector           2      drawn, one caught, one waived (row
                                    replaced after its line was rewritten)
 Reconfiguration controller  4      drawn, three caught, one waived (row
                                    replaced after its line was rewritten)
+Link map                    2      drawn, both caught (one row replaced after
+                                   its line was removed)
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -904,6 +1048,27 @@ six torus ports and 8-bit sequence numbers).
        is not declared, and no declaration waits to be recorded (a link or
        software declaration, or one waiting for a free entry).
      - k-induction, unbounded, smtbmc bitwuzla, depth 1
+   * - ``agr_record_map``
+     - as ``agr_record``, with ``agr_reconfig_map`` and
+       ``agr_reconfig_epoch``, 4 record entries, 4 operations in flight, the
+       map's handshake left free
+     - No entry is freed before the map has completed both of its writes,
+       each checked against the harness's own copy of every operation the map
+       took, and the operations in flight match the controller's tags, so no
+       recorded notice is lost on its way to the map and no lookup is lost.
+       The environment gives a done pulse only for an operation taken, and a
+       lookup of the node's own notice finds the origin bit and its epoch.
+     - k-induction, unbounded, smtbmc bitwuzla, depth 1
+   * - ``agr_link_map``
+     - ``agr_link_map``, 2 rows, against a reference map in the harness
+     - Controller operations complete in order three cycles after they are
+       taken, a lookup returns the reference field, a notice write follows
+       the merge rule, a register write replaces the field, the reset sweep
+       clears every row and a commit sweep clears the pending bits of the
+       committed epoch and older in every row of the programmed torus, and no
+       operation is taken during a sweep.
+     - bounded, 12 cycles, abc bmc3 (depth 16 did not finish), covering the
+       reset sweep, one commit sweep and a lookup after it
 
 Environment
 ~~~~~~~~~~~~~~~~~~
@@ -1075,7 +1240,13 @@ agr_record_checker         agr_reconfig           Keys held once over held and s
                                                   key unless its entry was dropped,
                                                   an acknowledgment names one port,
                                                   and the held entries are strictly
-                                                  ordered by age.
+                                                  ordered by age. No entry is freed
+                                                  before the map has completed both
+                                                  of its writes, checked against the
+                                                  checker's own copy of every
+                                                  operation the map took, and the
+                                                  lookup's allocation slot records
+                                                  only a resend decided new.
 =========================  =====================  ======================================
 
 The record checker was run in the simulator on every ``agr_tb_ctrl`` line of

@@ -9,10 +9,11 @@ reconfigures around link and node faults without stopping traffic, with the
 reconfiguration protocol (static, ud-sel, ud-sel/throttle or ud-sel/fa-sel)
 chosen at run time.
 
-This is release 1.0. It contains the RTL of every unit below, the C reference
-model, the unit, single-router, pair, controller, network and gate-level
-benches, the proofs and model-checking models, the mutant table, the layout
-flow and the register header. Every figure below names the make target that
+This is release 1.0 with the link map added. It contains the RTL of every unit
+below, the C reference model, the unit, single-router, pair, controller,
+network and gate-level benches, the proofs and model-checking models, the
+mutant table, the layout flow and the register header. Table computation in
+hardware, which will read the link map, is not built yet. Every figure below names the make target that
 measured it on this release. The router has not been laid out whole, and the
 other steps that were not run are listed under known issues.
 
@@ -71,7 +72,15 @@ other steps that were not run are listed under known issues.
   origin, each notice sent to the ports that can take it while the others stay
   queued, the far-end rule (one epoch per link fault), resend on time-out,
   8-bit epoch numbers, window state and the `WINDOW` register with a
-  flood-busy bit that tells software when this node's flood is over.
+  flood-busy bit that tells software when this node's flood is over. Record
+  entries are freed once every port has acknowledged, so no limit is set on
+  the notices of one epoch, and a resend that misses the record is looked up
+  in the link map. A table begin raises the pending epoch without opening a
+  window, so a later fault never takes an epoch another node has committed.
+- Link map: the fault state of the pod, one row per node with a down, pending
+  and origin bit and the 8-bit epoch per port, written by the controller for
+  every notice, swept after reset and at every commit, and read and written
+  over APB.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
   over APB, hardware drain flags and an atomic commit.
 - Speculative separable VC and switch allocation in one stage with the
@@ -127,10 +136,12 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | 78 of 78 seeds pass (101 to 178), and seeds 1, 2 and 116 pass in `make test` | `make regress-net`, `make test` (agr_tb_net random) |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure and bit errors drawn per seed) | every seed passes | seeds 1, 2 and 116 pass in `make test` on this tree. Seeds 101 to 178 (78 of 78 pass) were run on release 1.0 and not again since the link map | `make test` (agr_tb_net random), `make regress-net` |
+| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
+| Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +81.4 ps (an input unit's channel state into the switch's output free flags), total 0, 408,877 cells | `make synth` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +64.9 ps (the controller's map operation register), total 0, 425,802 cells | `make synth` |
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 10 of 10 units proved equal, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
@@ -141,10 +152,13 @@ set).
 | Mutants | every fault caught, at most two waived | 28 of 30 caught, 2 waived as equivalent to the design (rows 32 and 33) | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
-moves by up to 100 ps between trees that differ little. On this release the
-worst path runs from an input unit's channel state through switch allocation
-into an output's free flags, and the synthesis tool's estimate of the layout
-(wires, clock tree and port buffers) meets the clock with 49 ps to spare.
+moves by up to 100 ps between trees that differ little. On this tree the worst
+path runs from the controller's map-side write flags into its map operation
+register, and the synthesis tool's estimate of the layout (wires, clock tree
+and port buffers) meets the clock with 73 ps to spare. A first synthesis of
+the link map tree missed by 200 ps (total -62,880 ps), on the path from the
+lookup tags through the record lookup into the pending epoch, so a looked-up
+resend is now decided one cycle after its field returns.
 
 ### Layout, unit by unit
 
@@ -180,10 +194,17 @@ No test is marked `known` at present, and no proof is listed in `dv/formal/known
 
 Other weaknesses found by tests, review and the benches:
 
+- Two neighbours whose records are both full, each with 32 notices queued towards the other that the other does not hold, refuse each other's notices and resends for ever, so the flood never ends. This needs at least 64 distinct notices in flight between two neighbours. The flood model's `record_full_cycle` scope shows it with a record of one entry and is kept as a known failure of `make model`. No fix is built.
+- Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
+- The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. More than 32 new notices in that time are refused and resent.
+- The event log loses entries in a notice storm (13 in `agr_tb_net many_notices` seed 1, 76 on seed 2). On seed 2 one `DRAIN` entry was lost, so the test's check that the drain counts equal the model's falls back to counters no lower than the log, and only seed 1 is in `make test`.
+- A table begin raises the pending epoch two cycles after its access phase and the controller registers it, so a fault declared within four cycles of a `BEGIN` still takes the epoch before the raise.
+- The link map's proof is bounded at 12 cycles with 2 rows. A reset in the middle of a commit sweep, a commit during a commit sweep, and a register write meeting a notice write to the same field in the same cycle are not tested.
+
 - A software `FAULT_DECLARE` puts the origin's notice on the transmit interface 6 cycles after the register write, against the 4 cycles the design has after a link goes down, because the write passes the register block and the record first. The flood figure above counts from loss of signal.
 - A control flit whose port lost its last credit after the choice reaches its other ports one cycle late, and the flits behind it too.
 - A port's queue of owed acknowledgments holds 4. When it is full an acknowledgment is dropped, and the sender resends the notice after `RESEND_TIMEOUT`.
-- A new record entry is written one cycle after its grant. A notice that arrives in the cycle after a commit frees a full record is refused, and its sender resends it. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
+- A new record entry is written one cycle after its grant. A notice that arrives in the cycle after entries of a full record are freed is refused, and its sender resends it. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
 - The manager must commit an epoch only after a round of `WINDOW` reads finds the flood-busy bit clear at every node. The router accepts a commit while it is set.
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
