@@ -217,28 +217,6 @@ int agr_model_neighbor(int node, int port) {
   return other == NO_NODE ? -1 : id_of_index(other);
 }
 
-int agr_model_link_set(int node, int port, int up) {
-  int index = index_of_id(node);
-  int other;
-  int vc;
-  if (index == NO_NODE || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
-  other = neighbor_index(index, port);
-  if (other == NO_NODE) return -1;
-  if (up) {
-    live[index] |= (unsigned char)(1 << port);
-    live[other] |= (unsigned char)(1 << opposite(port));
-  } else {
-    live[index] &= (unsigned char)~(1 << port);
-    live[other] &= (unsigned char)~(1 << opposite(port));
-  }
-  for (vc = 0; vc < NUM_VCS; vc++) {
-    channels[index][port][vc].open = 0;
-    channels[other][opposite(port)][vc].open = 0;
-  }
-  if (verbosity >= 2) printf("agr_model: link %03x port %d %s\n", node, port, up ? "up" : "down");
-  return 0;
-}
-
 int agr_model_link_tables(int node, int port, int up) {
   int index = index_of_id(node);
   int other;
@@ -252,6 +230,20 @@ int agr_model_link_tables(int node, int port, int up) {
     live[index] &= (unsigned char)~(1 << port);
     live[other] &= (unsigned char)~(1 << opposite(port));
   }
+  return 0;
+}
+
+int agr_model_link_set(int node, int port, int up) {
+  int index = index_of_id(node);
+  int other;
+  int vc;
+  if (agr_model_link_tables(node, port, up) != 0) return -1;
+  other = neighbor_index(index, port);
+  for (vc = 0; vc < NUM_VCS; vc++) {
+    channels[index][port][vc].open = 0;
+    channels[other][opposite(port)][vc].open = 0;
+  }
+  if (verbosity >= 2) printf("agr_model: link %03x port %d %s\n", node, port, up ? "up" : "down");
   return 0;
 }
 
