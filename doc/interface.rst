@@ -2254,7 +2254,8 @@ occupied. This happens when one source reports faster than the log drains, or
 when the log is full, because a holding register is not emptied until software
 pops an entry. The reconfiguration controller can raise several events in one
 cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
-by port, declaration, merge, window open, window close, and hands the oldest to
+by port, the looked-up resend, declaration, merge, window open, window close,
+and hands the oldest to
 the log in every cycle in which its holding register can take it. An event that finds that queue
 full is lost as well. Every lost event increments ``EVENT_LOST``
 (bits 15:0), which saturates at 0xFFFF.
@@ -2743,9 +2744,10 @@ and every other copy as recorded, and when all of them have ``resend`` 1 each
 is held in its own port's lookup slot.
 
 Each torus port has one lookup slot. A held notice reads its origin's field
-of the map (row = ``origin``, port = ``origin_port``), and in the cycle the
-field returns it is decided against the record as it then stands, this
-cycle's new notices included:
+of the map (row = ``origin``, port = ``origin_port``), and in the cycle after
+the field returns it is decided against the record as it then stands, that
+cycle's new notices included. An entry whose map write the read did not see
+is still held then, because it is freed only after its own write is done:
 
 * a notice now in the record is recorded, and an acknowledgment is owed on its
   arrival port;
@@ -2758,8 +2760,21 @@ cycle's new notices included:
 * a notice whose epoch is no longer ahead of the active epoch is only
   acknowledged.
 
+A resend that misses the record in cycle t holds its slot from t + 1. Slots
+are looked up ahead of map writes, lowest port first, with at most four map
+operations in flight, and on an idle map the decision falls in cycle t + 6.
+When a decision and an arrival owe an acknowledgment on one port in the same
+cycle, the arrival's is queued first, and with one free place in the port's
+queue only the arrival's is kept. A looked-up resend taken as new logs
+``NOTICE`` with ``INFO`` 1, or ``INFO`` 3 when the record is full, on the
+slot's port, and one found seen logs nothing. The controller's events of one
+cycle are queued in the order arrivals, resend time-outs, the looked-up
+resend, the declaration, ``MERGE``, window open and window close.
+
 The slot is free again from the cycle after the decision, and is emptied when
-its port is declared. A notice sent by this node carries ``resend`` 0 until
+its port is declared, together with a lookup still in flight for it. A resend
+on a port declared in the cycle it arrives takes no slot and is neither
+acknowledged nor logged. A notice sent by this node carries ``resend`` 0 until
 its entry has been queued again by a resend time-out on any port, and 1 on
 every copy after that.
 
