@@ -1717,8 +1717,9 @@ ejection unit, whose repair would otherwise run out of buffers). The table
 gives the synthesized cell count, then the cells, area (cells and macros, in
 square micrometres) and slacks (in picoseconds) of the routed layout, which
 include the buffers that the layout adds at the ports, in the clock tree and
-for hold. The controller and the CSR block were laid out with
-``make pnr UNIT=...`` on the RTL of this release. The link layer and the input
+for hold. The link map, the controller and the table manager were laid out
+with ``make pnr UNIT=...`` on the RTL of the link map tree, and the CSR block
+on the RTL of release 1.0, without its ``MAP_*`` registers. The link layer and the input
 unit were laid out the same way, and the switch, injection, ejection, drain,
 table manager and reset synchronizer in one ``make -j2 pnr`` run, on earlier
 trees whose RTL of those units differs from this release only in white space
@@ -1733,9 +1734,10 @@ agr_input_unit  17,581     23,838  4,228   5       628.1     29.7     1078.1    
 agr_switch      28,346     49,159  5,313   0       69.2      28.3     721.9     19.6     0      0         pass         ``make pnr UNIT=agr_switch``
 agr_inject      22,227     30,572  4,955   4       643.9     30.8     1001.6    19.6     0      0         pass         ``make pnr UNIT=agr_inject``
 agr_eject       3,177      6,739   2,021   5       1203.1    31.9     1507.0    10.6     0      0         pass         ``make pnr UNIT=agr_eject``
-agr_reconfig    44,844     53,074  6,660   0       319.2     19.1     927.6     18.9     0      0         pass         ``make pnr UNIT=agr_reconfig``
+agr_reconfig    53,585     63,861  7,972   0       326.9     30.5     903.2     19.6     0      0         pass         ``make pnr UNIT=agr_reconfig``
 agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
-agr_table_mgr   1,218      4,119   47,783  14      810.1     46.8     1287.7    18.9     0      0         pass         ``make pnr UNIT=agr_table_mgr``
+agr_link_map    1,359      1,888   13,801  4       1105.7    22.4     1239.3    17.2     0      0         pass         ``make pnr UNIT=agr_link_map``
+agr_table_mgr   1,272      4,092   47,793  14      1022.4    25.8     1392.6    26.2     0      0         pass         ``make pnr UNIT=agr_table_mgr``
 agr_csr         15,395     25,776  3,883   2       572.7     38.6     986.9     21.1     0      0         pass         ``make pnr UNIT=agr_csr``
 agr_reset_sync  5          11      1       0       1812.2    74.1     1891.7    23.5     0      0         pass         ``make pnr UNIT=agr_reset_sync``
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================

@@ -142,14 +142,14 @@ set).
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +64.9 ps (the controller's map operation register), total 0, 425,802 cells | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
-| Routed netlist equal to its RTL | every unit | 10 of 10 units proved equal, macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 11 of 11 units proved equal, macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | not run on this tree. On release 1.0, 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
 | Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | no error: the replay model 1,775,930 states in 87 s, the flood model's six scopes up to 1,262,799 states in 48 s, and the scope with a 2-bit epoch compare fails as it must | `make model` |
-| Mutants | every fault caught, at most two waived | 28 of 30 caught, 2 waived as equivalent to the design (rows 32 and 33) | `make mutants` |
+| Mutants | every fault caught, at most two waived | 30 of 32 caught, 2 waived as equivalent to the design (rows 32 and 33). The link map's rows 35 and 36 are among those caught | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 100 ps between trees that differ little. On this tree the worst
@@ -166,10 +166,12 @@ The router is about 410,000 cells, so it is laid out unit by unit from one
 configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>`. The
-controller and the CSR block were laid out on this release, and the other
-units on earlier trees whose RTL of those units differs from it only in white
-space (`doc/verification.rst` says which run measured each row). The method and the port budgets are in `doc/verification.rst`.
+micrometres, and every row is measured by `make pnr UNIT=<unit>`. The link
+map, the controller and the table manager were laid out on this tree, the CSR
+block on release 1.0 (its `MAP_*` registers are not in that row), and the
+other units on earlier trees whose RTL of those units differs from this one
+only in white space (`doc/verification.rst` says which run measured each
+row). The method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -178,9 +180,10 @@ space (`doc/verification.rst` says which run measured each row). The method and 
 | agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
 | agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 44,844 | 53,074 | 6,660 | 0 | 319.2 | 19.1 | 927.6 | 18.9 | 0 | 0 | pass |
+| agr_reconfig | 53,585 | 63,861 | 7,972 | 0 | 326.9 | 30.5 | 903.2 | 19.6 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
-| agr_table_mgr | 1,218 | 4,119 | 47,783 | 14 | 810.1 | 46.8 | 1287.7 | 18.9 | 0 | 0 | pass |
+| agr_link_map | 1,359 | 1,888 | 13,801 | 4 | 1105.7 | 22.4 | 1239.3 | 17.2 | 0 | 0 | pass |
+| agr_table_mgr | 1,272 | 4,092 | 47,793 | 14 | 1022.4 | 25.8 | 1392.6 | 26.2 | 0 | 0 | pass |
 | agr_csr | 15,395 | 25,776 | 3,883 | 2 | 572.7 | 38.6 | 986.9 | 21.1 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 
