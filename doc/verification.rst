@@ -1717,9 +1717,12 @@ ejection unit, whose repair would otherwise run out of buffers). The table
 gives the synthesized cell count, then the cells, area (cells and macros, in
 square micrometres) and slacks (in picoseconds) of the routed layout, which
 include the buffers that the layout adds at the ports, in the clock tree and
-for hold. The link map, the controller and the table manager were laid out
-with ``make pnr UNIT=...`` on the RTL of the link map tree, and the CSR block
-on the RTL of release 1.0, without its ``MAP_*`` registers. The link layer and the input
+for hold. The link map, the controller, the table manager and the CSR block
+were laid out with ``make pnr UNIT=...`` on the RTL of the link map tree. The
+CSR block, which now holds the map registers, misses hold at the BC corner by
+9.8 ps. A second run with a hold margin of 50 ps instead of 20 gave -63.1 ps
+at WC and -14.3 ps at BC, so the margin was left at 20 and the first run's
+figures are given. The link layer and the input
 unit were laid out the same way, and the switch, injection, ejection, drain,
 table manager and reset synchronizer in one ``make -j2 pnr`` run, on earlier
 trees whose RTL of those units differs from this release only in white space
@@ -1738,7 +1741,7 @@ agr_reconfig    53,585     63,861  7,972   0       326.9     30.5     903.2     
 agr_drain       44,292     79,934  44,229  17      254.8     33.9     814.6     18.9     0      0         pass         ``make pnr UNIT=agr_drain``
 agr_link_map    1,359      1,888   13,801  4       1105.7    22.4     1239.3    17.2     0      0         pass         ``make pnr UNIT=agr_link_map``
 agr_table_mgr   1,272      4,092   47,793  14      1022.4    25.8     1392.6    26.2     0      0         pass         ``make pnr UNIT=agr_table_mgr``
-agr_csr         15,395     25,776  3,883   2       572.7     38.6     986.9     21.1     0      0         pass         ``make pnr UNIT=agr_csr``
+agr_csr         15,549     27,713  3,960   2       604.8     42.8     997.3     -9.8     0      0         pass         ``make pnr UNIT=agr_csr``
 agr_reset_sync  5          11      1       0       1812.2    74.1     1891.7    23.5     0      0         pass         ``make pnr UNIT=agr_reset_sync``
 ==============  =========  ======  ======  ======  ========  =======  ========  =======  =====  ========  ===========  ================================
 

@@ -142,7 +142,7 @@ set).
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +64.9 ps (the controller's map operation register), total 0, 425,802 cells | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven units at full size: every net routed, no DRC violation, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection) | `make pnr` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven units at full size: every net routed and no DRC violation. Ten meet setup and hold, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection). The CSR block misses hold at BC by 9.8 ps on this tree (see known issues) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 11 of 11 units proved equal, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | not run on this tree. On release 1.0, 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
@@ -167,9 +167,8 @@ configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
 micrometres, and every row is measured by `make pnr UNIT=<unit>`. The link
-map, the controller and the table manager were laid out on this tree, the CSR
-block on release 1.0 (its `MAP_*` registers are not in that row), and the
-other units on earlier trees whose RTL of those units differs from this one
+map, the controller, the table manager and the CSR block were laid out on
+this tree, and the other units on earlier trees whose RTL of those units differs from this one
 only in white space (`doc/verification.rst` says which run measured each
 row). The method and the port budgets are in `doc/verification.rst`.
 
@@ -184,7 +183,7 @@ row). The method and the port budgets are in `doc/verification.rst`.
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
 | agr_link_map | 1,359 | 1,888 | 13,801 | 4 | 1105.7 | 22.4 | 1239.3 | 17.2 | 0 | 0 | pass |
 | agr_table_mgr | 1,272 | 4,092 | 47,793 | 14 | 1022.4 | 25.8 | 1392.6 | 26.2 | 0 | 0 | pass |
-| agr_csr | 15,395 | 25,776 | 3,883 | 2 | 572.7 | 38.6 | 986.9 | 21.1 | 0 | 0 | pass |
+| agr_csr | 15,549 | 27,713 | 3,960 | 2 | 604.8 | 42.8 | 997.3 | -9.8 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 
 ## Known issues
@@ -197,6 +196,7 @@ No test is marked `known` at present, and no proof is listed in `dv/formal/known
 
 Other weaknesses found by tests, review and the benches:
 
+- `make pnr UNIT=agr_csr` misses hold at the BC corner by 9.8 ps since the register block gained the link map's registers (release 1.0: +21.1 ps). A second attempt with a hold margin of 50 ps instead of 20 was worse (-63.1 ps at WC, -14.3 ps at BC), so the first figure stands and the miss is open.
 - Two neighbours whose records are both full, each with 32 notices queued towards the other that the other does not hold, refuse each other's notices and resends for ever, so the flood never ends. This needs at least 64 distinct notices in flight between two neighbours. The flood model's `record_full_cycle` scope shows it with a record of one entry and is kept as a known failure of `make model`. No fix is built.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
 - The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. More than 32 new notices in that time are refused and resent.
