@@ -1153,24 +1153,26 @@ Results
 
 Every job passed. The times below are wall times from the run of
 ``make formal`` (four jobs at a time) inside ``.ci/run`` in a clean clone of
-the release tree, on eight cores.
+the link map tree, on eight cores.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         11
-agr_drain_order            PASS         48
-agr_drain_spill            PASS         10
-agr_input_buffer_order     PASS         64
-agr_input_buffer_owner     PASS         16
+agr_arbiter                PASS         16
+agr_drain_order            PASS         57
+agr_drain_spill            PASS         11
+agr_input_buffer_order     PASS         95
+agr_input_buffer_owner     PASS         21
+agr_link_map               PASS         28
 agr_output_unit_credit     PASS         2
-agr_record                 PASS         73
-agr_record_busy            PASS         45
-agr_record_pending         PASS         39
+agr_record                 PASS         104
+agr_record_busy            PASS         79
+agr_record_map             PASS         81
+agr_record_pending         PASS         54
 agr_retry_store            PASS         33
-agr_switch                 PASS         126
-agr_table_swap             PASS         7
-agr_table_swap_grant       PASS         10
+agr_switch                 PASS         129
+agr_table_swap             PASS         8
+agr_table_swap_grant       PASS         11
 =========================  ===========  ========
 
 Each job ends at 600 s, which counts as a failure. Under a load average of
@@ -1340,9 +1342,9 @@ Cover properties are counted in Verilator only. The simulator of ``make test``
 reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
-``make coverage`` of the release tree, over the 164 regression lines of five
-benches (the network lines left out), passed inside ``.ci/run`` in a clean
-clone, with every one of the 54 cover points hit and no test failing under
+``make coverage`` of the link map tree, over the regression lines of five
+benches (the 20 network lines left out), passed inside ``.ci/run`` in a clean
+clone, with every one of the 62 cover points hit and no test failing under
 Verilator. The figures per unit were:
 
 ========  ===============  ======  ===============  ========
@@ -1350,19 +1352,20 @@ Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
 alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
-csr       401 of 410       97.8    85 of 86         98.8
+csr       434 of 444       97.7    95 of 96         99.0
 deadlock  25 of 25         100.0   8 of 8           100.0
 drain     440 of 440       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
 inject    267 of 280       95.4    120 of 126       95.2
 input     445 of 445       100.0   125 of 126       99.2
 link      669 of 670       99.9    193 of 200       96.5
-reconfig  643 of 644       99.8    140 of 142       98.6
+map       163 of 163       100.0   53 of 54         98.1
+reconfig  869 of 874       99.4    202 of 208       97.1
 route     71 of 74         95.9    21 of 22         95.5
-table     111 of 111       100.0   40 of 40         100.0
+table     119 of 119       100.0   44 of 44         100.0
 top       6 of 6           100.0   0 of 0           n/a
 xbar      127 of 127       100.0   48 of 48         100.0
-All       3554 of 3582     99.2    1022 of 1042     98.1
+All       3984 of 4017     99.2    1151 of 1176     97.9
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not
@@ -1518,6 +1521,21 @@ cover_notice_joins_epoch      reconfig  A new notice of another origin joining  
                                         the pending epoch
 cover_notice_twins            reconfig  Two copies of one notice arriving in one  ``agr_tb_ctrl same_cycle``                2
                                         cycle
+cover_full_record_freed       reconfig  An entry of a full record freed by the    ``agr_tb_ctrl record_full``               2
+                                        acknowledgments of its ports
+cover_lookup_seen             reconfig  A resend that missed the record found in  ``agr_tb_ctrl resend_freed``              18
+                                        the link map and acknowledged
+cover_lookup_new              reconfig  A resend that missed the record and the   ``agr_tb_ctrl resend_new``                9
+                                        link map, recorded as new
+cover_lookup_refused          reconfig  A resend refused because its port's       ``agr_tb_ctrl resend_slot``               2
+                                        lookup slot was occupied
+cover_pending_raised          reconfig  A table begin raising the pending epoch   ``agr_tb_ctrl begin_raise``               44
+                                        with no window open
+cover_op_waits_sweep          map       A controller operation waiting for a      ``agr_tb_ctrl resend_slot``               1146
+                                        commit sweep
+cover_apb_beside_op           map       A register field access issued ahead of   ``agr_tb_ctrl map_apb``                   4
+                                        a waiting controller operation
+cover_commit_sweep_done       map       The last row of a commit sweep written    ``agr_tb_pair tables``                    184
 ============================  ========  ========================================  ========================================  ======
 
 ``cover_both_ends_declared`` counts a new notice from the far end of a port

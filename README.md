@@ -145,9 +145,9 @@ set).
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven units at full size: every net routed and no DRC violation. Ten meet setup and hold, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection). The CSR block misses hold at BC by 9.8 ps on this tree (see known issues) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 11 of 11 units proved equal, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | not run on this tree. On release 1.0, 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
-| Line and branch coverage, every unit | 90% | 99.2% of lines and 98.1% of branches, every unit at 95.2% or more | `make coverage` |
-| Cover points of the test plan | every point hit | 54 of 54 | `make coverage` |
-| Formal proofs | every proof passes | 13 of 13 jobs pass, the drain jobs bounded at 16 and 20 cycles and every other job unbounded | `make formal` |
+| Line and branch coverage, every unit | 90% | 99.2% of lines and 97.9% of branches, every unit at 95.2% or more, the link map at 100% of lines and 98.1% of branches | `make coverage` |
+| Cover points of the test plan | every point hit | 62 of 62 | `make coverage` |
+| Formal proofs | every proof passes | 15 of 15 jobs pass, the drain jobs bounded at 16 and 20 cycles and the link map job at 12, every other job unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The reworked flood model's five passing scopes up to 1,820,213 states in 149 s, five known-bad rules fail as they must, and `record_full_cycle` fails on the known full-record cycle. On this tree `one_fault` and `two_nodes` reached the five-minute limit at a load average near 40, and passed in 126 s and 197 s in a quieter run of the same model | `make model` |
 | Mutants | every fault caught, at most two waived | 30 of 32 caught, 2 waived as equivalent to the design (rows 32 and 33). The link map's rows 35 and 36 are among those caught | `make mutants` |
 
@@ -223,4 +223,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB. `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 2,054 s (188 tests, 28 mutants caught and 2 waived, 54 of 54 cover points, 13 of 13 proofs). It was not timed on two cores.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB. `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,502 s (208 tests, 30 mutants caught and 2 waived, 62 of 62 cover points, 15 of 15 proofs), with layout and model-checking runs sharing the machine. The three network tests of the link map add several minutes to `make test`. It was not timed on two cores.
