@@ -648,9 +648,9 @@ unless every scope gives its expected result.
 =======================  ==========================================================  =========  =====  ======================
 Scope                    Faults and rules                                            States     Time   Result
 =======================  ==========================================================  =========  =====  ======================
-one_fault                ring of four, one fault of every kind, one-way cuts and     791,971    126 s  pass
+one_fault                ring of four, one fault of every kind, one-way cuts and     791,971    137 s  pass
                          wire loss
-two_nodes                pair, two faults of every kind including one outside the    1,222,066  197 s  pass
+two_nodes                pair, two faults of every kind including one outside the    1,222,066  122 s  pass
                          pair, one-way cuts and wire loss
 record_full              pair, a record of 2 entries, two faults including one       1,820,213  149 s  pass
                          outside
@@ -668,10 +668,9 @@ free_before_map_write    pair, one fault, one lost acknowledgment, entries freed
 commit_sweep_two_bit     pair, three faults, 2-bit epoch compare                     75,342     2 s    fails as it must
 =======================  ==========================================================  =========  =====  ======================
 
-The ``one_fault`` and ``two_nodes`` figures are from a run of the same model
-and rules at a load average near 10, and the others from the run on this tree
-at a load average near 40, in which those two scopes reached the five-minute
-limit. ``record_full_cycle`` is the known issue of two full records that wait
+The figures are from runs on this tree with three threads. At a load average
+near 40 ``one_fault`` and ``two_nodes`` reached the five-minute limit, and they
+were run again alone, with two threads, for the figures above. ``record_full_cycle`` is the known issue of two full records that wait
 on each other. With a record of one entry, node 0 floods a fault outside the
 pair, the link from node 1's port 0 to node 0's port 1 is cut, both ends
 announce it, and each node holds only its own notice, queued on the remaining

@@ -148,7 +148,7 @@ set).
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 97.9% of branches, every unit at 95.2% or more, the link map at 100% of lines and 98.1% of branches | `make coverage` |
 | Cover points of the test plan | every point hit | 62 of 62 | `make coverage` |
 | Formal proofs | every proof passes | 15 of 15 jobs pass, the drain jobs bounded at 16 and 20 cycles and the link map job at 12, every other job unbounded | `make formal` |
-| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The reworked flood model's five passing scopes up to 1,820,213 states in 149 s, five known-bad rules fail as they must, and `record_full_cycle` fails on the known full-record cycle. On this tree `one_fault` and `two_nodes` reached the five-minute limit at a load average near 40, and passed in 126 s and 197 s in a quieter run of the same model | `make model` |
+| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The reworked flood model's five passing scopes up to 1,820,213 states in 149 s, five known-bad rules fail as they must, and `record_full_cycle` fails on the known full-record cycle. `one_fault` and `two_nodes` reached the five-minute limit at a load average near 40 and passed in 137 s and 122 s when run again alone | `make model` |
 | Mutants | every fault caught, at most two waived | 30 of 32 caught, 2 waived as equivalent to the design (rows 32 and 33). The link map's rows 35 and 36 are among those caught | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
