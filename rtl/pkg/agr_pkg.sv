@@ -162,6 +162,21 @@ package agr_pkg;
     logic                 origin;
   } agr_map_op_t;
 
+  // table compute unit, reported to the register block
+  localparam int unsigned ComputeRestartWidth = 16;
+  localparam int unsigned ComputeCycleWidth = 24;
+
+  typedef struct packed {
+    logic                           busy;
+    logic                           ready;
+    logic                           refused;
+    agr_epoch_t                     epoch;
+    logic [ComputeRestartWidth-1:0] restarts;
+    logic [NodeWidth:0]             nodes;
+    logic [ComputeCycleWidth-1:0]   cycles;
+    logic [CrcWidth-1:0]            signature;
+  } agr_compute_status_t;
+
   // link training field of the link word
   typedef enum logic [1:0] {
     TrainUp    = 2'd0,
@@ -354,7 +369,8 @@ package agr_pkg;
   localparam int unsigned EventSrcDrain = EventSrcInject + 2;
   localparam int unsigned EventSrcTable = EventSrcInject + 3;
   localparam int unsigned EventSrcControl = EventSrcInject + 4;
-  localparam int unsigned NumEventSrcs = EventSrcInject + 5;
+  localparam int unsigned EventSrcCompute = EventSrcInject + 5;
+  localparam int unsigned NumEventSrcs = EventSrcInject + 6;
 
   // counter pulses into the register block
   localparam int unsigned PortCountFlitIn = 0;
@@ -519,6 +535,12 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegMapAddr = 16'h0120;
   localparam logic [ApbAddrWidth-1:0] RegMapData = 16'h0124;
   localparam logic [ApbAddrWidth-1:0] RegMapStatus = 16'h0128;
+  localparam logic [ApbAddrWidth-1:0] RegTableSource = 16'h0140;
+  localparam logic [ApbAddrWidth-1:0] RegComputeStart = 16'h0144;
+  localparam logic [ApbAddrWidth-1:0] RegComputeStatus = 16'h0148;
+  localparam logic [ApbAddrWidth-1:0] RegComputeNodes = 16'h014C;
+  localparam logic [ApbAddrWidth-1:0] RegComputeCycles = 16'h0150;
+  localparam logic [ApbAddrWidth-1:0] RegComputeSignature = 16'h0154;
   localparam logic [ApbAddrWidth-1:0] RegEventCount = 16'h0200;
   localparam logic [ApbAddrWidth-1:0] RegEventPop = 16'h0204;
   localparam logic [ApbAddrWidth-1:0] RegEventLost = 16'h0208;

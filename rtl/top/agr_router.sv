@@ -409,6 +409,9 @@ module agr_router
       .event_o            (events[EventSrcTable])
   );
 
+  // table compute unit, not yet built
+  assign events[EventSrcCompute] = '0;
+
   // link map
   assign raise_valid = table_begin_done;
   assign raise_epoch = table_begin_done_epoch;
