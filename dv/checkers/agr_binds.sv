@@ -31,10 +31,11 @@ bind agr_xbar agr_xbar_checker #(
     .out_flit_i (out_flit_o)
 );
 
+// a begin of the compute unit in the cycle of a commit refuses the commit
 bind agr_table_mgr agr_table_mgr_checker u_table_mgr_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .commit_i      (commit_i),
+    .commit_i      (commit_i && !unit_begin_i),
     .commit_epoch_i(commit_epoch_i),
     .state_i       (state_q),
     .copy_state_i  (copy_state_q)

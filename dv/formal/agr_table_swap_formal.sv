@@ -1,27 +1,33 @@
 module agr_table_swap_formal
   import agr_pkg::*;
 (
-    input logic                                   clk_i,
-    input agr_csr_cfg_t                           cfg_i,
-    input logic             [NumTorusPorts-1:0]   live_ports_i,
-    input logic                                   rx_valid_i,
-    input agr_flit_t                              rx_flit_i,
-    input agr_table_read_t                        lookahead_i,
-    input logic                                   link_down_i,
-    input agr_window_t                            window_i,
-    input agr_grant_t                             grant_i,
-    input logic                                   control_keep_i,
-    input logic             [NumTorusPorts-1:0]   control_ports_i,
-    input agr_table_write_t                       write_i,
-    input logic                                   begin_i,
-    input agr_epoch_t                             begin_epoch_i,
-    input logic                                   dirs_valid_i,
-    input logic             [NumTorusPorts-1:0]   dirs_i,
-    input logic                                   finish_i,
-    input logic                                   commit_i,
-    input agr_epoch_t                             commit_epoch_i,
-    input logic                                   readback_i,
-    input logic             [    NodeWidth-2:0]   readback_pair_i
+    input logic                                 clk_i,
+    input agr_csr_cfg_t                         cfg_i,
+    input logic             [NumTorusPorts-1:0] live_ports_i,
+    input logic                                 rx_valid_i,
+    input agr_flit_t                            rx_flit_i,
+    input agr_table_read_t                      lookahead_i,
+    input logic                                 link_down_i,
+    input agr_window_t                          window_i,
+    input agr_grant_t                           grant_i,
+    input logic                                 control_keep_i,
+    input logic             [NumTorusPorts-1:0] control_ports_i,
+    input agr_table_write_t                     write_i,
+    input logic                                 begin_i,
+    input agr_epoch_t                           begin_epoch_i,
+    input logic                                 dirs_valid_i,
+    input logic             [NumTorusPorts-1:0] dirs_i,
+    input logic                                 finish_i,
+    input agr_table_write_t                     unit_write_i,
+    input logic                                 unit_begin_i,
+    input agr_epoch_t                           unit_begin_epoch_i,
+    input logic                                 unit_dirs_valid_i,
+    input logic             [NumTorusPorts-1:0] unit_dirs_i,
+    input logic                                 unit_finish_i,
+    input logic                                 commit_i,
+    input agr_epoch_t                           commit_epoch_i,
+    input logic                                 readback_i,
+    input logic             [    NodeWidth-2:0] readback_pair_i
 );
 
   // four table entries and a 12-flit input buffer
@@ -42,28 +48,28 @@ module agr_table_swap_formal
     rst_ni <= 1'b1;
   end
 
-  agr_table_read_t  [NumTableCopies-1:0]      table_read;
-  agr_table_entry_t [NumTableCopies-1:0][1:0] table_entry;
-  agr_table_state_t                           table_state;
-  agr_table_state_t [NumTableCopies-1:0]      copy_state;
-  agr_epoch_t                                 active_epoch;
-  logic commit_done;
-  logic commit_refused;
-  logic begin_refused;
-  logic readback_valid;
-  agr_table_entry_t [1:0] readback;
-  agr_event_t table_event;
+  agr_table_read_t  [ NumTableCopies-1:0]      table_read;
+  agr_table_entry_t [ NumTableCopies-1:0][1:0] table_entry;
+  agr_table_state_t                            table_state;
+  agr_table_state_t [ NumTableCopies-1:0]      copy_state;
+  agr_epoch_t                                  active_epoch;
+  logic                                        commit_done;
+  logic                                        commit_refused;
+  logic                                        begin_refused;
+  logic                                        readback_valid;
+  agr_table_entry_t [                1:0]      readback;
+  agr_event_t                                  table_event;
 
-  agr_alloc_req_t [NumVcs-1:0] alloc_req;
-  agr_table_read_t input_read;
-  logic [NumVcs-1:0] rx_freed;
-  logic empty;
-  logic [NumVcs-1:0] poison;
-  agr_xbar_in_t xbar;
-  logic control_valid;
-  agr_flit_t control_flit;
-  agr_event_t input_event;
-  logic [NumNodeCounters-1:0] counts;
+  agr_alloc_req_t   [         NumVcs-1:0]      alloc_req;
+  agr_table_read_t                             input_read;
+  logic             [         NumVcs-1:0]      rx_freed;
+  logic                                        empty;
+  logic             [         NumVcs-1:0]      poison;
+  agr_xbar_in_t                                xbar;
+  logic                                        control_valid;
+  agr_flit_t                                   control_flit;
+  agr_event_t                                  input_event;
+  logic             [NumNodeCounters-1:0]      counts;
 
   always_comb begin
     table_read = '0;
@@ -73,29 +79,35 @@ module agr_table_swap_formal
   agr_table_mgr #(
       .Cfg(Cfg)
   ) u_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .read_i          (table_read),
-      .entry_o         (table_entry),
-      .state_o         (table_state),
-      .copy_state_o    (copy_state),
-      .active_epoch_o  (active_epoch),
-      .write_i         (write_i),
-      .begin_i         (begin_i),
-      .begin_epoch_i   (begin_epoch_i),
-      .dirs_valid_i    (dirs_valid_i),
-      .dirs_i          (dirs_i),
-      .finish_i        (finish_i),
-      .commit_i        (commit_i),
-      .commit_epoch_i  (commit_epoch_i),
-      .commit_done_o   (commit_done),
-      .commit_refused_o(commit_refused),
-      .begin_refused_o (begin_refused),
-      .readback_i      (readback_i),
-      .readback_pair_i (readback_pair_i),
-      .readback_valid_o(readback_valid),
-      .readback_o      (readback),
-      .event_o         (table_event)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_i            (table_read),
+      .entry_o           (table_entry),
+      .state_o           (table_state),
+      .copy_state_o      (copy_state),
+      .active_epoch_o    (active_epoch),
+      .write_i           (write_i),
+      .begin_i           (begin_i),
+      .begin_epoch_i     (begin_epoch_i),
+      .dirs_valid_i      (dirs_valid_i),
+      .dirs_i            (dirs_i),
+      .finish_i          (finish_i),
+      .unit_write_i      (unit_write_i),
+      .unit_begin_i      (unit_begin_i),
+      .unit_begin_epoch_i(unit_begin_epoch_i),
+      .unit_dirs_valid_i (unit_dirs_valid_i),
+      .unit_dirs_i       (unit_dirs_i),
+      .unit_finish_i     (unit_finish_i),
+      .commit_i          (commit_i),
+      .commit_epoch_i    (commit_epoch_i),
+      .commit_done_o     (commit_done),
+      .commit_refused_o  (commit_refused),
+      .begin_refused_o   (begin_refused),
+      .readback_i        (readback_i),
+      .readback_pair_i   (readback_pair_i),
+      .readback_valid_o  (readback_valid),
+      .readback_o        (readback),
+      .event_o           (table_event)
   );
 
   agr_input_unit #(
@@ -128,18 +140,33 @@ module agr_table_swap_formal
       .count_o        (counts)
   );
 
-  // environment: one manager request at a time and writes only to the writing bank, as the
-  // register block issues them, and grants only to requesting channels
+  // environment: one register request at a time, one compute unit request at a time and never
+  // beside a register write, writes only to the writing bank, read-back of a writing or ready
+  // bank, a unit begin only with an epoch the manager takes, and grants only to requesting
+  // channels
   logic shadow_writing;
-  (* keep *) logic env_ok;
+  logic shadow_ready;
+  logic active_valid;
+  (* keep *)logic env_ok;
 
   assign shadow_writing = table_state.bank[!table_state.active_bank].state == BankWriting;
+  assign shadow_ready   = table_state.bank[!table_state.active_bank].state == BankReady;
+  assign active_valid   = table_state.bank[table_state.active_bank].state == BankActive;
 
   always_comb begin
     logic [5:0] requests;
+    logic [3:0] unit_requests;
+    logic [3:0] register_writes;
     requests = {begin_i, dirs_valid_i, finish_i, commit_i, write_i.valid, readback_i};
+    unit_requests = {unit_begin_i, unit_dirs_valid_i, unit_finish_i, unit_write_i.valid};
+    register_writes = {begin_i, dirs_valid_i, finish_i, write_i.valid};
     env_ok = (requests & (requests - 6'd1)) == '0;
-    env_ok &= !(write_i.valid || readback_i) || shadow_writing;
+    env_ok &= (unit_requests & (unit_requests - 4'd1)) == '0;
+    env_ok &= !(|unit_requests && |register_writes);
+    env_ok &= !(write_i.valid || unit_write_i.valid) || shadow_writing;
+    env_ok &= !readback_i || shadow_writing || shadow_ready;
+    env_ok &= !unit_begin_i || !active_valid ||
+        unit_begin_epoch_i == table_state.bank[table_state.active_bank].epoch + 8'd1;
     env_ok &= !grant_i.valid || (grant_i.vc < VcWidth'(NumVcs) && alloc_req[grant_i.vc].valid);
   end
 
@@ -150,7 +177,7 @@ module agr_table_swap_formal
   logic active_bank_q;
   (* keep *) logic ok_banks;
 
-  assign commit_ok = commit_i &&
+  assign commit_ok = commit_i && !unit_begin_i &&
       table_state.bank[!table_state.active_bank].state == BankReady &&
       table_state.bank[!table_state.active_bank].epoch == commit_epoch_i;
 
@@ -188,7 +215,7 @@ module agr_table_swap_formal
 
   always_comb begin
     logic table_valid;
-    table_valid = route_state.bank[route_state.active_bank].state == BankActive;
+    table_valid   = route_state.bank[route_state.active_bank].state == BankActive;
     ok_route_bank = 1'b1;
     if (route_used && table_valid && !route.discard) begin
       ok_route_bank = route.bank == route_state.active_bank ||
@@ -215,10 +242,10 @@ module agr_table_swap_formal
       bank_q[v] <= alloc_req[v].route.bank;
       epoch_q[v] <= alloc_req[v].route.epoch;
       if (grant_i.valid && grant_i.vc == VcWidth'(v) && !alloc_req[v].held) begin
-        port_q[v] <= grant_i.out_port;
+        port_q[v]   <= grant_i.out_port;
         out_vc_q[v] <= grant_i.out_vc;
       end else begin
-        port_q[v] <= alloc_req[v].out_port;
+        port_q[v]   <= alloc_req[v].out_port;
         out_vc_q[v] <= alloc_req[v].out_vc;
       end
     end

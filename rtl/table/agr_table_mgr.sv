@@ -16,6 +16,12 @@ module agr_table_mgr
     input  logic                                       dirs_valid_i,
     input  logic             [ NumTorusPorts-1:0]      dirs_i,
     input  logic                                       finish_i,
+    input  agr_table_write_t                           unit_write_i,
+    input  logic                                       unit_begin_i,
+    input  agr_epoch_t                                 unit_begin_epoch_i,
+    input  logic                                       unit_dirs_valid_i,
+    input  logic             [ NumTorusPorts-1:0]      unit_dirs_i,
+    input  logic                                       unit_finish_i,
     input  logic                                       commit_i,
     input  agr_epoch_t                                 commit_epoch_i,
     output logic                                       commit_done_o,
@@ -49,11 +55,19 @@ module agr_table_mgr
   logic shadow_bank;
   logic active_valid;
   logic shadow_writing;
+  logic shadow_ready;
   logic [NumTorusPorts-1:0] active_dirs;
   logic [NumTorusPorts-1:0] shadow_dirs;
   logic commit_accept;
   logic begin_accept;
   agr_epoch_t next_epoch;
+
+  agr_table_write_t write;
+  logic begin_valid;
+  agr_epoch_t begin_epoch;
+  logic dirs_valid;
+  logic [NumTorusPorts-1:0] dirs;
+  logic finish;
 
   logic write_valid_q;
   logic write_bank_q;
@@ -61,11 +75,20 @@ module agr_table_mgr
   word_t write_word_q;
   agr_table_entry_t [1:0] write_entries;
 
+  localparam int unsigned CopyWidth = $clog2(NumTableCopies);
+
+  typedef logic [CopyWidth-1:0] copy_t;
+
   logic readback_q;
   logic readback_bank_q;
   pair_t readback_pair_q;
   logic readback_pending_q;
   logic readback_source_q;
+  copy_t readback_copy_q;
+  logic readback_bank_writing;
+  logic readback_serve;
+  copy_t readback_copy;
+  logic [NumTableCopies-1:0] readback_grant;
 
   logic commit_done_q;
   agr_epoch_t commit_done_epoch_q;
@@ -84,14 +107,27 @@ module agr_table_mgr
   assign shadow_bank = ~state_q.active_bank;
   assign active_valid = state_q.bank[active_bank].state == BankActive;
   assign shadow_writing = state_q.bank[shadow_bank].state == BankWriting;
+  assign shadow_ready = state_q.bank[shadow_bank].state == BankReady;
   assign active_dirs = state_q.bank[active_bank].up_dirs;
   assign shadow_dirs = state_q.bank[shadow_bank].up_dirs;
 
+  // the two writers, never active in the same cycle
+  always_comb begin
+    write = unit_write_i.valid ? unit_write_i : write_i;
+    begin_valid = begin_i || unit_begin_i;
+    begin_epoch = unit_begin_i ? unit_begin_epoch_i : begin_epoch_i;
+    dirs_valid = dirs_valid_i || unit_dirs_valid_i;
+    dirs = unit_dirs_valid_i ? unit_dirs_i : dirs_i;
+    finish = finish_i || unit_finish_i;
+  end
+
   // epochs are never skipped, so a new table always carries the active epoch plus one
   assign next_epoch = state_q.bank[active_bank].epoch + EpochNumWidth'(1);
-  assign begin_accept = begin_i && (!active_valid || begin_epoch_i == next_epoch);
+  assign begin_accept = begin_valid && (!active_valid || begin_epoch == next_epoch);
 
-  assign commit_accept = commit_i && state_q.bank[shadow_bank].state == BankReady &&
+  // A begin of the compute unit can meet a commit in one cycle when a late notice restarts the
+  // computation. The begin is taken and the commit refused, because the bank is stale.
+  assign commit_accept = commit_i && shadow_ready && !begin_accept &&
       state_q.bank[shadow_bank].epoch == commit_epoch_i;
 
   // bank state
@@ -101,11 +137,11 @@ module agr_table_mgr
 
     if (begin_accept) begin
       state_d.bank[shadow_bank].state   = BankWriting;
-      state_d.bank[shadow_bank].epoch   = begin_epoch_i;
+      state_d.bank[shadow_bank].epoch   = begin_epoch;
       state_d.bank[shadow_bank].up_dirs = '0;
-    end else if (dirs_valid_i && shadow_writing) begin
-      state_d.bank[shadow_bank].up_dirs = dirs_i;
-    end else if (finish_i && shadow_writing) begin
+    end else if (dirs_valid && shadow_writing) begin
+      state_d.bank[shadow_bank].up_dirs = dirs;
+    end else if (finish && shadow_writing) begin
       state_d.bank[shadow_bank].state = BankReady;
     end else if (commit_accept) begin
       state_d.active_bank = shadow_bank;
@@ -159,9 +195,9 @@ module agr_table_mgr
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      write_entries[half] = write_i.entries[half];
+      write_entries[half] = write.entries[half];
       write_entries[half].drain = active_valid &&
-          turns_up(write_i.entries[half].up_port, active_dirs, shadow_dirs);
+          turns_up(write.entries[half].up_port, active_dirs, shadow_dirs);
       write_entries[half].parity = entry_parity(write_entries[half]);
     end
   end
@@ -171,30 +207,59 @@ module agr_table_mgr
       write_valid_q <= 1'b0;
       write_bank_q  <= 1'b0;
     end else begin
-      write_valid_q <= write_i.valid && shadow_writing;
+      write_valid_q <= write.valid && shadow_writing;
       write_bank_q  <= shadow_bank;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_i.valid) begin
-      write_pair_q <= pair_t'(write_i.pair);
+    if (write.valid) begin
+      write_pair_q <= pair_t'(write.pair);
       write_word_q <= write_entries;
     end
   end
 
-  // read-back of the writing bank, copy 0
+  // Read-back of the other bank. A writing bank is read in copy 0 in a cycle without a pair
+  // write. A ready bank also serves escape lookahead reads, so it is read in the lowest copy
+  // that has no lookahead read in that cycle, and the request waits while every copy has one.
+  assign readback_bank_writing = state_q.bank[readback_bank_q].state == BankWriting;
+
+  always_comb begin
+    readback_grant = '0;
+    readback_copy  = '0;
+    if (readback_q) begin
+      if (readback_bank_writing) begin
+        readback_grant[0] = !write_valid_q;
+      end else begin
+        for (int c = NumTableCopies - 1; c >= 0; c--) begin
+          if (!read_i[c].valid) begin
+            readback_grant = NumTableCopies'(1) << c;
+            readback_copy  = copy_t'(c);
+          end
+        end
+      end
+    end
+  end
+
+  assign readback_serve = |readback_grant;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_q <= 1'b0;
       readback_bank_q <= 1'b0;
       readback_pending_q <= 1'b0;
       readback_source_q <= 1'b0;
+      readback_copy_q <= '0;
     end else begin
-      readback_q <= readback_i && shadow_writing;
-      readback_bank_q <= shadow_bank;
-      readback_pending_q <= readback_q;
+      if (readback_i && (shadow_writing || shadow_ready)) begin
+        readback_q <= 1'b1;
+        readback_bank_q <= shadow_bank;
+      end else if (readback_serve) begin
+        readback_q <= 1'b0;
+      end
+      readback_pending_q <= readback_serve;
       readback_source_q <= readback_bank_q;
+      readback_copy_q <= readback_copy;
     end
   end
 
@@ -205,7 +270,7 @@ module agr_table_mgr
   end
 
   assign readback_valid_o = readback_pending_q;
-  assign readback_o = readback_pending_q ? rdata[0][readback_source_q] : '0;
+  assign readback_o = readback_pending_q ? rdata[readback_copy_q][readback_source_q] : '0;
 
   // table copies
   for (genvar copy = 0; copy < NumTableCopies; copy++) begin : g_copy
@@ -216,15 +281,18 @@ module agr_table_mgr
       logic  write_enable;
       pair_t address;
 
-      // the writing bank serves only the manager, the others only the lookahead reads
+      logic  readback;
+
+      // the writing bank serves only the writers and the read-back, the others the lookahead
+      // reads and the read-back
       assign writing = state_q.bank[bank].state == BankWriting;
       assign readable = state_q.bank[bank].state inside {BankReady, BankActive};
       assign write_enable = writing && write_valid_q && write_bank_q == 1'(bank);
-      assign request = writing ?
-          write_enable || (copy == 0 && readback_q && readback_bank_q == 1'(bank)) :
-          read_i[copy].valid && readable;
-      assign address = !writing ? pair_t'(read_i[copy].index >> 1) :
-          write_valid_q ? write_pair_q : readback_pair_q;
+      assign readback = readback_grant[copy] && readback_bank_q == 1'(bank);
+      assign request = writing ? write_enable || readback :
+          (read_i[copy].valid && readable) || readback;
+      assign address = readback ? readback_pair_q :
+          writing ? write_pair_q : pair_t'(read_i[copy].index >> 1);
 
       agr_ram_1p #(
           .Depth(Pairs),
@@ -277,15 +345,15 @@ module agr_table_mgr
         commit_done_epoch_q <= commit_epoch_i;
       end
       if (begin_accept) begin
-        begin_done_epoch_q <= begin_epoch_i;
+        begin_done_epoch_q <= begin_epoch;
       end
       commit_refused_q <= commit_i && !commit_accept;
       begin_refused_q <= begin_i && !begin_accept;
       event_q <= '0;
-      if (begin_i && !begin_accept) begin
+      if (begin_valid && !begin_accept) begin
         event_q.valid <= 1'b1;
         event_q.kind  <= EventBeginRefused;
-        event_q.epoch <= begin_epoch_i;
+        event_q.epoch <= begin_epoch;
         event_q.info  <= state_q.bank[active_bank].epoch[6:0];
       end
       if (commit_i) begin
@@ -316,12 +384,18 @@ module agr_table_mgr
     else $fatal(1, "agr_table_mgr needs a power-of-two table depth of 4 to 4096");
   end
 
+`ifndef SYNTHESIS
   logic [5:0] requests;
+  logic [3:0] register_writes;
+  logic [3:0] unit_writes;
   logic ram_write_legal;
   logic swap_legal;
 
   assign requests = {begin_i, dirs_valid_i, finish_i, commit_i, write_i.valid, readback_i};
-  assign ram_write_legal = state_q.bank[write_bank_q].state == BankWriting && !readback_q;
+  assign register_writes = {begin_i, dirs_valid_i, finish_i, write_i.valid};
+  assign unit_writes = {unit_begin_i, unit_dirs_valid_i, unit_finish_i, unit_write_i.valid};
+  assign ram_write_legal = state_q.bank[write_bank_q].state == BankWriting &&
+      !(readback_grant[0] && readback_bank_q == write_bank_q);
   assign swap_legal = state_q.bank[active_bank].state == BankActive &&
       state_q.bank[shadow_bank].state == BankIdle;
 
@@ -335,10 +409,18 @@ module agr_table_mgr
 
   a_requests_one_hot :
   assert property ($onehot0(requests));
+  a_unit_one_hot :
+  assert property ($onehot0(unit_writes));
+  a_one_writer :
+  assert property (!(|register_writes && |unit_writes));
+  a_unit_begin_taken :
+  assert property (unit_begin_i |-> begin_accept);
   a_write_needs_writing_bank :
-  assert property (write_i.valid |-> shadow_writing);
-  a_readback_needs_writing_bank :
-  assert property (readback_i |-> shadow_writing);
+  assert property (write.valid |-> shadow_writing);
+  a_readback_needs_other_bank :
+  assert property (readback_i |-> shadow_writing || shadow_ready);
+  a_readback_one_at_a_time :
+  assert property (readback_i |-> !readback_q);
   a_ram_write_in_writing_bank :
   assert property (write_valid_q |-> ram_write_legal);
   a_one_active_bank :
@@ -360,5 +442,10 @@ module agr_table_mgr
 
   cover_begin_refused :
   cover property (begin_i && active_valid && !begin_accept);
+  cover_begin_meets_commit :
+  cover property (unit_begin_i && commit_i);
+  cover_readback_ready_bank :
+  cover property (readback_serve && !readback_bank_writing);
+`endif
 
 endmodule
