@@ -7,55 +7,58 @@ module agr_csr
     localparam int unsigned NumNodeCountSrcs = NumTorusPorts + 3,
     localparam int unsigned RingPtrWidth = 16
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // pprot is not checked, every access is allowed
-    input  apb_req_t                                                     apb_req_i,
+    input  apb_req_t                                                        apb_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output apb_rsp_t                                                     apb_rsp_o,
-    output agr_csr_cfg_t                                                 cfg_o,
-    output logic             [   NumTorusPorts-1:0]                      retrain_o,
-    output logic             [   NumTorusPorts-1:0]                      fault_declare_o,
-    input  agr_link_status_t [   NumTorusPorts-1:0]                      link_status_i,
-    output agr_table_write_t                                             table_write_o,
-    output logic                                                         table_begin_o,
-    output agr_epoch_t                                                   table_begin_epoch_o,
-    output logic                                                         table_dirs_valid_o,
-    output logic             [   NumTorusPorts-1:0]                      table_dirs_o,
-    output logic                                                         table_finish_o,
-    output logic                                                         table_commit_o,
-    output agr_epoch_t                                                   table_commit_epoch_o,
-    input  logic                                                         table_commit_done_i,
-    input  logic                                                         table_commit_refused_i,
-    input  logic                                                         table_begin_refused_i,
-    output logic                                                         table_readback_o,
-    output logic             [       NodeWidth-2:0]                      table_readback_pair_o,
-    input  logic                                                         table_readback_valid_i,
-    input  agr_table_entry_t [                 1:0]                      table_readback_i,
-    input  agr_table_state_t                                             table_state_i,
-    input  logic                                                         map_busy_i,
-    output logic                                                         map_valid_o,
-    output logic                                                         map_write_o,
-    output agr_node_t                                                    map_row_o,
-    output logic             [       PortWidth-1:0]                      map_port_o,
-    output agr_map_field_t                                               map_field_o,
-    input  logic                                                         map_done_i,
-    input  agr_map_field_t                                               map_field_i,
-    input  agr_event_t       [    NumEventSrcs-1:0]                      event_i,
-    input  logic             [                 4:0]                      event_dropped_i,
-    input  logic             [                 2:0]                      drain_event_lost_i,
-    output logic             [    NumEventSrcs-1:0]                      event_free_o,
-    input  agr_window_t                                                  window_i,
-    input  logic                                                         flood_busy_i,
-    input  logic             [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
-    input  logic             [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
-    output logic             [    AxiAddrWidth-1:0]                      ring_base_o,
-    output logic             [    RingPtrWidth-1:0]                      ring_slots_o,
-    input  logic             [    RingPtrWidth-1:0]                      ring_write_ptr_i,
-    input  logic             [    RingPtrWidth-1:0]                      ring_read_ptr_i,
-    input  logic             [    ApbDataWidth-1:0]                      drain_status_i,
-    output logic                                                         irq_o
+    output apb_rsp_t                                                        apb_rsp_o,
+    output agr_csr_cfg_t                                                    cfg_o,
+    output logic                [   NumTorusPorts-1:0]                      retrain_o,
+    output logic                [   NumTorusPorts-1:0]                      fault_declare_o,
+    input  agr_link_status_t    [   NumTorusPorts-1:0]                      link_status_i,
+    output agr_table_write_t                                                table_write_o,
+    output logic                                                            table_begin_o,
+    output agr_epoch_t                                                      table_begin_epoch_o,
+    output logic                                                            table_dirs_valid_o,
+    output logic                [   NumTorusPorts-1:0]                      table_dirs_o,
+    output logic                                                            table_finish_o,
+    output logic                                                            table_commit_o,
+    output agr_epoch_t                                                      table_commit_epoch_o,
+    input  logic                                                            table_commit_done_i,
+    input  logic                                                            table_commit_refused_i,
+    input  logic                                                            table_begin_refused_i,
+    output logic                                                            table_readback_o,
+    output logic                [       NodeWidth-2:0]                      table_readback_pair_o,
+    input  logic                                                            table_readback_valid_i,
+    input  agr_table_entry_t    [                 1:0]                      table_readback_i,
+    input  agr_table_state_t                                                table_state_i,
+    output logic                                                            compute_start_o,
+    output agr_epoch_t                                                      compute_start_epoch_o,
+    input  agr_compute_status_t                                             compute_status_i,
+    input  logic                                                            map_busy_i,
+    output logic                                                            map_valid_o,
+    output logic                                                            map_write_o,
+    output agr_node_t                                                       map_row_o,
+    output logic                [       PortWidth-1:0]                      map_port_o,
+    output agr_map_field_t                                                  map_field_o,
+    input  logic                                                            map_done_i,
+    input  agr_map_field_t                                                  map_field_i,
+    input  agr_event_t          [    NumEventSrcs-1:0]                      event_i,
+    input  logic                [                 4:0]                      event_dropped_i,
+    input  logic                [                 2:0]                      drain_event_lost_i,
+    output logic                [    NumEventSrcs-1:0]                      event_free_o,
+    input  agr_window_t                                                     window_i,
+    input  logic                                                            flood_busy_i,
+    input  logic                [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
+    input  logic                [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
+    output logic                [    AxiAddrWidth-1:0]                      ring_base_o,
+    output logic                [    RingPtrWidth-1:0]                      ring_slots_o,
+    input  logic                [    RingPtrWidth-1:0]                      ring_write_ptr_i,
+    input  logic                [    RingPtrWidth-1:0]                      ring_read_ptr_i,
+    input  logic                [    ApbDataWidth-1:0]                      drain_status_i,
+    output logic                                                            irq_o
 );
 
   localparam int unsigned DataWidth = ApbDataWidth;
@@ -91,6 +94,7 @@ module agr_csr
     SelTable,
     SelWindow,
     SelMap,
+    SelCompute,
     SelEventCount,
     SelEventPop,
     SelEventLost,
@@ -144,6 +148,11 @@ module agr_csr
       RegWindow:          result.sel = SelWindow;
       RegMapAddr, RegMapData, RegMapStatus: begin
         result.sel   = SelMap;
+        result.index = address[4:2];
+      end
+      RegTableSource, RegComputeStart, RegComputeStatus, RegComputeNodes, RegComputeCycles,
+          RegComputeSignature: begin
+        result.sel   = SelCompute;
         result.index = address[4:2];
       end
       RegEventCount:      result.sel = SelEventCount;
@@ -351,6 +360,7 @@ module agr_csr
       .rst_ni                (rst_ni),
       .select_i              (decode_q.sel == SelTable),
       .map_select_i          (decode_q.sel == SelMap),
+      .compute_select_i      (decode_q.sel == SelCompute),
       .word_i                (decode_q.index),
       .write_i               (apb_req_i.pwrite),
       .wdata_i               (wdata),
@@ -376,6 +386,10 @@ module agr_csr
       .table_readback_valid_i(table_readback_valid_i),
       .table_readback_i      (table_readback_i),
       .table_state_i         (table_state_i),
+      .window_open_i         (window_i.open),
+      .compute_start_o       (compute_start_o),
+      .compute_start_epoch_o (compute_start_epoch_o),
+      .compute_status_i      (compute_status_i),
       .map_busy_i            (map_busy_i),
       .map_valid_o           (map_valid_o),
       .map_write_o           (map_write_o),
@@ -478,21 +492,21 @@ module agr_csr
   always_comb begin
     rdata = '0;
     unique case (decode_q.sel)
-      SelId:             rdata = AgrIdValue;
-      SelVersion:        rdata = AgrVersionValue;
-      SelNode:           rdata = data_t'(node_q);
-      SelTorusSize:      rdata = data_t'(dim_last_q);
-      SelProtocol:       rdata = data_t'(protocol_q);
-      SelMisroute:       rdata = data_t'(misroute_q);
-      SelBlocked:        rdata = data_t'(blocked_q);
-      SelHeartbeat:      rdata = data_t'(heartbeat_q);
-      SelLinkDown:       rdata = data_t'(link_down_q);
-      SelAck:            rdata = data_t'(ack_q);
-      SelReplay:         rdata = data_t'(replay_q);
-      SelResend:         rdata = data_t'(resend_q);
-      SelRecovery:       rdata = data_t'(recovery_q);
-      SelThrottle:       rdata = {throttle_burst_q, throttle_rate_q};
-      SelLinkEnable:     rdata = data_t'(link_enable_q);
+      SelId:                        rdata = AgrIdValue;
+      SelVersion:                   rdata = AgrVersionValue;
+      SelNode:                      rdata = data_t'(node_q);
+      SelTorusSize:                 rdata = data_t'(dim_last_q);
+      SelProtocol:                  rdata = data_t'(protocol_q);
+      SelMisroute:                  rdata = data_t'(misroute_q);
+      SelBlocked:                   rdata = data_t'(blocked_q);
+      SelHeartbeat:                 rdata = data_t'(heartbeat_q);
+      SelLinkDown:                  rdata = data_t'(link_down_q);
+      SelAck:                       rdata = data_t'(ack_q);
+      SelReplay:                    rdata = data_t'(replay_q);
+      SelResend:                    rdata = data_t'(resend_q);
+      SelRecovery:                  rdata = data_t'(recovery_q);
+      SelThrottle:                  rdata = {throttle_burst_q, throttle_rate_q};
+      SelLinkEnable:                rdata = data_t'(link_enable_q);
       SelLinkStatus: begin
         for (int port = 0; port < NumTorusPorts; port++) begin
           if (decode_q.port == 3'(port)) begin
@@ -502,22 +516,22 @@ module agr_csr
           end
         end
       end
-      SelTable, SelMap:  rdata = table_rdata;
+      SelTable, SelMap, SelCompute: rdata = table_rdata;
       SelWindow: begin
         rdata[0] = window_i.open;
         rdata[1] = flood_busy_i;
         rdata[5:4] = window_i.protocol;
         rdata[15:8] = window_i.pending;
       end
-      SelEventCount:     rdata = data_t'(log_count);
-      SelEventLost:      rdata = data_t'(lost_count);
+      SelEventCount:                rdata = data_t'(log_count);
+      SelEventLost:                 rdata = data_t'(lost_count);
       SelEventData: begin
         if (log_nonempty_q) begin
           rdata = log_entry[decode_q.index[1:0]];
         end
       end
-      SelIrqStatus:      rdata = data_t'(irq_status_q);
-      SelIrqEnable:      rdata = data_t'(irq_enable_q);
+      SelIrqStatus:                 rdata = data_t'(irq_status_q);
+      SelIrqEnable:                 rdata = data_t'(irq_enable_q);
       SelPortCounter: begin
         for (int port = 0; port < NumPorts; port++) begin
           for (int index = 0; index < NumPortCounters; index++) begin
@@ -534,14 +548,14 @@ module agr_csr
           end
         end
       end
-      SelRingBaseLo:     rdata = {ring_base_q[31:RingBaseLow], RingBaseLow'(0)};
-      SelRingBaseHi:     rdata = data_t'(ring_base_q[AxiAddrWidth-1:32]);
-      SelRingSize:       rdata = data_t'(ring_slots_q);
-      SelRingWrite:      rdata = data_t'(ring_write_ptr_i);
-      SelRingRead:       rdata = data_t'(ring_read_ptr_i);
-      SelDrainHighWater: rdata = data_t'(drain_high_water_q);
-      SelDrainStatus:    rdata = drain_status_i;
-      default:           rdata = '0;
+      SelRingBaseLo:                rdata = {ring_base_q[31:RingBaseLow], RingBaseLow'(0)};
+      SelRingBaseHi:                rdata = data_t'(ring_base_q[AxiAddrWidth-1:32]);
+      SelRingSize:                  rdata = data_t'(ring_slots_q);
+      SelRingWrite:                 rdata = data_t'(ring_write_ptr_i);
+      SelRingRead:                  rdata = data_t'(ring_read_ptr_i);
+      SelDrainHighWater:            rdata = data_t'(drain_high_water_q);
+      SelDrainStatus:               rdata = drain_status_i;
+      default:                      rdata = '0;
     endcase
   end
 
@@ -553,6 +567,7 @@ module agr_csr
   end
 
   // assertions
+`ifndef SYNTHESIS
   logic transfer_open;
   logic [1:0] response_flags;
 
@@ -574,5 +589,6 @@ module agr_csr
   assert property (transfer_open |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
   a_response_known :
   assert property (access |-> !$isunknown(response_flags));
+`endif
 
 endmodule

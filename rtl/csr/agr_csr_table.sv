@@ -1,51 +1,56 @@
 module agr_csr_table
   import agr_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // table or map group selected in the access phase, and its word
-    input  logic                                 select_i,
-    input  logic                                 map_select_i,
-    input  logic             [              2:0] word_i,
-    input  logic                                 write_i,
+    input  logic                                    select_i,
+    input  logic                                    map_select_i,
+    input  logic                                    compute_select_i,
+    input  logic                [              2:0] word_i,
+    input  logic                                    write_i,
     // verilator lint_off UNUSEDSIGNAL
     // no field of the group lies in bits 31:26
-    input  logic             [ ApbDataWidth-1:0] wdata_i,
+    input  logic                [ ApbDataWidth-1:0] wdata_i,
     // verilator lint_on UNUSEDSIGNAL
     // a read without error in its access phase, and a write that completes
-    input  logic                                 read_i,
-    input  logic                                 access_i,
-    input  logic                                 write_done_i,
-    output logic                                 error_o,
-    output logic                                 wait_o,
-    output logic             [ ApbDataWidth-1:0] rdata_o,
-    output agr_table_write_t                     table_write_o,
-    output logic                                 table_begin_o,
-    output agr_epoch_t                           table_begin_epoch_o,
-    output logic                                 table_dirs_valid_o,
-    output logic             [NumTorusPorts-1:0] table_dirs_o,
-    output logic                                 table_finish_o,
-    output logic                                 table_commit_o,
-    output agr_epoch_t                           table_commit_epoch_o,
-    input  logic                                 table_commit_done_i,
-    input  logic                                 table_commit_refused_i,
-    input  logic                                 table_begin_refused_i,
-    output logic                                 table_readback_o,
-    output logic             [    NodeWidth-2:0] table_readback_pair_o,
-    input  logic                                 table_readback_valid_i,
-    input  agr_table_entry_t [              1:0] table_readback_i,
+    input  logic                                    read_i,
+    input  logic                                    access_i,
+    input  logic                                    write_done_i,
+    output logic                                    error_o,
+    output logic                                    wait_o,
+    output logic                [ ApbDataWidth-1:0] rdata_o,
+    output agr_table_write_t                        table_write_o,
+    output logic                                    table_begin_o,
+    output agr_epoch_t                              table_begin_epoch_o,
+    output logic                                    table_dirs_valid_o,
+    output logic                [NumTorusPorts-1:0] table_dirs_o,
+    output logic                                    table_finish_o,
+    output logic                                    table_commit_o,
+    output agr_epoch_t                              table_commit_epoch_o,
+    input  logic                                    table_commit_done_i,
+    input  logic                                    table_commit_refused_i,
+    input  logic                                    table_begin_refused_i,
+    output logic                                    table_readback_o,
+    output logic                [    NodeWidth-2:0] table_readback_pair_o,
+    input  logic                                    table_readback_valid_i,
+    input  agr_table_entry_t    [              1:0] table_readback_i,
     // verilator lint_off UNUSEDSIGNAL
     // the swap pulse is for the input units only
-    input  agr_table_state_t                     table_state_i,
+    input  agr_table_state_t                        table_state_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 map_busy_i,
-    output logic                                 map_valid_o,
-    output logic                                 map_write_o,
-    output agr_node_t                            map_row_o,
-    output logic             [    PortWidth-1:0] map_port_o,
-    output agr_map_field_t                       map_field_o,
-    input  logic                                 map_done_i,
-    input  agr_map_field_t                       map_field_i
+    input  logic                                    window_open_i,
+    output logic                                    compute_start_o,
+    output agr_epoch_t                              compute_start_epoch_o,
+    input  agr_compute_status_t                     compute_status_i,
+    input  logic                                    map_busy_i,
+    output logic                                    map_valid_o,
+    output logic                                    map_write_o,
+    output agr_node_t                               map_row_o,
+    output logic                [    PortWidth-1:0] map_port_o,
+    output agr_map_field_t                          map_field_o,
+    input  logic                                    map_done_i,
+    input  agr_map_field_t                          map_field_i
 );
 
   localparam int unsigned DataWidth = ApbDataWidth;
@@ -64,6 +69,12 @@ module agr_csr_table
   localparam logic [2:0] WordMapAddr = RegMapAddr[4:2];
   localparam logic [2:0] WordMapData = RegMapData[4:2];
   localparam logic [2:0] WordMapStatus = RegMapStatus[4:2];
+  localparam logic [2:0] WordSource = RegTableSource[4:2];
+  localparam logic [2:0] WordStart = RegComputeStart[4:2];
+  localparam logic [2:0] WordComputeStatus = RegComputeStatus[4:2];
+  localparam logic [2:0] WordNodes = RegComputeNodes[4:2];
+  localparam logic [2:0] WordCycles = RegComputeCycles[4:2];
+  localparam logic [2:0] WordSignature = RegComputeSignature[4:2];
   localparam int unsigned MapPortLow = 16;
 
   typedef enum logic [1:0] {
@@ -76,6 +87,8 @@ module agr_csr_table
 
   logic shadow_bank;
   logic shadow_writing;
+  logic shadow_ready;
+  logic unit_holds_bank;
   agr_bank_info_t active_info;
   agr_bank_info_t shadow_info;
   logic commit_refused_q;
@@ -100,6 +113,11 @@ module agr_csr_table
 
   assign data_selected = select_i && word_i == WordData;
 
+  // table source and compute start
+  logic source_hardware_q;
+  logic compute_start_q;
+  agr_epoch_t compute_start_epoch_q;
+
   // map field access
   logic map_data_selected;
   logic map_waiting_q;
@@ -112,7 +130,7 @@ module agr_csr_table
 
   assign map_data_selected = map_select_i && word_i == WordMapData;
   assign map_error = map_data_selected && !map_waiting_q &&
-      (map_busy_i || map_port_q >= PortWidth'(NumTorusPorts));
+      (map_busy_i || compute_status_i.busy || map_port_q >= PortWidth'(NumTorusPorts));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,15 +168,26 @@ module agr_csr_table
   assign active_info = table_state_i.bank[table_state_i.active_bank];
   assign shadow_info = table_state_i.bank[shadow_bank];
   assign shadow_writing = shadow_info.state == BankWriting;
+  assign shadow_ready = shadow_info.state == BankReady;
+  assign unit_holds_bank = compute_status_i.busy || compute_status_i.ready;
 
   always_comb begin
     error_o = 1'b0;
     if (select_i) begin
       unique case (word_i)
-        WordCtrl: error_o = write_i && (wdata_i[1] && (wdata_i[0] || !shadow_writing));
-        WordDirs: error_o = write_i && !shadow_writing;
-        WordData: error_o = !shadow_writing;
-        default:  error_o = 1'b0;
+        WordCtrl:
+        error_o = write_i && (unit_holds_bank || (wdata_i[1] && (wdata_i[0] || !shadow_writing)));
+        WordDirs: error_o = write_i && (unit_holds_bank || !shadow_writing);
+        WordData:
+        error_o = write_i ? unit_holds_bank || !shadow_writing : !(shadow_writing || shadow_ready);
+        default: error_o = 1'b0;
+      endcase
+    end
+    if (compute_select_i && write_i) begin
+      unique case (word_i)
+        WordSource: error_o = window_open_i || shadow_writing || compute_status_i.busy;
+        WordStart:  error_o = !source_hardware_q;
+        default:    error_o = 1'b0;
       endcase
     end
     if (map_error) begin
@@ -266,6 +295,30 @@ module agr_csr_table
   assign table_readback_o = table_readback_q;
   assign table_readback_pair_o = table_addr_q;
 
+  // table source and compute start, the start one cycle after the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_hardware_q <= 1'b0;
+      compute_start_q <= 1'b0;
+      compute_start_epoch_q <= '0;
+    end else begin
+      compute_start_q <= 1'b0;
+      if (write_done_i && compute_select_i) begin
+        unique case (word_i)
+          WordSource: source_hardware_q <= wdata_i[0];
+          WordStart: begin
+            compute_start_q <= 1'b1;
+            compute_start_epoch_q <= wdata_i[EpochNumWidth-1:0];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign compute_start_o = compute_start_q;
+  assign compute_start_epoch_o = compute_start_epoch_q;
+
   // commit outcome, shown at once so the next transfer sees it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +348,22 @@ module agr_csr_table
   // read data
   always_comb begin
     rdata_o = '0;
-    if (map_select_i) begin
+    if (compute_select_i) begin
+      unique case (word_i)
+        WordSource: rdata_o[0] = source_hardware_q;
+        WordComputeStatus: begin
+          rdata_o[0] = compute_status_i.busy;
+          rdata_o[1] = compute_status_i.ready;
+          rdata_o[2] = compute_status_i.refused;
+          rdata_o[15:8] = compute_status_i.epoch;
+          rdata_o[31:16] = compute_status_i.restarts;
+        end
+        WordNodes: rdata_o = data_t'(compute_status_i.nodes);
+        WordCycles: rdata_o = data_t'(compute_status_i.cycles);
+        WordSignature: rdata_o = data_t'(compute_status_i.signature);
+        default: rdata_o = '0;
+      endcase
+    end else if (map_select_i) begin
       unique case (word_i)
         WordMapAddr: begin
           rdata_o[NodeWidth-1:0] = map_row_q;
@@ -330,9 +398,11 @@ module agr_csr_table
   end
 
   // assertions
-  logic [5:0] table_strobes;
+`ifndef SYNTHESIS
+  logic [6:0] table_strobes;
 
   assign table_strobes = {
+    compute_start_q,
     table_begin_q,
     table_finish_q,
     table_dirs_valid_q,
@@ -357,5 +427,13 @@ module agr_csr_table
   assert property (map_done_i |-> map_waiting_q);
   a_map_no_request_when_busy :
   assert property (map_valid_q |-> !$past(map_busy_i));
+  a_start_only_in_hardware_source :
+  assert property (compute_start_q |-> source_hardware_q);
+  a_no_table_write_while_unit_holds :
+  assert property (table_write_valid_q || table_dirs_valid_q || table_begin_q || table_finish_q
+                   |-> !$past(
+      unit_holds_bank
+  ));
+`endif
 
 endmodule
