@@ -31,6 +31,12 @@
 #define AGR_REG_MAP_ADDR           0x0120u  /* RW */
 #define AGR_REG_MAP_DATA           0x0124u  /* RW */
 #define AGR_REG_MAP_STATUS         0x0128u  /* RO */
+#define AGR_REG_TABLE_SOURCE       0x0140u  /* RW */
+#define AGR_REG_COMPUTE_START      0x0144u  /* WO */
+#define AGR_REG_COMPUTE_STATUS     0x0148u  /* RO */
+#define AGR_REG_COMPUTE_NODES      0x014Cu  /* RO */
+#define AGR_REG_COMPUTE_CYCLES     0x0150u  /* RO */
+#define AGR_REG_COMPUTE_SIGNATURE  0x0154u  /* RO */
 #define AGR_REG_EVENT_COUNT        0x0200u  /* RO */
 #define AGR_REG_EVENT_POP          0x0204u  /* WO */
 #define AGR_REG_EVENT_LOST         0x0208u  /* RW */
@@ -58,7 +64,7 @@
 
 /* reset and fixed values, registers not named here reset to zero */
 #define AGR_ID_VALUE               0x41475231u
-#define AGR_VERSION_VALUE          0x00010000u
+#define AGR_VERSION_VALUE          0x00010100u
 #define AGR_PROTOCOL_RESET         0x00000001u
 #define AGR_MISROUTE_LIMIT_RESET   0x00000002u
 #define AGR_BLOCKED_TIMEOUT_RESET  0x00000020u
@@ -220,6 +226,34 @@
 #define AGR_MAP_STATUS_SWEEP_SHIFT      0u
 #define AGR_MAP_STATUS_SWEEP_MASK       0x00000001u
 
+/* TABLE_SOURCE */
+#define AGR_TABLE_SOURCE_HARDWARE_SHIFT 0u
+#define AGR_TABLE_SOURCE_HARDWARE_MASK  0x00000001u
+
+/* COMPUTE_START */
+#define AGR_COMPUTE_START_EPOCH_SHIFT   0u
+#define AGR_COMPUTE_START_EPOCH_MASK    0x000000FFu
+
+/* COMPUTE_STATUS */
+#define AGR_COMPUTE_STATUS_BUSY_SHIFT     0u
+#define AGR_COMPUTE_STATUS_BUSY_MASK      0x00000001u
+#define AGR_COMPUTE_STATUS_READY_SHIFT    1u
+#define AGR_COMPUTE_STATUS_READY_MASK     0x00000002u
+#define AGR_COMPUTE_STATUS_REFUSED_SHIFT  2u
+#define AGR_COMPUTE_STATUS_REFUSED_MASK   0x00000004u
+#define AGR_COMPUTE_STATUS_EPOCH_SHIFT    8u
+#define AGR_COMPUTE_STATUS_EPOCH_MASK     0x0000FF00u
+#define AGR_COMPUTE_STATUS_RESTARTS_SHIFT 16u
+#define AGR_COMPUTE_STATUS_RESTARTS_MASK  0xFFFF0000u
+
+/* COMPUTE_NODES, COMPUTE_CYCLES, COMPUTE_SIGNATURE */
+#define AGR_COMPUTE_NODES_SHIFT         0u
+#define AGR_COMPUTE_NODES_MASK          0x00001FFFu
+#define AGR_COMPUTE_CYCLES_SHIFT        0u
+#define AGR_COMPUTE_CYCLES_MASK         0x00FFFFFFu
+#define AGR_COMPUTE_SIGNATURE_SHIFT     0u
+#define AGR_COMPUTE_SIGNATURE_MASK      0xFFFFFFFFu
+
 /* COMMIT */
 #define AGR_COMMIT_EPOCH_SHIFT          0u
 #define AGR_COMMIT_EPOCH_MASK           0x000000FFu
@@ -290,6 +324,7 @@
 #define AGR_NOTICE_RESENT               2u
 #define AGR_NOTICE_RECORD_FULL          3u
 #define AGR_NOTICE_LOOKUP_BUSY          4u
+#define AGR_NOTICE_RESTART              5u
 
 /* event sources */
 #define AGR_EVENT_SRC_LINK(port)        (0u + (port))
@@ -299,7 +334,8 @@
 #define AGR_EVENT_SRC_DRAIN             14u
 #define AGR_EVENT_SRC_TABLE             15u
 #define AGR_EVENT_SRC_CONTROL           16u
-#define AGR_NUM_EVENT_SRCS              17u
+#define AGR_EVENT_SRC_COMPUTE           17u
+#define AGR_NUM_EVENT_SRCS              18u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define AGR_IRQ_LOST_SHIFT              0u
@@ -375,6 +411,11 @@
 #define AGR_COMMIT_REFUSED_EPOCH_MASK   0x7Cu
 #define AGR_BEGIN_REFUSED_EPOCH_SHIFT   0u
 #define AGR_BEGIN_REFUSED_EPOCH_MASK    0x7Fu
+
+/* INFO of BEGIN_REFUSED events from the compute unit, the cause of a refused start */
+#define AGR_START_REFUSED_EPOCH         1u
+#define AGR_START_REFUSED_BUSY          2u
+#define AGR_START_REFUSED_APB_WRITING   3u
 
 /* INFO of RANGE_DROP events */
 #define AGR_RANGE_DROP_OUT_OF_RANGE     0u
