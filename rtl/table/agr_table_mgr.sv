@@ -270,7 +270,14 @@ module agr_table_mgr
   end
 
   assign readback_valid_o = readback_pending_q;
-  assign readback_o = readback_pending_q ? rdata[readback_copy_q][readback_source_q] : '0;
+  always_comb begin
+    readback_o = '0;
+    for (int c = 0; c < NumTableCopies; c++) begin
+      if (readback_pending_q && readback_copy_q == copy_t'(c)) begin
+        readback_o = rdata[c][readback_source_q];
+      end
+    end
+  end
 
   // table copies
   for (genvar copy = 0; copy < NumTableCopies; copy++) begin : g_copy
