@@ -11,7 +11,9 @@ module agr_link_map_formal
     input logic                           apb_write_i,
     input agr_node_t                      apb_row_i,
     input logic           [PortWidth-1:0] apb_port_i,
-    input agr_map_field_t                 apb_field_i
+    input agr_map_field_t                 apb_field_i,
+    input logic                           read_valid_i,
+    input agr_node_t                      read_row_i
 );
 
   // two rows, one per x coordinate
@@ -39,6 +41,9 @@ module agr_link_map_formal
   agr_map_field_t op_field;
   logic apb_done;
   agr_map_field_t apb_field;
+  logic read_ready;
+  logic read_done;
+  agr_map_row_t read_data;
 
   agr_link_map #(
       .Cfg     (Cfg),
@@ -61,15 +66,23 @@ module agr_link_map_formal
       .apb_port_i    (apb_port_i),
       .apb_field_i   (apb_field_i),
       .apb_done_o    (apb_done),
-      .apb_field_o   (apb_field)
+      .apb_field_o   (apb_field),
+      .read_valid_i  (read_valid_i),
+      .read_ready_o  (read_ready),
+      .read_row_i    (read_row_i),
+      .read_done_o   (read_done),
+      .read_data_o   (read_data)
   );
 
-  // environment: a fixed torus of up to two nodes along x, a controller that holds its
-  // operation until it is taken, and one register access at a time, asked only when the map was
+  // environment: a fixed torus of up to two nodes along x, a controller and a reader that hold
+  // their requests until taken, and one register access at a time, asked only when the map was
   // not busy in the cycle before, as the register block does
   logic op_valid_q;
   agr_map_op_t op_q;
   logic op_taken_q;
+  logic read_valid_q;
+  agr_node_t read_row_q;
+  logic read_taken_q;
   logic busy_q;
   logic apb_open_q;
   agr_node_t dim_last_q;
@@ -79,6 +92,9 @@ module agr_link_map_formal
     op_valid_q <= rst_ni && op_valid_i;
     op_q <= op_i;
     op_taken_q <= op_valid_i && op_ready;
+    read_valid_q <= rst_ni && read_valid_i;
+    read_row_q <= read_row_i;
+    read_taken_q <= read_valid_i && read_ready;
     busy_q <= !rst_ni || sweep_busy;
     dim_last_q <= dim_last_i;
     if (!rst_ni) begin
@@ -96,6 +112,9 @@ module agr_link_map_formal
     env_ok &= !op_valid_i || (op_i.row.y == '0 && op_i.row.z == '0 && op_i.row.x < CoordWidth'(Rows));
     env_ok &= !op_valid_i || op_i.port < PortWidth'(NumTorusPorts);
     env_ok &= !op_valid_q || op_taken_q || (op_valid_i && op_i == op_q);
+    env_ok &= !read_valid_i || (read_row_i.y == '0 && read_row_i.z == '0 &&
+                                read_row_i.x < CoordWidth'(Rows));
+    env_ok &= !read_valid_q || read_taken_q || (read_valid_i && read_row_i == read_row_q);
     env_ok &= !apb_valid_i || (!apb_open_q && !apb_done && !busy_q);
     env_ok &= !apb_valid_i || (apb_row_i.y == '0 && apb_row_i.z == '0 &&
                                apb_row_i.x < CoordWidth'(Rows) && apb_port_i < PortWidth'(NumTorusPorts));
@@ -107,6 +126,7 @@ module agr_link_map_formal
     logic                 controller;
     logic                 write;
     logic                 lookup;
+    logic                 read;
     logic [RowWidth-1:0]  row;
     logic [PortWidth-1:0] port;
     agr_epoch_t           epoch;
@@ -148,6 +168,7 @@ module agr_link_map_formal
           1'b1,
           op_i.kind == MapWrite,
           op_i.kind == MapLookup,
+          1'b0,
           op_i.row.x[RowWidth-1:0],
           op_i.port,
           op_i.epoch,
@@ -167,6 +188,10 @@ module agr_link_map_formal
         issued.port  = apb_port_i;
         issued.field = apb_field_i;
       end
+    end else if (read_valid_i && read_ready) begin
+      issued.valid = 1'b1;
+      issued.read  = 1'b1;
+      issued.row   = read_row_i.x[RowWidth-1:0];
     end
   end
 
@@ -223,8 +248,10 @@ module agr_link_map_formal
     end
 
     ok_order = op_done == (completing.valid && completing.controller);
-    ok_order &= apb_done == (completing.valid && !completing.controller);
+    ok_order &= apb_done == (completing.valid && !completing.controller && !completing.read);
+    ok_order &= read_done == (completing.valid && completing.read);
     ok_order &= !(executing.valid && sweep_row);
+    ok_order &= !(read_valid_i && read_ready && (op_valid_i && op_ready || u_map.apb_issue));
 
     ok_data = 1'b1;
     if (op_done && completing.lookup) begin
@@ -233,13 +260,16 @@ module agr_link_map_formal
     if (apb_done && !completing.write) begin
       ok_data &= apb_field == expected;
     end
+    if (read_done) begin
+      ok_data &= read_data == model_q[completing.row];
+    end
 
     // nothing is taken during a sweep, and a commit sweep visits the programmed rows only
     for (int r = 0; r < Rows; r++) begin
       torus_rows[r] = CoordWidth'(r) <= dim_last_i.x;
     end
-    ok_sweep = !(sweep_busy && op_ready);
-    ok_sweep &= !(reset_sweep_q && sweep_busy && (op_ready || u_map.apb_issue));
+    ok_sweep = !(sweep_busy && (op_ready || read_ready));
+    ok_sweep &= !(reset_sweep_q && sweep_busy && (op_ready || read_ready || u_map.apb_issue));
     ok_sweep &= !(u_map.sweep_start && u_map.apb_any);
     ok_sweep &= !sweep_row || torus_rows[sweep_row_index];
     if (u_map.sweep_finish) begin

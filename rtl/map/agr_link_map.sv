@@ -24,7 +24,13 @@ module agr_link_map
     input  logic           [PortWidth-1:0] apb_port_i,
     input  agr_map_field_t                 apb_field_i,
     output logic                           apb_done_o,
-    output agr_map_field_t                 apb_field_o
+    output agr_map_field_t                 apb_field_o,
+    // row reads of the table compute unit
+    input  logic                           read_valid_i,
+    output logic                           read_ready_o,
+    input  agr_node_t                      read_row_i,
+    output logic                           read_done_o,
+    output agr_map_row_t                   read_data_o
 );
 
   localparam int unsigned Rows = Cfg.TableDepth;
@@ -42,7 +48,8 @@ module agr_link_map
     KindWrite,
     KindApbRead,
     KindApbWrite,
-    KindSweep
+    KindSweep,
+    KindRead
   } kind_e;
 
   typedef struct packed {
@@ -114,6 +121,9 @@ module agr_link_map
   logic apb_issue;
   logic sweep_issue;
   logic op_issue;
+  logic shared_free;
+  logic read_issue;
+  logic read_turn_q;
   logic commit_pending_q;
   agr_epoch_t commit_epoch_q;
   logic sweep_active_q;
@@ -130,8 +140,22 @@ module agr_link_map
   assign apb_any = apb_valid_i || apb_pending_q;
   assign apb_issue = slot_free && apb_any;
   assign sweep_issue = slot_free && !apb_any && sweep_active_q;
-  assign op_ready_o = slot_free && !apb_any && !sweep_busy_o;
+  assign shared_free = slot_free && !apb_any && !sweep_busy_o;
+  assign op_ready_o = shared_free && !(read_valid_i && read_turn_q);
+  assign read_ready_o = shared_free && !(op_valid_i && !read_turn_q);
   assign op_issue = op_valid_i && op_ready_o;
+  assign read_issue = read_valid_i && read_ready_o;
+
+  // the controller and the reads take turns when both wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_turn_q <= 1'b0;
+    end else if (op_issue) begin
+      read_turn_q <= 1'b1;
+    end else if (read_issue) begin
+      read_turn_q <= 1'b0;
+    end
+  end
 
   assign sweep_in_flight = (stage_b_q.valid && stage_b_q.kind == KindSweep) ||
       (stage_c_q.valid && stage_c_q.kind == KindSweep);
@@ -208,7 +232,7 @@ module agr_link_map
     end
   end
 
-  // issue, register access first, then the sweep, then the controller
+  // issue, register access first, then the sweep, then the controller or a row read
   always_comb begin
     stage_b_d = '0;
     if (apb_issue) begin
@@ -236,6 +260,10 @@ module agr_link_map
       stage_b_d.port   = op_i.port;
       stage_b_d.epoch  = op_i.epoch;
       stage_b_d.origin = op_i.origin;
+    end else if (read_issue) begin
+      stage_b_d.valid = 1'b1;
+      stage_b_d.kind  = KindRead;
+      stage_b_d.node  = read_row_i;
     end
   end
 
@@ -259,8 +287,9 @@ module agr_link_map
         ram_we[h]    = 1'b1;
         ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
       end else begin
-        ram_req[h] = stage_b_d.valid &&
-            (stage_b_d.kind == KindSweep || port_half(stage_b_d.port) == 1'(h));
+        ram_req[h] = stage_b_d.valid && (stage_b_d.kind == KindSweep ||
+                                         stage_b_d.kind == KindRead ||
+                                         port_half(stage_b_d.port) == 1'(h));
         ram_we[h] = 1'b0;
         ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
       end
@@ -371,6 +400,8 @@ module agr_link_map
   logic op_done_q;
   logic apb_done_q;
   agr_map_field_t field_q;
+  logic read_done_q;
+  agr_map_row_t read_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,9 +412,23 @@ module agr_link_map
       op_done_q <= stage_c_q.valid && (stage_c_q.kind == KindWrite || stage_c_q.kind == KindLookup);
       apb_done_q <= stage_c_q.valid &&
           (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite);
-      if (stage_c_q.valid && stage_c_q.kind != KindSweep) begin
+      if (stage_c_q.valid && stage_c_q.kind != KindSweep && stage_c_q.kind != KindRead) begin
         field_q <= old_field;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= stage_c_q.valid && stage_c_q.kind == KindRead;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_c_q.valid && stage_c_q.kind == KindRead) begin
+      read_data_q <= old_row;
     end
   end
 
@@ -391,6 +436,8 @@ module agr_link_map
   assign op_field_o  = field_q;
   assign apb_done_o  = apb_done_q;
   assign apb_field_o = field_q;
+  assign read_done_o = read_done_q;
+  assign read_data_o = read_data_q;
 
   // last row of a sweep written, read by the proof harness
   logic sweep_row;
@@ -480,6 +527,21 @@ module agr_link_map
   a_op_done_issued :
   assert property (op_done_o |-> $past(op_issue, OpLatency));
 
+  // row reads
+  a_read_held :
+  assert property (read_valid_i && !read_ready_o |=> read_valid_i && $stable(read_row_i));
+  a_read_done :
+  assert property (read_issue |-> ##OpLatency read_done_o);
+  a_read_done_issued :
+  assert property (read_done_o |-> $past(read_issue, OpLatency));
+  a_read_or_op :
+  assert property (!(read_issue && (op_issue || apb_issue || sweep_issue)));
+  a_read_turn :
+  assert property (read_valid_i && op_valid_i && shared_free |->
+                   (read_turn_q ? read_issue : op_issue));
+  a_no_read_in_sweep :
+  assert property (sweep_busy_o |-> !read_ready_o);
+
   // sweeps
   a_no_op_in_sweep :
   assert property (sweep_busy_o |-> !op_ready_o);
@@ -549,12 +611,19 @@ module agr_link_map
   end
 
   a_outputs_known :
-  assert property (!$isunknown({sweep_busy_o, op_ready_o, op_done_o, apb_done_o}));
+  assert property (!$isunknown(
+      {sweep_busy_o, op_ready_o, op_done_o, apb_done_o, read_ready_o, read_done_o}
+  ));
 
   cover_op_waits_sweep :
   cover property (op_valid_i && sweep_busy_o && !reset_sweep_q);
   cover_apb_beside_op :
   cover property (apb_issue && op_valid_i);
+  cover_read_beside_op :
+  cover property (read_issue && op_valid_i);
+  cover_read_after_write :
+  cover property (read_issue && stage_b_q.valid && stage_b_q.kind == KindWrite &&
+                  stage_b_q.node == read_row_i);
   cover_commit_sweep_done :
   cover property (sweep_finish);
 
