@@ -437,7 +437,12 @@ module agr_router
       .apb_port_i    (map_port),
       .apb_field_i   (map_write_field),
       .apb_done_o    (map_done),
-      .apb_field_o   (map_read_field)
+      .apb_field_o   (map_read_field),
+      .read_valid_i  (1'b0),
+      .read_ready_o  (),
+      .read_row_i    ('0),
+      .read_done_o   (),
+      .read_data_o   ()
   );
 
   // registers
