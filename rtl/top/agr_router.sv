@@ -92,6 +92,23 @@ module agr_router
   logic table_readback_valid;
   agr_table_entry_t [1:0] table_readback_entry;
 
+  // table compute unit
+  logic compute_start;
+  agr_epoch_t compute_start_epoch;
+  agr_compute_status_t compute_status;
+  logic compute_begin;
+  agr_epoch_t compute_begin_epoch;
+  logic compute_dirs_valid;
+  logic [NumTorusPorts-1:0] compute_dirs;
+  agr_table_write_t compute_write;
+  logic compute_finish;
+  logic map_read_valid;
+  logic map_read_ready;
+  agr_node_t map_read_row;
+  logic map_read_done;
+  agr_map_row_t map_read_data;
+  logic map_op_issue;
+
   // link map
   logic map_op_valid;
   agr_map_op_t map_op;
@@ -394,6 +411,12 @@ module agr_router
       .dirs_valid_i       (table_dirs_valid),
       .dirs_i             (table_dirs),
       .finish_i           (table_finish),
+      .unit_write_i       (compute_write),
+      .unit_begin_i       (compute_begin),
+      .unit_begin_epoch_i (compute_begin_epoch),
+      .unit_dirs_valid_i  (compute_dirs_valid),
+      .unit_dirs_i        (compute_dirs),
+      .unit_finish_i      (compute_finish),
       .commit_i           (table_commit),
       .commit_epoch_i     (table_commit_epoch),
       .commit_done_o      (table_commit_done),
@@ -409,8 +432,38 @@ module agr_router
       .event_o            (events[EventSrcTable])
   );
 
-  // table compute unit, not yet built
-  assign events[EventSrcCompute] = '0;
+  // table compute unit
+  assign map_op_issue = map_op_valid && map_op_ready;
+
+  agr_table_compute #(
+      .Cfg(Cfg)
+  ) u_table_compute (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .node_i             (cfg.node),
+      .dim_last_i         (cfg.dim_last),
+      .start_i            (compute_start),
+      .start_epoch_i      (compute_start_epoch),
+      .table_state_i      (table_state),
+      .commit_done_i      (table_commit_done),
+      .commit_done_epoch_i(table_commit_done_epoch),
+      .begin_o            (compute_begin),
+      .begin_epoch_o      (compute_begin_epoch),
+      .dirs_valid_o       (compute_dirs_valid),
+      .dirs_o             (compute_dirs),
+      .write_o            (compute_write),
+      .finish_o           (compute_finish),
+      .map_read_valid_o   (map_read_valid),
+      .map_read_ready_i   (map_read_ready),
+      .map_read_row_o     (map_read_row),
+      .map_read_done_i    (map_read_done),
+      .map_read_data_i    (map_read_data),
+      .map_sweep_busy_i   (map_busy),
+      .map_op_issue_i     (map_op_issue),
+      .map_op_i           (map_op),
+      .status_o           (compute_status),
+      .event_o            (events[EventSrcCompute])
+  );
 
   // link map
   assign raise_valid = table_begin_done;
@@ -438,11 +491,11 @@ module agr_router
       .apb_field_i   (map_write_field),
       .apb_done_o    (map_done),
       .apb_field_o   (map_read_field),
-      .read_valid_i  (1'b0),
-      .read_ready_o  (),
-      .read_row_i    ('0),
-      .read_done_o   (),
-      .read_data_o   ()
+      .read_valid_i  (map_read_valid),
+      .read_ready_o  (map_read_ready),
+      .read_row_i    (map_read_row),
+      .read_done_o   (map_read_done),
+      .read_data_o   (map_read_data)
   );
 
   // registers
@@ -475,6 +528,9 @@ module agr_router
       .table_readback_valid_i(table_readback_valid),
       .table_readback_i      (table_readback_entry),
       .table_state_i         (table_state),
+      .compute_start_o       (compute_start),
+      .compute_start_epoch_o (compute_start_epoch),
+      .compute_status_i      (compute_status),
       .map_busy_i            (map_busy),
       .map_valid_o           (map_valid),
       .map_write_o           (map_write),
