@@ -736,6 +736,37 @@ module agr_table_traverse
   logic [NumTorusPorts-1:0] enqueued_twice;
   logic [NodeWidth-1:0] last_id;
 
+  // order of the queue, against a copy of every state pushed in this pass
+  localparam int unsigned OrderDepth = 2 * Depth;
+  localparam int unsigned OrderWidth = $clog2(OrderDepth) + 1;
+
+  state_t order_q[OrderDepth];
+  logic [OrderWidth-1:0] pushed_q;
+  logic [OrderWidth-1:0] popped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+      popped_q <= '0;
+    end else if (abort_i || clear || pass_end) begin
+      pushed_q <= '0;
+      popped_q <= '0;
+    end else begin
+      pushed_q <= pushed_q + OrderWidth'(tail_push_count);
+      popped_q <= popped_q + OrderWidth'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      logic [TailWidth-1:0] offset;
+      offset = push_slot[p] - tail_wptr_q;
+      if (enqueue[p]) begin
+        order_q[32'(pushed_q)+32'(offset)] <= child[p];
+      end
+    end
+  end
+
   assign last_id = {dim_last_i.z, dim_last_i.y, dim_last_i.x};
 
   always_comb begin
@@ -794,6 +825,12 @@ module agr_table_traverse
   assert property (ram_write |-> 32'(word_wptr_q) < Depth);
   a_ram_read :
   assert property (ram_read |-> word_count != '0);
+  a_queue_order :
+  assert property (head_pop |-> issue_state == order_q[popped_q[OrderWidth-2:0]]);
+  a_queue_capacity :
+  assert property (32'(pushed_q) + 32'(tail_push_count) <= OrderDepth);
+  a_queue_drained :
+  assert property (pass_end |-> pushed_q == popped_q);
 
   // every state is enqueued at most once in a pass
   a_enqueue_once :
