@@ -33,12 +33,8 @@ module agr_table_traverse
   localparam int unsigned Rows = Depth / Columns;
   localparam int unsigned RowWidth = (DepthLog > CoordWidth) ? DepthLog - CoordWidth : 1;
   localparam int unsigned PairWidth = DepthLog - 1;
-  localparam int unsigned WordCountWidth = DepthLog + 1;
-  localparam int unsigned TailDepth = 32;
-  localparam int unsigned TailWidth = $clog2(TailDepth);
-  localparam int unsigned HeadDepth = 8;
-  localparam int unsigned HeadWidth = $clog2(HeadDepth);
-  localparam int unsigned PushWidth = $clog2(NumTorusPorts + 1);
+  localparam int unsigned QueueTailDepth = 32;
+  localparam int unsigned FreeWidth = $clog2(QueueTailDepth) + 1;
   localparam int unsigned NumMarks = NumTorusPorts + 1;
   localparam int unsigned InjectMark = NumTorusPorts;
   localparam int unsigned NodeCountWidth = NodeWidth + 1;
@@ -69,8 +65,6 @@ module agr_table_traverse
     logic                 first;
   } state_t;
 
-  localparam int unsigned StateWidth = $bits(state_t);
-  localparam int unsigned WordWidth = 2 * StateWidth;
 
   // visit bits of one node, seen holds the level modulo 3 in the first pass, then one bit per
   // phase of the second pass, then the second pass's reach bit and the third pass's bit
@@ -146,31 +140,12 @@ module agr_table_traverse
   logic [Rows-1:0][Columns-1:0][1:0] seen_q;
 
   // queue
-  state_t tail_q[TailDepth];
-  logic [TailWidth-1:0] tail_wptr_q;
-  logic [TailWidth-1:0] tail_rptr_q;
-  logic [TailWidth:0] tail_count_q;
-  state_t head_q[HeadDepth];
-  logic [HeadWidth-1:0] head_wptr_q;
-  logic [HeadWidth-1:0] head_rptr_q;
-  logic [HeadWidth:0] head_count_q;
-  logic [WordCountWidth-1:0] word_wptr_q;
-  logic [WordCountWidth-1:0] word_rptr_q;
-  logic [WordCountWidth-1:0] word_count;
-  logic read_pending_q;
-  logic [WordWidth-1:0] queue_rdata;
-  logic ram_read;
-  logic ram_write;
-  logic read_request;
-  logic write_request;
-  logic bypass;
-  logic [1:0] bypass_count;
-  logic [1:0] tail_pop_count;
-  logic [1:0] head_push_count;
-  state_t [1:0] head_push;
-  logic [PushWidth-1:0] tail_push_count;
+  logic queue_flush;
+  logic [FreeWidth-1:0] tail_free;
+  logic front_valid;
+  state_t front;
+  logic queue_empty;
   logic tail_room;
-  logic [TailWidth+1:0] tail_reserve;
 
   // pipeline
   logic issue;
@@ -226,8 +201,7 @@ module agr_table_traverse
 
   // pass sequence
   assign clear = start_i && !abort_i;
-  assign pass_end = running && !inject_q && !s1_valid_q && !s2_valid_q && head_count_q == '0 &&
-      tail_count_q == '0 && word_count == '0 && !read_pending_q;
+  assign pass_end = running && !inject_q && !s1_valid_q && !s2_valid_q && queue_empty;
   assign flash_levels = pass_end && pass_q == PassLevels;
   assign flash_up = pass_end && pass_q == PassUp;
 
@@ -273,14 +247,13 @@ module agr_table_traverse
   end
 
   // issue, the start state of a pass or the head of the queue
-  assign tail_reserve = (TailWidth + 2)'(tail_count_q) +
-      (TailWidth + 2)'(NumTorusPorts) * (TailWidth + 2)'(32'(s1_valid_q) + 32'(s2_valid_q) + 1);
-  assign tail_room = tail_reserve <= (TailWidth + 2)'(TailDepth);
-  assign head_pop = running && !inject_q && head_count_q != '0 && tail_room && !abort_i;
+  // each state in flight can still push six states
+  assign tail_room = 32'(tail_free) >= NumTorusPorts * (32'(s1_valid_q) + 32'(s2_valid_q) + 1);
+  assign head_pop = running && !inject_q && front_valid && tail_room && !abort_i;
   assign issue = running && !abort_i && (inject_q || head_pop);
 
   always_comb begin
-    issue_state = head_q[head_rptr_q];
+    issue_state = front;
     if (inject_q) begin
       issue_state = '0;
       issue_state.node = (pass_q == PassLevels) ? root_q : node_i;
@@ -538,113 +511,26 @@ module agr_table_traverse
     end
   end
 
-  // tail buffer, up to six pushes a cycle
-  logic [NumTorusPorts-1:0][TailWidth-1:0] push_slot;
+  // queue of states, flushed between passes
+  assign queue_flush = abort_i || clear || pass_end;
 
-  always_comb begin
-    logic [TailWidth-1:0] offset;
-    offset = '0;
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      push_slot[p] = tail_wptr_q + offset;
-      offset = offset + TailWidth'(enqueue[p]);
-    end
-  end
-
-  assign tail_push_count = PushWidth'($countones(enqueue));
-
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < TailDepth; j++) begin
-      for (int p = 0; p < NumTorusPorts; p++) begin
-        if (enqueue[p] && push_slot[p] == TailWidth'(j)) begin
-          tail_q[j] <= child[p];
-        end
-      end
-    end
-  end
-
-  // The one-port RAM takes a word of two states a cycle, so it is bypassed while it is empty to
-  // keep a short queue from waiting for a pair.
-  assign word_count = word_wptr_q - word_rptr_q;
-  assign bypass = running && word_count == '0 && !read_pending_q && tail_count_q != '0 &&
-      head_count_q <= (HeadWidth + 1)'(HeadDepth - 2);
-  assign bypass_count = (tail_count_q >= (TailWidth + 1)'(2)) ? 2'd2 : 2'd1;
-  assign read_request = running && word_count != '0 &&
-      (HeadWidth + 2)'(head_count_q) + (read_pending_q ? (HeadWidth + 2)'(2) : '0) <=
-      (HeadWidth + 2)'(HeadDepth - 2);
-  assign write_request = running && !bypass && tail_count_q >= (TailWidth + 1)'(2);
-  assign ram_write = write_request &&
-      (!read_request || tail_count_q >= (TailWidth + 1)'(TailDepth / 2));
-  assign ram_read = read_request && !ram_write;
-  assign tail_pop_count = ram_write ? 2'd2 : bypass ? bypass_count : 2'd0;
-
-  agr_ram_1p #(
-      .Depth(Depth),
-      .Width(WordWidth)
+  agr_table_queue #(
+      .Cfg      (Cfg),
+      .state_t  (state_t),
+      .NumPush  (NumTorusPorts),
+      .TailDepth(QueueTailDepth)
   ) u_queue (
-      .clk_i  (clk_i),
-      .req_i  (ram_read || ram_write),
-      .we_i   (ram_write),
-      .addr_i (ram_write ? DepthLog'(word_wptr_q) : DepthLog'(word_rptr_q)),
-      .wdata_i({tail_q[tail_rptr_q+TailWidth'(1)], tail_q[tail_rptr_q]}),
-      .rdata_o(queue_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (queue_flush),
+      .push_i       (enqueue),
+      .push_state_i (child),
+      .tail_free_o  (tail_free),
+      .pop_i        (head_pop),
+      .front_valid_o(front_valid),
+      .front_o      (front),
+      .empty_o      (queue_empty)
   );
-
-  always_comb begin
-    if (read_pending_q) begin
-      head_push_count = 2'd2;
-      head_push = queue_rdata;
-    end else if (bypass) begin
-      head_push_count = bypass_count;
-      head_push = {tail_q[tail_rptr_q+TailWidth'(1)], tail_q[tail_rptr_q]};
-    end else begin
-      head_push_count = 2'd0;
-      head_push = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (head_push_count != 2'd0) begin
-      head_q[head_wptr_q] <= head_push[0];
-    end
-    if (head_push_count == 2'd2) begin
-      head_q[head_wptr_q+HeadWidth'(1)] <= head_push[1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_wptr_q <= '0;
-      tail_rptr_q <= '0;
-      tail_count_q <= '0;
-      head_wptr_q <= '0;
-      head_rptr_q <= '0;
-      head_count_q <= '0;
-      word_wptr_q <= '0;
-      word_rptr_q <= '0;
-      read_pending_q <= 1'b0;
-    end else if (abort_i || clear || pass_end) begin
-      tail_wptr_q <= '0;
-      tail_rptr_q <= '0;
-      tail_count_q <= '0;
-      head_wptr_q <= '0;
-      head_rptr_q <= '0;
-      head_count_q <= '0;
-      word_wptr_q <= '0;
-      word_rptr_q <= '0;
-      read_pending_q <= 1'b0;
-    end else begin
-      tail_wptr_q <= tail_wptr_q + TailWidth'(tail_push_count);
-      tail_rptr_q <= tail_rptr_q + TailWidth'(tail_pop_count);
-      tail_count_q <= tail_count_q + (TailWidth + 1)'(tail_push_count) -
-          (TailWidth + 1)'(tail_pop_count);
-      head_wptr_q <= head_wptr_q + HeadWidth'(head_push_count);
-      head_rptr_q <= head_rptr_q + HeadWidth'(head_pop);
-      head_count_q <= head_count_q + (HeadWidth + 1)'(head_push_count) - (HeadWidth + 1)'(head_pop);
-      word_wptr_q <= word_wptr_q + WordCountWidth'(ram_write);
-      word_rptr_q <= word_rptr_q + WordCountWidth'(ram_read);
-      read_pending_q <= ram_read;
-    end
-  end
 
   // labels, by phase and by the low bit of the node
   logic [1:0][1:0][PortWidth-1:0] label_rdata;
@@ -736,37 +622,6 @@ module agr_table_traverse
   logic [NumTorusPorts-1:0] enqueued_twice;
   logic [NodeWidth-1:0] last_id;
 
-  // order of the queue, against a copy of every state pushed in this pass
-  localparam int unsigned OrderDepth = 2 * Depth;
-  localparam int unsigned OrderWidth = $clog2(OrderDepth) + 1;
-
-  state_t order_q[OrderDepth];
-  logic [OrderWidth-1:0] pushed_q;
-  logic [OrderWidth-1:0] popped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-    end else if (abort_i || clear || pass_end) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-    end else begin
-      pushed_q <= pushed_q + OrderWidth'(tail_push_count);
-      popped_q <= popped_q + OrderWidth'(head_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      logic [TailWidth-1:0] offset;
-      offset = push_slot[p] - tail_wptr_q;
-      if (enqueue[p]) begin
-        order_q[32'(pushed_q)+32'(offset)] <= child[p];
-      end
-    end
-  end
-
   assign last_id = {dim_last_i.z, dim_last_i.y, dim_last_i.x};
 
   always_comb begin
@@ -815,22 +670,10 @@ module agr_table_traverse
   assert property (done_o |=> !done_o);
 
   // queue
-  a_tail_bound :
-  assert property (32'(tail_count_q) + 32'(tail_push_count) <= TailDepth);
-  a_head_bound :
-  assert property (32'(head_count_q) + 32'(head_push_count) <= HeadDepth);
-  a_head_pop :
-  assert property (head_pop |-> head_count_q != '0);
-  a_ram_bound :
-  assert property (ram_write |-> 32'(word_wptr_q) < Depth);
-  a_ram_read :
-  assert property (ram_read |-> word_count != '0);
-  a_queue_order :
-  assert property (head_pop |-> issue_state == order_q[popped_q[OrderWidth-2:0]]);
-  a_queue_capacity :
-  assert property (32'(pushed_q) + 32'(tail_push_count) <= OrderDepth);
-  a_queue_drained :
-  assert property (pass_end |-> pushed_q == popped_q);
+  a_pop_front :
+  assert property (head_pop |-> front_valid);
+  a_pass_drained :
+  assert property (done_o |-> queue_empty);
 
   // every state is enqueued at most once in a pass
   a_enqueue_once :
@@ -842,8 +685,6 @@ module agr_table_traverse
 
   cover_unreached_source :
   cover property (flash_levels && !source_reached_q);
-  cover_ram_used :
-  cover property (ram_write);
 `endif
 
 endmodule
