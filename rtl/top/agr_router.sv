@@ -438,11 +438,14 @@ module agr_router
       .apb_field_i   (map_write_field),
       .apb_done_o    (map_done),
       .apb_field_o   (map_read_field),
+      // no reader of whole rows at this level yet
+      /* verilator lint_off PINCONNECTEMPTY */
       .read_valid_i  (1'b0),
       .read_ready_o  (),
       .read_row_i    ('0),
       .read_done_o   (),
       .read_data_o   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // registers
