@@ -167,7 +167,7 @@ module agr_tb_compute_ctrl;
   endfunction
 
   function automatic agr_node_t neighbour(agr_node_t here, int unsigned port, agr_node_t bound);
-    agr_node_t result;
+    agr_node_t   result;
     int unsigned size;
     int unsigned coordinate;
     result = here;
@@ -324,8 +324,8 @@ module agr_tb_compute_ctrl;
     while (sweep_busy || u_compute.status_o.busy) step();
     apb_valid <= 1'b1;
     apb_write <= 1'b1;
-    apb_row <= row;
-    apb_port <= port[PortWidth-1:0];
+    apb_row   <= row;
+    apb_port  <= port[PortWidth-1:0];
     apb_field <= field;
     step();
     apb_valid <= 1'b0;
@@ -333,8 +333,7 @@ module agr_tb_compute_ctrl;
     shadow[row_index(row)][port] = field;
   endtask
 
-  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch,
-                                            logic origin);
+  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin);
     if (!field.down) return '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
     if (!field.pending) return field;
     if (ahead(field.epoch, epoch)) return '{1'b1, 1'b1, field.origin | origin, epoch};
@@ -405,7 +404,7 @@ module agr_tb_compute_ctrl;
 
   // a finished computation agrees with the reference map
   task automatic check_result(agr_epoch_t epoch, string what);
-    agr_node_t root;
+    agr_node_t   root;
     int unsigned nodes;
     int unsigned pairs;
     nodes = torus_nodes(dim_last);
@@ -417,30 +416,29 @@ module agr_tb_compute_ctrl;
     end
     if (live_count != nodes || engine_starts != 1 || pair_count != pairs || !dirs_seen ||
         write_before_dirs) begin
-      $error("%s: %0d rows given (%0d), %0d starts, %0d pairs (%0d), dirs %0b, late dirs %0b",
-             what, live_count, nodes, engine_starts, pair_count, pairs, dirs_seen,
-             write_before_dirs);
+      $error("%s: %0d rows given (%0d), %0d starts, %0d pairs (%0d), dirs %0b, late dirs %0b", what,
+             live_count, nodes, engine_starts, pair_count, pairs, dirs_seen, write_before_dirs);
       errors++;
     end
     for (int unsigned z = 0; z <= dim_last.z; z++)
-    for (int unsigned y = 0; y <= dim_last.y; y++)
-    for (int unsigned x = 0; x <= dim_last.x; x++) begin
-      agr_node_t here;
-      here = node_of(x, y, z);
-      if (live_seen[row_index(here)] != expected_mask(here, dim_last, epoch)) begin
-        $error("%s: live mask of %0h is %b, expected %b", what, here, live_seen[row_index(here)],
-               expected_mask(here, dim_last, epoch));
-        errors++;
-      end
-    end
+      for (int unsigned y = 0; y <= dim_last.y; y++)
+        for (int unsigned x = 0; x <= dim_last.x; x++) begin
+          agr_node_t here;
+          here = node_of(x, y, z);
+          if (live_seen[row_index(here)] != expected_mask(here, dim_last, epoch)) begin
+            $error("%s: live mask of %0h is %b, expected %b", what, here, live_seen[row_index(here
+                   )], expected_mask(here, dim_last, epoch));
+            errors++;
+          end
+        end
     root = expected_root(dim_last, epoch);
     if (root_seen != root) begin
       $error("%s: root %0h, expected %0h", what, root_seen, root);
       errors++;
     end
     if (status.signature != expected_signature(dim_last, epoch)) begin
-      $error("%s: signature %08h, expected %08h", what, status.signature,
-             expected_signature(dim_last, epoch));
+      $error("%s: signature %08h, expected %08h", what, status.signature, expected_signature(
+             dim_last, epoch));
       errors++;
     end
     if (status.nodes != u_compute.u_traverse.nodes_o) begin
@@ -470,8 +468,16 @@ module agr_tb_compute_ctrl;
       agr_node_t here;
       int unsigned port;
       agr_map_field_t field;
-      here = node_of($urandom_range(0, dim_last.x), $urandom_range(0, dim_last.y),
-                     $urandom_range(0, dim_last.z));
+      here = node_of(
+          $urandom_range(
+              0, dim_last.x
+          ),
+          $urandom_range(
+              0, dim_last.y
+          ),
+          $urandom_range(
+              0, dim_last.z)
+      );
       port = $urandom_range(0, NumTorusPorts - 1);
       field.down = $urandom_range(0, 3) != 0;
       field.pending = $urandom_range(0, 1);
@@ -499,8 +505,15 @@ module agr_tb_compute_ctrl;
 
   // computations on several tori, each committed before the next
   task automatic test_copy();
-    int unsigned sizes[][3] = '{'{4, 4, 2}, '{3, 1, 2}, '{2, 2, 2}, '{5, 3, 1}, '{1, 1, 1},
-                               '{16, 16, 16}, '{4, 4, 2}};
+    int unsigned sizes[][3] = '{
+        '{4, 4, 2},
+        '{3, 1, 2},
+        '{2, 2, 2},
+        '{5, 3, 1},
+        '{1, 1, 1},
+        '{16, 16, 16},
+        '{4, 4, 2}
+    };
     agr_epoch_t epoch;
     epoch = 8'd250;
     foreach (sizes[i]) begin
@@ -601,8 +614,8 @@ module agr_tb_compute_ctrl;
 
   // restarts by notice writes, and the ones that do not restart
   task automatic test_restart();
-    agr_epoch_t epoch;
-    agr_node_t here;
+    agr_epoch_t  epoch;
+    agr_node_t   here;
     int unsigned restarts;
     epoch = 8'd40;
     set_torus(4, 4, 2);
@@ -646,8 +659,8 @@ module agr_tb_compute_ctrl;
     shadow[0][2] = merged(shadow[0][2], epoch, 1'b0);
     do step(); while (!op_ready);
     op <= '{kind: MapWrite, row: node_of(0, 1, 0), port: 3'd3, epoch: epoch, origin: 1'b0};
-    shadow[row_index(node_of(0, 1, 0))][3] = merged(shadow[row_index(node_of(0, 1, 0))][3], epoch,
-                                                    1'b0);
+    shadow[row_index(node_of(0, 1, 0))][3] =
+        merged(shadow[row_index(node_of(0, 1, 0))][3], epoch, 1'b0);
     do step(); while (!op_ready);
     op_valid <= 1'b0;
     step(3);
@@ -667,10 +680,10 @@ module agr_tb_compute_ctrl;
     op_valid <= 1'b1;
     op <= '{kind: MapWrite, row: node_of(2, 2, 0), port: 3'd1, epoch: epoch, origin: 1'b0};
     step();
-    commit <= 1'b0;
+    commit   <= 1'b0;
     op_valid <= 1'b0;
-    shadow[row_index(node_of(2, 2, 0))][1] = merged(shadow[row_index(node_of(2, 2, 0))][1], epoch,
-                                                    1'b0);
+    shadow[row_index(node_of(2, 2, 0))][1] =
+        merged(shadow[row_index(node_of(2, 2, 0))][1], epoch, 1'b0);
     expect_no_event();
     if (status.ready || status.busy || status.restarts != restarts) begin
       $error("a notice in the commit's cycle restarted");
