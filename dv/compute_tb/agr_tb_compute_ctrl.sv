@@ -262,6 +262,8 @@ module agr_tb_compute_ctrl;
   int live_count;
   agr_node_t root_seen;
   int engine_starts;
+  longint unsigned copy_first;
+  longint unsigned copy_cycles;
   bit pair_written[Rows/2];
   int pair_count;
   bit dirs_seen;
@@ -275,6 +277,7 @@ module agr_tb_compute_ctrl;
       if (unit_begin) begin
         begin_count++;
         live_count = 0;
+        copy_first = 0;
         engine_starts = 0;
         pair_count = 0;
         dirs_seen = 0;
@@ -282,6 +285,7 @@ module agr_tb_compute_ctrl;
         foreach (live_given[i]) live_given[i] = 0;
         foreach (pair_written[i]) pair_written[i] = 0;
       end
+      if (read_valid && copy_first == 0) copy_first = cycle;
       if (u_compute.u_traverse.live_valid_i) begin
         live_seen[row_index(u_compute.u_traverse.live_row_i)] = u_compute.u_traverse.live_mask_i;
         if (live_given[row_index(u_compute.u_traverse.live_row_i)]) begin
@@ -293,7 +297,8 @@ module agr_tb_compute_ctrl;
       end
       if (u_compute.u_traverse.start_i) begin
         engine_starts++;
-        root_seen = u_compute.u_traverse.root_i;
+        copy_cycles = cycle - copy_first;
+        root_seen   = u_compute.u_traverse.root_i;
       end
       if (unit_dirs_valid) dirs_seen = 1;
       if (unit_write.valid) begin
@@ -457,9 +462,9 @@ module agr_tb_compute_ctrl;
       $error("%s: table manager's bank not ready with epoch %0d and the dirs", what, epoch);
       errors++;
     end
-    $display("MEASURED compute %0dx%0dx%0d: %0d cycles (budget %0d), %0d restarts", dim_last.x + 1,
-             dim_last.y + 1, dim_last.z + 1, status.cycles, BudgetPerNode * nodes + BudgetFixed,
-             status.restarts);
+    $display("MEASURED compute %0dx%0dx%0d: %0d cycles (budget %0d), copy %0d cycles, %0d restarts",
+             dim_last.x + 1, dim_last.y + 1, dim_last.z + 1, status.cycles,
+             BudgetPerNode * nodes + BudgetFixed, copy_cycles, status.restarts);
   endtask
 
   // random fault set in the programmed torus, both ends of every link
@@ -530,6 +535,20 @@ module agr_tb_compute_ctrl;
       end
       epoch++;
     end
+
+    // a start in the commit's sweep waits for it, and the wait is not counted
+    program_faults(8, epoch);
+    start_pulse(epoch);
+    wait_ready(BudgetPerNode * torus_nodes(dim_last) + BudgetFixed + 64);
+    commit_pulse(epoch);
+    epoch++;
+    start_pulse(epoch);
+    if (!sweep_busy || !status.busy || read_valid) begin
+      $error("start in the sweep did not wait");
+      errors++;
+    end
+    wait_ready(BudgetPerNode * torus_nodes(dim_last) + BudgetFixed + 64);
+    check_result(epoch, "start in the sweep");
   endtask
 
   // refusals in the order of their causes
