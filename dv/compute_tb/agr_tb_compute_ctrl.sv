@@ -717,6 +717,100 @@ module agr_tb_compute_ctrl;
     end
   endtask
 
+  // notices and lookups at random times, each write of the held epoch or older restarting
+  task automatic test_storm();
+    agr_epoch_t epoch;
+    epoch = 8'd100;
+    set_torus(4, 4, 2);
+    program_faults(6, epoch);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned expected;
+      int unsigned notices;
+      expected = 0;
+      events.delete();
+      start_pulse(epoch);
+      repeat ($urandom_range(
+          0, 16
+      )) begin
+        agr_node_t   here;
+        int unsigned port;
+        agr_epoch_t  notice_epoch;
+        here = node_of(
+            $urandom_range(
+                0, dim_last.x
+            ),
+            $urandom_range(
+                0, dim_last.y
+            ),
+            $urandom_range(
+                0, dim_last.z)
+        );
+        port = $urandom_range(0, NumTorusPorts - 1);
+        notice_epoch = epoch + agr_epoch_t'($urandom_range(0, 4)) - agr_epoch_t'(3);
+        step($urandom_range(0, 40));
+        if ($urandom_range(0, 3) == 0) begin
+          op_valid <= 1'b1;
+          op <= '{
+              kind: MapLookup,
+              row: here,
+              port: port[PortWidth-1:0],
+              epoch: notice_epoch,
+              origin: 1'b0
+          };
+          do step(); while (!op_ready);
+          op_valid <= 1'b0;
+        end else begin
+          map_notice_write(here, port, notice_epoch);
+          if (!ahead(notice_epoch, epoch)) expected++;
+        end
+      end
+      step(3);
+      wait_ready(20000);
+      check_result(epoch, $sformatf("storm %0d", round));
+      notices = 0;
+      foreach (events[i]) if (events[i].kind == EventNotice && events[i].info == 5) notices++;
+      if (status.restarts != expected || notices != expected) begin
+        $error("storm %0d: %0d restarts and %0d events, expected %0d", round, status.restarts,
+               notices, expected);
+        errors++;
+      end
+      commit_pulse(epoch);
+      step(2);
+      epoch++;
+    end
+  endtask
+
+  // a reset in mid-computation, and a start in the first cycle after it
+  task automatic test_reset();
+    agr_epoch_t epoch;
+    epoch = 8'd3;
+    set_torus(4, 4, 2);
+    for (int round = 0; round < 4; round++) begin
+      program_faults(6, epoch);
+      start_pulse(epoch);
+      step($urandom_range(0, 150));
+      rst_n <= 1'b0;
+      step(2);
+      rst_n <= 1'b1;
+      start <= 1'b1;
+      start_epoch <= epoch + 8'd1;
+      foreach (shadow[r, q]) shadow[r][q] = '0;
+      step();
+      start <= 1'b0;
+      step();
+      if (!status.busy || status.refused || status.epoch != epoch + 8'd1 || !sweep_busy) begin
+        $error("reset %0d: start after the reset not accepted or not waiting", round);
+        errors++;
+      end
+      wait_ready(Rows + 2000);
+      check_result(epoch + 8'd1, $sformatf("reset %0d", round));
+      commit_pulse(epoch + 8'd1);
+      step(2);
+      while (sweep_busy) step();
+      epoch = epoch + 8'd2;
+    end
+  endtask
+
   initial begin
     node = '0;
     dim_last = '0;
@@ -740,6 +834,8 @@ module agr_tb_compute_ctrl;
       "copy": test_copy();
       "refuse": test_refuse();
       "restart": test_restart();
+      "storm": test_storm();
+      "reset": test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
