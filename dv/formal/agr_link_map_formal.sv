@@ -235,9 +235,26 @@ module agr_link_map_formal
   // a lookup and a register read give the reference field, and results come in issue order
   agr_map_field_t expected;
   logic [Rows-1:0] torus_rows;
-  (* keep *) logic ok_order;
-  (* keep *) logic ok_data;
-  (* keep *) logic ok_sweep;
+  // a waiting read or controller operation lets the other go at most once
+  logic read_passed_q;
+  logic op_passed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (read_valid_i && read_ready)) begin
+      read_passed_q <= 1'b0;
+    end else if (read_valid_i && op_valid_i && op_ready) begin
+      read_passed_q <= 1'b1;
+    end
+    if (!rst_ni || (op_valid_i && op_ready)) begin
+      op_passed_q <= 1'b0;
+    end else if (op_valid_i && read_valid_i && read_ready) begin
+      op_passed_q <= 1'b1;
+    end
+  end
+
+  (* keep *)logic ok_order;
+  (* keep *)logic ok_data;
+  (* keep *)logic ok_sweep;
 
   always_comb begin
     expected = '0;
@@ -252,6 +269,8 @@ module agr_link_map_formal
     ok_order &= read_done == (completing.valid && completing.read);
     ok_order &= !(executing.valid && sweep_row);
     ok_order &= !(read_valid_i && read_ready && (op_valid_i && op_ready || u_map.apb_issue));
+    ok_order &= !(read_valid_i && read_passed_q && op_valid_i && op_ready);
+    ok_order &= !(op_valid_i && op_passed_q && read_valid_i && read_ready);
 
     ok_data = 1'b1;
     if (op_done && completing.lookup) begin
