@@ -16,6 +16,7 @@ struct version {
   int valid;
   int number;
   int root;
+  unsigned char live[AGR_MAX_NODES];
   int level[AGR_MAX_NODES];
   int parent[AGR_MAX_NODES];
   unsigned char up_dirs[AGR_MAX_NODES];
@@ -267,9 +268,9 @@ static void build_tree(struct version *v) {
   int port;
 
   v->root = 0;
-  if (live_mask(0) == 0)
+  if (v->live[0] == 0)
     for (index = 0; index < node_count; index++)
-      if (live_mask(index)) {
+      if (v->live[index]) {
         v->root = index;
         break;
       }
@@ -282,7 +283,7 @@ static void build_tree(struct version *v) {
   queue[tail++] = v->root;
   while (head < tail) {
     int current = queue[head++];
-    int mask = live_mask(current);
+    int mask = v->live[current];
     for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
       int other;
       if (!((mask >> port) & 1)) continue;
@@ -295,7 +296,7 @@ static void build_tree(struct version *v) {
   }
 
   for (index = 0; index < node_count; index++) {
-    int mask = live_mask(index);
+    int mask = v->live[index];
     v->up_dirs[index] = 0;
     for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
       int other;
@@ -335,7 +336,7 @@ static void build_destination(struct version *v, int dst) {
     int current = state >> 1;
     int phase = state & 1;
     int here = phase ? distance_down[current] : distance_up[current];
-    int mask = live_mask(current);
+    int mask = v->live[current];
     for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
       int from;
       int from_up;
@@ -360,7 +361,7 @@ static void build_destination(struct version *v, int dst) {
   }
 
   for (index = 0; index < node_count; index++) {
-    int mask = live_mask(index);
+    int mask = v->live[index];
     int best_up = INFINITE_DISTANCE;
     int best_down = INFINITE_DISTANCE;
     int entry = 0;
@@ -389,21 +390,31 @@ static void build_destination(struct version *v, int dst) {
   }
 }
 
-int agr_model_build(int epoch) {
+/* one version from the live masks of every node, with the root rule and tie rules of the tables */
+static int build_version(int epoch, const unsigned char *masks) {
   struct version *v;
   int dst;
   if (epoch < 0 || epoch >= AGR_NUM_EPOCH_NUMBERS) return -1;
   if (queue == NULL) return -1;
   v = &versions[epoch & AGR_HEADER_EPOCH_MASK];
+  v->valid = 0;
   v->number = epoch;
   free(v->entry);
   v->entry = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)node_count * (size_t)node_count);
   if (v->entry == NULL) return -1;
+  memcpy(v->live, masks, (size_t)node_count);
   build_tree(v);
   for (dst = 0; dst < node_count; dst++) build_destination(v, dst);
   v->valid = 1;
   if (verbosity >= 2) printf("agr_model: built epoch %d, root %03x\n", epoch, id_of_index(v->root));
   return 0;
+}
+
+int agr_model_build(int epoch) {
+  unsigned char masks[AGR_MAX_NODES];
+  int index;
+  for (index = 0; index < node_count; index++) masks[index] = (unsigned char)live_mask(index);
+  return build_version(epoch, masks);
 }
 
 /* a version is kept in the slot of its header epoch until a newer number takes the slot */
@@ -1018,4 +1029,60 @@ int agr_model_map_commit(int epoch) {
 int agr_model_map_field(int node, int port) {
   if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
   return link_map[node][port];
+}
+
+/* tables from the link map */
+
+/* a field is down for epoch e unless it is pending with an epoch ahead of e */
+static int map_down_for(int field, int epoch) {
+  if (!(field & AGR_MAP_DOWN)) return 0;
+  return !(field & AGR_MAP_PENDING) || !epoch_ahead(AGR_MAP_EPOCH(field), epoch);
+}
+
+/* only the row's own field counts, both ends of a link are written by the controller and the
+   manager */
+static void map_live_masks(int epoch, unsigned char *masks) {
+  int index;
+  int port;
+  for (index = 0; index < node_count; index++) {
+    int id = id_of_index(index);
+    masks[index] = 0;
+    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++)
+      if (((enabled_ports >> port) & 1) && !map_down_for(link_map[id][port], epoch))
+        masks[index] |= (unsigned char)(1 << port);
+  }
+}
+
+int agr_model_build_map(int epoch, int node) {
+  unsigned char masks[AGR_MAX_NODES];
+  (void)node;
+  if (queue == NULL || epoch < 0 || epoch >= AGR_NUM_EPOCH_NUMBERS) return -1;
+  map_live_masks(epoch, masks);
+  return build_version(epoch, masks);
+}
+
+/* crc-32 of the live masks in scan order, bit 5 of each first, msb-first without reflection */
+unsigned agr_model_map_signature(int epoch) {
+  unsigned char masks[AGR_MAX_NODES];
+  uint32_t crc = 0xffffffffu;
+  int index;
+  int bit;
+  map_live_masks(epoch & (AGR_NUM_EPOCH_NUMBERS - 1), masks);
+  for (index = 0; index < node_count; index++)
+    for (bit = AGR_NUM_TORUS_PORTS - 1; bit >= 0; bit--) {
+      uint32_t in = (uint32_t)(masks[index] >> bit) & 1u;
+      crc = (crc << 1) ^ ((((crc >> 31) & 1u) ^ in) ? 0x04c11db7u : 0u);
+    }
+  return crc;
+}
+
+int agr_model_map_nodes(int epoch) {
+  static struct version scratch;
+  int index;
+  int reached = 0;
+  if (queue == NULL || epoch < 0 || epoch >= AGR_NUM_EPOCH_NUMBERS) return -1;
+  map_live_masks(epoch, scratch.live);
+  build_tree(&scratch);
+  for (index = 0; index < node_count; index++) reached += scratch.level[index] >= 0;
+  return reached;
 }

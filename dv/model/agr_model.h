@@ -140,6 +140,12 @@ int agr_model_map_write(int node, int port, int field);
 int agr_model_map_commit(int epoch);
 int agr_model_map_field(int node, int port);
 
+/* tables of an epoch from the link map: a field counts as down unless it is pending with a later
+   epoch. the signature and node count describe the same live masks */
+int agr_model_build_map(int epoch, int node);
+unsigned agr_model_map_signature(int epoch);
+int agr_model_map_nodes(int epoch);
+
 #ifdef __cplusplus
 }
 #endif

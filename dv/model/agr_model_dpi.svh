@@ -186,4 +186,12 @@ import "DPI-C" function int agr_model_map_field(
   input int port
 );
 
+// tables from the link map
+import "DPI-C" function int agr_model_build_map(
+  input int epoch,
+  input int node
+);
+import "DPI-C" function int unsigned agr_model_map_signature(input int epoch);
+import "DPI-C" function int agr_model_map_nodes(input int epoch);
+
 `endif

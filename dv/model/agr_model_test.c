@@ -169,6 +169,11 @@ static void test_ternary_cube(void) {
 
 static int ring_distance(int a, int k) { return a < k - a ? a : k - a; }
 
+/* live masks of the checks below, from the model's links unless a map test sets them */
+static const int *check_masks;
+
+static int live_ports(int node) { return check_masks ? check_masks[node] : agr_model_live_ports(node); }
+
 /* independent check: forward search over (node, phase) from every first hop */
 static int legal_distance(int epoch, int from, int phase_down, int dst) {
   int distance[4096][2];
@@ -188,7 +193,7 @@ static int legal_distance(int epoch, int from, int phase_down, int dst) {
     for (port = 0; port < 6; port++) {
       int next;
       int up;
-      if (!((agr_model_live_ports(node) >> port) & 1)) continue;
+      if (!((live_ports(node) >> port) & 1)) continue;
       next = agr_model_neighbor(node, port);
       up = (agr_model_up_dirs(epoch, node) >> port) & 1;
       if (up && phase) continue;
@@ -219,11 +224,15 @@ static int tables_agree(int epoch, int *nodes, int count) {
         if (entry != 0xf6) bad++;
         continue;
       }
+      if (agr_model_level(epoch, dst) < 0) {
+        if (entry != 0) bad++;
+        continue;
+      }
       for (port = 0; port < 6; port++) {
         int next;
         int up;
         int length;
-        if (!((agr_model_live_ports(src) >> port) & 1)) continue;
+        if (!((live_ports(src) >> port) & 1)) continue;
         next = agr_model_neighbor(src, port);
         up = (agr_model_up_dirs(epoch, src) >> port) & 1;
         length = legal_distance(epoch, next, !up, dst);
@@ -636,6 +645,320 @@ static void test_link_map(void) {
   check(agr_model_live_ports(0x000) & (1 << AGR_PORT_XPLUS), "tables-only link up");
 }
 
+/* tables from the link map */
+
+static int map_masks[4096];
+static int map_nodes_list[4096];
+
+static int torus_nodes(int *nodes) {
+  int count = 0;
+  int node;
+  for (node = 0; node < 4096; node++)
+    if (agr_model_node(node & 15, (node >> 4) & 15, node >> 8) == node) nodes[count++] = node;
+  return count;
+}
+
+/* the rule of the tables, written again from the fields */
+static void masks_from_map(int epoch) {
+  int node;
+  int port;
+  for (node = 0; node < 4096; node++) {
+    map_masks[node] = 0;
+    if (agr_model_node(node & 15, (node >> 4) & 15, node >> 8) != node) continue;
+    for (port = 0; port < 6; port++) {
+      int field = agr_model_map_field(node, port);
+      int lead = (AGR_MAP_EPOCH(field) - epoch) & 0xff;
+      int down = (field & AGR_MAP_DOWN) && (!(field & AGR_MAP_PENDING) || lead == 0 || lead >= 128);
+      if (agr_model_neighbor(node, port) >= 0 && !down) map_masks[node] |= 1 << port;
+    }
+  }
+}
+
+static int map_tables_agree(int epoch) {
+  int count = torus_nodes(map_nodes_list);
+  int bad;
+  masks_from_map(epoch);
+  check_masks = map_masks;
+  bad = tables_agree(epoch, map_nodes_list, count);
+  check_masks = NULL;
+  return bad;
+}
+
+/* a committed fault on both ends of a link, as the manager writes it */
+static void map_link_down(int node, int port, int epoch) {
+  agr_model_map_write(node, port, AGR_MAP_DOWN | (epoch & 0xff));
+  agr_model_map_write(agr_model_neighbor(node, port), port ^ 1, AGR_MAP_DOWN | (epoch & 0xff));
+}
+
+/* every neighbour announces its port towards the node */
+static void map_node_down(int node, int epoch) {
+  int port;
+  for (port = 0; port < 6; port++)
+    if (agr_model_neighbor(node, port) >= 0) agr_model_map_notice(epoch, agr_model_neighbor(node, port), port ^ 1);
+}
+
+/* the map's tables of a torus of up to 64 nodes equal those that agr_model_build makes from the
+   same links, and the map is kept */
+static int map_equals_links(int size_x, int size_y, int size_z, int epoch) {
+  static int entries[64][64];
+  static int dirs[64];
+  static int fields[64][6];
+  int nodes[64];
+  int count;
+  int s;
+  int d;
+  int port;
+  int bad = 0;
+
+  count = torus_nodes(nodes);
+  if (count > 64) return 1;
+  masks_from_map(epoch);
+  for (s = 0; s < count; s++) {
+    for (port = 0; port < 6; port++) fields[s][port] = agr_model_map_field(nodes[s], port);
+    dirs[s] = map_masks[nodes[s]];
+  }
+  if (agr_model_build_map(epoch, 0) != 0) return 1;
+  for (s = 0; s < count; s++)
+    for (d = 0; d < count; d++) entries[s][d] = agr_model_entry(epoch, nodes[s], nodes[d], -1);
+
+  agr_model_reset(size_x, size_y, size_z);
+  for (s = 0; s < count; s++)
+    for (port = 0; port < 6; port++)
+      if (agr_model_neighbor(nodes[s], port) >= 0 && !((dirs[s] >> port) & 1)) agr_model_link_tables(nodes[s], port, 0);
+  agr_model_build(epoch);
+  for (s = 0; s < count; s++)
+    for (d = 0; d < count; d++) bad += agr_model_entry(epoch, nodes[s], nodes[d], -1) != entries[s][d];
+
+  for (s = 0; s < count; s++)
+    for (port = 0; port < 6; port++) agr_model_map_write(nodes[s], port, fields[s][port]);
+  agr_model_build_map(epoch, 0);
+  return bad;
+}
+
+static void test_map_signature(void) {
+  static const char text[] = "123456789";
+  int node;
+  int bit;
+
+  /* a single node has no enabled port, six zero bits */
+  agr_model_reset(1, 1, 1);
+  check_equal(agr_model_map_signature(4), 0x13822fed, "map signature of one node");
+  check_equal(agr_model_map_nodes(4), 1, "map one node reaches itself");
+  check_equal(agr_model_build_map(4, 0), 0, "map build of one node");
+  check_equal(agr_model_entry(4, 0, 0, -1), 0xf6, "map one node own entry");
+  check_equal(agr_model_entry(4, 0, 1, -1), 0, "map one node entry outside the torus");
+  check_equal(agr_model_up_dirs(4, 0), 0, "map one node has no up channel");
+
+  /* twelve nodes with every port enabled carry the 72 bits of the crc check string, so the
+     signature is the catalogue check value of this crc (crc-32/mpeg-2) */
+  agr_model_reset(3, 2, 2);
+  check_equal(agr_model_map_signature(0), 0xf6e7fb28, "map signature of the fault-free 3x2x2 torus");
+  for (node = 0; node < 12; node++) {
+    int id = agr_model_node(node % 3, (node / 3) % 2, node / 6);
+    for (bit = 0; bit < 6; bit++) {
+      int stream = node * 6 + bit;
+      int value = (text[stream / 8] >> (7 - stream % 8)) & 1;
+      agr_model_map_write(id, 5 - bit, value ? 0 : AGR_MAP_DOWN);
+    }
+  }
+  check_equal(agr_model_map_signature(0), 0x0376e6e7, "map signature of the crc check string");
+  check_equal(agr_model_map_signature(200), 0x0376e6e7, "map signature of committed fields at any epoch");
+}
+
+static void test_map_root(void) {
+  int s;
+  int bad = 0;
+
+  /* node 0 alive with every link down: the root moves to node 1 */
+  agr_model_reset(4, 4, 2);
+  map_node_down(0x000, 6);
+  check_equal(agr_model_build_map(6, 0x012), 0, "map build with node 0 isolated");
+  check_equal(agr_model_map_nodes(6), 31, "map node 0 isolated, first pass reaches 31");
+  check_equal(agr_model_level(6, 0x001), 0, "map root moves to 001");
+  check_equal(agr_model_level(6, 0x000), -1, "map isolated node 0 has no level");
+  check_equal(agr_model_up_dirs(6, 0x000), 0, "map isolated node 0 has no up channel");
+  check_equal(agr_model_up_dirs(6, 0x001), 0, "map new root has no up channel");
+  check_equal(agr_model_entry(6, 0x000, 0x000, -1), 0xf6, "map isolated node 0 own entry");
+  for (s = 1; s < 32; s++) {
+    int id = agr_model_node(s & 3, (s >> 2) & 3, s >> 4);
+    bad += agr_model_entry(6, 0x000, id, -1) != 0;
+    bad += agr_model_entry(6, id, 0x000, -1) != 0;
+    bad += !AGR_ENTRY_REACHABLE(agr_model_entry(6, id, 0x133, -1));
+  }
+  check_equal(bad, 0, "map isolated node 0 reaches nothing, the others reach each other");
+  check_equal(map_tables_agree(6), 0, "map node 0 isolated agrees with a forward search");
+  check_equal(map_equals_links(4, 4, 2, 6), 0, "map node 0 isolated equals the link tables");
+
+  /* nodes 0 and 1 down: the root moves to node 2 */
+  map_node_down(0x001, 6);
+  agr_model_build_map(6, 0);
+  check_equal(agr_model_map_nodes(6), 30, "map nodes 0 and 1 down, first pass reaches 30");
+  check_equal(agr_model_level(6, 0x002), 0, "map root moves to 002");
+  check_equal(map_tables_agree(6), 0, "map nodes 0 and 1 down agree with a forward search");
+
+  /* every link down: the root stays at node 0 and only own entries are reachable */
+  agr_model_reset(2, 2, 1);
+  map_node_down(0x000, 1);
+  map_node_down(0x011, 1);
+  check_equal(agr_model_map_signature(1), 0xb7647d00, "map every link of 2x2x1 down");
+  agr_model_build_map(1, 0);
+  check_equal(agr_model_map_nodes(1), 1, "map no live link, first pass reaches the root");
+  check_equal(agr_model_level(1, 0x000), 0, "map no live link, root stays at node 0");
+  check_equal(agr_model_entry(1, 0x010, 0x000, -1), 0, "map no live link, nothing reachable");
+  check_equal(agr_model_entry(1, 0x010, 0x010, -1), 0xf6, "map no live link, own entry");
+}
+
+static void test_map_partition(void) {
+  int y;
+  int z;
+  int bad = 0;
+  int s;
+
+  /* x = 0, 1 and x = 2, 3 split apart */
+  agr_model_reset(4, 4, 2);
+  for (z = 0; z < 2; z++)
+    for (y = 0; y < 4; y++) {
+      map_link_down(agr_model_node(1, y, z), AGR_PORT_XPLUS, 3);
+      map_link_down(agr_model_node(3, y, z), AGR_PORT_XPLUS, 3);
+    }
+  agr_model_build_map(9, 0);
+  check_equal(agr_model_map_nodes(9), 16, "map partition, first pass reaches half");
+  for (s = 0; s < 32; s++) {
+    int id = agr_model_node(s & 3, (s >> 2) & 3, s >> 4);
+    int far = (s & 3) >= 2;
+    int d;
+    bad += (agr_model_level(9, id) < 0) != far;
+    for (d = 0; d < 32; d++) {
+      int dst = agr_model_node(d & 3, (d >> 2) & 3, d >> 4);
+      int entry = agr_model_entry(9, id, dst, -1);
+      if (id == dst) continue;
+      bad += AGR_ENTRY_REACHABLE(entry) != (!far && (d & 3) < 2);
+    }
+  }
+  check_equal(bad, 0, "map partition, only the root's half is reachable");
+  check_equal(map_tables_agree(9), 0, "map partition agrees with a forward search");
+  check_equal(map_equals_links(4, 4, 2, 9), 0, "map partition equals the link tables");
+}
+
+static void test_map_pending(void) {
+  unsigned fault_free;
+  int down_at_10;
+
+  agr_model_reset(4, 4, 2);
+  fault_free = agr_model_map_signature(10);
+  agr_model_map_notice(10, 0x000, AGR_PORT_XPLUS);
+  agr_model_map_notice(9, 0x021, AGR_PORT_YPLUS);
+  agr_model_map_notice(11, 0x012, AGR_PORT_ZPLUS);
+  map_link_down(0x133, AGR_PORT_XMINUS, 3);
+
+  masks_from_map(10);
+  down_at_10 = !((map_masks[0x000] >> AGR_PORT_XPLUS) & 1) && !((map_masks[0x001] >> AGR_PORT_XMINUS) & 1) &&
+               !((map_masks[0x021] >> AGR_PORT_YPLUS) & 1) && ((map_masks[0x012] >> AGR_PORT_ZPLUS) & 1) &&
+               ((map_masks[0x112] >> AGR_PORT_ZMINUS) & 1) && !((map_masks[0x132] >> AGR_PORT_XPLUS) & 1);
+  check(down_at_10, "map pending of e and older and committed fields down, e + 1 live");
+  check(agr_model_map_signature(10) != fault_free, "map signature sees the faults");
+  agr_model_build_map(10, 0);
+  check_equal(agr_model_map_nodes(10), 32, "map pending faults keep the torus whole");
+  check_equal(map_tables_agree(10), 0, "map pending fields at e agree with a forward search");
+  check_equal(map_equals_links(4, 4, 2, 10), 0, "map pending fields at e equal the link tables");
+  agr_model_build_map(11, 0);
+  check_equal(map_tables_agree(11), 0, "map pending fields at e + 1 agree with a forward search");
+  check_equal(map_equals_links(4, 4, 2, 11), 0, "map pending fields at e + 1 equal the link tables");
+  check(agr_model_map_signature(11) != agr_model_map_signature(10), "map signature of e + 1 sees its fault");
+
+  /* the epoch of e + 1 alone, then committed */
+  agr_model_reset(4, 4, 2);
+  agr_model_map_notice(11, 0x012, AGR_PORT_ZPLUS);
+  check_equal(agr_model_map_signature(10), fault_free, "map pending field of e + 1 ignored");
+  agr_model_map_commit(11);
+  check(agr_model_map_signature(10) != fault_free, "map committed field counts at any epoch");
+
+  /* epochs compared modulo 256 */
+  agr_model_reset(4, 4, 2);
+  agr_model_map_notice(255, 0x000, AGR_PORT_XPLUS);
+  check(agr_model_map_signature(0) != fault_free, "map pending 255 is older than 0");
+  agr_model_reset(4, 4, 2);
+  agr_model_map_notice(1, 0x000, AGR_PORT_XPLUS);
+  check_equal(agr_model_map_signature(0), fault_free, "map pending 1 is ahead of 0");
+  check_equal(agr_model_map_signature(130), fault_free, "map pending 1 is ahead of 130");
+  check(agr_model_map_signature(129) != fault_free, "map pending 1 is behind 129");
+}
+
+static void test_map_sizes(void) {
+  static const int sizes[][3] = {{2, 1, 1}, {1, 2, 1}, {2, 2, 2}, {1, 3, 2}, {2, 1, 3}, {3, 3, 1}, {1, 1, 4}, {4, 2, 1}};
+  unsigned int seed = 777;
+  int bad_forward = 0;
+  int bad_links = 0;
+  int i;
+  int trial;
+
+  /* a ring of two has two links between the same nodes */
+  agr_model_reset(2, 1, 1);
+  map_link_down(0x000, AGR_PORT_XPLUS, 1);
+  agr_model_build_map(1, 0);
+  check_equal(agr_model_entry(1, 0x000, 0x001, -1), 0xc0 | (AGR_PORT_XMINUS << 3) | AGR_PORT_XMINUS,
+              "map ring of two, the other link");
+  check_equal(agr_model_map_nodes(1), 2, "map ring of two, one link down");
+  map_link_down(0x000, AGR_PORT_XMINUS, 1);
+  agr_model_build_map(1, 0);
+  check_equal(agr_model_entry(1, 0x000, 0x001, -1), 0, "map ring of two, both links down");
+  check_equal(agr_model_map_nodes(1), 1, "map ring of two, root alone");
+
+  for (i = 0; i < (int)(sizeof sizes / sizeof sizes[0]); i++)
+    for (trial = 0; trial < 6; trial++) {
+      int nodes[64];
+      int count;
+      int fault;
+      agr_model_reset(sizes[i][0], sizes[i][1], sizes[i][2]);
+      count = torus_nodes(nodes);
+      for (fault = 0; fault < trial * count / 4; fault++) {
+        int node;
+        int port;
+        seed = seed * 1103515245u + 12345u;
+        node = nodes[(seed >> 8) % (unsigned)count];
+        port = (seed >> 20) % 6;
+        if (agr_model_neighbor(node, port) < 0) continue;
+        if ((seed >> 28) & 1)
+          agr_model_map_notice(4 + (int)((seed >> 29) & 3), node, port);
+        else
+          map_link_down(node, port, 2);
+      }
+      agr_model_build_map(5, 0);
+      bad_forward += map_tables_agree(5);
+      bad_links += map_equals_links(sizes[i][0], sizes[i][1], sizes[i][2], 5);
+    }
+  check_equal(bad_forward, 0, "map sizes 1 and 2 under random faults agree with a forward search");
+  check_equal(bad_links, 0, "map sizes 1 and 2 under random faults equal the link tables");
+}
+
+static void test_map_random(void) {
+  unsigned int seed = 4242;
+  int trial;
+  int bad_forward = 0;
+  int bad_links = 0;
+
+  for (trial = 0; trial < 12; trial++) {
+    int fault;
+    agr_model_reset(4, 4, 2);
+    for (fault = 0; fault < trial * 3; fault++) {
+      int node;
+      int port;
+      seed = seed * 1103515245u + 12345u;
+      node = agr_model_node((seed >> 8) & 3, (seed >> 10) & 3, (seed >> 12) & 1);
+      port = (seed >> 16) % 6;
+      if (((seed >> 24) & 7) == 0)
+        map_node_down(node, 7 + (int)((seed >> 27) & 1));
+      else
+        agr_model_map_notice(5 + (int)((seed >> 27) & 3), node, port);
+    }
+    agr_model_build_map(7, 0);
+    bad_forward += map_tables_agree(7);
+    bad_links += map_equals_links(4, 4, 2, 7);
+  }
+  check_equal(bad_forward, 0, "map 4x4x2 random faults agree with a forward search");
+  check_equal(bad_links, 0, "map 4x4x2 random faults equal the link tables");
+}
+
 int main(void) {
   test_epoch_numbers();
   test_packet_cuts();
@@ -646,6 +969,12 @@ int main(void) {
   test_entry_pair();
   test_scoreboard();
   test_link_map();
+  test_map_signature();
+  test_map_root();
+  test_map_partition();
+  test_map_pending();
+  test_map_sizes();
+  test_map_random();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
