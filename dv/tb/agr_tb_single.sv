@@ -3595,6 +3595,641 @@ module agr_tb_single;
     test_all_ports();
   endtask
 
+  // table compute unit
+  localparam int unsigned TorusNodes = SizeX * SizeY * SizeZ;
+  localparam int unsigned ComputeBudget = 16 * TorusNodes + 512;
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusReady = 1;
+  localparam int unsigned StatusRefused = 2;
+  localparam int unsigned RefusedEpoch = 1;
+  localparam int unsigned RefusedBusy = 2;
+  localparam int unsigned RefusedWritten = 3;
+  localparam int unsigned RestartInfo = 5;
+
+  typedef struct {
+    int unsigned kind;
+    int unsigned port;
+    int unsigned epoch;
+    int unsigned info;
+    int unsigned source;
+  } log_entry_t;
+
+  // the whole 8-bit epoch of every log entry, oldest first, each popped after it is read
+  task automatic read_log(ref log_entry_t entries[$]);
+    logic [31:0] count;
+    logic [31:0] word;
+    host.apb.read(RegEventCount, count);
+    for (int i = 0; i < int'(count[6:0]); i++) begin
+      host.apb.read(RegEventData, word);
+      entries.push_back('{word[3:0], word[6:4], word[15:8], word[22:16], word[28:24]});
+      host.apb.write(RegEventPop, 32'h0);
+    end
+  endtask
+
+  task automatic compute_events(ref log_entry_t entries[$]);
+    log_entry_t all[$];
+    cycles(8);
+    read_log(all);
+    foreach (all[i]) if (all[i].source == EventSrcCompute) entries.push_back(all[i]);
+  endtask
+
+  function automatic string describe_entry(log_entry_t entry);
+    return $sformatf("kind %0d port %0d epoch %0d info %0d", entry.kind, entry.port, entry.epoch,
+                     entry.info);
+  endfunction
+
+  task automatic transfer_error(input bit write, input logic [ApbAddrWidth-1:0] address,
+                                input logic [31:0] data, input bit expected, input string when);
+    logic [31:0] value;
+    bit error;
+    host.apb.transfer(write, address, data, value, error);
+    if (error != expected)
+      fail($sformatf(
+           "%s of 0x%04h %s %s pslverr",
+           write ? "write" : "read",
+           address,
+           when,
+           error ? "got" : "without"
+           ));
+  endtask
+
+  task automatic set_table_source(bit hardware);
+    host.apb.write(RegTableSource, 32'(hardware));
+    host.apb.read_expect(RegTableSource, 32'(hardware));
+  endtask
+
+  task automatic table_source_refused(bit hardware, string when);
+    logic [31:0] prior;
+    host.apb.read(RegTableSource, prior);
+    transfer_error(1'b1, RegTableSource, 32'(hardware), 1'b1, when);
+    host.apb.read_expect(RegTableSource, prior);
+  endtask
+
+  // map writes over MAP_DATA, mirrored in the model's map
+  task automatic write_link_field(int unsigned row, int unsigned port, agr_map_field_t field);
+    map_write(NodeWidth'(row), port, field);
+    void'(agr_model_map_write(int'(row), int'(port), int'(field)));
+  endtask
+
+  task automatic write_link_fault(int unsigned row, int unsigned port, int unsigned epoch,
+                                  bit pending);
+    agr_map_field_t field = '0;
+    field.down = 1'b1;
+    field.pending = pending;
+    field.epoch = agr_epoch_t'(epoch);
+    field.origin = 1'b1;
+    write_link_field(row, port, field);
+    field.origin = 1'b0;
+    write_link_field(int'(agr_model_neighbor(int'(row), int'(port))), port ^ 1, field);
+  endtask
+
+  function automatic int unsigned random_torus_node();
+    agr_node_t node;
+    node.x = CoordWidth'(random.range(0, SizeX - 1));
+    node.y = CoordWidth'(random.range(0, SizeY - 1));
+    node.z = CoordWidth'(random.range(0, SizeZ - 1));
+    return int'(node);
+  endfunction
+
+  // Each link is down for the computation of epoch, either settled or pending with that epoch
+  // or an older one, or pending with the next epoch and so still live for it.
+  task automatic write_map_faults(int unsigned epoch, int unsigned links);
+    for (int i = 0; i < links; i++) begin
+      int unsigned row = random_torus_node();
+      int unsigned port = random.range(0, NumTorusPorts - 1);
+      case (random.range(
+          0, 3
+      ))
+        0: write_link_fault(row, port, random.range(0, 255), 1'b0);
+        1: write_link_fault(row, port, epoch, 1'b1);
+        2: write_link_fault(row, port, epoch - 1, 1'b1);
+        default: write_link_fault(row, port, epoch + 1, 1'b1);
+      endcase
+    end
+  endtask
+
+  task automatic write_node_fault(int unsigned node_id, int unsigned epoch);
+    for (int p = 0; p < NumTorusPorts; p++) write_link_fault(node_id, p, epoch, 1'b1);
+  endtask
+
+  task automatic start_compute(int unsigned epoch);
+    logic [31:0] status;
+    host.apb.write(RegComputeStart, 32'(epoch));
+    host.apb.read(RegComputeStatus, status);
+    if (status[StatusRefused] || status[StatusReady] || status[15:8] != epoch[7:0] ||
+        status[31:16] != 0)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after the start of epoch %0d", status, epoch));
+  endtask
+
+  // polls COMPUTE_STATUS until READY, and fails if the unit goes idle without it
+  task automatic wait_compute_ready(output logic [31:0] status, input int unsigned limit);
+    longint unsigned start = current_cycle;
+    forever begin
+      host.apb.read(RegComputeStatus, status);
+      if (status[StatusReady]) break;
+      if (!status[StatusBusy]) begin
+        fail($sformatf("COMPUTE_STATUS 0x%08h, the unit stopped without a ready bank", status));
+        break;
+      end
+      if (current_cycle - start > limit) begin
+        fail($sformatf("COMPUTE_STATUS still 0x%08h %0d cycles after the start", status, limit));
+        break;
+      end
+    end
+  endtask
+
+  // The ready bank against the model: node count, signature, cycles, up directions and every
+  // entry pair of the torus, drain and parity included. Pairs outside the torus are not written
+  // by the unit and are not read.
+  task automatic check_computed(int unsigned epoch, int base);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int unsigned pairs = 0;
+    int unsigned mismatches = 0;
+    void'(agr_model_build_map(int'(epoch), int'(here_id)));
+    host.apb.read(RegComputeStatus, value);
+    if (value[StatusBusy] || !value[StatusReady] || value[15:8] != epoch[7:0])
+      fail($sformatf("COMPUTE_STATUS 0x%08h with the bank of epoch %0d", value, epoch));
+    host.apb.read(RegComputeNodes, value);
+    expected = 32'(agr_model_map_nodes(int'(epoch)));
+    if (value != expected)
+      fail($sformatf("COMPUTE_NODES %0d for epoch %0d, model %0d", value, epoch, expected));
+    host.apb.read(RegComputeSignature, value);
+    expected = 32'(agr_model_map_signature(int'(epoch)));
+    if (value != expected)
+      fail($sformatf("COMPUTE_SIGNATURE 0x%08h for epoch %0d, model 0x%08h", value, epoch, expected
+           ));
+    host.apb.read(RegComputeCycles, value);
+    $display("MEASURED compute cycles %0dx%0dx%0d: %0d (limit %0d)", SizeX, SizeY, SizeZ, value,
+             ComputeBudget);
+    if (value > ComputeBudget || value == 0)
+      fail($sformatf("COMPUTE_CYCLES %0d, limit %0d", value, ComputeBudget));
+    host.apb.read_expect(RegTableDirs, 32'(agr_model_up_dirs(int'(epoch), int'(here_id))));
+    host.apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'(epoch & 3) << 12), 32'h0000_3300);
+    host.apb.read_expect(RegTableEpoch, 32'(epoch & 8'hff) << 8, 32'h0000_ff00);
+    for (int unsigned pair = 0; pair < Cfg.TableDepth / 2; pair++) begin
+      if (!host.tables.in_torus(2 * pair) && !host.tables.in_torus(2 * pair + 1)) continue;
+      expected = 32'(agr_model_entry_pair(int'(epoch), int'(here_id), int'(pair), base));
+      host.apb.write(RegTableAddr, 32'(pair));
+      host.apb.read(RegTableData, value);
+      pairs++;
+      if (value !== expected) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf(
+               "pair %0d of epoch %0d reads 0x%08h, model 0x%08h", pair, epoch, value, expected));
+      end
+    end
+    if (mismatches != 0)
+      fail($sformatf("%0d of %0d pairs differ from the model", mismatches, pairs));
+    $display("[%0d] epoch %0d computed: %0d pairs read back, %0d differ", current_cycle, epoch,
+             pairs, mismatches);
+  endtask
+
+  task automatic commit_computed(int unsigned epoch);
+    logic [31:0] status;
+    bit accepted;
+    void'(agr_model_node_begin(int'(here_id), int'(epoch)));
+    void'(agr_model_node_finish(int'(here_id)));
+    host.tables.commit(epoch, accepted);
+    if (!accepted) fail($sformatf("commit of the computed epoch %0d refused", epoch));
+    void'(agr_model_map_commit(int'(epoch)));
+    active_epoch = epoch;
+    host.apb.read(RegComputeStatus, status);
+    if (status[StatusBusy] || status[StatusReady] || status[15:8] != epoch[7:0])
+      fail($sformatf("COMPUTE_STATUS 0x%08h after the commit of epoch %0d", status, epoch));
+  endtask
+
+  task automatic compute_and_check(int unsigned epoch, int base);
+    logic [31:0] status;
+    longint unsigned start_cycle;
+    start_compute(epoch);
+    start_cycle = current_cycle;
+    wait_compute_ready(status, 4 * ComputeBudget + 2 * Cfg.TableDepth);
+    $display("[%0d] epoch %0d ready %0d cycles after its start", current_cycle, epoch,
+             current_cycle - start_cycle);
+    check_computed(epoch, base);
+  endtask
+
+  // a start that must be refused for the cause info, with its event, and nothing else changed
+  task automatic start_refused(int unsigned epoch, int unsigned info);
+    logic [31:0] prior;
+    logic [31:0] after;
+    logic [31:0] table_before;
+    log_entry_t entries[$];
+    host.apb.read(RegComputeStatus, prior);
+    host.apb.read(RegTableStatus, table_before);
+    host.apb.write(RegComputeStart, 32'(epoch));
+    host.apb.read(RegComputeStatus, after);
+    if (!after[StatusRefused] || after[31:8] != prior[31:8])
+      fail($sformatf(
+           "COMPUTE_STATUS 0x%08h, then 0x%08h after a start of epoch %0d to refuse",
+           prior,
+           after,
+           epoch
+           ));
+    if (info != RefusedBusy) begin
+      if (after[1:0] != prior[1:0])
+        fail($sformatf(
+             "refused start of epoch %0d changed COMPUTE_STATUS 0x%08h to 0x%08h",
+             epoch,
+             prior,
+             after
+             ));
+      host.apb.read_expect(RegTableStatus, table_before, 32'h0000_3300);
+    end
+    compute_events(entries);
+    if (entries.size() != 1 || entries[0].kind != EventBeginRefused || entries[0].port != 0 ||
+        entries[0].epoch != (epoch & 8'hff) || entries[0].info != info) begin
+      fail($sformatf(
+           "start of epoch %0d: %0d entries of the compute unit, expected one refusal %0d",
+           epoch,
+           entries.size(),
+           info
+           ));
+      foreach (entries[i]) $display("  entry %s", describe_entry(entries[i]));
+    end
+  endtask
+
+  task automatic test_compute_tables();
+    int unsigned waited;
+    int unsigned node_fault;
+    logic [31:0] window;
+    logic [31:0] status;
+    set_table_source(1'b1);
+    for (int epoch = 1; epoch <= 2; epoch++) begin
+      wait_map_sweep(waited, Cfg.TableDepth + 16);
+      write_map_faults(epoch, random.range(2, 5));
+      if (epoch == 1 && $value$plusargs("node_fault=%d", node_fault))
+        write_node_fault(node_fault, epoch);
+      start_compute(epoch);
+      host.apb.read_expect(RegTableStatus, (32'd1 << 8) | (32'(epoch & 3) << 12), 32'h0000_3300);
+      cycles(4);
+      host.apb.read(RegWindow, window);
+      if (window[0] || window[15:8] != epoch[7:0])
+        fail($sformatf("WINDOW 0x%08h after the start of epoch %0d", window, epoch));
+      wait_compute_ready(status, 4 * ComputeBudget);
+      check_computed(epoch, int'(active_epoch));
+      commit_computed(epoch);
+    end
+  endtask
+
+  task automatic test_compute_refused();
+    logic [31:0] status;
+    log_entry_t entries[$];
+    int unsigned waited;
+
+    // software source
+    host.apb.read(RegComputeStatus, status);
+    transfer_error(1'b1, RegComputeStart, 32'd1, 1'b1, "in the software source");
+    host.apb.read_expect(RegComputeStatus, status);
+    host.apb.read_expect(RegTableStatus, 32'h0, 32'h0000_0300);
+    compute_events(entries);
+    if (entries.size() != 0) fail("COMPUTE_START in the software source logged an entry");
+
+    // wrong epoch
+    set_table_source(1'b1);
+    start_refused(0, RefusedEpoch);
+    start_refused(2, RefusedEpoch);
+    start_refused(8'h81, RefusedEpoch);
+
+    // busy, named prior the epoch, two starts back to back behind the accepted one
+    start_compute(1);
+    host.apb.write(RegComputeStart, 32'd1);
+    host.apb.write(RegComputeStart, 32'd3);
+    host.apb.read(RegComputeStatus, status);
+    if (!status[StatusBusy] || !status[StatusRefused] || status[31:8] != 32'h0000_01)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after two starts while busy", status));
+    compute_events(entries);
+    if (entries.size() != 2 || entries[0].kind != EventBeginRefused ||
+        entries[1].kind != EventBeginRefused || entries[0].epoch != 1 || entries[1].epoch != 3 ||
+        entries[0].info != RefusedBusy || entries[1].info != RefusedBusy ||
+        entries[0].port != 0 || entries[1].port != 0) begin
+      fail($sformatf("%0d compute unit entries for two starts while busy", entries.size()));
+      foreach (entries[i]) $display("  entry %s", describe_entry(entries[i]));
+    end
+    wait_compute_ready(status, 4 * ComputeBudget);
+    check_computed(1, int'(active_epoch));
+
+    // a start with a ready bank computes again, and a wrong epoch is refused beside it
+    start_refused(2, RefusedEpoch);
+    compute_and_check(1, int'(active_epoch));
+    commit_computed(1);
+
+    // a bank written over APB, named prior the epoch
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    host.apb.write(RegTableCtrl, 32'h1 | (32'd2 << 8));
+    host.apb.read_expect(RegTableStatus, (32'd1 << 8) | (32'd2 << 12), 32'h0002_3300);
+    start_refused(2, RefusedWritten);
+    start_refused(5, RefusedWritten);
+
+    // the finished bank is no longer in the writing state
+    host.apb.write(RegTableCtrl, 32'h2);
+    host.apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'd2 << 12), 32'h0000_3300);
+    start_refused(3, RefusedEpoch);
+    compute_and_check(2, int'(active_epoch));
+    commit_computed(2);
+  endtask
+
+  // the unit stays busy through every access, or the access is repeated after a new start
+  task automatic access_while_busy(bit write, logic [ApbAddrWidth-1:0] address, logic [31:0] data,
+                                   bit expected, int unsigned epoch);
+    logic [31:0] prior;
+    logic [31:0] after;
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      host.apb.read(RegComputeStatus, prior);
+      if (!prior[StatusBusy]) begin
+        if (!prior[StatusReady]) wait_compute_ready(prior, 4 * ComputeBudget);
+        start_compute(epoch);
+        continue;
+      end
+      transfer_error(write, address, data, expected, "while the unit is busy");
+      host.apb.read(RegComputeStatus, after);
+      if (after[StatusBusy] && after[31:16] == prior[31:16]) return;
+    end
+    fail($sformatf("the unit never stayed busy through an access of 0x%04h", address));
+  endtask
+
+  task automatic test_compute_pslverr();
+    agr_control_flit_t notice;
+    logic [31:0] status;
+    agr_map_field_t field;
+    int unsigned waited;
+    int unsigned row;
+
+    // a bank written over APB holds the source
+    host.apb.write(RegTableCtrl, 32'h1 | (32'd1 << 8));
+    table_source_refused(1'b1, "with a bank in the writing state");
+    host.apb.write(RegTableCtrl, 32'h2);
+    set_table_source(1'b1);
+
+    // busy
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    write_map_faults(1, 3);
+    row = random_torus_node();
+    host.apb.write(RegMapAddr, 32'(row) | (32'(PortYPlus) << 16));
+    start_compute(1);
+    access_while_busy(1'b1, RegTableCtrl, 32'h1 | (32'd1 << 8), 1'b1, 1);
+    access_while_busy(1'b1, RegTableCtrl, 32'h2, 1'b1, 1);
+    access_while_busy(1'b1, RegTableDirs, 32'h3f, 1'b1, 1);
+    access_while_busy(1'b1, RegTableData, 32'h00f6_00f6, 1'b1, 1);
+    access_while_busy(1'b0, RegMapData, 32'h0, 1'b1, 1);
+    access_while_busy(1'b1, RegMapData, 32'h7ff, 1'b1, 1);
+    access_while_busy(1'b1, RegTableSource, 32'h0, 1'b1, 1);
+    access_while_busy(1'b0, RegTableData, 32'h0, 1'b0, 1);
+    host.apb.read_expect(RegTableSource, 32'h1);
+    wait_compute_ready(status, 4 * ComputeBudget);
+    check_computed(1, int'(active_epoch));
+
+    // ready
+    transfer_error(1'b1, RegTableCtrl, 32'h1 | (32'd1 << 8), 1'b1, "with the unit's bank ready");
+    transfer_error(1'b1, RegTableCtrl, 32'h2, 1'b1, "with the unit's bank ready");
+    transfer_error(1'b1, RegTableDirs, 32'h3f, 1'b1, "with the unit's bank ready");
+    transfer_error(1'b1, RegTableData, 32'h00f6_00f6, 1'b1, "with the unit's bank ready");
+    map_read(NodeWidth'(row), PortYPlus, field);
+    if (field != agr_map_field_t'(agr_model_map_field(int'(row), PortYPlus)))
+      fail($sformatf("MAP_DATA 0x%03h with the unit's bank ready", field));
+    host.apb.write(RegMapData, 32'(field));
+    host.apb.read(RegComputeStatus, status);
+    if (!status[StatusReady] || status[31:16] != 0)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after a MAP_DATA write beside the ready bank", status));
+    set_table_source(1'b0);
+    set_table_source(1'b1);
+    check_computed(1, int'(active_epoch));
+    commit_computed(1);
+
+    // idle in the hardware source: an APB table write is taken, and holds the source
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    host.apb.write(RegTableCtrl, 32'h1 | (32'd2 << 8));
+    host.apb.write(RegTableDirs, 32'h15);
+    host.apb.write(RegTableData, 32'h00f6_00f6);
+    table_source_refused(1'b0, "with a bank in the writing state");
+    host.apb.write(RegTableCtrl, 32'h2);
+    set_table_source(1'b0);
+    set_table_source(1'b1);
+
+    // open window
+    late_notice(16 * PortZPlus + 7, active_epoch + 1, notice);
+    wait_window(1'b1);
+    table_source_refused(1'b0, "in an open window");
+    compute_and_check(2, int'(active_epoch));
+    table_source_refused(1'b0, "in an open window");
+    commit_computed(2);
+    wait_window(1'b0);
+    set_table_source(1'b0);
+  endtask
+
+  // a notice of epoch from neighbour X- with a distant origin, mirrored in the model's map
+  task automatic late_notice(int unsigned index, int unsigned epoch,
+                             output agr_control_flit_t notice);
+    notice = push_notice(PortXMinus, index, epoch);
+    void'(agr_model_map_notice(int'(epoch), int'(notice.origin), int'(notice.origin_port)));
+  endtask
+
+  // two restart entries per notice, one for each end of its link
+  task automatic expect_restart_entries(agr_control_flit_t notice);
+    log_entry_t entries[$];
+    int unsigned ports = 0;
+    compute_events(entries);
+    foreach (entries[i]) begin
+      if (entries[i].kind != EventNotice || entries[i].info != RestartInfo ||
+          entries[i].epoch != notice.epoch)
+        fail($sformatf(
+             "compute unit entry %s after a notice of epoch %0d",
+             describe_entry(
+                 entries[i]
+             ),
+             notice.epoch
+             ));
+      else ports |= 1 << entries[i].port;
+    end
+    if (entries.size() != 2 || ports != ((1 << notice.origin_port) | (1 << (notice.origin_port ^ 1))))
+      fail($sformatf(
+           "%0d restart entries on ports 0x%02h for a notice on port %0d",
+           entries.size(),
+           ports,
+           notice.origin_port
+           ));
+  endtask
+
+  task automatic test_compute_restart();
+    localparam int unsigned Epoch = 1;
+    agr_control_flit_t notice;
+    log_entry_t entries[$];
+    logic [31:0] status;
+    int unsigned waited;
+    bit fell;
+    set_table_source(1'b1);
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    write_map_faults(Epoch, 2);
+
+    // a notice of the next epoch during the computation leaves it running
+    start_compute(Epoch);
+    late_notice(16 * PortYPlus + 5, Epoch + 1, notice);
+    cycles(40);
+    host.apb.read(RegComputeStatus, status);
+    if (!status[StatusBusy])
+      fail($sformatf("COMPUTE_STATUS 0x%08h, the computation ended before the notice", status));
+    wait_compute_ready(status, 4 * ComputeBudget);
+    if (status[31:16] != 0)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after a notice of epoch %0d", status, Epoch + 1));
+    compute_events(entries);
+    if (entries.size() != 0)
+      fail($sformatf(
+           "%0d compute unit entries after a notice of epoch %0d", entries.size(), Epoch + 1));
+    check_computed(Epoch, int'(active_epoch));
+
+    // a notice of the computed epoch after the bank is ready restarts it
+    late_notice(16 * PortZMinus + 9, Epoch, notice);
+    fell = 1'b0;
+    for (int i = 0; i < 100 && !fell; i++) begin
+      host.apb.read(RegComputeStatus, status);
+      fell = !status[StatusReady];
+    end
+    if (!fell) fail("READY stayed set after a notice of the computed epoch");
+    wait_compute_ready(status, 4 * ComputeBudget);
+    if (status[31:16] != 2)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after a notice beside the ready bank", status));
+    expect_restart_entries(notice);
+    check_computed(Epoch, int'(active_epoch));
+
+    // a new start clears the count, and a notice during the computation restarts it
+    start_compute(Epoch);
+    late_notice(16 * PortXPlus + 2, Epoch, notice);
+    cycles(40);
+    host.apb.read(RegComputeStatus, status);
+    if (!status[StatusBusy] || status[StatusReady])
+      fail($sformatf("COMPUTE_STATUS 0x%08h, the computation ended before the notice", status));
+    wait_compute_ready(status, 4 * ComputeBudget);
+    if (status[31:16] != 2)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after a notice during the computation", status));
+    expect_restart_entries(notice);
+    check_computed(Epoch, int'(active_epoch));
+    commit_computed(Epoch);
+
+    // the window of the next epoch stays open after the commit
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    compute_and_check(Epoch + 1, int'(active_epoch));
+    commit_computed(Epoch + 1);
+    wait_window(1'b0);
+  endtask
+
+  // A reset in mid-computation returns the unit to idle and the map to its reset sweep. An access
+  // in the first cycle after reset completes with one wait state, and a start during the sweep
+  // is computed after it with no wait counted.
+  task automatic test_compute_reset();
+    logic [31:0] status;
+    logic [31:0] value;
+    bit error;
+    int unsigned waited;
+    int unsigned epoch;
+    int unsigned rows[$];
+    agr_map_field_t field;
+    longint unsigned sweep_end;
+    set_table_source(1'b1);
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    epoch = 1;
+    for (int round = 0; round < 2; round++) begin
+      rows.delete();
+      for (int i = 0; i < 3; i++) begin
+        rows.push_back(random_torus_node());
+        write_link_fault(rows[i], PortZPlus, epoch, 1'b1);
+      end
+      start_compute(epoch);
+      cycles(random.range(1, 2 * TorusNodes));
+      host.apb.read(RegComputeStatus, status);
+      if (!status[StatusBusy]) fail($sformatf("COMPUTE_STATUS 0x%08h before the reset", status));
+
+      forget_traffic();
+      reset.apply();
+      if (round == 0) begin
+        host.apb.transfer(1'b0, RegComputeStatus, '0, value, error, '1, 1'b1);
+        if (error || value != 0 || host.apb.last_wait_states != 1)
+          fail($sformatf(
+               "COMPUTE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d wait states",
+               value,
+               error,
+               host.apb.last_wait_states
+               ));
+        host.apb.read_expect(RegTableSource, 32'h0);
+      end else begin
+        host.apb.transfer(1'b1, RegTableSource, 32'h1, value, error, '1, 1'b1);
+        if (error || host.apb.last_wait_states != 1)
+          fail($sformatf(
+               "TABLE_SOURCE write in the first cycle after reset: pslverr %0d, %0d wait states",
+               error,
+               host.apb.last_wait_states
+               ));
+        host.apb.read_expect(RegTableSource, 32'h1);
+      end
+      host.apb.read_expect(RegMapStatus, 32'h1);
+      host.apb.read_expect(RegComputeStatus, 32'h0);
+      host.apb.read_expect(RegComputeNodes, 32'h0);
+      host.apb.read_expect(RegComputeCycles, 32'h0);
+      host.apb.read_expect(RegComputeSignature, 32'h0);
+      host.apb.read_expect(RegTableStatus, 32'h0, 32'h0000_0301);
+
+      // a start during the reset sweep waits for it
+      void'(agr_model_reset(SizeX, SizeY, SizeZ));
+      host.configure(misroute_limit);
+      host.apb.write(RegHeartbeat, 32'd32);
+      for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+      set_table_source(1'b1);
+      epoch = random.range(0, 255);
+      start_compute(epoch);
+      cycles(Cfg.TableDepth / 2);
+      host.apb.read_expect(RegMapStatus, 32'h1);
+      host.apb.read_expect(RegComputeStatus, 32'h1 | (32'(epoch) << 8));
+      wait_map_sweep(waited, Cfg.TableDepth + 16);
+      sweep_end = current_cycle;
+      wait_compute_ready(status, 4 * ComputeBudget);
+      $display("[%0d] epoch %0d ready %0d cycles after the reset sweep", current_cycle, epoch,
+               current_cycle - sweep_end);
+      check_computed(epoch, -1);
+      foreach (rows[i]) begin
+        map_read(NodeWidth'(rows[i]), PortZPlus, field);
+        if (field != 0)
+          fail($sformatf(
+               "row %03h port %0d reads 0x%03h after the reset sweep", rows[i], PortZPlus, field));
+      end
+      epoch = (epoch + 1) % 256;
+    end
+    commit_computed((epoch + 255) % 256);
+    wait_links_up();
+    test_all_ports();
+  endtask
+
+  task automatic test_source_window();
+    agr_control_flit_t notice;
+    int unsigned waited;
+    bit accepted;
+
+    // software source, window opened by a distant notice
+    late_notice(16 * PortYMinus + 6, active_epoch + 1, notice);
+    wait_window(1'b1);
+    table_source_refused(1'b1, "in an open window");
+    void'(agr_model_build(int'(active_epoch + 1)));
+    host.tables.load(active_epoch + 1);
+    table_source_refused(1'b1, "in an open window with the table ready");
+    host.tables.commit(active_epoch + 1, accepted);
+    if (!accepted) fail($sformatf("commit of epoch %0d refused", active_epoch + 1));
+    active_epoch++;
+    void'(agr_model_map_commit(int'(active_epoch)));
+    wait_window(1'b0);
+    set_table_source(1'b1);
+
+    // hardware source, the next window
+    late_notice(16 * PortZPlus + 10, active_epoch + 1, notice);
+    wait_window(1'b1);
+    table_source_refused(1'b0, "in an open window");
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    compute_and_check(active_epoch + 1, int'(active_epoch));
+    table_source_refused(1'b0, "in an open window with the computed table ready");
+    commit_computed(active_epoch + 1);
+    wait_window(1'b0);
+    set_table_source(1'b0);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -3642,6 +4277,12 @@ module agr_tb_single;
       "escape_fault_window": test_escape_fault_window();
       "escape_swap_grant": test_escape_swap_grant();
       "map_reset": test_map_reset();
+      "compute_tables": test_compute_tables();
+      "compute_refused": test_compute_refused();
+      "compute_pslverr": test_compute_pslverr();
+      "compute_restart": test_compute_restart();
+      "compute_reset": test_compute_reset();
+      "source_window": test_source_window();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
