@@ -3956,6 +3956,7 @@ module agr_tb_single;
     agr_map_field_t field;
     int unsigned waited;
     int unsigned row;
+    host.apb.write(RegResendTimeout, 32'd0);
 
     // a bank written over APB holds the source
     host.apb.write(RegTableCtrl, 32'h1 | (32'd1 << 8));
@@ -4059,6 +4060,7 @@ module agr_tb_single;
     logic [31:0] status;
     int unsigned waited;
     bit fell;
+    host.apb.write(RegResendTimeout, 32'd0);
     set_table_source(1'b1);
     wait_map_sweep(waited, Cfg.TableDepth + 16);
     write_map_faults(Epoch, 2);
@@ -4203,6 +4205,7 @@ module agr_tb_single;
     agr_control_flit_t notice;
     int unsigned waited;
     bit accepted;
+    host.apb.write(RegResendTimeout, 32'd0);
 
     // software source, window opened by a distant notice
     late_notice(16 * PortYMinus + 6, active_epoch + 1, notice);
