@@ -3716,8 +3716,8 @@ module agr_tb_single;
     logic [31:0] status;
     host.apb.write(RegComputeStart, 32'(epoch));
     host.apb.read(RegComputeStatus, status);
-    if (status[StatusRefused] || status[StatusReady] || status[15:8] != epoch[7:0] ||
-        status[31:16] != 0)
+    if (!status[StatusBusy] || status[StatusRefused] || status[StatusReady] ||
+        status[15:8] != epoch[7:0] || status[31:16] != 0)
       fail($sformatf("COMPUTE_STATUS 0x%08h after the start of epoch %0d", status, epoch));
   endtask
 
@@ -3893,7 +3893,7 @@ module agr_tb_single;
     start_refused(2, RefusedEpoch);
     start_refused(8'h81, RefusedEpoch);
 
-    // busy, named prior the epoch, two starts back to back behind the accepted one
+    // busy, which is checked ahead of the epoch, two starts back to back behind the accepted one
     start_compute(1);
     host.apb.write(RegComputeStart, 32'd1);
     host.apb.write(RegComputeStart, 32'd3);
@@ -3916,7 +3916,7 @@ module agr_tb_single;
     compute_and_check(1, int'(active_epoch));
     commit_computed(1);
 
-    // a bank written over APB, named prior the epoch
+    // a bank written over APB, which is checked ahead of the epoch
     wait_map_sweep(waited, Cfg.TableDepth + 16);
     host.apb.write(RegTableCtrl, 32'h1 | (32'd2 << 8));
     host.apb.read_expect(RegTableStatus, (32'd1 << 8) | (32'd2 << 12), 32'h0002_3300);
@@ -4031,6 +4031,7 @@ module agr_tb_single;
   task automatic expect_restart_entries(agr_control_flit_t notice);
     log_entry_t entries[$];
     int unsigned ports = 0;
+    int unsigned link_ports;
     compute_events(entries);
     foreach (entries[i]) begin
       if (entries[i].kind != EventNotice || entries[i].info != RestartInfo ||
@@ -4044,7 +4045,8 @@ module agr_tb_single;
              ));
       else ports |= 1 << entries[i].port;
     end
-    if (entries.size() != 2 || ports != ((1 << notice.origin_port) | (1 << (notice.origin_port ^ 1))))
+    link_ports = (1 << notice.origin_port) | (1 << (notice.origin_port ^ 1));
+    if (entries.size() != 2 || ports != link_ports)
       fail($sformatf(
            "%0d restart entries on ports 0x%02h for a notice on port %0d",
            entries.size(),
@@ -4148,7 +4150,7 @@ module agr_tb_single;
         host.apb.transfer(1'b0, RegComputeStatus, '0, value, error, '1, 1'b1);
         if (error || value != 0 || host.apb.last_wait_states != 1)
           fail($sformatf(
-               "COMPUTE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d wait states",
+               "COMPUTE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d waits",
                value,
                error,
                host.apb.last_wait_states
