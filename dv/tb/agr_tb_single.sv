@@ -4083,7 +4083,8 @@ module agr_tb_single;
            "%0d compute unit entries after a notice of epoch %0d", entries.size(), Epoch + 1));
     check_computed(Epoch, int'(active_epoch));
 
-    // a notice of the computed epoch after the bank is ready restarts it
+    // a notice of the computed epoch after the bank is ready restarts it, and a commit meanwhile
+    // is refused
     late_notice(16 * PortZMinus + 9, Epoch, notice);
     fell = 1'b0;
     for (int i = 0; i < 100 && !fell; i++) begin
@@ -4091,6 +4092,10 @@ module agr_tb_single;
       fell = !status[StatusReady];
     end
     if (!fell) fail("READY stayed set after a notice of the computed epoch");
+    host.apb.write(RegCommit, 32'(Epoch));
+    host.apb.read(RegTableStatus, status);
+    if (!status[16] || status[9:8] != 2'd1)
+      fail($sformatf("TABLE_STATUS 0x%08h after a commit during a restart", status));
     wait_compute_ready(status, 4 * ComputeBudget);
     if (status[31:16] != 2)
       fail($sformatf("COMPUTE_STATUS 0x%08h after a notice beside the ready bank", status));
