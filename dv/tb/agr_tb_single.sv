@@ -3746,11 +3746,14 @@ module agr_tb_single;
     logic [31:0] expected;
     int unsigned pairs = 0;
     int unsigned mismatches = 0;
+    int unsigned drain_flags = 0;
+    int unsigned nodes;
     void'(agr_model_build_map(int'(epoch), int'(here_id)));
     host.apb.read(RegComputeStatus, value);
     if (value[StatusBusy] || !value[StatusReady] || value[15:8] != epoch[7:0])
       fail($sformatf("COMPUTE_STATUS 0x%08h with the bank of epoch %0d", value, epoch));
     host.apb.read(RegComputeNodes, value);
+    nodes = value;
     expected = 32'(agr_model_map_nodes(int'(epoch)));
     if (value != expected)
       fail($sformatf("COMPUTE_NODES %0d for epoch %0d, model %0d", value, epoch, expected));
@@ -3773,6 +3776,7 @@ module agr_tb_single;
       host.apb.write(RegTableAddr, 32'(pair));
       host.apb.read(RegTableData, value);
       pairs++;
+      drain_flags += value[8] + value[24];
       if (value !== expected) begin
         mismatches++;
         if (mismatches <= 8)
@@ -3782,8 +3786,8 @@ module agr_tb_single;
     end
     if (mismatches != 0)
       fail($sformatf("%0d of %0d pairs differ from the model", mismatches, pairs));
-    $display("[%0d] epoch %0d computed: %0d pairs read back, %0d differ", current_cycle, epoch,
-             pairs, mismatches);
+    $display("[%0d] epoch %0d computed: %0d nodes, %0d pairs read back, %0d drain flags, %0d differ",
+             current_cycle, epoch, nodes, pairs, drain_flags, mismatches);
   endtask
 
   task automatic commit_computed(int unsigned epoch);
@@ -4116,6 +4120,17 @@ module agr_tb_single;
     check_computed(Epoch, int'(active_epoch));
     commit_computed(Epoch);
 
+    // after the commit a notice of that epoch is old, and the idle unit does not start
+    notice = push_notice(PortXMinus, 16 * PortYMinus + 3, Epoch);
+    cycles(60);
+    host.apb.read(RegComputeStatus, status);
+    if (status[1:0] != 0 || status[31:16] != 2)
+      fail($sformatf("COMPUTE_STATUS 0x%08h after an old notice", status));
+    entries.delete();
+    compute_events(entries);
+    if (entries.size() != 0) fail($sformatf("%0d compute unit entries after an old notice",
+                                            entries.size()));
+
     // the window of the next epoch stays open after the commit
     wait_map_sweep(waited, Cfg.TableDepth + 16);
     compute_and_check(Epoch + 1, int'(active_epoch));
@@ -4125,7 +4140,8 @@ module agr_tb_single;
 
   // A reset in mid-computation returns the unit to idle and the map to its reset sweep. An access
   // in the first cycle after reset completes with one wait state, and a start during the sweep
-  // is computed after it with no wait counted.
+  // is computed after it with no wait counted. With no active bank any epoch can be started, and
+  // +first_epoch picks it.
   task automatic test_compute_reset();
     logic [31:0] status;
     logic [31:0] value;
@@ -4184,7 +4200,8 @@ module agr_tb_single;
       host.apb.write(RegHeartbeat, 32'd32);
       for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
       set_table_source(1'b1);
-      epoch = random.range(0, 255);
+      if ($value$plusargs("first_epoch=%d", epoch)) epoch = (epoch + round) % 256;
+      else epoch = random.range(0, 255);
       start_compute(epoch);
       cycles(Cfg.TableDepth / 2);
       host.apb.read_expect(RegMapStatus, 32'h1);
@@ -4204,6 +4221,10 @@ module agr_tb_single;
       epoch = (epoch + 1) % 256;
     end
     commit_computed((epoch + 255) % 256);
+    cycles(4);
+    host.apb.read(RegWindow, value);
+    if (value[0] || value[15:8] != active_epoch[7:0])
+      fail($sformatf("WINDOW 0x%08h after the first commit, of epoch %0d", value, active_epoch));
     wait_links_up();
     test_all_ports();
   endtask
