@@ -29,6 +29,16 @@ class agr_tb_manager;
   int unsigned flood_limit = 20000;
   bit watching;
 
+  // tables built by every node's table compute unit instead of written over APB
+  bit hardware_source;
+  int unsigned compute_limit = 20000;
+  int unsigned compute_worst;
+  int unsigned compute_restarts;
+  int unsigned compute_rounds;
+  int unsigned pairs_checked;
+  int unsigned signatures[int unsigned];
+  bit notice_applied[int unsigned];
+
   // a BEGIN since the last round of WINDOW reads, and map updates not yet done at every node
   bit round_owed;
   int unsigned map_updates;
@@ -235,6 +245,10 @@ class agr_tb_manager;
 
   task write_epoch(int epoch);
     while (map_updates != 0) @(posedge hosts[0].apb.vif.clk);
+    if (hardware_source) begin
+      compute_epoch(epoch);
+      return;
+    end
     void'(agr_model_build(int'(register_epoch(epoch))));
     fork
       begin
@@ -248,6 +262,241 @@ class agr_tb_manager;
         wait fork;
       end
     join
+  endtask
+
+  // hardware table source
+
+  task for_live_nodes_write(logic [ApbAddrWidth-1:0] address, logic [31:0] data);
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            hosts[node].apb.write(address, data);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // set once at bring-up, with no window open and no table being written
+  task select_hardware_source();
+    hardware_source = 1'b1;
+    for_live_nodes_write(RegTableSource, 32'h1);
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      if (!failed[n]) hosts[n].apb.read_expect(RegTableSource, 32'h1, 32'h1);
+    end
+    $display("[%0d] manager: table source is the hardware at every node", current_cycle);
+  endtask
+
+  function bit epoch_ahead(int unsigned epoch, int unsigned than);
+    int unsigned difference = (epoch - than) & 255;
+    return difference >= 1 && difference <= 127;
+  endfunction
+
+  // Every distinct notice seen on a link goes into the model's map, as each controller writes it
+  // when it records the notice. A notice first seen once its epoch is committed is no longer
+  // recorded by any node, so it is left out.
+  function void take_notices();
+    int unsigned active = (active_epoch < 0) ? 0 : register_epoch(active_epoch);
+    foreach (agr_tb_net_monitor::notice_first[key]) begin
+      int unsigned epoch = key >> 16;
+      if (notice_applied.exists(key)) continue;
+      notice_applied[key] = 1'b1;
+      if (active_epoch >= 0 && !epoch_ahead(epoch, active)) begin
+        $display("[%0d] manager: notice of epoch %0d from %03h port %0d seen after its commit",
+                 current_cycle, epoch, (key >> 3) & 12'hfff, key & 7);
+        continue;
+      end
+      void'(agr_model_map_notice(int'(epoch), int'((key >> 3) & 12'hfff), int'(key & 7)));
+    end
+  endfunction
+
+  task start_compute(int unsigned node, int unsigned epoch);
+    agr_tb_apb_manager apb = hosts[node].apb;
+    int id = int'(torus.coord(node));
+    bit accepted = agr_model_node_begin(id, int'(epoch)) == 0;
+    logic [31:0] status;
+    apb.write(RegComputeStart, 32'(epoch));
+    apb.read(RegComputeStatus, status);
+    if (status[2] == accepted || (accepted && int'(status[15:8]) != int'(epoch))) begin
+      fail_at_cycle($sformatf("manager: node %s start of epoch %0d, status 0x%08h, model %s",
+                              torus.label(node), epoch, status, accepted ? "accepts" : "refuses"));
+    end
+  endtask
+
+  // READY with BUSY clear, polled while the unit computes
+  task wait_compute_ready(int unsigned node, int unsigned epoch, longint unsigned started);
+    logic [31:0] status;
+    forever begin
+      hosts[node].apb.read(RegComputeStatus, status);
+      if (status[1] && !status[0]) break;
+      if (current_cycle - started > compute_limit) begin
+        fail_at_cycle($sformatf("manager: node %s status 0x%08h, epoch %0d not ready after %0d cycles",
+                                torus.label(node), status, epoch, compute_limit));
+        return;
+      end
+      repeat (16) @(posedge hosts[node].apb.vif.clk);
+    end
+    if (int'(status[15:8]) != int'(epoch)) begin
+      fail_at_cycle($sformatf("manager: node %s ready with status 0x%08h, expected epoch %0d",
+                              torus.label(node), status, epoch));
+    end
+  endtask
+
+  // nodes whose unit has left READY since the last poll, restarted by a late notice
+  task count_not_ready(output int unsigned restarted);
+    int unsigned count = 0;
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              logic [31:0] status;
+              hosts[node].apb.read(RegComputeStatus, status);
+              if (!status[1] || status[0]) count++;
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    restarted = count;
+  endtask
+
+  // signature, reached nodes and cycles of the ready bank against the model and the budget
+  task check_compute_result(int unsigned node, int unsigned epoch, int unsigned signature,
+                            int unsigned nodes);
+    agr_tb_apb_manager apb = hosts[node].apb;
+    int unsigned budget = 16 * torus.count + 512;
+    logic [31:0] value;
+    apb.read(RegComputeStatus, value);
+    if (value[31:16] != 0) begin
+      $display("[%0d] manager: node %s computation of epoch %0d restarted %0d times", current_cycle,
+               torus.label(node), epoch, value[31:16]);
+      compute_restarts += value[31:16];
+    end
+    apb.read(RegComputeSignature, value);
+    signatures[value]++;
+    if (value !== signature) begin
+      fail_at_cycle($sformatf("manager: node %s signature 0x%08h for epoch %0d, model 0x%08h",
+                              torus.label(node), value, epoch, signature));
+    end
+    apb.read(RegComputeNodes, value);
+    if (int'(value[12:0]) != int'(nodes)) begin
+      fail_at_cycle($sformatf("manager: node %s reached %0d nodes in epoch %0d, model %0d",
+                              torus.label(node), value[12:0], epoch, nodes));
+    end
+    apb.read(RegComputeCycles, value);
+    if (int'(value[23:0]) > compute_worst) compute_worst = value[23:0];
+    if (int'(value[23:0]) > int'(budget)) begin
+      fail_at_cycle($sformatf("manager: node %s computed epoch %0d in %0d cycles, budget %0d",
+                              torus.label(node), epoch, value[23:0], budget));
+    end
+  endtask
+
+  // the ready bank read back pair by pair, drain flags and parity from the previous active table
+  task check_ready_bank(int unsigned node, int unsigned epoch);
+    agr_tb_table_programmer tables = hosts[node].tables;
+    int id = int'(torus.coord(node));
+    int base = agr_model_node_active(id);
+    int unsigned pairs[$];
+    for (int unsigned pair = 0; pair < table_pairs; pair++) begin
+      if (tables.in_torus(2 * pair) || tables.in_torus(2 * pair + 1)) pairs.push_back(pair);
+    end
+    tables.check_table(epoch, base, pairs);
+    pairs_checked += pairs.size();
+    hosts[node].apb.read_expect(RegTableDirs, 32'(agr_model_up_dirs(int'(epoch), id)));
+    hosts[node].apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'(epoch & 3) << 12),
+                                32'h0000_3300);
+    void'(agr_model_node_finish(id));
+  endtask
+
+  // Flood over, a start at every node, every node ready, one more round of WINDOW reads, and
+  // the signatures and tables checked. A node found restarted after the round is waited for
+  // again, with another round after it.
+  task compute_epoch(int epoch);
+    int unsigned number = register_epoch(epoch);
+    int unsigned signature;
+    int unsigned nodes;
+    int unsigned restarted;
+    int unsigned waits = 0;
+    longint unsigned begun = current_cycle;
+    longint unsigned started;
+    wait_flood_over();
+    take_notices();
+    void'(agr_model_build_map(int'(number), 0));
+    signature = agr_model_map_signature(int'(number));
+    nodes = agr_model_map_nodes(int'(number));
+    started = current_cycle;
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            start_compute(node, number);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    round_owed = 1'b1;
+
+    do begin
+      fork
+        begin
+          for (int unsigned n = 0; n < torus.count; n++) begin
+            automatic int unsigned node = n;
+            if (failed[node]) continue;
+            fork
+              wait_compute_ready(node, number, started);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      wait_flood_over();
+      compute_rounds++;
+      count_not_ready(restarted);
+      if (restarted != 0) begin
+        $display("[%0d] manager: %0d nodes no longer ready with epoch %0d after the round",
+                 current_cycle, restarted, epoch);
+        started = current_cycle;
+      end
+      waits++;
+    end while (restarted != 0 && waits < 8);
+    if (restarted != 0) begin
+      fail_at_cycle($sformatf("manager: epoch %0d still restarting after %0d rounds", epoch,
+                              waits));
+    end
+
+    signatures.delete();
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              check_compute_result(node, number, signature, nodes);
+              check_ready_bank(node, number);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    if (signatures.num() != 1) begin
+      fail_at_cycle($sformatf("manager: %0d distinct signatures for epoch %0d", signatures.num(),
+                              epoch));
+    end
+    $display("[%0d] manager: epoch %0d computed at every node in %0d cycles, signature 0x%08h, %0d nodes reached",
+             current_cycle, epoch, current_cycle - begun, signature, nodes);
   endtask
 
   // the flood and its far-end declarations are over once a round of reads, issued to every node

@@ -73,6 +73,7 @@ module agr_tb_net #(
   int unsigned blocked_timeout = 64;
   int unsigned misroute_limit = 2;
   int unsigned manager_delay = 2000;
+  bit hardware_source;
 
   // bench
 
@@ -229,12 +230,14 @@ module agr_tb_net #(
     reset_all();
     configure_all();
     manager.enable_interrupts();
+    if (hardware_source) manager.select_hardware_source();
     manager.initial_tables();
     fork
       manager.run();
     join_none
-    $display("[%0d] bench: %s torus of %0d nodes up, protocol %s", current_cycle, torus_name,
-             torus.count, protocol.name());
+    $display("[%0d] bench: %s torus of %0d nodes up, protocol %s, tables from the %s",
+             current_cycle, torus_name, torus.count, protocol.name(),
+             hardware_source ? "table compute unit" : "manager");
   endtask
 
   // traffic
@@ -376,6 +379,12 @@ module agr_tb_net #(
     begin
       int unsigned trace_id;
       if ($value$plusargs("trace_id=%d", trace_id)) show_packet(trace_id);
+    end
+    if (hardware_source) begin
+      $display("MEASURED compute_cycles_worst=%0d (budget %0d) over %0d commits, %0d restarts",
+               manager.compute_worst, 16 * torus.count + 512, manager.commits,
+               manager.compute_restarts);
+      $display("bench: %0d table pairs read back from ready banks", manager.pairs_checked);
     end
     errors = scoreboard.final_check();
     $display("bench: %0d packets expected, %0d delivered, %0d commits", scoreboard.expected_count,
@@ -1152,6 +1161,8 @@ module agr_tb_net #(
     manager_delay = 1000;
     bring_up();
     victim = torus.count / 2 + 1;
+    void'($value$plusargs("victim=%d", victim));
+    if (victim >= torus.count) $fatal(1, "no node %0d in the torus", victim);
     foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
     start_traffic();
     repeat (1000) @(posedge clock_if.clk);
@@ -2497,12 +2508,16 @@ module agr_tb_net #(
     if (!$test$plusargs("timeout=")) blocked_timeout = random.chance(1, 2) ? 32 : 64;
     if (!$test$plusargs("rate=")) rate_permille = random.range(100, 250);
     manager_delay = 300;
+    if (!$test$plusargs("source=")) begin
+      agr_tb_random source_draw = new("table source");
+      hardware_source = source_draw.chance(1, 2);
+    end
     first_kind = random_fault_e'(random.range(0, 2));
     second_kind = random_fault_e'(random.range(0, 1));
     bring_up();
-    $display("bench: random run, protocol %s, time-out %0d, %0d permille, faults %s then %s",
+    $display("bench: random run, protocol %s, time-out %0d, %0d permille, faults %s then %s, %s tables",
              protocol.name(), blocked_timeout, rate_permille, first_kind.name(),
-             second_kind.name());
+             second_kind.name(), hardware_source ? "hardware" : "software");
     if (protocol == ProtocolThrottle) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
     end
@@ -2589,6 +2604,7 @@ module agr_tb_net #(
   initial begin
     int unsigned seed;
     string protocol_name;
+    string source_name;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
     if ($value$plusargs("seed=%d", seed)) agr_tb_random::base_seed = seed;
     else agr_tb_random::base_seed = $urandom;
@@ -2603,6 +2619,13 @@ module agr_tb_net #(
         "throttle": protocol = ProtocolThrottle;
         "fasel": protocol = ProtocolFaSel;
         default: $fatal(1, "unknown protocol %s", protocol_name);
+      endcase
+    end
+    if ($value$plusargs("source=%s", source_name)) begin
+      case (source_name)
+        "software": hardware_source = 1'b0;
+        "hardware": hardware_source = 1'b1;
+        default: $fatal(1, "unknown table source %s", source_name);
       endcase
     end
     random = new("bench");
