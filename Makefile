@@ -31,8 +31,8 @@ lint:
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
 
-# random network runs on SEEDS seeds from FIRST_SEED, outside ci
-SEEDS ?= 20
+# random network runs on SEEDS seeds from FIRST_SEED, outside ci, each drawing its table source
+SEEDS ?= 40
 FIRST_SEED ?= 101
 regress-net: model-test
 	mkdir -p $(BUILD)/regress-net
