@@ -167,7 +167,7 @@ module agr_tb_compute_ctrl;
   endfunction
 
   function automatic agr_node_t neighbour(agr_node_t here, int unsigned port, agr_node_t bound);
-    agr_node_t result;
+    agr_node_t   result;
     int unsigned size;
     int unsigned coordinate;
     result = here;
@@ -262,6 +262,8 @@ module agr_tb_compute_ctrl;
   int live_count;
   agr_node_t root_seen;
   int engine_starts;
+  longint unsigned copy_first;
+  longint unsigned copy_cycles;
   bit pair_written[Rows/2];
   int pair_count;
   bit dirs_seen;
@@ -275,6 +277,7 @@ module agr_tb_compute_ctrl;
       if (unit_begin) begin
         begin_count++;
         live_count = 0;
+        copy_first = 0;
         engine_starts = 0;
         pair_count = 0;
         dirs_seen = 0;
@@ -282,6 +285,7 @@ module agr_tb_compute_ctrl;
         foreach (live_given[i]) live_given[i] = 0;
         foreach (pair_written[i]) pair_written[i] = 0;
       end
+      if (read_valid && copy_first == 0) copy_first = cycle;
       if (u_compute.u_traverse.live_valid_i) begin
         live_seen[row_index(u_compute.u_traverse.live_row_i)] = u_compute.u_traverse.live_mask_i;
         if (live_given[row_index(u_compute.u_traverse.live_row_i)]) begin
@@ -293,7 +297,8 @@ module agr_tb_compute_ctrl;
       end
       if (u_compute.u_traverse.start_i) begin
         engine_starts++;
-        root_seen = u_compute.u_traverse.root_i;
+        copy_cycles = cycle - copy_first;
+        root_seen   = u_compute.u_traverse.root_i;
       end
       if (unit_dirs_valid) dirs_seen = 1;
       if (unit_write.valid) begin
@@ -324,8 +329,8 @@ module agr_tb_compute_ctrl;
     while (sweep_busy || u_compute.status_o.busy) step();
     apb_valid <= 1'b1;
     apb_write <= 1'b1;
-    apb_row <= row;
-    apb_port <= port[PortWidth-1:0];
+    apb_row   <= row;
+    apb_port  <= port[PortWidth-1:0];
     apb_field <= field;
     step();
     apb_valid <= 1'b0;
@@ -333,8 +338,7 @@ module agr_tb_compute_ctrl;
     shadow[row_index(row)][port] = field;
   endtask
 
-  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch,
-                                            logic origin);
+  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin);
     if (!field.down) return '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
     if (!field.pending) return field;
     if (ahead(field.epoch, epoch)) return '{1'b1, 1'b1, field.origin | origin, epoch};
@@ -405,7 +409,7 @@ module agr_tb_compute_ctrl;
 
   // a finished computation agrees with the reference map
   task automatic check_result(agr_epoch_t epoch, string what);
-    agr_node_t root;
+    agr_node_t   root;
     int unsigned nodes;
     int unsigned pairs;
     nodes = torus_nodes(dim_last);
@@ -417,30 +421,29 @@ module agr_tb_compute_ctrl;
     end
     if (live_count != nodes || engine_starts != 1 || pair_count != pairs || !dirs_seen ||
         write_before_dirs) begin
-      $error("%s: %0d rows given (%0d), %0d starts, %0d pairs (%0d), dirs %0b, late dirs %0b",
-             what, live_count, nodes, engine_starts, pair_count, pairs, dirs_seen,
-             write_before_dirs);
+      $error("%s: %0d rows given (%0d), %0d starts, %0d pairs (%0d), dirs %0b, late dirs %0b", what,
+             live_count, nodes, engine_starts, pair_count, pairs, dirs_seen, write_before_dirs);
       errors++;
     end
     for (int unsigned z = 0; z <= dim_last.z; z++)
-    for (int unsigned y = 0; y <= dim_last.y; y++)
-    for (int unsigned x = 0; x <= dim_last.x; x++) begin
-      agr_node_t here;
-      here = node_of(x, y, z);
-      if (live_seen[row_index(here)] != expected_mask(here, dim_last, epoch)) begin
-        $error("%s: live mask of %0h is %b, expected %b", what, here, live_seen[row_index(here)],
-               expected_mask(here, dim_last, epoch));
-        errors++;
-      end
-    end
+      for (int unsigned y = 0; y <= dim_last.y; y++)
+        for (int unsigned x = 0; x <= dim_last.x; x++) begin
+          agr_node_t here;
+          here = node_of(x, y, z);
+          if (live_seen[row_index(here)] != expected_mask(here, dim_last, epoch)) begin
+            $error("%s: live mask of %0h is %b, expected %b", what, here, live_seen[row_index(here
+                   )], expected_mask(here, dim_last, epoch));
+            errors++;
+          end
+        end
     root = expected_root(dim_last, epoch);
     if (root_seen != root) begin
       $error("%s: root %0h, expected %0h", what, root_seen, root);
       errors++;
     end
     if (status.signature != expected_signature(dim_last, epoch)) begin
-      $error("%s: signature %08h, expected %08h", what, status.signature,
-             expected_signature(dim_last, epoch));
+      $error("%s: signature %08h, expected %08h", what, status.signature, expected_signature(
+             dim_last, epoch));
       errors++;
     end
     if (status.nodes != u_compute.u_traverse.nodes_o) begin
@@ -459,9 +462,9 @@ module agr_tb_compute_ctrl;
       $error("%s: table manager's bank not ready with epoch %0d and the dirs", what, epoch);
       errors++;
     end
-    $display("MEASURED compute %0dx%0dx%0d: %0d cycles (budget %0d), %0d restarts", dim_last.x + 1,
-             dim_last.y + 1, dim_last.z + 1, status.cycles, BudgetPerNode * nodes + BudgetFixed,
-             status.restarts);
+    $display("MEASURED compute %0dx%0dx%0d: %0d cycles (budget %0d), copy %0d cycles, %0d restarts",
+             dim_last.x + 1, dim_last.y + 1, dim_last.z + 1, status.cycles,
+             BudgetPerNode * nodes + BudgetFixed, copy_cycles, status.restarts);
   endtask
 
   // random fault set in the programmed torus, both ends of every link
@@ -470,8 +473,16 @@ module agr_tb_compute_ctrl;
       agr_node_t here;
       int unsigned port;
       agr_map_field_t field;
-      here = node_of($urandom_range(0, dim_last.x), $urandom_range(0, dim_last.y),
-                     $urandom_range(0, dim_last.z));
+      here = node_of(
+          $urandom_range(
+              0, dim_last.x
+          ),
+          $urandom_range(
+              0, dim_last.y
+          ),
+          $urandom_range(
+              0, dim_last.z)
+      );
       port = $urandom_range(0, NumTorusPorts - 1);
       field.down = $urandom_range(0, 3) != 0;
       field.pending = $urandom_range(0, 1);
@@ -499,8 +510,15 @@ module agr_tb_compute_ctrl;
 
   // computations on several tori, each committed before the next
   task automatic test_copy();
-    int unsigned sizes[][3] = '{'{4, 4, 2}, '{3, 1, 2}, '{2, 2, 2}, '{5, 3, 1}, '{1, 1, 1},
-                               '{16, 16, 16}, '{4, 4, 2}};
+    int unsigned sizes[][3] = '{
+        '{4, 4, 2},
+        '{3, 1, 2},
+        '{2, 2, 2},
+        '{5, 3, 1},
+        '{1, 1, 1},
+        '{16, 16, 16},
+        '{4, 4, 2}
+    };
     agr_epoch_t epoch;
     epoch = 8'd250;
     foreach (sizes[i]) begin
@@ -517,6 +535,20 @@ module agr_tb_compute_ctrl;
       end
       epoch++;
     end
+
+    // a start in the commit's sweep waits for it, and the wait is not counted
+    program_faults(8, epoch);
+    start_pulse(epoch);
+    wait_ready(BudgetPerNode * torus_nodes(dim_last) + BudgetFixed + 64);
+    commit_pulse(epoch);
+    epoch++;
+    start_pulse(epoch);
+    if (!sweep_busy || !status.busy || read_valid) begin
+      $error("start in the sweep did not wait");
+      errors++;
+    end
+    wait_ready(BudgetPerNode * torus_nodes(dim_last) + BudgetFixed + 64);
+    check_result(epoch, "start in the sweep");
   endtask
 
   // refusals in the order of their causes
@@ -601,8 +633,8 @@ module agr_tb_compute_ctrl;
 
   // restarts by notice writes, and the ones that do not restart
   task automatic test_restart();
-    agr_epoch_t epoch;
-    agr_node_t here;
+    agr_epoch_t  epoch;
+    agr_node_t   here;
     int unsigned restarts;
     epoch = 8'd40;
     set_torus(4, 4, 2);
@@ -646,8 +678,8 @@ module agr_tb_compute_ctrl;
     shadow[0][2] = merged(shadow[0][2], epoch, 1'b0);
     do step(); while (!op_ready);
     op <= '{kind: MapWrite, row: node_of(0, 1, 0), port: 3'd3, epoch: epoch, origin: 1'b0};
-    shadow[row_index(node_of(0, 1, 0))][3] = merged(shadow[row_index(node_of(0, 1, 0))][3], epoch,
-                                                    1'b0);
+    shadow[row_index(node_of(0, 1, 0))][3] =
+        merged(shadow[row_index(node_of(0, 1, 0))][3], epoch, 1'b0);
     do step(); while (!op_ready);
     op_valid <= 1'b0;
     step(3);
@@ -667,10 +699,10 @@ module agr_tb_compute_ctrl;
     op_valid <= 1'b1;
     op <= '{kind: MapWrite, row: node_of(2, 2, 0), port: 3'd1, epoch: epoch, origin: 1'b0};
     step();
-    commit <= 1'b0;
+    commit   <= 1'b0;
     op_valid <= 1'b0;
-    shadow[row_index(node_of(2, 2, 0))][1] = merged(shadow[row_index(node_of(2, 2, 0))][1], epoch,
-                                                    1'b0);
+    shadow[row_index(node_of(2, 2, 0))][1] =
+        merged(shadow[row_index(node_of(2, 2, 0))][1], epoch, 1'b0);
     expect_no_event();
     if (status.ready || status.busy || status.restarts != restarts) begin
       $error("a notice in the commit's cycle restarted");
@@ -682,6 +714,100 @@ module agr_tb_compute_ctrl;
     if (status.busy || status.restarts != restarts) begin
       $error("a notice after the commit restarted");
       errors++;
+    end
+  endtask
+
+  // notices and lookups at random times, each write of the held epoch or older restarting
+  task automatic test_storm();
+    agr_epoch_t epoch;
+    epoch = 8'd100;
+    set_torus(4, 4, 2);
+    program_faults(6, epoch);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned expected;
+      int unsigned notices;
+      expected = 0;
+      events.delete();
+      start_pulse(epoch);
+      repeat ($urandom_range(
+          0, 16
+      )) begin
+        agr_node_t   here;
+        int unsigned port;
+        agr_epoch_t  notice_epoch;
+        here = node_of(
+            $urandom_range(
+                0, dim_last.x
+            ),
+            $urandom_range(
+                0, dim_last.y
+            ),
+            $urandom_range(
+                0, dim_last.z)
+        );
+        port = $urandom_range(0, NumTorusPorts - 1);
+        notice_epoch = epoch + agr_epoch_t'($urandom_range(0, 4)) - agr_epoch_t'(3);
+        step($urandom_range(0, 40));
+        if ($urandom_range(0, 3) == 0) begin
+          op_valid <= 1'b1;
+          op <= '{
+              kind: MapLookup,
+              row: here,
+              port: port[PortWidth-1:0],
+              epoch: notice_epoch,
+              origin: 1'b0
+          };
+          do step(); while (!op_ready);
+          op_valid <= 1'b0;
+        end else begin
+          map_notice_write(here, port, notice_epoch);
+          if (!ahead(notice_epoch, epoch)) expected++;
+        end
+      end
+      step(3);
+      wait_ready(20000);
+      check_result(epoch, $sformatf("storm %0d", round));
+      notices = 0;
+      foreach (events[i]) if (events[i].kind == EventNotice && events[i].info == 5) notices++;
+      if (status.restarts != expected || notices != expected) begin
+        $error("storm %0d: %0d restarts and %0d events, expected %0d", round, status.restarts,
+               notices, expected);
+        errors++;
+      end
+      commit_pulse(epoch);
+      step(2);
+      epoch++;
+    end
+  endtask
+
+  // a reset in mid-computation, and a start in the first cycle after it
+  task automatic test_reset();
+    agr_epoch_t epoch;
+    epoch = 8'd3;
+    set_torus(4, 4, 2);
+    for (int round = 0; round < 4; round++) begin
+      program_faults(6, epoch);
+      start_pulse(epoch);
+      step($urandom_range(0, 150));
+      rst_n <= 1'b0;
+      step(2);
+      rst_n <= 1'b1;
+      start <= 1'b1;
+      start_epoch <= epoch + 8'd1;
+      foreach (shadow[r, q]) shadow[r][q] = '0;
+      step();
+      start <= 1'b0;
+      step();
+      if (!status.busy || status.refused || status.epoch != epoch + 8'd1 || !sweep_busy) begin
+        $error("reset %0d: start after the reset not accepted or not waiting", round);
+        errors++;
+      end
+      wait_ready(Rows + 2000);
+      check_result(epoch + 8'd1, $sformatf("reset %0d", round));
+      commit_pulse(epoch + 8'd1);
+      step(2);
+      while (sweep_busy) step();
+      epoch = epoch + 8'd2;
     end
   endtask
 
@@ -708,6 +834,8 @@ module agr_tb_compute_ctrl;
       "copy": test_copy();
       "refuse": test_refuse();
       "restart": test_restart();
+      "storm": test_storm();
+      "reset": test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
