@@ -65,7 +65,6 @@ module agr_table_traverse
     logic                 first;
   } state_t;
 
-
   // visit bits of one node, seen holds the level modulo 3 in the first pass, then one bit per
   // phase of the second pass, then the second pass's reach bit and the third pass's bit
   typedef struct packed {
@@ -247,7 +246,8 @@ module agr_table_traverse
   end
 
   // issue, the start state of a pass or the head of the queue
-  // each state in flight can still push six states
+  // A state is taken only while the tail has room for six pushes from it and from each state
+  // ahead of it in the pipeline, so the decision never waits.
   assign tail_room = 32'(tail_free) >= NumTorusPorts * (32'(s1_valid_q) + 32'(s2_valid_q) + 1);
   assign head_pop = running && !inject_q && front_valid && tail_room && !abort_i;
   assign issue = running && !abort_i && (inject_q || head_pop);
