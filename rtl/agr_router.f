@@ -17,6 +17,7 @@ input/agr_input_depart.sv
 input/agr_input_route.sv
 input/agr_input_unit.sv
 table/agr_table_mgr.sv
+table/agr_table_queue.sv
 table/agr_table_traverse.sv
 table/agr_table_compute.sv
 alloc/agr_vc_alloc.sv
