@@ -1336,11 +1336,17 @@ and a transfer in the first cycle after reset (see `Reset behaviour`_).
 * the address is not in the map, which includes ``PADDR[1:0]`` not zero and
   the unused words of the link status, port counter and node counter groups
 * a write has ``PSTRB`` other than ``4'b1111``
-* a table access needs a bank in the writing state and none is
+* a table write needs a bank in the writing state and none is, or a
+  ``TABLE_DATA`` read finds no bank writing or ready
   (see `Table programming and commit`_)
 * a ``TABLE_CTRL`` write has both ``BEGIN`` and ``FINISH`` set
-* a ``MAP_DATA`` access finds ``MAP_STATUS.SWEEP`` set, or ``MAP_ADDR.PORT``
-  above 5.
+* a ``MAP_DATA`` access finds ``MAP_STATUS.SWEEP`` or
+  ``COMPUTE_STATUS.BUSY`` set, or ``MAP_ADDR.PORT`` above 5
+* a ``TABLE_SOURCE`` write comes while a window is open, the bank that is not
+  active is in the writing state, or ``COMPUTE_STATUS.BUSY`` is set
+* a ``COMPUTE_START`` write comes while ``TABLE_SOURCE.HARDWARE`` is 0
+* a ``TABLE_CTRL``, ``TABLE_DIRS`` or ``TABLE_DATA`` write comes while
+  ``COMPUTE_STATUS.BUSY`` or ``READY`` is set.
 
 A write to a read-only register is ignored and completes without error, and a
 read of a write-only register returns zero. ``PPROT`` is ignored. Read data is
@@ -1506,6 +1512,36 @@ Register map
      - RO
      - 0x00000001
      - link map sweep state
+   * - 0x0140
+     - ``TABLE_SOURCE``
+     - RW
+     - 0x00000000
+     - who writes the tables
+   * - 0x0144
+     - ``COMPUTE_START``
+     - WO
+     - 0x00000000
+     - start the table compute unit
+   * - 0x0148
+     - ``COMPUTE_STATUS``
+     - RO
+     - 0x00000000
+     - state of the table compute unit
+   * - 0x014C
+     - ``COMPUTE_NODES``
+     - RO
+     - 0x00000000
+     - nodes in the tree of the last computation
+   * - 0x0150
+     - ``COMPUTE_CYCLES``
+     - RO
+     - 0x00000000
+     - length of the last computation
+   * - 0x0154
+     - ``COMPUTE_SIGNATURE``
+     - RO
+     - 0x00000000
+     - signature of the link state of the last computation
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1754,6 +1790,47 @@ Table registers
      - 0
      - ``SWEEP``
      - 1 while a sweep of the link map runs or waits to start
+   * - ``TABLE_SOURCE``
+     - 0
+     - ``HARDWARE``
+     - 0 tables written over APB, 1 tables built by the table compute unit
+   * - ``COMPUTE_START``
+     - 7:0
+     - ``EPOCH``
+     - epoch number of the tables to build
+   * - ``COMPUTE_STATUS``
+     - 0
+     - ``BUSY``
+     - 1 from an accepted start or a restart until the bank is ready
+   * - ``COMPUTE_STATUS``
+     - 1
+     - ``READY``
+     - 1 while the unit holds a ready bank that is not yet committed
+   * - ``COMPUTE_STATUS``
+     - 2
+     - ``REFUSED``
+     - the last start was refused, cleared by an accepted start
+   * - ``COMPUTE_STATUS``
+     - 15:8
+     - ``EPOCH``
+     - epoch number of the last accepted start
+   * - ``COMPUTE_STATUS``
+     - 31:16
+     - ``RESTARTS``
+     - restarts since the last accepted start, saturating at 0xFFFF
+   * - ``COMPUTE_NODES``
+     - 12:0
+     - ``NODES``
+     - nodes reached from the root by the last finished computation
+   * - ``COMPUTE_CYCLES``
+     - 23:0
+     - ``CYCLES``
+     - cycles of the last finished computation, saturating, see
+       `Start, refusal and timing`_
+   * - ``COMPUTE_SIGNATURE``
+     - 31:0
+     - ``SIGNATURE``
+     - CRC-32 of the link state of the last finished computation
 
 ``TABLE_DIRS`` reads the up directions of the bank that is not active.
 
@@ -1972,7 +2049,7 @@ committed as follows.
    start elsewhere. Every pair must be written, because entries not written
    since reset are undefined.
 #. Optionally read pairs back through ``TABLE_ADDR`` and ``TABLE_DATA``. A
-   read returns the pair at ``TABLE_ADDR`` of the writing bank, with
+   read returns the pair at ``TABLE_ADDR`` of the writing or ready bank, with
    ``DRAIN`` and ``PARITY``, and leaves ``TABLE_ADDR`` unchanged.
 #. Write ``TABLE_CTRL`` with ``FINISH``. The bank becomes ready.
 #. Write ``COMMIT`` with the epoch of step 1.
@@ -2021,6 +2098,119 @@ entry of a node for its own identifier as reachable, with ``UP_PORT`` and
 writes every unreachable entry, including those outside the programmed torus,
 with all four software fields zero. A port whose link is down, or whose
 dimension has size 1, is written as a down channel in ``TABLE_DIRS``.
+
+Table computation in hardware
+-----------------------------
+
+The table compute unit builds the tables of an epoch at this node from the
+link map, so that the manager of the fabric computes and writes no entry.
+``TABLE_SOURCE.HARDWARE`` chooses who fills the bank that is not active: 0
+(after reset) for software over ``TABLE_CTRL``, ``TABLE_DIRS`` and
+``TABLE_DATA`` as in `Table programming and commit`_, 1 for the unit, which is
+started with one write of ``COMPUTE_START``. The bank states, the drain flags,
+the commit and its epoch rules are the same for both sources. The unit writes
+its results through the table manager's write port, which adds ``DRAIN`` and
+``PARITY`` as for a pair written over APB.
+
+Link state used
+~~~~~~~~~~~~~~~
+
+A computation of epoch e takes port p of node n as live when the dimension of
+p has a size above 1 and the map field of row n, port p is not down for e. A
+field is down for e when ``DOWN`` is set and either ``PENDING`` is clear or
+``EPOCH`` is e or older ((e - ``EPOCH``) mod 256 between 0 and 127). A field
+pending with a later epoch is taken as up, so every node builds e from the same
+fault set once the flood of e is over, whatever later faults it has heard of.
+Only the row of the node being expanded is read. The controller writes both
+ends of every link it hears of, and software that writes the map must also
+write both ends, because a map whose two ends of a link disagree gives tables
+that the reference model does not define.
+
+Result
+~~~~~~
+
+The unit writes exactly the entries of `Entries expected from the manager`_
+that the reference model computes for the live set above, bit for bit. The
+root is node 0 when it has a live port, otherwise the lowest-numbered node
+with a live port, otherwise node 0. A link is up from the end with the higher
+level in the breadth-first tree from the root, or with the same level and the
+higher node identifier. ``UP_PORT`` of a destination d is the lowest port on a
+shortest legal up*/down* path from this node to d, ``DOWN_PORT`` the lowest
+port on a shortest path that takes only down channels, and ``DOWN_VALID`` is
+set when such a path exists. ``REACHABLE`` is set only when d is in the tree
+of the root and a legal path from this node reaches it. The up directions of
+the writing bank are this node's up channels. Only nodes inside the
+programmed torus are visited and written. Entries outside it are written as
+zero where they share a pair with a torus node, and the other pairs are left
+as they were.
+
+``COMPUTE_SIGNATURE`` is a CRC-32 of the link state used, with the
+polynomial 0x04C11DB7, the initial value 0xFFFFFFFF, no reflection and no final
+inversion. It takes the six live bits of every node of the torus, x fastest,
+then y, then z, bit 5 first, one bit at a time as
+``crc = (crc << 1) ^ (crc[31] ^ bit ? 0x04C11DB7 : 0)``. Equal signatures at
+two nodes mean equal live sets. ``COMPUTE_NODES`` is the number of nodes in
+the tree of the root, the root included.
+
+Start, refusal and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``COMPUTE_START`` write is taken in the cycle after its access phase. It is
+refused, ``COMPUTE_STATUS.REFUSED`` is set and a ``BEGIN_REFUSED`` event of
+source 17 is logged with the first cause that applies.
+
+.. list-table:: Refused starts
+   :header-rows: 1
+
+   * - ``INFO``
+     - Cause
+   * - 2
+     - ``COMPUTE_STATUS.BUSY`` is set
+   * - 3
+     - the bank that is not active is being written over APB
+   * - 1
+     - a bank is active and ``EPOCH`` is not the active epoch plus one
+
+An accepted start clears ``REFUSED``, ``READY`` and ``RESTARTS``, sets
+``BUSY`` and ``COMPUTE_STATUS.EPOCH``, and begins the writing bank with epoch
+e exactly as a ``BEGIN`` does, including the raise of the pending epoch. The
+unit then waits for any sweep of the link map, reads every row of the torus,
+runs its three passes, writes the up directions and every entry pair, and
+finishes the bank, which becomes ready. ``BUSY`` falls and ``READY`` rises in
+the cycle after the bank becomes ready, together with ``COMPUTE_NODES``,
+``COMPUTE_CYCLES`` and ``COMPUTE_SIGNATURE``. ``READY`` falls at the commit of
+e, at the next accepted start, or at a restart.
+
+The bank is ready at most 16 N + 512 cycles after the later of the accepted
+start and the end of the link map's sweep, for N nodes of the programmed torus
+(66,048 cycles for 16x16x16 and 1,024 for 4x4x2). ``COMPUTE_CYCLES`` gives
+that count for the last computation, from the later of the start (or last
+restart) and the end of the sweep.
+
+A new notice of epoch e or older that the controller writes into the link map
+while the unit is busy or holds a ready bank of e restarts the computation.
+``RESTARTS`` counts it, a ``NOTICE`` event of source 17 with ``INFO`` 5 is
+logged, ``READY`` falls, the bank is begun again and the computation starts
+over from the map. A notice of a later epoch does not restart it.
+
+Manager flow
+~~~~~~~~~~~~
+
+With the hardware source the manager builds and commits epoch e as follows.
+
+#. Read ``WINDOW`` at every node until ``FLOOD_BUSY`` is clear at all of them
+   and the pending epochs agree.
+#. Write ``COMPUTE_START`` with e at every node.
+#. Read ``COMPUTE_STATUS`` at every node until ``READY`` is set at all of them.
+#. Read ``WINDOW`` at every node once more. If a flood has started again,
+   return to step 1, because a restarted node will report ready again.
+#. Compare ``COMPUTE_SIGNATURE`` of every node. Unequal signatures mean that
+   the nodes built from different link states.
+#. Write ``COMMIT`` with e at every node.
+
+``TABLE_SOURCE`` can be changed only while no window is open, no bank is in
+the writing state and the unit is not busy. The manager must finish any map
+update at every node before its next start.
 
 Event log and interrupts
 ------------------------
@@ -2100,6 +2290,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - table manager
    * - 16
      - reconfiguration controller
+   * - 17
+     - table compute unit
 
 .. list-table:: Event kinds reported in this release
    :header-rows: 1
@@ -2211,6 +2403,21 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - named epoch
      - bits 6:0 of the active epoch number
      - zero
+   * - 15
+     - ``BEGIN_REFUSED``
+     - table compute unit
+     - 0
+     - named epoch
+     - 1 epoch not the active epoch plus one, 2 unit busy, 3 bank written
+       over APB
+     - zero
+   * - 2
+     - ``NOTICE``
+     - table compute unit
+     - port of the map write
+     - epoch of the map write
+     - 5 the computation restarted
+     - zero
    * - 2
      - ``NOTICE``
      - controller
@@ -2312,6 +2519,11 @@ A reset in mid-traffic loses every flit inside the router. A frame partly taken
 on the injection stream is lost, and the source must send it again from its
 first beat. A frame partly shown on the ejection stream ends without
 ``TLAST``, and the node must discard the beats it has taken of it.
+
+A reset in mid-computation ends the computation and clears
+``COMPUTE_STATUS``, ``COMPUTE_NODES``, ``COMPUTE_CYCLES`` and
+``COMPUTE_SIGNATURE``. Both banks are idle, and a start can be written in the
+first cycle after reset, which waits for the map's reset sweep.
 
 The link map is swept after every reset, one row per cycle from the first
 cycle after reset, so ``MAP_DATA`` answers with ``PSLVERR`` until the sweep
@@ -2436,6 +2648,32 @@ next chapter.
        one cycle
      - the buffered head reads, and the arriving head is stored unrouted and
        read when it reaches the front of its channel
+
+.. list-table:: Table compute unit
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``COMPUTE_START`` in the cycle a commit takes effect
+     - cannot happen, because both come one per APB transfer. A start is
+       checked against the bank state that includes every earlier commit
+   * - controller map write of epoch e or older in the cycle the bank
+       becomes ready
+     - the computation restarts, ``READY`` does not rise
+   * - controller map write of epoch e or older in the cycle of an accepted
+       commit of e, or later
+     - no restart
+   * - ``COMMIT`` while the unit restarts, or in the cycle of its new begin
+     - the begin is taken, the commit is refused with ``COMMIT_REFUSED``
+   * - table write over APB while the unit is busy or holds a ready bank
+     - ``PSLVERR``, nothing changes
+   * - ``MAP_DATA`` access while the unit is busy
+     - ``PSLVERR``, nothing changes. An access while it holds a ready bank is
+       accepted and does not restart it
+   * - a refused start and a restart in one cycle
+     - both take effect, and only the refusal is logged
+   * - two map writes of one notice (origin and far end)
+     - two restarts, each counted and logged
 
 .. list-table:: Registers and event log
    :header-rows: 1
