@@ -501,8 +501,10 @@ module agr_table_traverse
       dirs_q <= '0;
       source_reached_q <= 1'b0;
     end else if (pass_q == PassLevels) begin
+      // the marks are counted a cycle late to keep the count off the decision path, and the
+      // last ones still count in the cycle the pass ends
       nodes_q <= nodes_q + NodeCountWidth'($countones(
-          enqueue
+          previous_valid_q
       )) + NodeCountWidth'(mark_valid[InjectMark]);
       if (dirs_write && s2_state_q.node == node_i) begin
         dirs_q <= up_dirs;
