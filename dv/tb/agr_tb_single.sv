@@ -3855,18 +3855,22 @@ module agr_tb_single;
     end
   endtask
 
+  // The second epoch's faults are written while the first bank is ready, and its start meets the
+  // first commit's sweep. +node_fault takes a node down pending with epoch +fault_epoch.
   task automatic test_compute_tables();
     int unsigned waited;
     int unsigned node_fault;
+    int unsigned fault_epoch;
     logic [31:0] window;
     logic [31:0] status;
     set_table_source(1'b1);
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    write_map_faults(1, random.range(2, 5));
+    if (!$value$plusargs("fault_epoch=%d", fault_epoch)) fault_epoch = 1;
+    if ($value$plusargs("node_fault=%d", node_fault)) write_node_fault(node_fault, fault_epoch);
     for (int epoch = 1; epoch <= 2; epoch++) begin
-      wait_map_sweep(waited, Cfg.TableDepth + 16);
-      write_map_faults(epoch, random.range(2, 5));
-      if (epoch == 1 && $value$plusargs("node_fault=%d", node_fault))
-        write_node_fault(node_fault, epoch);
       start_compute(epoch);
+      if (epoch == 2) host.apb.read_expect(RegMapStatus, 32'h1);
       host.apb.read_expect(RegTableStatus, (32'd1 << 8) | (32'(epoch & 3) << 12), 32'h0000_3300);
       cycles(4);
       host.apb.read(RegWindow, window);
@@ -3874,6 +3878,7 @@ module agr_tb_single;
         fail($sformatf("WINDOW 0x%08h after the start of epoch %0d", window, epoch));
       wait_compute_ready(status, 4 * ComputeBudget);
       check_computed(epoch, int'(active_epoch));
+      if (epoch == 1) write_map_faults(2, random.range(2, 5));
       commit_computed(epoch);
     end
   endtask
