@@ -3888,6 +3888,14 @@ module agr_tb_single;
     log_entry_t entries[$];
     int unsigned waited;
 
+    // release and reset values
+    host.apb.read_expect(RegVersion, 32'h0001_0100);
+    host.apb.read_expect(RegTableSource, 32'h0);
+    host.apb.read_expect(RegComputeStatus, 32'h0);
+    host.apb.read_expect(RegComputeNodes, 32'h0);
+    host.apb.read_expect(RegComputeCycles, 32'h0);
+    host.apb.read_expect(RegComputeSignature, 32'h0);
+
     // software source
     host.apb.read(RegComputeStatus, status);
     transfer_error(1'b1, RegComputeStart, 32'd1, 1'b1, "in the software source");
@@ -3896,9 +3904,12 @@ module agr_tb_single;
     compute_events(entries);
     if (entries.size() != 0) fail("COMPUTE_START in the software source logged an entry");
 
-    // wrong epoch
+    // wrong epoch, which raises the interrupt bit of its kind
     set_table_source(1'b1);
+    host.apb.write(RegIrqStatus, 32'hffff);
+    host.apb.read_expect(RegIrqStatus, 32'h0, 32'h0000_8000);
     start_refused(0, RefusedEpoch);
+    host.apb.read_expect(RegIrqStatus, 32'h0000_8000, 32'h0000_8000);
     start_refused(2, RefusedEpoch);
     start_refused(8'h81, RefusedEpoch);
 
