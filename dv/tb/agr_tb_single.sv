@@ -3697,9 +3697,8 @@ module agr_tb_single;
     for (int i = 0; i < links; i++) begin
       int unsigned row = random_torus_node();
       int unsigned port = random.range(0, NumTorusPorts - 1);
-      case (random.range(
-          0, 3
-      ))
+      int unsigned kind = random.range(0, 3);
+      case (kind)
         0: write_link_fault(row, port, random.range(0, 255), 1'b0);
         1: write_link_fault(row, port, epoch, 1'b1);
         2: write_link_fault(row, port, epoch - 1, 1'b1);
@@ -3786,8 +3785,9 @@ module agr_tb_single;
     end
     if (mismatches != 0)
       fail($sformatf("%0d of %0d pairs differ from the model", mismatches, pairs));
-    $display("[%0d] epoch %0d computed: %0d nodes, %0d pairs read back, %0d drain flags, %0d differ",
-             current_cycle, epoch, nodes, pairs, drain_flags, mismatches);
+    $display(
+        "[%0d] epoch %0d computed: %0d nodes, %0d pairs read back, %0d drain flags, %0d differ",
+        current_cycle, epoch, nodes, pairs, drain_flags, mismatches);
   endtask
 
   task automatic commit_computed(int unsigned epoch);
@@ -4144,8 +4144,8 @@ module agr_tb_single;
       fail($sformatf("COMPUTE_STATUS 0x%08h after an old notice", status));
     entries.delete();
     compute_events(entries);
-    if (entries.size() != 0) fail($sformatf("%0d compute unit entries after an old notice",
-                                            entries.size()));
+    if (entries.size() != 0)
+      fail($sformatf("%0d compute unit entries after an old notice", entries.size()));
 
     // the window of the next epoch stays open after the commit
     wait_map_sweep(waited, Cfg.TableDepth + 16);
