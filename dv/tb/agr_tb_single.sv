@@ -3697,9 +3697,8 @@ module agr_tb_single;
     for (int i = 0; i < links; i++) begin
       int unsigned row = random_torus_node();
       int unsigned port = random.range(0, NumTorusPorts - 1);
-      case (random.range(
-          0, 3
-      ))
+      int unsigned kind = random.range(0, 3);
+      case (kind)
         0: write_link_fault(row, port, random.range(0, 255), 1'b0);
         1: write_link_fault(row, port, epoch, 1'b1);
         2: write_link_fault(row, port, epoch - 1, 1'b1);
@@ -3786,8 +3785,9 @@ module agr_tb_single;
     end
     if (mismatches != 0)
       fail($sformatf("%0d of %0d pairs differ from the model", mismatches, pairs));
-    $display("[%0d] epoch %0d computed: %0d nodes, %0d pairs read back, %0d drain flags, %0d differ",
-             current_cycle, epoch, nodes, pairs, drain_flags, mismatches);
+    $display(
+        "[%0d] epoch %0d computed: %0d nodes, %0d pairs read back, %0d drain flags, %0d differ",
+        current_cycle, epoch, nodes, pairs, drain_flags, mismatches);
   endtask
 
   task automatic commit_computed(int unsigned epoch);
@@ -3855,18 +3855,22 @@ module agr_tb_single;
     end
   endtask
 
+  // The second epoch's faults are written while the first bank is ready, and its start meets the
+  // first commit's sweep. +node_fault takes a node down pending with epoch +fault_epoch.
   task automatic test_compute_tables();
     int unsigned waited;
     int unsigned node_fault;
+    int unsigned fault_epoch;
     logic [31:0] window;
     logic [31:0] status;
     set_table_source(1'b1);
+    wait_map_sweep(waited, Cfg.TableDepth + 16);
+    write_map_faults(1, random.range(2, 5));
+    if (!$value$plusargs("fault_epoch=%d", fault_epoch)) fault_epoch = 1;
+    if ($value$plusargs("node_fault=%d", node_fault)) write_node_fault(node_fault, fault_epoch);
     for (int epoch = 1; epoch <= 2; epoch++) begin
-      wait_map_sweep(waited, Cfg.TableDepth + 16);
-      write_map_faults(epoch, random.range(2, 5));
-      if (epoch == 1 && $value$plusargs("node_fault=%d", node_fault))
-        write_node_fault(node_fault, epoch);
       start_compute(epoch);
+      if (epoch == 2) host.apb.read_expect(RegMapStatus, 32'h1);
       host.apb.read_expect(RegTableStatus, (32'd1 << 8) | (32'(epoch & 3) << 12), 32'h0000_3300);
       cycles(4);
       host.apb.read(RegWindow, window);
@@ -3874,6 +3878,7 @@ module agr_tb_single;
         fail($sformatf("WINDOW 0x%08h after the start of epoch %0d", window, epoch));
       wait_compute_ready(status, 4 * ComputeBudget);
       check_computed(epoch, int'(active_epoch));
+      if (epoch == 1) write_map_faults(2, random.range(2, 5));
       commit_computed(epoch);
     end
   endtask
@@ -3883,6 +3888,14 @@ module agr_tb_single;
     log_entry_t entries[$];
     int unsigned waited;
 
+    // release and reset values
+    host.apb.read_expect(RegVersion, 32'h0001_0100);
+    host.apb.read_expect(RegTableSource, 32'h0);
+    host.apb.read_expect(RegComputeStatus, 32'h0);
+    host.apb.read_expect(RegComputeNodes, 32'h0);
+    host.apb.read_expect(RegComputeCycles, 32'h0);
+    host.apb.read_expect(RegComputeSignature, 32'h0);
+
     // software source
     host.apb.read(RegComputeStatus, status);
     transfer_error(1'b1, RegComputeStart, 32'd1, 1'b1, "in the software source");
@@ -3891,9 +3904,12 @@ module agr_tb_single;
     compute_events(entries);
     if (entries.size() != 0) fail("COMPUTE_START in the software source logged an entry");
 
-    // wrong epoch
+    // wrong epoch, which raises the interrupt bit of its kind
     set_table_source(1'b1);
+    host.apb.write(RegIrqStatus, 32'hffff);
+    host.apb.read_expect(RegIrqStatus, 32'h0, 32'h0000_8000);
     start_refused(0, RefusedEpoch);
+    host.apb.read_expect(RegIrqStatus, 32'h0000_8000, 32'h0000_8000);
     start_refused(2, RefusedEpoch);
     start_refused(8'h81, RefusedEpoch);
 
@@ -4128,8 +4144,8 @@ module agr_tb_single;
       fail($sformatf("COMPUTE_STATUS 0x%08h after an old notice", status));
     entries.delete();
     compute_events(entries);
-    if (entries.size() != 0) fail($sformatf("%0d compute unit entries after an old notice",
-                                            entries.size()));
+    if (entries.size() != 0)
+      fail($sformatf("%0d compute unit entries after an old notice", entries.size()));
 
     // the window of the next epoch stays open after the commit
     wait_map_sweep(waited, Cfg.TableDepth + 16);
