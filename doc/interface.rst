@@ -1329,7 +1329,8 @@ Bus behaviour
 
 Every transfer completes with zero wait states, except a read of
 ``TABLE_DATA`` (at most six cycles from the start of its access phase to
-``PREADY``), an accepted read or write of ``MAP_DATA`` (at most seven cycles),
+``PREADY`` for a writing bank, and for a ready bank until one of the seven
+table copies has a cycle without a route read, which traffic can delay), an accepted read or write of ``MAP_DATA`` (at most seven cycles),
 and a transfer in the first cycle after reset (see `Reset behaviour`_).
 ``PSLVERR`` is asserted with ``PREADY``, and the transfer has no effect, when:
 
@@ -1337,7 +1338,8 @@ and a transfer in the first cycle after reset (see `Reset behaviour`_).
   the unused words of the link status, port counter and node counter groups
 * a write has ``PSTRB`` other than ``4'b1111``
 * a table write needs a bank in the writing state and none is, or a
-  ``TABLE_DATA`` read finds no bank writing or ready
+  ``TABLE_DATA`` read finds no bank writing or ready, or comes while
+  ``COMPUTE_STATUS.BUSY`` is set
   (see `Table programming and commit`_)
 * a ``TABLE_CTRL`` write has both ``BEGIN`` and ``FINISH`` set
 * a ``MAP_DATA`` access finds ``MAP_STATUS.SWEEP`` or
@@ -2617,7 +2619,8 @@ next chapter.
      - Outcome
    * - two table requests in one cycle
      - cannot happen, because requests come one per APB transfer
-   * - ``TABLE_DATA`` access, no bank writing
+   * - ``TABLE_DATA`` write, no bank writing, or read, no bank writing or
+       ready
      - ``PSLVERR``, nothing changes, ``TABLE_ADDR`` unchanged
    * - ``TABLE_DIRS`` write or ``FINISH``, no bank writing
      - ``PSLVERR``, nothing changes

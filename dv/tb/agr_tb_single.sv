@@ -3997,7 +3997,7 @@ module agr_tb_single;
     access_while_busy(1'b0, RegMapData, 32'h0, 1'b1, 1);
     access_while_busy(1'b1, RegMapData, 32'h7ff, 1'b1, 1);
     access_while_busy(1'b1, RegTableSource, 32'h0, 1'b1, 1);
-    access_while_busy(1'b0, RegTableData, 32'h0, 1'b0, 1);
+    access_while_busy(1'b0, RegTableData, 32'h0, 1'b1, 1);
     host.apb.read_expect(RegTableSource, 32'h1);
     wait_compute_ready(status, 4 * ComputeBudget);
     check_computed(1, int'(active_epoch));

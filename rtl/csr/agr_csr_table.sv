@@ -179,7 +179,9 @@ module agr_csr_table
         error_o = write_i && (unit_holds_bank || (wdata_i[1] && (wdata_i[0] || !shadow_writing)));
         WordDirs: error_o = write_i && (unit_holds_bank || !shadow_writing);
         WordData:
-        error_o = write_i ? unit_holds_bank || !shadow_writing : !(shadow_writing || shadow_ready);
+        // a read while the unit writes would wait behind its pair writes, so it is refused
+        error_o = write_i ? unit_holds_bank || !shadow_writing :
+            compute_status_i.busy || !(shadow_writing || shadow_ready);
         default: error_o = 1'b0;
       endcase
     end

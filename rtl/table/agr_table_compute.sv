@@ -147,7 +147,6 @@ module agr_table_compute
   logic refuse_epoch;
   logic start_accept;
   logic start_refuse;
-  logic begin_q;
 
   assign holding = status_q.busy || status_q.ready;
   assign active_bank = table_state_i.active_bank;
@@ -190,7 +189,7 @@ module agr_table_compute
   // A trigger compared in the cycle of an accepted commit arrives here with the commit's done,
   // and is dropped because the bank is already active.
   assign commit_hit = commit_done_i && commit_done_epoch_i == status_q.epoch && holding;
-  assign restart = trigger_q && holding && !commit_hit;
+  assign restart = trigger_q && holding && !commit_hit && !start_accept;
 
   // copy of the map
   logic read_valid_q;
@@ -297,10 +296,8 @@ module agr_table_compute
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      begin_q <= 1'b0;
-      dim_q   <= '0;
+      dim_q <= '0;
     end else begin
-      begin_q <= start_accept;
       if (start_accept || restart) begin
         dim_q <= dim_last_i;
       end
@@ -487,8 +484,8 @@ module agr_table_compute
 
   // Every request to the table manager is one-hot, so a restart takes the place of a write,
   // the dirs or the finish due in its cycle.
-  assign begin_o = begin_q || restart;
-  assign begin_epoch_o = status_q.epoch;
+  assign begin_o = start_accept || restart;
+  assign begin_epoch_o = start_accept ? start_epoch_i : status_q.epoch;
   assign dirs_valid_o = dirs_q && !restart;
   assign dirs_o = dirs_value_q;
   assign write_o = '{
@@ -572,25 +569,29 @@ module agr_table_compute
   // start refusal, in the order of its causes
   a_refuse_busy :
   assert property (start_i && status_q.busy |=> status_q.refused && event_o.valid &&
-                   event_o.kind == EventBeginRefused && event_o.info == InfoBusy && !begin_q);
+                   event_o.kind == EventBeginRefused && event_o.info == InfoBusy);
   a_refuse_writing :
   assert property (start_i && !status_q.busy && shadow_writing && !status_q.ready |=>
-                   status_q.refused && event_o.info == InfoWriting && !begin_q);
+                   status_q.refused && event_o.info == InfoWriting);
   a_refuse_epoch :
   assert property (start_i && !status_q.busy && !(shadow_writing && !status_q.ready) &&
                    active_valid && start_epoch_i != next_epoch |=>
-                   status_q.refused && event_o.info == InfoEpoch && !begin_q);
+                   status_q.refused && event_o.info == InfoEpoch);
+  a_refuse_no_begin :
+  assert property (start_refuse |-> !begin_o || restart);
   a_accept :
-  assert property (start_accept |=> begin_o && status_q.busy && !status_q.refused &&
+  assert property (start_accept |-> begin_o && begin_epoch_o == start_epoch_i);
+  a_accept_status :
+  assert property (start_accept |=> status_q.busy && !status_q.refused &&
                    status_q.restarts == '0 && status_q.epoch == $past(
       start_epoch_i
   ));
 
   // begin only on an accepted start or a restart, and always taken by the table manager
   a_begin_cause :
-  assert property (begin_o |-> $past(start_accept) || restart);
+  assert property (begin_o |-> start_accept || restart);
   a_begin_one :
-  assert property (!(begin_q && restart));
+  assert property (!(start_accept && restart));
   a_begin_taken :
   assert property (begin_o |-> !active_valid || begin_epoch_o == next_epoch);
 
