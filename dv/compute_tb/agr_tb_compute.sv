@@ -372,7 +372,8 @@ module agr_tb_compute;
         if (expected_events.size() == 0) begin
           fail_at_cycle($sformatf("unexpected event: %s", event_text(unit_event)));
         end else begin
-          agr_event_t expected = expected_events.pop_front();
+          agr_event_t expected;
+          expected = expected_events.pop_front();
           if (unit_event.kind != expected.kind || unit_event.port != expected.port ||
               unit_event.epoch != expected.epoch || unit_event.info != expected.info) begin
             fail_at_cycle($sformatf(
@@ -962,26 +963,54 @@ module agr_tb_compute;
     for (int epoch = 1; epoch <= epochs; epoch++) begin
       if (epoch > 1) random_faults(epoch, faults, 5);
       compute_commit(epoch);
+      $display("MEASURED compute_cycles_%s_epoch%0d=%0d nodes=%0d", torus_name(), epoch,
+               status.cycles, status.nodes);
       if (32'(status.cycles) > worst) worst = 32'(status.cycles);
     end
     $display("MEASURED compute_cycles_%s=%0d budget=%0d", torus_name(), worst, budget());
   endtask
 
-  // reset in mid-computation, then a computation from a clear map
+  // reset in mid-computation, then a start in the first cycle after reset, which waits for the
+  // map's reset sweep
   task automatic test_reset();
+    bit accepted;
     setup(4, 4, 2, -1);
     random_faults(1, 6, 0);
-    start_compute_and_reset(1);
-    if (status != '0) fail("status not cleared by reset");
-    compute_commit(1);
-  endtask
-
-  task automatic start_compute_and_reset(int epoch);
-    bit accepted;
-    start_compute(epoch, accepted);
+    start_compute(1, accepted);
     while (sweep_busy) @(posedge clk);
     wait_cycles(random.range(1, budget() / 2));
-    setup(size_x, size_y, size_z, int'(node));
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    #(Settle);
+    if (status != '0 || unit_event.valid || unit_begin || finish || table_write.valid) begin
+      fail("unit not idle in reset");
+    end
+    void'(agr_model_reset(size_x, size_y, size_z));
+    fault_log = "";
+    clear_bench();
+    holding = 1'b1;
+    hold_epoch = 8'd1;
+    expect_busy = 1'b1;
+    rst_n = 1'b1;
+    start = 1'b1;
+    start_epoch = 8'd1;
+    @(posedge clk);
+    #(Settle);
+    start = 1'b0;
+    accepted = last_begin_cycle == current_cycle;
+    if (!accepted) begin
+      @(posedge clk);
+      #(Settle);
+      accepted = last_begin_cycle == current_cycle;
+      if (accepted) late_begins++;
+    end
+    if (!accepted) fail("start in the first cycle after reset not taken");
+    if (!sweep_busy) fail("map reset sweep not running after reset");
+    wait_result(1);
+    commit(1);
+    random_faults(2, 6, 0);
+    compute_commit(2);
   endtask
 
   // controller writes landing in the cycles around the finish of a computation
@@ -1142,7 +1171,7 @@ module agr_tb_compute;
       "notice_ready": test_notice_ready();
       "refused": test_refused();
       "cycles": test_cycles(4, 4, 2, 4, 6);
-      "full_size": test_cycles(16, 16, 16, 1 + int'(seed % 2), 200);
+      "full_size": test_cycles(16, 16, 16, 2, 200);
       "reset": test_reset();
       "begin": test_begin();
       "finish_notice": test_finish_notice();
