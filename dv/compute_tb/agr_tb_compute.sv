@@ -225,6 +225,7 @@ module agr_tb_compute;
 
   // the unit's hold and the computation as the bench expects them
   bit holding;
+  bit begin_expected;
   agr_epoch_t hold_epoch;
   bit expect_busy;
   int unsigned expected_restarts;
@@ -258,6 +259,7 @@ module agr_tb_compute;
   function automatic void clear_bench();
     clear_bank();
     holding = 1'b0;
+    begin_expected = 1'b0;
     hold_epoch = '0;
     expect_busy = 1'b0;
     expected_restarts = 0;
@@ -331,6 +333,10 @@ module agr_tb_compute;
         if (!begin_accept)
           fail_at_cycle($sformatf("begin of epoch %0d refused by the table state", unit_begin_epoch
                         ));
+        if (!begin_expected && triggers_after_begin == 0) begin
+          fail_at_cycle("begin without a start or a restarting map write");
+        end
+        begin_expected = 1'b0;
         if (!(op_issue && op.kind == MapWrite)) triggers_after_begin = 0;
         last_begin_cycle = current_cycle;
         last_begin_epoch = unit_begin_epoch;
@@ -552,6 +558,7 @@ module agr_tb_compute;
       starts_refused++;
     end else begin
       holding = 1'b1;
+      begin_expected = 1'b1;
       hold_epoch = agr_epoch_t'(epoch);
       expect_busy = 1'b1;
       expected_restarts = 0;
@@ -956,18 +963,28 @@ module agr_tb_compute;
     if (starts_refused != 6) fail($sformatf("%0d starts refused, 6 expected", starts_refused));
   endtask
 
-  // compute cycles against the budget, fault-free and with faults
+  // compute cycles against the budget: fault-free, with random faults, and with node 0 failed last
   task automatic test_cycles(int x, int y, int z, int epochs, int faults);
     longint unsigned worst = 0;
     setup(x, y, z, -1);
     for (int epoch = 1; epoch <= epochs; epoch++) begin
-      if (epoch > 1) random_faults(epoch, faults, 5);
+      if (epoch == epochs) node_notices(epoch, 0);
+      else if (epoch > 1) random_faults(epoch, faults, 5);
+      wait_ops();
       compute_commit(epoch);
       $display("MEASURED compute_cycles_%s_epoch%0d=%0d nodes=%0d", torus_name(), epoch,
                status.cycles, status.nodes);
       if (32'(status.cycles) > worst) worst = 32'(status.cycles);
     end
+    if (agr_model_level(epochs, 0) >= 0) fail("model root did not move from node 0");
     $display("MEASURED compute_cycles_%s=%0d budget=%0d", torus_name(), worst, budget());
+  endtask
+
+  // tori of random sizes up to 8 in each dimension
+  task automatic test_random_torus();
+    for (int round = 0; round < 4; round++) begin
+      test_epochs(random.range(1, 8), random.range(1, 8), random.range(1, 8), 3);
+    end
   endtask
 
   // reset in mid-computation, then a start in the first cycle after reset, which waits for the
@@ -990,6 +1007,7 @@ module agr_tb_compute;
     fault_log = "";
     clear_bench();
     holding = 1'b1;
+    begin_expected = 1'b1;
     hold_epoch = 8'd1;
     expect_busy = 1'b1;
     rst_n = 1'b1;
@@ -1171,7 +1189,8 @@ module agr_tb_compute;
       "notice_ready": test_notice_ready();
       "refused": test_refused();
       "cycles": test_cycles(4, 4, 2, 4, 6);
-      "full_size": test_cycles(16, 16, 16, 2, 200);
+      "full_size": test_cycles(16, 16, 16, 3, 200);
+      "random_torus": test_random_torus();
       "reset": test_reset();
       "begin": test_begin();
       "finish_notice": test_finish_notice();
