@@ -305,10 +305,13 @@ module agr_tb_compute;
       sweep_busy_q <= sweep_busy;
       if (sweep_busy_q && !sweep_busy) sweep_end_cycle = current_cycle;
 
-      // restart triggers, ignored in the cycle the commit of the held epoch arrives
+      // restart triggers, ignored in the cycle the table manager takes the commit of the held
+      // epoch and in the next, when that commit reaches the unit
       if (op_issue && op.kind == MapWrite && holding && !epoch_ahead(
               op.epoch, hold_epoch
-          ) && !(commit_done && !epoch_ahead(
+          ) && !(commit_accept && !epoch_ahead(
+              hold_epoch, commit_request_epoch
+          )) && !(commit_done && !epoch_ahead(
               hold_epoch, commit_done_epoch
           ))) begin
         expected_restarts++;
@@ -1128,6 +1131,42 @@ module agr_tb_compute;
     commit(1);
   endtask
 
+  // a write in the cycle before the commit restarts the unit, whose begin wins over the commit,
+  // and a write in the cycle the commit is taken does not restart it
+  task automatic test_commit_race();
+    int failed_node;
+    int failed_port;
+    setup(4, 4, 2, -1);
+    failed_node = random_node();
+    failed_port = random_port();
+    link_down(0, failed_node, failed_port);
+    compute(1);
+
+    #(Settle);
+    repeat_write(1, failed_node, failed_port);
+    @(posedge clk);
+    @(posedge clk);
+    commit_pulse(1, 1'b0);
+    $display("commit %0d cycles after a restarting write", current_cycle - last_trigger_cycle);
+    wait_result(1);
+
+    #(Settle);
+    repeat_write(1, failed_node, failed_port);
+    @(posedge clk);
+    commit_pulse(1, 1'b1);
+    wait_ops();
+    wait_cycles(4);
+    if (status.restarts != 16'd1 || status.busy || status.ready) begin
+      fail($sformatf(
+           "write in the cycle of the commit: busy %0d ready %0d restarts %0d",
+           status.busy,
+           status.ready,
+           status.restarts
+           ));
+    end
+    compute_commit(2);
+  endtask
+
   // a write in the cycle the commit reaches the unit does not restart it
   task automatic test_commit_notice();
     int failed_node;
@@ -1197,6 +1236,7 @@ module agr_tb_compute;
       "start_at_commit": test_start_at_commit();
       "commit_restart": test_commit_restart();
       "commit_notice": test_commit_notice();
+      "commit_race": test_commit_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(8);
