@@ -6,7 +6,7 @@ RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x6
 FLOW_HOME ?= /opt/orfs/flow
 PNR_DIR := $(BUILD)/pnr
 PNR_UNITS := agr_link agr_input_unit agr_switch agr_inject agr_eject agr_reconfig agr_drain \
-	agr_table_mgr agr_csr agr_reset_sync agr_link_map
+	agr_table_mgr agr_csr agr_reset_sync agr_link_map agr_table_compute
 UNIT ?= $(PNR_UNITS)
 
 include tools/tools.mk

@@ -40,7 +40,7 @@ export PLACE_DENSITY = 0.60
 ifeq ($(UNIT),agr_reset_sync)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 3 3 27 27
-else ifneq ($(filter agr_table_mgr agr_drain agr_link_map,$(UNIT)),)
+else ifneq ($(filter agr_table_mgr agr_drain agr_link_map agr_table_compute,$(UNIT)),)
 export CORE_UTILIZATION = 30
 else ifeq ($(UNIT),agr_switch)
 export CORE_UTILIZATION = 25

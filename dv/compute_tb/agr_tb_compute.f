@@ -2,6 +2,7 @@
 ../../rtl/pkg/agr_pkg.sv
 ../../rtl/common/agr_ram_1p.sv
 ../../rtl/map/agr_link_map.sv
+../../rtl/table/agr_table_queue.sv
 ../../rtl/table/agr_table_traverse.sv
 ../../rtl/table/agr_table_compute.sv
 -F ../tb/agr_tb_pkg.f
