@@ -146,9 +146,9 @@ the word are unused). An entry holds the
 up-phase next port, the down-phase next port or none, a reachable bit, a drain
 flag and parity. Per bank the table manager keeps the epoch, the direction (up
 or down) of each of the node's six output channels in that version, and a
-state: idle, writing, ready or active. Software writes the inactive bank over
-APB, broadcast to all seven copies, and never reads it for routing while it is
-being written.
+state: idle, writing, ready or active. Software over APB, or the table compute
+unit through a second writer port, writes the inactive bank, broadcast to all
+seven copies, and it is never read for routing while it is being written.
 
 The drain flag is computed as each entry is written. It is set when the
 entry's up-phase port was a down channel in the active version and is an up
@@ -170,6 +170,67 @@ down phase and the entry has no down-phase port. Otherwise its epoch is
 rewritten to the active one and it continues in the same phase. Any other
 epoch is drained and logged, and a packet whose destination is unreachable
 under its table is discarded and logged.
+
+Table compute unit
+------------------
+
+With ``TABLE_SOURCE`` set to hardware, the table compute unit builds the
+writing bank from the link map. Its control (``agr_table_compute``) checks a
+start against the bank states, begins the bank in the same cycle, waits for
+any sweep of the map, and then copies the map: it reads every row of the
+programmed torus through the map's row port, one row per cycle when the map
+has a free slot (controller operations and row reads take turns), turns each
+row into a six-bit live mask for the epoch, folds the masks into the CRC-32
+signature six bits a cycle, and takes the first row with a live port as the
+root. The traversal engine (``agr_table_traverse``) then runs the three
+breadth-first passes and returns entry pairs, which the control writes through
+the table manager's second writer port after this node's up directions. A map
+write of the held epoch or an older one, seen on the controller's operation
+port, aborts the engine and begins the bank again one cycle later.
+
+The engine issues one state a cycle at most, from the start of a pass or the
+head of its queue. The state's six neighbours are computed and their visit
+bits read in the next stage, and the state is decided in the third, with the
+marks of the state ahead forwarded. The visit bits are three flops per node,
+in rows of 16 x positions: the first pass keeps a reached bit and the level
+modulo 3, which is enough to orient a link because neighbouring levels differ
+by at most one, and the node's up directions are written when it leaves the
+queue. The two level bits then mark the second pass's up and down states, and
+are merged in one cycle into a reach bit at the end of that pass, which frees
+one bit for the third pass. Everything read once per state lives in one-port
+RAMs used one phase at a time.
+
+.. list-table:: RAMs of the traversal engine
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Written
+     - Read
+   * - live masks
+     - 4,096 x 6
+     - during the copy
+     - first pass
+   * - live masks and up directions
+     - 4,096 x 12
+     - first pass
+     - second and third passes
+   * - labels (up and down, even and odd node)
+     - 4 of 2,048 x 3
+     - when a node's first state of the pass leaves the queue
+     - result reads
+   * - queue
+     - 4,096 words of two 17-bit states
+     - from a 32-entry tail buffer, two states a word
+     - into an 8-entry head buffer
+
+A state is issued only while the tail buffer has room for six pushes from it
+and from every state ahead of it, so the decision never stalls, and the queue
+RAM is bypassed while it is empty. The queue holds the 2N states of the
+second pass. When this node is not reached by the first pass, the second and
+third passes are skipped. The engine returns one pair a cycle, two cycles
+after the request. At 16x16x16 the unit takes about 14,900 cycles, of which
+the copy is 4,100 and the passes about 8,900, against a budget of 66,048.
 
 Allocators, crossbar and output units
 -------------------------------------

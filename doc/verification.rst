@@ -840,6 +840,95 @@ they arrived and its acknowledgments in the order they were owed.
      - 5 cycles, 6 behind a flit that lost a port
      - 5 cycles, and 6 for the third and fourth notice of a burst
 
+Table compute unit
+------------------
+
+Three benches test the table compute unit below the router, and every result
+is compared bit for bit with the reference model. The model builds the tables
+of epoch e from its own link map (``agr_model_build_map``), with the rule of
+`Link state used` in ``doc/interface.rst``, the root rule (node 0, or the
+lowest-numbered node with a live link, or node 0 when none has one) and the
+reverse search per destination that also serves the software source
+(``agr_model_build``). ``agr_model_map_signature`` and ``agr_model_map_nodes``
+give the signature and the node count. The model's self-test checks the
+signature against the standard CRC check value, a root that moves, an isolated
+live node 0, a partition, pending fields of e, of older epochs and of e + 1,
+the epoch wrap at 256 and dimensions of size 1 and 2, and compares every map
+build with ``agr_model_build`` on the same links and with an independent
+forward search.
+
+=====================  ==============================================================
+Bench                  Contents
+=====================  ==============================================================
+agr_tb_traverse        The traversal engine alone, fed symmetric live masks of random
+                       link and node faults on tori from 1x1x1 to 16x16x16, with every
+                       pair, the up directions and the node count compared with the
+                       model, aborts and resets in mid-run, and the engine's share of
+                       the budget checked
+agr_tb_compute         The unit on a real link map, fed controller map writes with
+                       origin and far end and register field writes, with a bench
+                       model of the table manager. After every finish it compares the
+                       up directions, every pair of the torus, the signature and the
+                       node count with the model, and checks the write order, drain
+                       and parity left to the table manager, events, restarts,
+                       refusals and the cycles against 16 N + 512
+agr_tb_compute_ctrl    The unit's control on a real link map and table manager,
+                       against the bench's own reference map: live masks, root,
+                       signature, one write of every pair, refusals, restarts in the
+                       copy, while ready and three in a row, notices in and after the
+                       commit's cycle, a start during a commit sweep, notice storms
+                       and a reset in mid-computation with a start in the first cycle
+                       after it
+=====================  ==============================================================
+
+The single-router bench runs the unit inside the router through its registers.
+``compute_tables`` starts two epochs in the hardware source, checks
+``COMPUTE_NODES``, ``COMPUTE_SIGNATURE``, ``COMPUTE_CYCLES``, the up
+directions and the bank states, and reads back every pair of the ready bank,
+drain flags included, against the model (seed 2 fails node 0 so that the root
+moves, seed 3 makes this node's neighbour fail, and the second epoch is
+started during the commit sweep of the first). ``compute_refused`` takes
+every cause of a refused start and its event, ``compute_pslverr`` every new
+bus error, ``compute_restart`` restarts by late notices during the
+computation and after ``READY`` and a commit during a restart,
+``compute_reset`` a reset in mid-computation followed by a register access in
+the first cycle after reset and a new start, and ``source_window`` the table
+source in an open window.
+
+.. list-table:: Compute time, ``COMPUTE_CYCLES`` or the engine alone
+   :header-rows: 1
+
+   * - Torus
+     - Case
+     - Cycles
+     - Budget
+     - Test
+   * - 4x4x2
+     - worst of fault-free, faults and node 0 failed
+     - 161
+     - 1,024
+     - ``agr_tb_compute cycles``, ``small``, ``notice_busy``
+   * - 4x4x4
+     - single router, three runs
+     - 282
+     - 1,536
+     - ``agr_tb_single compute_tables``
+   * - 16x16x16
+     - fault-free
+     - 14,866 (copy 4,100)
+     - 66,048
+     - ``agr_tb_compute full_size``
+   * - 16x16x16
+     - 200 random faults, node 0 failed
+     - 14,986
+     - 66,048
+     - ``agr_tb_compute full_size``
+   * - 16x16x16
+     - engine alone, fault-free and 10 % of links down
+     - 8,871 and 8,717
+     - 59,904 (the budget less the copy and the pair writes)
+     - ``agr_tb_traverse full``
+
 Mutants
 -------
 

@@ -658,6 +658,12 @@ module agr_table_compute
   cover property (map_read_valid_o && !map_read_ready_i && !map_sweep_busy_i);
   cover_start_refused_busy :
   cover property (start_i && status_q.busy);
+  cover_start_refused_epoch :
+  cover property (start_refuse && !refuse_busy && !refuse_writing);
+  cover_root_moved :
+  cover property (engine_start_q && root_q != '0);
+  cover_longest_run :
+  cover property (finish_o && dim_q.x == '1 && dim_q.y == '1 && dim_q.z == '1);
 
 `endif
 endmodule
