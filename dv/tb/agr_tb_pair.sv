@@ -493,6 +493,140 @@ module agr_tb_pair;
     check_node_counters();
   endtask
 
+  // tables computed by the routers from their link maps instead of written over APB
+  localparam int unsigned ComputeLimit = 4 * (16 * NumNodes + 512);
+  localparam int unsigned SweepLimit = 8192;
+
+  task automatic wait_sweep_end(int unsigned node);
+    logic [31:0] status;
+    longint unsigned start = current_cycle;
+    forever begin
+      host[node].apb.read(RegMapStatus, status);
+      if (!status[0]) break;
+      if (current_cycle - start > SweepLimit) begin
+        fail_at_cycle($sformatf("node %0d: MAP_STATUS 0x%08h %0d cycles after reset", node, status,
+                                SweepLimit));
+        break;
+      end
+    end
+  endtask
+
+  task automatic compute_tables(int unsigned node, int unsigned epoch);
+    logic [31:0] status;
+    longint unsigned start;
+    host[node].apb.write(RegTableSource, 32'h1);
+    host[node].apb.read_expect(RegTableSource, 32'h1);
+    wait_sweep_end(node);
+
+    if (agr_model_node_begin(int'(coord[node]), int'(epoch)) != 0)
+      fail_at_cycle($sformatf("node %0d: model refuses the begin of epoch %0d", node, epoch));
+    host[node].apb.write(RegComputeStart, 32'(epoch));
+    start = current_cycle;
+    host[node].apb.read(RegComputeStatus, status);
+    if (status[2] || status[15:8] != epoch[7:0])
+      fail_at_cycle($sformatf("node %0d: COMPUTE_STATUS 0x%08h after the start of epoch %0d", node,
+                              status, epoch));
+
+    // ready with busy clear, and never idle without a ready bank
+    while (!status[1] || status[0]) begin
+      if (!status[0] && !status[1]) begin
+        fail_at_cycle($sformatf("node %0d: COMPUTE_STATUS 0x%08h, stopped without a ready bank",
+                                node, status));
+        return;
+      end
+      if (current_cycle - start > ComputeLimit) begin
+        fail_at_cycle($sformatf("node %0d: COMPUTE_STATUS 0x%08h %0d cycles after the start", node,
+                                status, ComputeLimit));
+        return;
+      end
+      host[node].apb.read(RegComputeStatus, status);
+    end
+    $display("[%0d] node %0d: epoch %0d ready %0d cycles after its start", current_cycle, node,
+             epoch, current_cycle - start);
+    if (status[15:8] != epoch[7:0] || status[31:16] != 0)
+      fail_at_cycle($sformatf("node %0d: ready with COMPUTE_STATUS 0x%08h", node, status));
+    void'(agr_model_node_finish(int'(coord[node])));
+  endtask
+
+  // every pair of the torus, the up directions and the bank state against the model
+  task automatic check_computed_table(int unsigned node, int unsigned epoch);
+    int base = agr_model_node_active(int'(coord[node]));
+    int unsigned pairs = 0;
+    int unsigned dirs = agr_model_up_dirs(int'(epoch), int'(coord[node]));
+    host[node].apb.read_expect(RegTableDirs, 32'(dirs));
+    host[node].apb.read_expect(RegTableStatus, (32'd2 << 8) | (32'(epoch & 3) << 12),
+                               32'h0000_3300);
+    for (int unsigned pair = 0; pair < agr_tb_table_programmer::NumPairs; pair++) begin
+      logic [31:0] expected;
+      logic [31:0] data;
+      if (!host[node].tables.in_torus(2 * pair) && !host[node].tables.in_torus(2 * pair + 1))
+        continue;
+      expected = 32'(agr_model_entry_pair(int'(epoch), int'(coord[node]), int'(pair), base));
+      host[node].apb.write(RegTableAddr, 32'(pair));
+      host[node].apb.read(RegTableData, data);
+      pairs++;
+      if (data !== expected)
+        fail_at_cycle($sformatf("node %0d: pair %0d of epoch %0d reads 0x%08h, model 0x%08h", node,
+                                pair, epoch, data, expected));
+    end
+    $display("[%0d] node %0d: %0d pairs of epoch %0d read back", current_cycle, node, pairs, epoch);
+  endtask
+
+  task automatic test_compute_traffic();
+    localparam int unsigned Epoch = 0;
+    logic [31:0] signature[NumNodes];
+    logic [31:0] nodes[NumNodes];
+    logic [31:0] status;
+    bit accepted[NumNodes];
+    bring_up();
+
+    // the model's map is clear, as the hardware's is after its reset sweep
+    void'(agr_model_build_map(int'(Epoch), 0));
+    fork
+      compute_tables(0, Epoch);
+      compute_tables(1, Epoch);
+    join
+
+    // both ends built the same epoch from the same live set
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].apb.read(RegComputeNodes, nodes[n]);
+      host[n].apb.read(RegComputeSignature, signature[n]);
+      $display("node %0d: COMPUTE_NODES %0d, COMPUTE_SIGNATURE 0x%08h", n, nodes[n], signature[n]);
+      if (nodes[n] != NumNodes || nodes[n] != 32'(agr_model_map_nodes(int'(Epoch))))
+        fail_at_cycle($sformatf("node %0d: COMPUTE_NODES %0d, torus of %0d, model %0d", n, nodes[n],
+                                NumNodes, agr_model_map_nodes(int'(Epoch))));
+      if (signature[n] != agr_model_map_signature(int'(Epoch)))
+        fail_at_cycle($sformatf("node %0d: COMPUTE_SIGNATURE 0x%08h, model 0x%08h", n,
+                                signature[n], agr_model_map_signature(int'(Epoch))));
+      check_computed_table(n, Epoch);
+    end
+    if (signature[0] != signature[1])
+      fail_at_cycle($sformatf("signatures differ, 0x%08h and 0x%08h", signature[0], signature[1]));
+
+    fork
+      host[0].tables.commit(Epoch, accepted[0]);
+      host[1].tables.commit(Epoch, accepted[1]);
+    join
+    void'(agr_model_map_commit(int'(Epoch)));
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!accepted[n]) fail_at_cycle($sformatf("node %0d: commit of computed epoch refused", n));
+      host[n].apb.read(RegComputeStatus, status);
+      if (status[1] || status[0])
+        fail_at_cycle($sformatf("node %0d: COMPUTE_STATUS 0x%08h after the commit", n, status));
+    end
+
+    // traffic both ways, then under backpressure
+    for (int length = 1; length <= int'(MaxPacketFlits); length++) offer(2, length, 15);
+    drain_traffic();
+    for (int n = 0; n < NumNodes; n++) begin
+      host[n].sink.ready_percent = random.range(30, 100);
+      host[n].source.gap_percent = random.range(0, 60);
+    end
+    offer(packets_per_node / 2, 0, 15);
+    drain_traffic();
+    check_node_counters();
+  endtask
+
   task automatic test_bit_errors();
     int unsigned baseline[NumNodes];
     int unsigned recovered[NumNodes];
@@ -1415,6 +1549,7 @@ module agr_tb_pair;
       "random": test_random();
       "tables": test_tables();
       "table_refusals": test_table_refusals();
+      "compute_traffic": test_compute_traffic();
       "bit_errors": test_bit_errors();
       "reset_traffic": test_reset_traffic();
       "retrain": test_retrain();
