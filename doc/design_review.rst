@@ -409,9 +409,8 @@ computation in hardware was reviewed by one reader with only the requirements
 and the plan. The reader recomputed the compute budget (at most four states
 per node and half an entry pair, about 3.9 cycles a state within 16 cycles per
 node) and found it reachable. The cases below were checked and the plan was
-changed. The link map and the record rework that fix F1 to F3 are built. The
-table compute unit is not yet built, so the parts of F3 and F4 that concern it
-have no test yet.
+changed. The link map and the record rework that fix F1 to F3 were built
+first, and the table compute unit that completes F2 to F4 after them.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +452,9 @@ have no test yet.
        ``BEGIN`` and before its first commit.
      - ``agr_tb_ctrl begin_raise`` and ``agr_tb_net begin_no_window``, and
        the flood model's ``start_without_window`` scope, whose copy without
-       the raise must fail. Cover point ``cover_pending_raised``.
+       the raise must fail. Cover point ``cover_pending_raised``. For a start
+       of the compute unit, ``agr_tb_single compute_tables`` checks the raise
+       with no window open.
    * - F3
      - A retrained link's map fields are cleared at 10 nodes when another
        link fails and a window opens. With map writes refused in a window, 22
@@ -463,8 +464,10 @@ have no test yet.
        compute unit, no computation) runs, window or not, and the manager
        finishes each map update at every node before its next ``BEGIN``.
      - ``agr_tb_ctrl map_apb`` (fields written and read in an open window) and
-       ``agr_tb_net map_window``. The computation's side of the case waits
-       for the compute unit.
+       ``agr_tb_net map_window``, also in the hardware source, where every
+       node's signature must be equal. ``agr_tb_single compute_pslverr``
+       checks that map accesses get ``PSLVERR`` only while a computation
+       runs.
    * - F4
      - Node 0 is alive with all six links down. Every node roots at node 1,
        and at node 0 the first pass reaches the other 31 nodes, so the plan
@@ -476,6 +479,9 @@ have no test yet.
        the pass from this node reach it, as in the model, and the model's
        root rule (node 0, or the lowest-numbered node with a live link) is
        stated in the verification document.
-     - The model's root rule is tested by its self-test in ``make test``. The
-       compute unit that must follow it is not built, so no bench case or
-       network test of it exists yet.
+     - The model's root rule is tested by its self-test in ``make test``.
+       ``agr_tb_compute isolated_root`` and ``agr_tb_traverse corners`` build
+       tables at other nodes with node 0 alive and isolated, and
+       ``agr_tb_net node_fault`` with ``+victim=0`` fails node 0 in the
+       hardware source with every table checked against the model. Cover
+       points ``cover_root_moved`` and ``cover_unreached_source``.
