@@ -272,6 +272,45 @@ before the next is written. Drain flags and parity read back from the table
 must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
 nodes must equal the ``DRAIN`` entries of the logs and the model's count.
 
+With ``+source=hardware`` the manager uses the table compute unit instead
+(``+source=software`` is the default, and the random test draws the source
+from its seed on a generator of its own, so its other draws do not change).
+It sets ``TABLE_SOURCE`` at every node after reset and builds epoch 0 the same
+way. For each epoch e it waits for a round of ``WINDOW`` reads with
+``FLOOD_BUSY`` clear everywhere, gives the model's link map every distinct
+notice seen on the links whose epoch is ahead of the last commit, and builds
+the model's tables, signature and node count of e from that map. It writes
+``COMPUTE_START`` at every live node, checks the start's refusal against the
+model's, and polls ``COMPUTE_STATUS`` every 16 cycles until ``READY``. After
+one more ``WINDOW`` round it reads ``COMPUTE_STATUS`` again and waits again
+for any node that restarted, up to eight rounds. Every node's
+``COMPUTE_SIGNATURE`` must equal the model's and every other node's,
+``COMPUTE_NODES`` the model's, and ``COMPUTE_CYCLES`` at most 16 N + 512.
+Every pair of the torus is read back from the ready bank and compared with the
+model, drain flags and parity included, with ``TABLE_DIRS`` and
+``TABLE_STATUS``, before the epoch is committed everywhere. ``+victim=N``
+chooses the failed node of ``node_fault``.
+
+.. list-table:: Network tests in the hardware table source
+   :header-rows: 1
+
+   * - Line
+     - Result
+   * - ``link_fault 5 +protocol=fasel +source=hardware``
+     - worst 500-cycle window 97.5% of offered, compute 174 cycles
+   * - ``link_fault 6 +protocol=udsel +source=hardware``
+     - worst window 96.0%
+   * - ``second_fault 2 +source=hardware``
+     - two epochs chained, 12 drains equal in counters, log and model
+   * - ``node_fault 2 +source=hardware +victim=0``
+     - node 0 fails, the root moves and epoch 2 reaches 31 nodes
+   * - ``map_window 2 +source=hardware``
+     - map writes in an open window, equal signatures at every node
+   * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``
+     - the ternary example, compute 81 cycles (budget 656)
+   * - ``random 1``
+     - draws the hardware source
+
 =========================  ==================================================
 Test                       Checks
 =========================  ==================================================
@@ -459,9 +498,9 @@ through the failed node are excused as in ``node_fault``. A packet still
 queued at the failed node's source was never expected by the scoreboard and
 is not excused.
 
-``make test`` runs seeds 1, 2 and 116.
-``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N seeds from S
-(default 20 from 101) into ``build/regress-net`` and runs it two benches at a
+``make test`` runs seeds 1, 2 and 116, of which seed 1 draws the hardware
+table source. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N
+seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two benches at a
 time (``NET_JOBS``).
 
 The table lists the runs of the random test on this release. They ran on
