@@ -19,10 +19,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
-# wires adds or takes away. The port clock has one latency for both corners, and the drain unit
-# missed hold at its inputs by 6 ps under 20 ps, so it takes 50. The ejection unit has some 630
-# port bits on 3,200 cells, and any margin there runs the repair into its buffer limit.
-ifeq ($(UNIT),agr_drain)
+# wires adds or takes away. The port clock has one latency for both corners. The drain unit
+# missed hold at its inputs by 6 ps under 20 ps, and the table manager by 1.6 ps once it gained
+# the compute unit's writer port, so both take 50. The ejection unit has some 630 port bits on
+# 3,200 cells, and any margin there runs the repair into its buffer limit.
+ifneq ($(filter agr_drain agr_table_mgr,$(UNIT)),)
 export HOLD_SLACK_MARGIN = 50
 else ifeq ($(UNIT),agr_eject)
 export HOLD_SLACK_MARGIN = 0
