@@ -155,9 +155,9 @@ set).
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
 | Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +79.7 ps (the controller's record free-slot register), total 0, 577,497 cells, of which the table compute unit is about 150,000 | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve units at full size: every net routed and no DRC violation. Eleven meet setup and hold, worst setup +69.2 ps (WC, switch), worst hold +10.6 ps (BC, ejection). The table compute unit meets them with +188.5 ps setup and +20.1 ps hold. The CSR block misses hold at BC by 9.8 ps on the link map tree and was not laid out again (see known issues) | `make pnr` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve units at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). The table compute unit meets them with +188.5 ps setup and +20.1 ps hold | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal, macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | not run on this tree. On release 1.0, 6 of 6 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject), zero-load latency 5 cycles, one packet drained at each node and two reinjected in drain_reinject | `make gatesim` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), zero-load latency 5 cycles | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 97.9% of branches, every unit at 95.2% or more, the link map at 100% of lines and 98.1% of branches | `make coverage` |
 | Cover points of the test plan | every point hit | 62 of 62 | `make coverage` |
 | Formal proofs | every proof passes | 15 of 15 jobs pass, the drain jobs bounded at 16 and 20 cycles and the link map job at 12, every other job unbounded | `make formal` |
@@ -180,11 +180,11 @@ configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
 micrometres, and every row is measured by `make pnr UNIT=<unit>`. The table
-compute unit was laid out on this release. The link map, the controller, the
-table manager and the CSR block were laid out on the link map tree, and the
-table manager, the CSR block and the link map have changed since (the unit's
-writer port, the compute registers and the row read port) and were not laid
-out again. The other units were laid out on earlier trees whose RTL of those units differs from this one
+compute unit, the link map, the table manager and the CSR block were laid
+out on this release. The table manager missed hold at BC by 1.6 ps with the
+usual 20 ps margin and meets it with 50, as the drain unit does
+(`syn/config.mk`). The controller was laid out on the link map tree, and the
+other units on earlier trees whose RTL of those units differs from this one
 only in white space (`doc/verification.rst` says which run measured each
 row). The method and the port budgets are in `doc/verification.rst`.
 
@@ -197,9 +197,9 @@ row). The method and the port budgets are in `doc/verification.rst`.
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
 | agr_reconfig | 53,585 | 63,861 | 7,972 | 0 | 326.9 | 30.5 | 903.2 | 19.6 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
-| agr_link_map | 1,359 | 1,888 | 13,801 | 4 | 1105.7 | 22.4 | 1239.3 | 17.2 | 0 | 0 | pass |
-| agr_table_mgr | 1,272 | 4,092 | 47,793 | 14 | 1022.4 | 25.8 | 1392.6 | 26.2 | 0 | 0 | pass |
-| agr_csr | 15,549 | 27,713 | 3,960 | 2 | 604.8 | 42.8 | 997.3 | -9.8 | 0 | 0 | pass |
+| agr_link_map | 1,580 | 2,459 | 13,862 | 4 | 942.6 | 37.5 | 1164.5 | 19.9 | 0 | 0 | pass |
+| agr_table_mgr | 1,466 | 5,425 | 47,923 | 14 | 502.5 | 40.6 | 1107.3 | 2.7 | 0 | 0 | pass |
+| agr_csr | 16,009 | 26,444 | 3,975 | 2 | 615.8 | 44.0 | 1010.3 | 18.0 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 | agr_table_compute | 150,410 | 169,456 | 53,799 | 10 | 188.5 | 60.2 | 773.5 | 20.1 | 0 | 0 | pass |
 
@@ -227,7 +227,6 @@ Other weaknesses found by tests, review and the benches:
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
 - The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
 
-- `make pnr UNIT=agr_csr` misses hold at the BC corner by 9.8 ps since the register block gained the link map's registers (release 1.0: +21.1 ps). A second attempt with a hold margin of 50 ps instead of 20 was worse (-63.1 ps at WC, -14.3 ps at BC), so the first figure stands and the miss is open.
 - Two neighbours whose records are both full, each with 32 notices queued towards the other that the other does not hold, refuse each other's notices and resends for ever, so the flood never ends. This needs at least 64 distinct notices in flight between two neighbours. The flood model's `record_full_cycle` scope shows it with a record of one entry and is kept as a known failure of `make model`. No fix is built.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
 - The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. More than 32 new notices in that time are refused and resent.
