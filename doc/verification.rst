@@ -303,7 +303,8 @@ chooses the failed node of ``node_fault``.
    * - ``second_fault 2 +source=hardware``
      - two epochs chained, 12 drains equal in counters, log and model
    * - ``node_fault 2 +source=hardware +victim=0``
-     - node 0 fails, the root moves and epoch 2 reaches 31 nodes
+     - node 0 fails, the root moves and epoch 2 reaches 31 nodes, compute 177
+       cycles
    * - ``map_window 2 +source=hardware``
      - map writes in an open window, equal signatures at every node
    * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``

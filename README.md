@@ -148,7 +148,7 @@ set).
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 (hardware source), 2 and 116 pass in `make test` on this tree. Seeds 101 to 110 (three in the hardware source) passed on the network bench of this release with the compute unit one revision earlier (its begin one cycle later), and seeds 111 to 140 were not run, so 10 of the 40 are done | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
-| Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 in the network, 282 at 4x4x4, 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
+| Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
 | Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
