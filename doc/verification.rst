@@ -1501,30 +1501,31 @@ Cover properties are counted in Verilator only. The simulator of ``make test``
 reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
-``make coverage`` of the link map tree, over the regression lines of five
-benches (the 20 network lines left out), passed inside ``.ci/run`` in a clean
-clone, with every one of the 62 cover points hit and no test failing under
-Verilator. The figures per unit were:
+``make coverage`` of this release, over the regression lines of eight
+benches (the network lines left out), passed inside ``.ci/run`` in a clean
+clone, with every one of the 71 cover points hit. One test failed under
+Verilator, ``agr_tb_single compute_reset 3``, which is marked ``known``. The
+figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
 alloc     242 of 243       99.6    42 of 44         95.5
 common    21 of 21         100.0   10 of 10         100.0
-csr       434 of 444       97.7    95 of 96         99.0
+csr       471 of 482       97.7    101 of 102       99.0
 deadlock  25 of 25         100.0   8 of 8           100.0
 drain     440 of 440       100.0   162 of 162       100.0
 eject     86 of 86         100.0   28 of 28         100.0
 inject    267 of 280       95.4    120 of 126       95.2
 input     445 of 445       100.0   125 of 126       99.2
 link      669 of 670       99.9    193 of 200       96.5
-map       163 of 163       100.0   53 of 54         98.1
+map       182 of 182       100.0   59 of 60         98.3
 reconfig  869 of 874       99.4    202 of 208       97.1
 route     71 of 74         95.9    21 of 22         95.5
-table     119 of 119       100.0   44 of 44         100.0
+table     652 of 652       100.0   216 of 218       99.1
 top       6 of 6           100.0   0 of 0           n/a
 xbar      127 of 127       100.0   48 of 48         100.0
-All       3984 of 4017     99.2    1151 of 1176     97.9
+All       4573 of 4607     99.3    1335 of 1362     98.0
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not
@@ -1695,7 +1696,27 @@ cover_op_waits_sweep          map       A controller operation waiting for a    
 cover_apb_beside_op           map       A register field access issued ahead of   ``agr_tb_ctrl map_apb``                   4
                                         a waiting controller operation
 cover_commit_sweep_done       map       The last row of a commit sweep written    ``agr_tb_pair tables``                    184
+cover_start_refused_busy      table     A start refused because a computation     ``agr_tb_compute refused``                5
+                                        runs
+cover_start_refused_epoch     table     A start refused for its epoch             ``agr_tb_compute refused``                10
+cover_restart_in_copy         table     A late notice restarting a computation    ``agr_tb_compute_ctrl restart``           31
+                                        while it copies the map
+cover_restart_while_ready     table     A late notice restarting a computation    ``agr_tb_compute commit_restart``         27
+                                        whose bank is ready
+cover_root_moved              table     A computation rooted at a node other      ``agr_tb_compute isolated_root``          15
+                                        than node 0
+cover_unreached_source        table     This node outside the tree of the root,   ``agr_tb_compute isolated_root``          38
+                                        so two passes are skipped
+cover_longest_run             table     A computation of the whole 16x16x16       ``agr_tb_compute full_size``              4
+                                        torus
+cover_ram_used                table     The traversal queue spilling into its     ``agr_tb_compute commit_restart``         30589
+                                        RAM
+cover_read_beside_op          map       A row read of the compute unit waiting    ``agr_tb_compute notice_busy``            16
+                                        beside a controller operation
 ============================  ========  ========================================  ========================================  ======
+
+The hits of the table compute unit's points are those of the ``.ci/run`` of
+this release, and the other rows give the run of the link map tree.
 
 ``cover_both_ends_declared`` counts a new notice from the far end of a port
 that the node has already declared itself, carrying the epoch of the node's own

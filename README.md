@@ -158,11 +158,11 @@ set).
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve units at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). The table compute unit meets them with +188.5 ps setup and +20.1 ps hold | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), zero-load latency 5 cycles | `make gatesim` |
-| Line and branch coverage, every unit | 90% | 99.2% of lines and 97.9% of branches, every unit at 95.2% or more, the link map at 100% of lines and 98.1% of branches | `make coverage` |
-| Cover points of the test plan | every point hit | 62 of 62 | `make coverage` |
-| Formal proofs | every proof passes | 15 of 15 jobs pass, the drain jobs bounded at 16 and 20 cycles and the link map job at 12, every other job unbounded | `make formal` |
+| Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more, the table compute unit at 100% of lines and 99.1% of branches and the link map at 100% and 98.3% | `make coverage` |
+| Cover points of the test plan | every point hit | 71 of 71, among them a restart, a refused start, a moved root and the 16x16x16 run of the table compute unit | `make coverage` |
+| Formal proofs | every proof passes | 17 of 17 jobs pass, the drain jobs bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The reworked flood model's five passing scopes up to 1,820,213 states in 149 s, five known-bad rules fail as they must, and `record_full_cycle` fails on the known full-record cycle. `one_fault` and `two_nodes` reached the five-minute limit at a load average near 40 and passed in 137 s and 122 s when run again alone | `make model` |
-| Mutants | every fault caught, at most two waived | 30 of 32 caught, 2 waived as equivalent to the design (rows 32 and 33). The link map's rows 35 and 36 are among those caught | `make mutants` |
+| Mutants | every fault caught, at most two waived | 34 of 36 caught, 2 waived as equivalent to the design (rows 32 and 33). The table compute unit's four rows are among those caught | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 100 ps between trees that differ little. On this tree the worst
@@ -253,4 +253,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,502 s (208 tests, 30 mutants caught and 2 waived, 62 of 62 cover points, 15 of 15 proofs), with layout and model-checking runs sharing the machine. The three network tests of the link map add several minutes to `make test`. It was not timed on two cores.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release, and it was not shortened. It was not timed on two cores.
