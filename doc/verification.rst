@@ -300,6 +300,10 @@ chooses the failed node of ``node_fault``.
      - worst 500-cycle window 97.5% of offered, compute 174 cycles
    * - ``link_fault 6 +protocol=udsel +source=hardware``
      - worst window 96.0%
+   * - ``link_fault 7 +protocol=static +source=hardware``
+     - 19 drains equal in counters, log and model
+   * - ``link_fault 8 +protocol=throttle +source=hardware``
+     - no drain, worst window 24.1% under the throttle
    * - ``second_fault 2 +source=hardware``
      - two epochs chained, 12 drains equal in counters, log and model
    * - ``node_fault 2 +source=hardware +victim=0``
@@ -309,6 +313,9 @@ chooses the failed node of ``node_fault``.
      - map writes in an open window, equal signatures at every node
    * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``
      - the ternary example, compute 81 cycles (budget 656)
+   * - ``flood 2 +rate=250 +source=hardware``
+     - ten faults, worst flood time 32 cycles (target 40), compute 177
+       cycles over six commits
    * - ``random 1``
      - draws the hardware source
 
@@ -500,7 +507,10 @@ queued at the failed node's source was never expected by the scoreboard and
 is not excused.
 
 ``make test`` runs seeds 1, 2 and 116, of which seed 1 draws the hardware
-table source. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N
+table source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
+hardware source (4 of them with a node fault) and 22 in the software source.
+The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N
 seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two benches at a
 time (``NET_JOBS``).
 

@@ -143,10 +143,10 @@ set).
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
 | Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors, agr_tb_net bit_errors) |
 | Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input. After a commit while the head waits for a full escape channel, 1 at both inputs | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout, escape_wait_commit) |
-| Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles | `make test` (agr_tb_net flood) |
+| Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 (hardware source), 2 and 116 pass in `make test` on this tree. Seeds 101 to 110 (three in the hardware source) passed on the network bench of this release with the compute unit one revision earlier (its begin one cycle later), and seeds 111 to 140 were not run, so 10 of the 40 are done | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 (hardware source), 2 and 116 pass in `make test`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -253,4 +253,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release, and it was not shortened. It was not timed on two cores.
+- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. Three network tests in the hardware source (link_fault 7 static, link_fault 8 throttle and flood 2) were added to the list after that run and passed when run alone. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release, and it was not shortened. It was not timed on two cores.
