@@ -580,6 +580,43 @@ package agr_pkg;
     distance = epoch - reference;
     return distance != '0 && !distance[EpochNumWidth-1];
   endfunction
+  // neighbour across a torus port, wrapping around at the last coordinate of the torus
+  function automatic agr_node_t torus_neighbour(agr_node_t node, logic [PortWidth-1:0] port,
+                                                agr_node_t last);
+    logic [CoordWidth-1:0] coord;
+    logic [CoordWidth-1:0] limit;
+    logic [CoordWidth-1:0] next;
+    agr_node_t result;
+    result = node;
+    coord  = '0;
+    limit  = '0;
+    case (port[PortWidth-1:1])
+      2'd0: begin
+        coord = node.x;
+        limit = last.x;
+      end
+      2'd1: begin
+        coord = node.y;
+        limit = last.y;
+      end
+      default: begin
+        coord = node.z;
+        limit = last.z;
+      end
+    endcase
+    if (!port[0]) begin
+      next = (coord == limit) ? '0 : coord + CoordWidth'(1);
+    end else begin
+      next = (coord == '0) ? limit : coord - CoordWidth'(1);
+    end
+    case (port[PortWidth-1:1])
+      2'd0: result.x = next;
+      2'd1: result.y = next;
+      2'd2: result.z = next;
+      default: result = node;
+    endcase
+    return result;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -75,43 +75,6 @@ module agr_reconfig_map
   endfunction
 
   // neighbour across a port, with the torus wraparound
-  function automatic agr_node_t neighbour_of(agr_node_t node, logic [PortWidth-1:0] port,
-                                             agr_node_t last);
-    logic [CoordWidth-1:0] coord;
-    logic [CoordWidth-1:0] limit;
-    logic [CoordWidth-1:0] next;
-    agr_node_t result;
-    result = node;
-    coord  = '0;
-    limit  = '0;
-    case (port[PortWidth-1:1])
-      2'd0: begin
-        coord = node.x;
-        limit = last.x;
-      end
-      2'd1: begin
-        coord = node.y;
-        limit = last.y;
-      end
-      default: begin
-        coord = node.z;
-        limit = last.z;
-      end
-    endcase
-    if (!port[0]) begin
-      next = (coord == limit) ? '0 : coord + CoordWidth'(1);
-    end else begin
-      next = (coord == '0) ? limit : coord - CoordWidth'(1);
-    end
-    case (port[PortWidth-1:1])
-      2'd0: result.x = next;
-      2'd1: result.y = next;
-      2'd2: result.z = next;
-      default: result = node;
-    endcase
-    return result;
-  endfunction
-
   // writes of each entry, not yet issued and not yet done
   logic [Depth-1:0][1:0] unissued_q, unissued_d;
   logic [Depth-1:0][1:0] undone_q, undone_d;
@@ -198,7 +161,7 @@ module agr_reconfig_map
     op_d.kind = pick_lookup ? MapLookup : MapWrite;
     op_d.epoch = notice.epoch;
     if (far_end) begin
-      op_d.row = neighbour_of(notice.origin, notice.origin_port, dim_last_i);
+      op_d.row = torus_neighbour(notice.origin, notice.origin_port, dim_last_i);
       op_d.port = port_opposite(notice.origin_port);
       op_d.origin = 1'b0;
     end else begin

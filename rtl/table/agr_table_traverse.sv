@@ -81,38 +81,6 @@ module agr_table_traverse
     return row_t'(id >> CoordWidth);
   endfunction
 
-  function automatic agr_node_t neighbour(agr_node_t node, int unsigned port, agr_node_t dim_last);
-    logic [CoordWidth-1:0] coordinate;
-    logic [CoordWidth-1:0] last;
-    agr_node_t result;
-    result = node;
-    case (port / 2)
-      0: begin
-        coordinate = node.x;
-        last = dim_last.x;
-      end
-      1: begin
-        coordinate = node.y;
-        last = dim_last.y;
-      end
-      default: begin
-        coordinate = node.z;
-        last = dim_last.z;
-      end
-    endcase
-    if (port % 2 == 0) begin
-      coordinate = (coordinate == last) ? '0 : coordinate + CoordWidth'(1);
-    end else begin
-      coordinate = (coordinate == '0) ? last : coordinate - CoordWidth'(1);
-    end
-    case (port / 2)
-      0: result.x = coordinate;
-      1: result.y = coordinate;
-      default: result.z = coordinate;
-    endcase
-    return result;
-  endfunction
-
   function automatic logic [1:0] level_next(logic [1:0] level);
     return (level == 2'd2) ? 2'd0 : level + 2'd1;
   endfunction
@@ -274,7 +242,7 @@ module agr_table_traverse
     s1_origin_q <= inject_q;
     s1_state_q  <= issue_state;
     for (int p = 0; p < NumTorusPorts; p++) begin
-      s1_neighbour_q[p] <= neighbour(issue_state.node, p, dim_last_i);
+      s1_neighbour_q[p] <= torus_neighbour(issue_state.node, PortWidth'(p), dim_last_i);
     end
     s2_origin_q    <= s1_origin_q;
     s2_state_q     <= s1_state_q;
