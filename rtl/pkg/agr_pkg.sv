@@ -136,30 +136,44 @@ package agr_pkg;
     agr_epoch_t           epoch;
   } agr_notice_t;
 
-  // link map, one row per node and one field per torus port of the row
+  // link map, one row per node and one field per torus port of the row. The link part (down,
+  // pending, epoch) is merged by every notice naming the port, the origin part (origin,
+  // notice_epoch, fault, last_seq, owed) is written only by the notice whose origin is the port.
   typedef struct packed {
-    logic       down;
-    logic       pending;
-    logic       origin;
-    agr_epoch_t epoch;
+    logic                owed;
+    logic [SeqWidth-1:0] last_seq;
+    agr_fault_kind_e     fault;
+    agr_epoch_t          notice_epoch;
+    logic                down;
+    logic                pending;
+    logic                origin;
+    agr_epoch_t          epoch;
   } agr_map_field_t;
 
   localparam int unsigned MapFieldWidth = $bits(agr_map_field_t);
 
   typedef agr_map_field_t [NumTorusPorts-1:0] agr_map_row_t;
 
-  typedef enum logic {
-    MapWrite  = 1'b0,
-    MapLookup = 1'b1
+  typedef enum logic [1:0] {
+    MapWrite     = 2'd0,
+    MapLookup    = 2'd1,
+    MapRowRead   = 2'd2,
+    MapOwedClear = 2'd3
   } agr_map_op_kind_e;
 
-  // controller operation on one field of the map
+  // controller operation on the map. A write merges the link part of one field, and with origin
+  // set also writes that field's origin part. A row read returns a whole row, and an owed clear
+  // clears the owed bits of the ports in clear by read-modify-write and returns the row written.
   typedef struct packed {
-    agr_map_op_kind_e     kind;
-    agr_node_t            row;
-    logic [PortWidth-1:0] port;
-    agr_epoch_t           epoch;
-    logic                 origin;
+    agr_map_op_kind_e         kind;
+    agr_node_t                row;
+    logic [PortWidth-1:0]     port;
+    agr_epoch_t               epoch;
+    logic                     origin;
+    agr_fault_kind_e          fault;
+    logic [SeqWidth-1:0]      last_seq;
+    logic                     owed;
+    logic [NumTorusPorts-1:0] clear;
   } agr_map_op_t;
 
   // table compute unit, reported to the register block
