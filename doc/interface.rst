@@ -1514,6 +1514,11 @@ Register map
      - RO
      - 0x00000001
      - link map sweep state
+   * - 0x012C
+     - ``DEFERRED``
+     - RO
+     - 0x00000000
+     - notices deferred by the controller
    * - 0x0140
      - ``TABLE_SOURCE``
      - RW
@@ -1766,8 +1771,8 @@ Table registers
    * - ``WINDOW``
      - 1
      - ``FLOOD_BUSY``
-     - 1 while this node still has a notice to send or to see acknowledged,
-       see `Flood busy and commit`_
+     - 1 while this node still has a notice to send, to see acknowledged or
+       to forward from the link map, see `Flood busy and commit`_
    * - ``WINDOW``
      - 5:4
      - ``PROTOCOL``
@@ -1792,6 +1797,11 @@ Table registers
      - 0
      - ``SWEEP``
      - 1 while a sweep of the link map runs or waits to start
+   * - ``DEFERRED``
+     - 31:0
+     - ``COUNT``
+     - notices taken into the deferral queue since reset, wrapping, see
+       `Deferral and the owed path`_
    * - ``TABLE_SOURCE``
      - 0
      - ``HARDWARE``
@@ -2425,10 +2435,11 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - controller
      - declared, arrival or resending port
      - epoch of the notice, the pending epoch for a resend
-     - 0 declaration, 1 new notice received (also a looked-up resend found
-       new), 2 resend, 3 notice or declaration not recorded because the
-       record is full, 4 resend refused because its port's lookup slot is
-       occupied
+     - 0 declaration, 1 new notice received and recorded (also a looked-up
+       notice found new), 2 resend, 3 declaration waiting because the record
+       is full, or new notice refused because the record and the deferral
+       queue are full, 4 notice refused because its port's lookup slot is
+       occupied, 6 new notice deferred because the record is full
      - bits 63:0 of the notice, zero for a resend
    * - 3
      - ``WINDOW_OPEN``
@@ -2887,18 +2898,30 @@ well, once its map writes are done. So the record holds the notices in flight
 and not the fault set, and nothing bounds the number of notices of one epoch.
 A notice of the active epoch or behind is only acknowledged.
 
-A notice that misses the record is new unless it carries ``resend``. A
-neighbour's first copy of a notice always arrives before that neighbour's
-acknowledgment of the same notice, because channel 0 is in order and a port
-sends a queued notice before an owed acknowledgment, so a first copy never
-arrives after the entry it would hit was freed. Only a resend can, and a
-resend that misses the record is looked up in the map, so a node forwards a
-notice at most once. A declaration drops the port's queued and expected bits
-and can leave an entry with nothing to wait for while the declared link still
-delivers the flits it took, for up to two cycles after a software or far-end
-declaration. No entry is freed in the cycle of a declaration or in the two
-cycles after it, so a first copy taken on the port then still finds its
-entry.
+A new notice that finds the record full is deferred. It waits in a deferral
+queue of 4 entries for its two map writes, which also set ``OWED`` in the
+origin part of its origin field, and the origin's row is then marked in the
+owed-row vector, one bit per row of the map. The deferred notice is
+acknowledged on its arrival port as if it had been recorded, and it is
+forwarded later from the map by the owed path (see `Deferral and the owed
+path`_). A new notice is refused, and not acknowledged, only when the record
+and the deferral queue are both full. The deferral queue empties by map writes
+alone, which wait for no neighbour, so two nodes with full records never
+refuse each other's notices for long.
+
+A notice that misses the record and the deferral queue is new unless it
+carries ``resend``, except while the node defers (see `Deferral and the owed
+path`_). A neighbour's first copy of a notice always arrives before that
+neighbour's acknowledgment of the same notice, because channel 0 is in order
+and a port sends a queued notice before an owed acknowledgment, so a first
+copy never arrives after the entry it would hit was freed. Only a resend can,
+and a resend that misses the record is looked up in the map, so a node
+forwards a notice at most once. A declaration drops the port's queued and
+expected bits and can leave an entry with nothing to wait for while the
+declared link still delivers the flits it took, for up to two cycles after a
+software or far-end declaration. No entry is freed in the cycle of a
+declaration or in the two cycles after it, so a first copy taken on the port
+then still finds its entry.
 
 A node declares a port down when its link reports down (``LINK_DOWN``), when
 software writes ``FAULT_DECLARE`` for a port whose link is up, or by the
@@ -2921,8 +2944,9 @@ declaration is recorded in the cycle of the link's down pulse. A software or
 far-end declaration is recorded two cycles after it was made, once the link
 has stopped accepting flits, so that the sequence number in the notice is
 final. One declaration is recorded per cycle, those waiting first and then the
-lowest port. A declaration that finds the record full waits for a free entry,
-and the first cycle it waits logs ``NOTICE`` with ``INFO`` 3.
+lowest port. A declaration that finds the record full waits for a free entry
+and is never deferred, and the first cycle it waits logs ``NOTICE`` with
+``INFO`` 3.
 
 A node that records a new notice naming the far end of one of its own live,
 undeclared ports declares that port down at once. The far end of port p is the
@@ -2955,69 +2979,92 @@ waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
        acknowledgment that matches no expected notice is discarded
    * - acknowledgment on a declared port
      - discarded
-   * - notice already recorded, or whose epoch is not ahead of the active
-       epoch
+   * - notice held in the record or the deferral queue, or whose epoch is not
+       ahead of the active epoch
      - an acknowledgment is owed on the arrival port
-   * - notice that misses the record, ``resend`` 0
-     - new: recorded and written to the map, the recorded epoch is raised to
-       its epoch, an acknowledgment is owed on the arrival port and the notice
-       is queued for every other live port that is not declared, and
-       ``NOTICE`` is logged with ``INFO`` 1
-   * - notice that misses the record, ``resend`` 1
+   * - notice that misses the record and the deferral queue, ``resend`` 0,
+       while the node does not defer
+     - new, see below
+   * - notice that misses the record and the deferral queue, ``resend`` 1, or
+       any such notice while the node defers
      - held in the arrival port's lookup slot and looked up in the map, see
        below
-   * - notice that misses the record, ``resend`` 1, while the arrival port's
-       lookup slot is occupied
+   * - notice to be held in a lookup slot while the slot is occupied
      - refused: not recorded and not acknowledged, so that the sender resends
        it later, and ``NOTICE`` is logged with ``INFO`` 4
-   * - new notice while the record is full
-     - refused: not recorded and not acknowledged, so that the sender resends
-       it, and ``NOTICE`` is logged with ``INFO`` 3
-   * - new notice in the cycle after entries of a full record were freed
-     - refused as with a full record, because freed entries can be taken one
-       cycle after they are freed
+
+A new notice raises the recorded epoch to its epoch, applies the far-end rule
+and owes an acknowledgment on its arrival port, whether it is recorded or
+deferred. The new notices of a cycle, arrivals by port, lowest first, then the
+looked-up notice decided new, take the free entries of the record first, then
+the free places of the deferral queue, and the rest are refused:
+
+.. list-table:: New notice
+   :header-rows: 1
+
+   * - Place
+     - Action
+   * - free record entry
+     - recorded and written to the map, queued for every other live port that
+       is not declared, and ``NOTICE`` is logged with ``INFO`` 1
+   * - record full, free place in the deferral queue
+     - deferred, ``DEFERRED`` counts it, and ``NOTICE`` is logged with
+       ``INFO`` 6
+   * - record and deferral queue full
+     - refused: not recorded, not deferred and not acknowledged, so that the
+       sender resends it, and ``NOTICE`` is logged with ``INFO`` 3. The
+       recorded epoch, the far-end rule and the window are not affected
+
+Free record entries are counted as they stood in the cycle before, so an entry
+freed in cycle t takes a notice from cycle t + 2, and free places of the
+deferral queue as they stand at the start of the cycle, so a place freed in
+cycle t takes a notice from cycle t + 1. A declaration, and then the owed
+path, take an entry only when the new notices of the cycle leave one free.
 
 No acknowledgment is owed on a declared port. An acknowledgment that finds its
 port's queue full is not sent, and the sender's resend brings the notice
-again. Two copies of one notice that miss the record in the same cycle count
-once: when any of them has ``resend`` 0, the lowest such port takes it as new
-and every other copy as recorded, and when all of them have ``resend`` 1 each
-is held in its own port's lookup slot.
+again. Two copies of one notice that miss the record and the deferral queue in
+the same cycle count once: when any of them is new (``resend`` 0 while the
+node does not defer), the lowest such port takes it as new and every other
+copy as held, and otherwise each is held in its own port's lookup slot.
 
 Each torus port has one lookup slot. A held notice reads its origin's field
 of the map (row = ``origin``, port = ``origin_port``), and in the cycle after
-the field returns it is decided against the record as it then stands, that
-cycle's new notices included. An entry whose map write the read did not see
-is still held then, because it is freed only after its own write is done:
+the field returns it is decided against the record and the deferral queue as
+they then stand, that cycle's new notices included. An entry or a deferred
+notice whose map write the read did not see is still held then, because it is
+freed only after its own writes are done:
 
-* a notice now in the record is recorded, and an acknowledgment is owed on its
-  arrival port;
-* otherwise a notice whose field has ``ORIGIN`` set and an ``EPOCH`` equal to
-  the notice's epoch or older has been seen before, and an acknowledgment is
+* a notice now in the record or the deferral queue is taken as held, and an
+  acknowledgment is owed on its arrival port;
+* otherwise a notice whose field has ``ORIGIN`` set and a ``NOTICE_EPOCH``
+  equal to the notice's epoch has been seen before, and an acknowledgment is
   owed;
 * otherwise it is new and is taken as a new notice arriving in that cycle,
-  ordered after the arrivals of the cycle and before a declaration, with a
-  full record refusing it as above;
+  ordered after the arrivals of the cycle, so it is recorded, deferred or
+  refused as above;
 * a notice whose epoch is no longer ahead of the active epoch is only
   acknowledged.
 
-A resend that misses the record in cycle t holds its slot from t + 1. Slots
-are looked up ahead of map writes, lowest port first, with at most four map
-operations in flight, and on an idle map the decision falls in cycle t + 6.
-When a decision and an arrival owe an acknowledgment on one port in the same
-cycle, the arrival's is queued first, and with one free place in the port's
-queue only the arrival's is kept. A looked-up resend taken as new logs
-``NOTICE`` with ``INFO`` 1, or ``INFO`` 3 when the record is full, on the
-slot's port, and one found seen logs nothing. The controller's events of one
-cycle are queued in the order arrivals, resend time-outs, the looked-up
-resend, the declaration, ``MERGE``, window open and window close.
+A notice that misses in cycle t holds its slot from t + 1. Map operations are
+issued one per cycle, deferral writes first, then lookups, lowest port first,
+then record writes, then the owed path, with at most four in flight, and on an
+idle map the decision falls in cycle t + 6. When a decision and an arrival owe
+an acknowledgment on one port in the same cycle, the arrival's is queued
+first, and with one free place in the port's queue only the arrival's is kept.
+A looked-up notice taken as new logs ``NOTICE`` on the slot's port with
+``INFO`` 1, 6 or 3 as above, and one found seen logs nothing. The
+controller's events of one cycle are queued in the order arrivals, resend
+time-outs, the looked-up notice, the declaration, ``MERGE``, window open and
+window close.
 
 The slot is free again from the cycle after the decision, and is emptied when
-its port is declared, together with a lookup still in flight for it. A resend
-on a port declared in the cycle it arrives takes no slot and is neither
-acknowledged nor logged. A notice sent by this node carries ``resend`` 0 until
-its entry has been queued again by a resend time-out on any port, and 1 on
-every copy after that.
+its port is declared, together with a lookup still in flight for it. A notice
+to be held on a port declared in the cycle it arrives takes no slot and is
+neither acknowledged nor logged. A notice sent by this node carries ``resend``
+0 until its entry has been queued again by a resend time-out on any port, and
+1 on every copy after that. An entry recorded by the owed path carries
+``resend`` 1 on every copy.
 
 The controller sends through input 7 of the switch, one control flit per
 cycle, which the crossbar copies to every port the flit names. A port can send
@@ -3127,7 +3174,7 @@ is taken as failed at the recovery time-out.
    * - a resend of a notice this node never received
      - looked up, not found, and taken as new
    * - a resend and a first copy of the same notice in one cycle, on two
-       ports
+       ports, while the node does not defer
      - the first copy is new and the resend counts as recorded
    * - a first copy arrives while a resend of the same notice waits in a
        lookup slot
@@ -3143,7 +3190,85 @@ is taken as failed at the recovery time-out.
      - its notice takes e + 1 and opens the window
    * - the record is full and entries are freed by acknowledgments
      - a notice arriving in the cycle after the entries are freed is still
-       refused, and the entries take new notices from the cycle after that
+       deferred, and the entries take new notices from the cycle after that
+   * - the same new notice arrives from two ports some cycles apart at a full
+       record
+     - the first copy is deferred and acknowledged, the second is looked up,
+       found in the deferral queue or the map, and only acknowledged. The
+       notice is recorded once, by the owed path, and flooded once
+   * - six new notices arrive in one cycle at a full record with 4 free places
+       in the deferral queue
+     - ports 0 to 3 are deferred and acknowledged, ports 4 and 5 are refused
+       with ``INFO`` 3 and come back as resends, which are looked up
+   * - a notice is deferred into a row the owed path is working on
+     - the owed path clears only the bits it recorded, the returned row still
+       holds the new ``OWED`` bit, or the row is marked again after it, and the
+       notice is forwarded in a later turn
+   * - the two ends of a link announce it with epochs e and e + 1 at a node
+       whose record is full
+     - both notices are deferred, the link part keeps e, each origin part
+       keeps its own notice, and the owed path forwards each with its own
+       epoch, fault kind and sequence number
+   * - a commit of e while notices of e are deferred or owed
+     - their map writes are made, without ``OWED`` from the commit on, and
+       owed fields of e are cleared and not forwarded, so ``FLOOD_BUSY`` falls
+       once they are cleared
+   * - a reset while rows are owed
+     - the deferral queue and the owed-row vector are emptied and the reset
+       sweep clears the map, so nothing is forwarded from before the reset
+   * - two notices of one origin port with different epochs are both owed
+     - the origin part holds the later one written, and only that one is
+       forwarded by the owed path
+
+Deferral and the owed path
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The node defers while its deferral queue holds a notice or a row of its
+owed-row vector is marked, both as they stood at the start of the cycle. While
+it defers, a first copy of a notice can arrive from a second neighbour after
+the first neighbour's copy was deferred and acknowledged, so every notice that
+misses the record and the deferral queue is looked up in the map, with
+``resend`` 0 or 1. While it does not defer, no first copy is looked up, and a
+forwarded notice keeps the 5-cycle path of `Receiving and sending`_.
+
+A deferred notice leaves the deferral queue in the order it entered, once both
+of its map writes are done. The origin write (row ``origin``, port
+``origin_port``) merges the link part as a recorded notice does and writes the
+origin part with ``ORIGIN`` 1, the notice's epoch, fault kind and sequence
+number, and ``OWED`` 1. The far-end write merges the link part of the far
+end's field only. A deferred notice whose epoch is no longer ahead of the
+active epoch when its origin write is issued is written with ``OWED`` 0 and
+marks no row. Otherwise the origin's row is marked in the owed-row vector in
+the cycle after the origin write is done.
+
+The owed path forwards one marked row at a time, the lowest marked row first,
+and starts while the vector has a marked row:
+
+#. It reads the whole row from the map.
+#. It takes each field of the row with ``OWED`` 1, lowest port first, as the
+   notice of that field's origin part (row and port as origin, ``NOTICE_EPOCH``
+   as epoch, its fault kind and sequence number). A notice whose epoch is not
+   ahead of the active epoch, or that is already in the record or the deferral
+   queue, is passed over. Every other one is recorded as a new entry, one per
+   cycle, in a cycle in which the new notices and the declaration leave a
+   record entry free, and is queued for every live port that is not declared,
+   its arrival port included. The neighbour it came from takes it as a
+   resend, finds it in its own map and only acknowledges it.
+#. It clears ``OWED`` in the fields it recorded or passed over, and only in
+   those, by a read-modify-write of the map that returns the row as written.
+#. It clears the row's mark when the returned row has no ``OWED`` bit set,
+   unless the row is marked again in the same cycle, and otherwise keeps the
+   mark, so a notice deferred into the row while the owed path worked on it is
+   forwarded in a later turn.
+
+``DEFERRED`` counts every notice taken into the deferral queue. It is 32 bits
+wide and wraps, and a read returns every deferral made at least two cycles
+before its access phase. Recording from the owed path raises no event and is
+not counted again, and a
+notice it records carries ``resend`` 1 on every copy. A row that the owed
+path reads while a deferral into it is still waiting for its origin write is
+read without that field, and the row's mark, set after that write, brings the
+owed path back to it.
 
 Flood busy and commit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3156,6 +3281,8 @@ node:
 * a recorded notice was sent on such a port and is not yet acknowledged there;
 * a recorded notice has a map write not yet done;
 * a lookup slot holds a notice;
+* the deferral queue holds a notice, a row of the owed-row vector is marked,
+  or the owed path works on a row;
 * a declaration of the node waits to be recorded.
 
 The bit is registered, so it rises in the cycle after the first of these
@@ -3164,8 +3291,10 @@ not count, because the neighbour that sent the notice stays busy until they
 arrive. Entries dropped by a commit no longer count.
 
 A forwarded notice keeps its sender busy until the acknowledgment arrives, and
-the receiver records the notice, and is busy, before it sends the
-acknowledgment. While a notice of any epoch is still travelling, at least one
+the receiver records or defers the notice, and is busy, before it sends the
+acknowledgment. A deferred notice keeps the node busy until the owed path has
+recorded it, or passed over it, and cleared its row's mark, and the recorded
+entry keeps it busy until every port has acknowledged it. While a notice of any epoch is still travelling, at least one
 node is therefore busy, and the sender and receiver of a notice are both busy
 for at least L + 6 cycles, L being the PHY latency of the link. The flood of an
 epoch and the far-end declarations it causes are over when ``FLOOD_BUSY`` is 0
@@ -3179,7 +3308,10 @@ The router does not check this rule, and accepts a commit whatever
 ``FLOOD_BUSY`` reads. The commit frees the record's entries that are no longer
 ahead of the new active epoch once their map writes are done, with their queued
 and expected ports, so the bit can fall through the commit itself, and those
-notices are neither sent nor resent again. Such a notice in allocation in the
+notices are neither sent nor resent again. Deferred notices of such an epoch
+still make their map writes, without ``OWED`` when the commit comes before the
+origin write is issued, and the owed path passes over the owed fields of such
+an epoch, so they are cleared and never forwarded. Such a notice in allocation in the
 cycle its entry is freed is withdrawn in that cycle and is granted on no port.
 A notice of the committed epoch that arrives later is only acknowledged and is
 not written to the map, so its flood stops at that node and the node's map
