@@ -3216,9 +3216,14 @@ is taken as failed at the recovery time-out.
    * - a reset while rows are owed
      - the deferral queue and the owed-row vector are emptied and the reset
        sweep clears the map, so nothing is forwarded from before the reset
-   * - two notices of one origin port with different epochs are both owed
+   * - two notices of one origin port with different epochs are both
+       deferred before the owed path reads the row
      - the origin part holds the later one written, and only that one is
        forwarded by the owed path
+   * - a notice of one origin port is written between the owed path's read
+       of the row and its clear
+     - the returned row shows the other epoch, and the owed path forwards
+       that notice as well
 
 Deferral and the owed path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3256,10 +3261,14 @@ and starts while the vector has a marked row:
    resend, finds it in its own map and only acknowledges it.
 #. It clears ``OWED`` in the fields it recorded or passed over, and only in
    those, by a read-modify-write of the map that returns the row as written.
-#. It clears the row's mark when the returned row has no ``OWED`` bit set,
-   unless the row is marked again in the same cycle, and otherwise keeps the
-   mark, so a notice deferred into the row while the owed path worked on it is
-   forwarded in a later turn.
+#. When a cleared field of the returned row holds a ``NOTICE_EPOCH`` other
+   than the one it read, another notice of that origin port was written
+   between the read and the clear, and the owed path takes those fields again
+   from step 2 with the returned row.
+#. Otherwise it clears the row's mark when the returned row has no ``OWED`` bit
+   set, unless the row is marked again in the same cycle, and keeps the mark
+   otherwise, so a notice deferred into the row while the owed path worked on
+   it is forwarded in a later turn.
 
 ``DEFERRED`` counts every notice taken into the deferral queue. It is 32 bits
 wide and wraps, and a read returns every deferral made at least two cycles
