@@ -335,17 +335,24 @@ resend timers (``agr_reconfig_send``), and the eight-entry queue that collects
 the controller's events, several a cycle, for the event log
 (``agr_reconfig_events``).
 
-The link map (``agr_link_map``) has one row per node, with a field per torus
-port of down, pending and origin bits and the 8-bit epoch of the notice that
-took the port down. It is two one-port RAMs of three fields each behind the
-RAM wrapper (four 2048x39 macros at full size), so a field update is a read,
-a merge and a write of half a row, with the read data registered before the
-merge and the last write forwarded to a read that overtook it. Controller
-operations complete in order three cycles after they are taken. A sweep
-clears every row after reset, one row per cycle, and at every commit a sweep
-reads and writes every row of the programmed torus at two cycles a row,
-clearing the pending bits of the committed epoch. Register accesses go ahead of
-controller operations, and neither is taken during a sweep.
+The link map (``agr_link_map``) has one row per node, with a 30-bit field per
+torus port. The link part of a field (down, pending and the 8-bit epoch) is
+merged by every notice naming the port, and the origin part (origin bit, the
+notice's own epoch, fault kind, sequence number and forward-owed bit) is
+written only by the notice whose origin is the port. The 180-bit row is kept
+in five one-port RAMs of 36 bits behind the RAM wrapper (ten 2048x39 macros at
+full size), and every operation reads the whole row, merges it and writes it
+back, with the read data registered before the merge. The row written last is
+forwarded to the operation that read the same row in the cycle before that
+write, so back-to-back read-modify-writes of one row (notice writes, owed
+clears, register writes and sweep rows) act in the order taken. Operations of
+the controller (field write, lookup, row read and owed clear) complete in order
+three cycles after they are taken. A sweep clears every row after reset, one
+row per cycle, and at every commit a sweep reads and writes every row of the
+programmed torus at two cycles a row, clearing the pending bits of the
+committed epoch. The sweep and the table compute unit step through the torus
+with one package function. Register accesses go ahead of controller
+operations, and neither is taken during a sweep.
 
 When a link goes down, the input unit at each end closes every open worm of
 that port with a poisoned tail. The transmitter keeps its retry store. When the

@@ -1785,9 +1785,10 @@ Table registers
      - ``PORT``
      - torus port of the field, 0 to 5
    * - ``MAP_DATA``
-     - 10:0
+     - 29:0
      - ``FIELD``
-     - the field at ``MAP_ADDR``, laid out as in `Link map`_
+     - the field at ``MAP_ADDR``, link part and origin part, laid out as in
+       `Link map`_
    * - ``MAP_STATUS``
      - 0
      - ``SWEEP``
@@ -3191,76 +3192,199 @@ Link map
 
 The link map holds the fault state of the pod as this node has heard it. It
 has one row per node, indexed by the node identifier {z, y, x} like the
-routing table, and one field per torus port of the row.
+routing table, and one 30-bit field per torus port of the row. Each field has
+two parts. The link part says whether the link is down and with which epoch,
+and is merged by every notice that names the port, from either end. The origin
+part describes the one notice whose origin is this row's node and this port,
+and is written only by that notice. Lookups and deferred forwards read the
+origin part, and the table compute unit reads the link part.
 
 .. list-table:: Map field (``agr_map_field_t``), also ``MAP_DATA``
    :header-rows: 1
 
    * - Bits
      - Field
+     - Part
      - Meaning
    * - 7:0
      - ``EPOCH``
-     - epoch number of the notice that took the port down
+     - link
+     - epoch number of the link's fault, the older one when the two ends
+       announce it with different epochs
    * - 8
      - ``ORIGIN``
-     - the notice came from this row's node, naming this port
+     - origin
+     - the origin part holds a notice of this row's node naming this port
    * - 9
      - ``PENDING``
-     - the epoch has not been committed at this node
+     - link
+     - ``EPOCH`` has not been committed at this node
    * - 10
      - ``DOWN``
+     - link
      - the port is down
+   * - 18:11
+     - ``NOTICE_EPOCH``
+     - origin
+     - the epoch carried by that notice
+   * - 20:19
+     - ``FAULT``
+     - origin
+     - its fault kind, coded as in the notice
+   * - 28:21
+     - ``LAST_SEQ``
+     - origin
+     - its last accepted sequence number
+   * - 29
+     - ``OWED``
+     - origin
+     - the notice was deferred and its forward is still owed
 
-When the controller records a new notice it writes two fields: the origin's
-own field (row ``origin``, port ``origin_port``) with ``ORIGIN`` set, and the
-far end's field (the neighbour of ``origin`` across ``origin_port`` with
-wraparound, the opposite port) with ``ORIGIN`` clear, both with the notice's
-epoch. A notice write of epoch E and origin bit O changes a field as follows,
-so the field does not depend on the order in which the node hears notices. The
-two ends of one link can announce it with different epochs, and the field then
-keeps the older epoch and the origin bit of either notice.
+Operations
+^^^^^^^^^^
 
-.. list-table:: Notice write into a field
+The controller drives one operation at a time with a valid and ready
+handshake. An operation accepted in cycle t completes in cycle t + 3, and
+operations complete in the order they were accepted.
+
+.. list-table:: Controller operations (``agr_map_op_t``)
    :header-rows: 1
 
-   * - Field before
-     - Field after
+   * - ``kind``
+     - Operation
+     - Result in the cycle of ``op_done_o``
+   * - 0, ``MapWrite``
+     - merges ``epoch`` into the link part of field (``row``, ``port``).
+       With ``origin`` 1 it also writes that field's origin part as
+       ``ORIGIN`` 1, ``NOTICE_EPOCH`` = ``epoch``, ``FAULT`` = ``fault``,
+       ``LAST_SEQ`` = ``last_seq`` and ``OWED`` = ``owed``
+     - ``op_field_o``, the field before the write
+   * - 1, ``MapLookup``
+     - reads field (``row``, ``port``)
+     - ``op_field_o``, the field
+   * - 2, ``MapRowRead``
+     - reads row ``row``
+     - ``op_row_o``, the row
+   * - 3, ``MapOwedClear``
+     - clears ``OWED`` in the field of every port set in ``clear`` and
+       leaves every other bit of the row
+     - ``op_row_o``, the row as written
+
+When the controller records a new notice it issues two writes: the origin's
+own field (row ``origin``, port ``origin_port``) with ``origin`` 1, and the far
+end's field (the neighbour of ``origin`` across ``origin_port`` with
+wraparound, the opposite port) with ``origin`` 0, both with the notice's
+epoch. A deferred notice issues the same two writes, with ``owed`` 1 on the
+first. A write merges its epoch E into the link part as follows, so the link
+part does not depend on the order in which the node hears notices.
+
+.. list-table:: Notice write into the link part
+   :header-rows: 1
+
+   * - Link part before
+     - Link part after
    * - ``DOWN`` 0
-     - ``DOWN`` 1, ``PENDING`` 1, ``ORIGIN`` O, ``EPOCH`` E
+     - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` E
    * - ``DOWN`` 1, ``PENDING`` 0
      - unchanged
    * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` E, or E ahead of ``EPOCH``
-     - ``ORIGIN`` set when O is 1, otherwise unchanged
+     - unchanged
    * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` ahead of E
-     - ``EPOCH`` E, ``ORIGIN`` set when O is 1, otherwise unchanged
+     - ``EPOCH`` E
 
-After reset a sweep writes zero into every row, one row per cycle from the
+The origin part is written whole by the origin's write, whatever the field
+held before, also when the link part is committed and stays unchanged. A write
+with ``origin`` 0 leaves the origin part as it was. Only one notice at a time
+can have a given origin port, because the port must come up again through a
+retrain before it fails again, and the manager retrains a link only after the
+commit that repairs it.
+
+Every operation sees the map as left by every operation accepted before it,
+register accesses and sweeps included. The map is a one-port RAM that is read
+when an operation is accepted and written two cycles later. An operation
+accepted in the cycle after a write to the same row reads that row before the
+write, so the map replaces the row it read with the row written, and
+back-to-back read-modify-writes of one row never lose a write. In particular
+an ``OWED`` bit written by a deferral survives an owed clear of the same row
+accepted in the next cycle unless its port is in ``clear``, and a write
+accepted in the cycle after an owed clear merges into the row as the clear left
+it. The row returned by the owed clear shows what the clear wrote, and a later
+write is not in it. The controller clears only ports it found owed in an
+earlier row read, so a port in ``clear`` still holds the notice it read.
+
+Sweeps
+^^^^^^
+
+After reset a sweep writes zero into every field, one row per cycle from the
 first cycle after reset, so ``MAP_STATUS.SWEEP`` reads 1 for 4,096 cycles at
 full size. At every accepted commit of epoch e a sweep visits every row of the
 programmed torus, x fastest, then y, then z, and clears ``PENDING`` in every
-field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127). It
-takes two cycles per row, and ``SWEEP`` is already 1 for a register access
-that follows the ``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for
-N rows (66 cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs
-or waits to start. During a sweep the map takes no notice write and no lookup,
-and they wait in the controller, whose record entries stay held meanwhile, so
-no notice is lost. A commit during a commit sweep starts another sweep of the
-newest committed epoch when the first ends.
+field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127).
+The origin part, ``OWED`` included, is left as it is, so a deferred notice
+still owed at a commit is forwarded after it and is only acknowledged by
+neighbours that have committed its epoch. The commit sweep takes two cycles
+per row, and ``SWEEP`` is already 1 for a register access that follows the
+``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for N rows (66
+cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs or waits to
+start. During a sweep the map takes no controller operation and no row read of
+the table compute unit. They wait in the controller, whose record entries and
+deferral queue stay held meanwhile, so no notice is lost. A commit during a
+commit sweep starts another sweep of the newest committed epoch when the first
+ends.
 
-A field access from software waits for the controller operations that have
-already started, at most two, and then goes ahead of the others. So a notice
-write to the same field that has started is replaced by a software write, and
-one still waiting merges into the written field by the rule above. ``MAP_DATA`` reads bits 10:0
-with zeros above, and a write takes bits 10:0 and ignores the rest. A read of
-``WINDOW`` shows the pending epoch raised by a ``BEGIN`` when its access phase
-is at least four cycles after that of the ``BEGIN``, and a fault declared
-earlier than that builds on the pending epoch before the raise. Software reads and writes single fields through ``MAP_ADDR`` and
-``MAP_DATA`` whenever no sweep runs, window or not. A write replaces the whole
-field. The manager uses this for links known to be bad when a pod is brought
-up, for a retrained link, and for a node that rejoins after its own reset,
-whose map is otherwise clear. It must finish each such update at every node
-before its next ``BEGIN``.
+Register access
+^^^^^^^^^^^^^^^
+
+Software reads and writes single fields through ``MAP_ADDR`` and ``MAP_DATA``
+whenever no sweep runs and the table compute unit is not busy, window or not.
+``MAP_DATA`` reads all 30 bits with zeros above, and a write takes bits 29:0,
+ignores the rest and replaces the whole field, origin part and ``OWED``
+included. A write that clears ``OWED`` of a deferred notice cancels its
+forward, and one that sets ``OWED`` forwards nothing, because the controller
+marks owed rows only for its own deferrals, so software should write ``OWED``
+as 0 and write a field only while ``FLOOD_BUSY`` is 0. The manager uses these
+writes for links known to be bad when a pod is brought up, for a retrained
+link, and for a node that rejoins after its own reset, whose map is otherwise
+clear. It must finish each such update at every node before its next
+``BEGIN``. A read of ``WINDOW`` shows the pending epoch raised by a ``BEGIN``
+when its access phase is at least four cycles after that of the ``BEGIN``, and
+a fault declared earlier than that builds on the pending epoch before the
+raise.
+
+Operations enter the map one per cycle, except in the cycle in which the RAM is
+written. The reset sweep takes every cycle, then a waiting register access
+goes first, the commit sweep next, and the controller and the table compute
+unit take turns when both wait. A register access therefore waits for the
+controller operations that have already started, at most two, and then goes
+ahead of the others.
+
+.. list-table:: Where operations meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a deferral's origin write, then an owed clear of the same row one
+       cycle later
+     - the clear sees the written field, and the new ``OWED`` bit survives
+       unless its port is in ``clear``
+   * - an owed clear, then a notice write into the same row one cycle later
+     - the write merges into the cleared row, and the clear returns the row
+       without the write
+   * - two notice writes into one row on consecutive cycles
+     - both merge, in the order accepted
+   * - a row read or lookup one cycle after a write to its row
+     - returns the row or field with the write
+   * - a software write and a notice write to the same field
+     - a notice write that has started is replaced by the software write, and
+       one still waiting merges into the written field
+   * - a notice write of a link whose two ends announce it with different
+       epochs
+     - the link part keeps the older epoch, and each end's origin part keeps
+       its own notice
+   * - a commit while owed bits are set
+     - the sweep clears ``PENDING`` and keeps every ``OWED`` bit
+   * - a row read of the table compute unit after a notice write
+     - returns the row with the write
 
 Flood model
 ~~~~~~~~~~~
