@@ -51,6 +51,7 @@ module agr_csr
     output logic                [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                     window_i,
     input  logic                                                            flood_busy_i,
+    input  logic                [Cfg.CounterWidth-1:0]                      deferred_i,
     input  logic                [        NumPorts-1:0][NumPortCounters-1:0] port_count_i,
     input  logic                [NumNodeCountSrcs-1:0][NumNodeCounters-1:0] node_count_i,
     output logic                [    AxiAddrWidth-1:0]                      ring_base_o,
@@ -94,6 +95,7 @@ module agr_csr
     SelTable,
     SelWindow,
     SelMap,
+    SelDeferred,
     SelCompute,
     SelEventCount,
     SelEventPop,
@@ -146,6 +148,7 @@ module agr_csr
         result.index = address[4:2];
       end
       RegWindow:          result.sel = SelWindow;
+      RegDeferred:        result.sel = SelDeferred;
       RegMapAddr, RegMapData, RegMapStatus: begin
         result.sel   = SelMap;
         result.index = address[4:2];
@@ -523,6 +526,7 @@ module agr_csr
         rdata[5:4] = window_i.protocol;
         rdata[15:8] = window_i.pending;
       end
+      SelDeferred:                  rdata = data_t'(deferred_i);
       SelEventCount:                rdata = data_t'(log_count);
       SelEventLost:                 rdata = data_t'(lost_count);
       SelEventData: begin

@@ -549,6 +549,7 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegMapAddr = 16'h0120;
   localparam logic [ApbAddrWidth-1:0] RegMapData = 16'h0124;
   localparam logic [ApbAddrWidth-1:0] RegMapStatus = 16'h0128;
+  localparam logic [ApbAddrWidth-1:0] RegDeferred = 16'h012C;
   localparam logic [ApbAddrWidth-1:0] RegTableSource = 16'h0140;
   localparam logic [ApbAddrWidth-1:0] RegComputeStart = 16'h0144;
   localparam logic [ApbAddrWidth-1:0] RegComputeStatus = 16'h0148;

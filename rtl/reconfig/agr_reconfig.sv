@@ -8,7 +8,8 @@ module agr_reconfig
     parameter type flit_t = agr_flit_t,
     parameter type map_op_t = agr_map_op_t,
     parameter type map_field_t = agr_map_field_t,
-    localparam int unsigned LostWidth = 5
+    localparam int unsigned LostWidth = 5,
+    localparam int unsigned CounterWidth = Cfg.CounterWidth
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -42,17 +43,21 @@ module agr_reconfig
     output map_op_t                                            map_op_o,
     input  logic                                               map_op_done_i,
     input  map_field_t                                         map_op_field_i,
+    input  map_field_t       [NumTorusPorts-1:0]               map_op_row_i,
     // window, events
     output agr_window_t                                        window_o,
     output logic                                               flood_busy_o,
     output agr_event_t                                         event_o,
     input  logic                                               event_ready_i,
-    output logic             [    LostWidth-1:0]               event_lost_o
+    output logic             [    LostWidth-1:0]               event_lost_o,
+    output logic             [ CounterWidth-1:0]               deferred_o
 );
 
-  localparam int unsigned NumNew = NumTorusPorts + 2;
+  localparam int unsigned NumNew = NumTorusPorts + 3;
   localparam int unsigned LookupSlot = NumTorusPorts;
   localparam int unsigned DeclareSlot = NumTorusPorts + 1;
+  localparam int unsigned OwedSlot = NumTorusPorts + 2;
+  localparam int unsigned NumDefer = NumTorusPorts + 1;
   localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
 
   // helpers, each reads only some bits of its argument
@@ -115,6 +120,8 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] arrival_hit;
   logic [NumTorusPorts-1:0] arrival_twin;
   logic [NumTorusPorts-1:0] arrival_resend;
+  logic [NumTorusPorts-1:0] arrival_first;
+  logic deferring;
   logic [NumTorusPorts-1:0] arrival_lookup;
   logic [NumTorusPorts-1:0] arrival_slot;
   logic [NumTorusPorts-1:0] arrival_refused;
@@ -133,13 +140,16 @@ module agr_reconfig
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
       arrival_ahead[p] = epoch_ahead(arrival[p].epoch, active);
       arrival_resend[p] = arrival_flit[p].resend;
+      // while the node defers every copy that misses is looked up
+      arrival_first[p] = !arrival_resend[p] && !deferring;
     end
-    // a first copy seen on a lower port, or on any other port for a resend, makes a copy seen
+    // a first copy seen on a lower port, or on any other port for a looked-up copy, makes a
+    // copy seen
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_twin[p] = 1'b0;
       for (int q = 0; q < NumTorusPorts; q++) begin
-        if (q != p && (q < p || arrival_resend[p])) begin
-          arrival_twin[p] |= arrival_notice[q] && !arrival_resend[q] &&
+        if (q != p && (q < p || !arrival_first[p])) begin
+          arrival_twin[p] |= arrival_notice[q] && arrival_first[q] &&
               same_key(arrival[q], arrival[p]);
         end
       end
@@ -147,11 +157,11 @@ module agr_reconfig
   end
 
   assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
-      ~arrival_resend;
+      arrival_first;
   assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
   assign arrival_old = arrival_notice & ~arrival_ahead;
   assign arrival_lookup = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
-      arrival_resend;
+      ~arrival_first;
 
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
@@ -241,6 +251,7 @@ module agr_reconfig
   agr_notice_t declare_notice;
   logic [NumTorusPorts-1:0] declare_ports;
   logic [NumNew-1:0] alloc_ok;
+  logic [NumNew-1:0] taken;
   logic declare_held;
   logic declare_done;
   logic full_logged_q;
@@ -353,6 +364,13 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] avail_q;
   logic [NumTorusPorts-1:0] ack_seen;
   logic [NumNew-1:0] lookup_hit;
+  logic [NumNew-1:0] record_hit;
+  logic [NumNew-1:0] queue_hit;
+  logic [NumNew-1:0] alloc_owed;
+  logic [CountWidth-1:0] record_free;
+  logic owed_valid;
+  logic owed_twin;
+  agr_notice_t owed_notice;
   logic record_valid;
   agr_notice_t record_notice;
   logic [NumTorusPorts-1:0] record_ports;
@@ -405,22 +423,47 @@ module agr_reconfig
     alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
     alloc_ports[DeclareSlot]  = declare_ports;
+    // a notice of the owed path taken as new elsewhere in the same cycle counts as held
+    owed_twin = 1'b0;
+    for (int k = 0; k < OwedSlot; k++) begin
+      owed_twin |= alloc_valid[k] && same_key(alloc_notice[k], owed_notice);
+    end
+    alloc_valid[OwedSlot]     = owed_valid && !lookup_hit[OwedSlot] && !owed_twin;
+    alloc_notice[OwedSlot]    = owed_notice;
+    alloc_ports[OwedSlot]     = live_ports_i & ~closed_early;
+    alloc_owed                = NumNew'(1) << OwedSlot;
   end
+
+  assign lookup_hit = record_hit | queue_hit;
 
   assign arrival_hit = lookup_hit[NumTorusPorts-1:0];
   assign declare_held = lookup_hit[DeclareSlot];
-  assign arrival_recorded = alloc_ok[NumTorusPorts-1:0];
+  assign arrival_recorded = taken[NumTorusPorts-1:0];
   assign arrival_full = arrival_new & ~arrival_recorded;
   assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full & ~arrival_lookup;
-  assign heard_recorded = {alloc_ok[LookupSlot], arrival_recorded};
+  assign heard_recorded = {taken[LookupSlot], arrival_recorded};
   assign decide_accepted = decide_valid && epoch_ahead(
       decide_key.epoch, active
-  ) && !(decide_new && !alloc_ok[LookupSlot]);
+  ) && !(decide_new && !taken[LookupSlot]);
 
   // resends that missed the record go to their port's lookup slot, or are refused when it is
   // occupied
   logic [NumTorusPorts-1:0] slot_busy;
   logic map_busy;
+  logic defer_write_valid;
+  agr_notice_t defer_write_notice;
+  logic defer_write_far_end;
+  logic defer_write_owed;
+  logic defer_write_issue;
+  logic defer_write_done;
+  logic owed_op_valid;
+  logic owed_op_clear;
+  agr_node_t owed_op_row;
+  logic [NumTorusPorts-1:0] owed_op_ports;
+  logic owed_op_issue;
+  logic owed_op_done;
+  logic [NumDefer-1:0] deferred;
+  logic defer_busy;
 
   assign arrival_slot = arrival_lookup & ~slot_busy & ~declare_drop;
   assign arrival_refused = arrival_lookup & slot_busy;
@@ -449,12 +492,68 @@ module agr_reconfig
       .decide_port_o  (decide_port),
       .decide_new_o   (decide_new),
       .decide_seen_o  (decide_seen),
+      .defer_valid_i  (defer_write_valid),
+      .defer_notice_i (defer_write_notice),
+      .defer_far_end_i(defer_write_far_end),
+      .defer_owed_i   (defer_write_owed),
+      .defer_issue_o  (defer_write_issue),
+      .defer_done_o   (defer_write_done),
+      .owed_valid_i   (owed_op_valid),
+      .owed_clear_i   (owed_op_clear),
+      .owed_row_i     (owed_op_row),
+      .owed_ports_i   (owed_op_ports),
+      .owed_issue_o   (owed_op_issue),
+      .owed_done_o    (owed_op_done),
       .map_op_valid_o (map_op_valid_o),
       .map_op_ready_i (map_op_ready_i),
       .map_op_o       (map_op_o),
       .map_op_done_i  (map_op_done_i),
       .map_op_field_i (map_op_field_i),
       .busy_o         (map_busy)
+  );
+
+  // deferral of new notices the record cannot take, and their forward from the map
+  agr_notice_t [NumNew-1:0] lookup_key;
+
+  assign lookup_key = {owed_notice, declare_notice, decide_key, arrival};
+  assign taken = alloc_ok | NumNew'(deferred);
+
+  agr_reconfig_defer #(
+      .Cfg        (Cfg),
+      .map_field_t(map_field_t),
+      .NumCand    (NumDefer),
+      .NumLookup  (NumNew)
+  ) u_defer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active),
+      .cand_valid_i   (alloc_valid[NumDefer-1:0]),
+      .cand_recorded_i(alloc_ok[NumDefer-1:0]),
+      .cand_notice_i  (alloc_notice[NumDefer-1:0]),
+      .record_free_i  (record_free),
+      .push_o         (deferred),
+      .lookup_i       (lookup_key),
+      .lookup_hit_o   (queue_hit),
+      .write_valid_o  (defer_write_valid),
+      .write_notice_o (defer_write_notice),
+      .write_far_end_o(defer_write_far_end),
+      .write_owed_o   (defer_write_owed),
+      .write_issue_i  (defer_write_issue),
+      .write_done_i   (defer_write_done),
+      .owed_op_valid_o(owed_op_valid),
+      .owed_op_clear_o(owed_op_clear),
+      .owed_op_row_o  (owed_op_row),
+      .owed_op_ports_o(owed_op_ports),
+      .owed_op_issue_i(owed_op_issue),
+      .owed_op_done_i (owed_op_done),
+      .owed_row_i     (map_op_row_i),
+      .owed_valid_o   (owed_valid),
+      .owed_notice_o  (owed_notice),
+      .owed_hit_i     (lookup_hit[OwedSlot] || owed_twin),
+      .owed_recorded_i(alloc_ok[OwedSlot]),
+      .deferring_o    (deferring),
+      .busy_o         (defer_busy),
+      .count_o        (deferred_o)
   );
 
   agr_reconfig_record #(
@@ -464,14 +563,16 @@ module agr_reconfig
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active),
-      .lookup_i        ({declare_notice, decide_key, arrival}),
-      .lookup_hit_o    (lookup_hit),
+      .lookup_i        (lookup_key),
+      .lookup_hit_o    (record_hit),
       .ack_valid_i     (ack_seen),
       .ack_i           (arrival),
       .alloc_valid_i   (alloc_valid),
       .alloc_notice_i  (alloc_notice),
       .alloc_queued_i  (alloc_ports),
+      .alloc_owed_i    (alloc_owed),
       .alloc_ok_o      (alloc_ok),
+      .free_o          (record_free),
       .alloc_taken_i   (alloc_taken),
       .ready_ports_i   (ready_ports),
       .select_valid_o  (record_valid),
@@ -500,7 +601,7 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] sent_ports;
 
   assign ack_owed = arrival_notice & ~arrival_full & ~arrival_lookup & ~closed_early;
-  assign late_ack_owed = (decide_seen || alloc_ok[LookupSlot]) ?
+  assign late_ack_owed = (decide_seen || taken[LookupSlot]) ?
       (NumTorusPorts'(1) << decide_port) & ~closed_early : '0;
 
   agr_reconfig_send #(
@@ -537,7 +638,7 @@ module agr_reconfig
       .done_sent_o      (done_sent),
       .done_return_o    (done_return),
       .busy_ports_o     (busy_ports),
-      .new_valid_i      (alloc_ok),
+      .new_valid_i      (alloc_ok & ~alloc_owed),
       .new_notice_i     (alloc_notice),
       .new_ports_i      (alloc_ports),
       .new_taken_o      (alloc_taken),
@@ -556,7 +657,7 @@ module agr_reconfig
       flood_busy_q <= 1'b0;
     end else begin
       flood_busy_q <= |((queued_ports | expected_ports | busy_ports) & live_ports_i & ~closed_q) ||
-          |(link_declare_q | settle_q | waiting_q) || map_busy;
+          |(link_declare_q | settle_q | waiting_q) || map_busy || defer_busy;
     end
   end
 
@@ -580,7 +681,7 @@ module agr_reconfig
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
-      .new_valid_i      (alloc_ok),
+      .new_valid_i      (taken),
       .new_epoch_i      (new_epoch),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
@@ -603,10 +704,12 @@ module agr_reconfig
       .arrival_i         (arrival),
       .arrival_new_i     (arrival_new),
       .arrival_full_i    (arrival_full),
+      .arrival_deferred_i(deferred[NumTorusPorts-1:0]),
       .arrival_refused_i (arrival_refused),
       .resend_ports_i    (resend_ports),
       .lookup_new_i      (decide_new),
       .lookup_recorded_i (alloc_ok[LookupSlot]),
+      .lookup_deferred_i (deferred[LookupSlot]),
       .lookup_port_i     (decide_port),
       .lookup_notice_i   (decide_key),
       .declare_valid_i   (declare_valid),

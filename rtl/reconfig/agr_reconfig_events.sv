@@ -16,11 +16,13 @@ module agr_reconfig_events
     input  agr_notice_t   [NumTorusPorts-1:0] arrival_i,
     input  logic          [NumTorusPorts-1:0] arrival_new_i,
     input  logic          [NumTorusPorts-1:0] arrival_full_i,
+    input  logic          [NumTorusPorts-1:0] arrival_deferred_i,
     input  logic          [NumTorusPorts-1:0] arrival_refused_i,
     input  logic          [NumTorusPorts-1:0] resend_ports_i,
     // resend taken as new after its lookup
     input  logic                              lookup_new_i,
     input  logic                              lookup_recorded_i,
+    input  logic                              lookup_deferred_i,
     input  logic          [    PortWidth-1:0] lookup_port_i,
     input  agr_notice_t                       lookup_notice_i,
     // own declaration
@@ -46,7 +48,8 @@ module agr_reconfig_events
     InfoNewNotice  = 7'd1,
     InfoResend     = 7'd2,
     InfoRecordFull = 7'd3,
-    InfoSlotBusy   = 7'd4
+    InfoSlotBusy   = 7'd4,
+    InfoDeferred   = 7'd6
   } info_e;
 
   // only the routing word of the flit built here is logged
@@ -98,6 +101,10 @@ module agr_reconfig_events
           ?
           InfoRecordFull
           :
+          arrival_deferred_i[p]
+          ?
+          InfoDeferred
+          :
           InfoNewNotice,
           has_notice: 1'b1,
           notice: arrival_i[p]
@@ -117,7 +124,16 @@ module agr_reconfig_events
         kind: EventNotice,
         port: lookup_port_i,
         epoch: lookup_notice_i.epoch,
-        info: lookup_recorded_i ? InfoNewNotice : InfoRecordFull,
+        info:
+        lookup_recorded_i
+        ?
+        InfoNewNotice
+        :
+        lookup_deferred_i
+        ?
+        InfoDeferred
+        :
+        InfoRecordFull,
         has_notice: 1'b1,
         notice: lookup_notice_i
     };

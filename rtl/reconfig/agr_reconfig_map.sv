@@ -31,12 +31,26 @@ module agr_reconfig_map
     output logic       [    PortWidth-1:0] decide_port_o,
     output logic                           decide_new_o,
     output logic                           decide_seen_o,
+    // writes of deferred notices, ahead of lookups
+    input  logic                           defer_valid_i,
+    input  notice_t                        defer_notice_i,
+    input  logic                           defer_far_end_i,
+    input  logic                           defer_owed_i,
+    output logic                           defer_issue_o,
+    output logic                           defer_done_o,
+    // row read and owed clear of the owed path, behind record writes
+    input  logic                           owed_valid_i,
+    input  logic                           owed_clear_i,
+    input  agr_node_t                      owed_row_i,
+    input  logic       [NumTorusPorts-1:0] owed_ports_i,
+    output logic                           owed_issue_o,
+    output logic                           owed_done_o,
     // link map
     output logic                           map_op_valid_o,
     input  logic                           map_op_ready_i,
     output map_op_t                        map_op_o,
     input  logic                           map_op_done_i,
-    // a lookup reads only the origin bit and the epoch
+    // a lookup reads only the origin part's origin bit and epoch
     /* verilator lint_off UNUSEDSIGNAL */
     input  map_field_t                     map_op_field_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,8 +64,15 @@ module agr_reconfig_map
   typedef logic [TagIndexWidth-1:0] tag_index_t;
   typedef logic [Depth-1:0] mask_t;
 
+  typedef enum logic [1:0] {
+    TagEntry,
+    TagLookup,
+    TagDefer,
+    TagOwed
+  } tag_kind_e;
+
   typedef struct packed {
-    logic       lookup;
+    tag_kind_e  kind;
     logic       far_end;
     logic       live;
     tag_index_t index;
@@ -108,13 +129,15 @@ module agr_reconfig_map
   assign room = tag_count_q + TagCountWidth'(op_accept) < TagCountWidth'(TagDepth);
   assign op_load = (!op_valid_q || op_accept) && room;
 
-  // pick, lookups first
+  // pick, deferral writes first, then lookups, record writes and the owed path
   logic [NumTorusPorts-1:0] slot_waiting;
   logic [NumTorusPorts-1:0] slot_pick;
   logic [Depth-1:0] entry_waiting;
   logic [Depth-1:0] entry_pick;
+  logic pick_defer;
   logic pick_lookup;
   logic pick_write;
+  logic pick_owed;
 
   always_comb begin
     slot_waiting = slot_valid_q & ~slot_issued_q & ~slot_drop_i;
@@ -123,8 +146,10 @@ module agr_reconfig_map
       entry_waiting[i] = |unissued_q[i];
     end
     entry_pick  = entry_waiting & (~entry_waiting + mask_t'(1));
-    pick_lookup = |slot_waiting;
-    pick_write  = !pick_lookup && |entry_waiting;
+    pick_defer  = defer_valid_i;
+    pick_lookup = !pick_defer && |slot_waiting;
+    pick_write  = !pick_defer && !pick_lookup && |entry_waiting;
+    pick_owed   = !pick_defer && !pick_lookup && !pick_write && owed_valid_i;
   end
 
   map_op_t op_d;
@@ -139,7 +164,10 @@ module agr_reconfig_map
     notice   = '0;
     far_end  = 1'b0;
     op_tag_d = '0;
-    if (pick_lookup) begin
+    if (pick_defer) begin
+      notice  = defer_notice_i;
+      far_end = defer_far_end_i;
+    end else if (pick_lookup) begin
       for (int p = 0; p < NumTorusPorts; p++) begin
         if (slot_pick[p]) begin
           notice = slot_notice_q[p];
@@ -155,12 +183,22 @@ module agr_reconfig_map
         end
       end
     end
-    op_tag_d.lookup = pick_lookup;
+    op_tag_d.kind = pick_defer ? TagDefer : pick_lookup ? TagLookup : pick_owed ? TagOwed : TagEntry;
     op_tag_d.far_end = far_end;
     op_tag_d.live = 1'b1;
     op_d.kind = pick_lookup ? MapLookup : MapWrite;
     op_d.epoch = notice.epoch;
-    if (far_end) begin
+    op_d.fault = notice.fault;
+    op_d.last_seq = notice.last_seq;
+    op_d.owed = pick_defer && defer_owed_i;
+    op_d.clear = '0;
+    if (pick_owed) begin
+      op_d.kind = owed_clear_i ? MapOwedClear : MapRowRead;
+      op_d.row = owed_row_i;
+      op_d.port = '0;
+      op_d.origin = 1'b0;
+      op_d.clear = owed_clear_i ? owed_ports_i : '0;
+    end else if (far_end) begin
       op_d.row = torus_neighbour(notice.origin, notice.origin_port, dim_last_i);
       op_d.port = port_opposite(notice.origin_port);
       op_d.origin = 1'b0;
@@ -177,13 +215,15 @@ module agr_reconfig_map
       op_tag_q   <= '0;
     end else begin
       if (op_load) begin
-        op_valid_q <= pick_lookup || pick_write;
+        op_valid_q <= pick_defer || pick_lookup || pick_write || pick_owed;
         op_tag_q   <= op_tag_d;
       end else if (op_accept) begin
         op_valid_q <= 1'b0;
       end
       // a lookup of a dropped slot still goes out, and its field is ignored
-      if (op_valid_q && op_tag_q.lookup && port_bit(slot_drop_i, op_tag_q.index) && !op_load) begin
+      if (op_valid_q && op_tag_q.kind == TagLookup && port_bit(
+              slot_drop_i, op_tag_q.index
+          ) && !op_load) begin
         op_tag_q.live <= 1'b0;
       end
     end
@@ -211,13 +251,13 @@ module agr_reconfig_map
       tag_q       <= '0;
     end else begin
       for (int t = 0; t < TagDepth; t++) begin
-        if (tag_q[t].lookup && port_bit(slot_drop_i, tag_q[t].index)) begin
+        if (tag_q[t].kind == TagLookup && port_bit(slot_drop_i, tag_q[t].index)) begin
           tag_q[t].live <= 1'b0;
         end
       end
       if (op_accept) begin
         tag_q[tag_tail_q] <= op_tag_q;
-        if (op_tag_q.lookup && port_bit(slot_drop_i, op_tag_q.index)) begin
+        if (op_tag_q.kind == TagLookup && port_bit(slot_drop_i, op_tag_q.index)) begin
           tag_q[tag_tail_q].live <= 1'b0;
         end
         tag_tail_q <= tag_tail_q + TagPtrWidth'(1);
@@ -265,7 +305,7 @@ module agr_reconfig_map
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
     end else begin
-      pend_valid_q <= tag_pop && head.lookup && head.live && !head_dropped;
+      pend_valid_q <= tag_pop && head.kind == TagLookup && head.live && !head_dropped;
     end
   end
 
@@ -273,7 +313,7 @@ module agr_reconfig_map
     if (tag_pop) begin
       pend_slot_q <= head_slot;
       pend_key_q  <= head_key;
-      pend_seen_q <= map_op_field_i.origin && !epoch_ahead(map_op_field_i.epoch, head_key.epoch);
+      pend_seen_q <= map_op_field_i.origin && map_op_field_i.notice_epoch == head_key.epoch;
     end
   end
 
@@ -342,7 +382,7 @@ module agr_reconfig_map
         end
       end
     end
-    if (tag_pop && !head.lookup) begin
+    if (tag_pop && head.kind == TagEntry) begin
       undone_d[head.index[IndexWidth-1:0]][head.far_end] = 1'b0;
     end
     for (int i = 0; i < Depth; i++) begin
@@ -370,6 +410,12 @@ module agr_reconfig_map
   end
 
   assign busy_o = |entry_busy_o || |slot_valid_q;
+
+  // issue and completion of the deferral and owed-path operations
+  assign defer_issue_o = op_load && pick_defer;
+  assign owed_issue_o = op_load && pick_owed;
+  assign defer_done_o = tag_pop && head.kind == TagDefer;
+  assign owed_done_o = tag_pop && head.kind == TagOwed;
 
   // assertions
 `ifndef SYNTHESIS

@@ -21,7 +21,10 @@ module agr_reconfig_record
     input  logic       [     NumAlloc-1:0]                    alloc_valid_i,
     input  notice_t    [     NumAlloc-1:0]                    alloc_notice_i,
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_queued_i,
+    // notices of the owed path, already in the map and sent as resends
+    input  logic       [     NumAlloc-1:0]                    alloc_owed_i,
     output logic       [     NumAlloc-1:0]                    alloc_ok_o,
+    output logic       [   CountWidth-1:0]                    free_o,
     // ports a new entry is chosen for in the cycle it is granted
     input  logic       [     NumAlloc-1:0][NumTorusPorts-1:0] alloc_taken_i,
     // oldest entry queued on a port that can send
@@ -43,7 +46,7 @@ module agr_reconfig_record
     output logic       [NumTorusPorts-1:0]                    expected_ports_o,
     output logic       [NumTorusPorts-1:0]                    queued_ports_o,
     output logic       [   CountWidth-1:0]                    used_o,
-    // map writes of each entry
+    // entries written that still need their map writes
     output logic       [        Depth-1:0]                    written_o,
     output notice_t    [        Depth-1:0]                    notice_o,
     input  logic       [        Depth-1:0]                    map_busy_i
@@ -68,6 +71,7 @@ module agr_reconfig_record
   // and dropped like a held entry, and is written from there. The late grant then only loads
   // the stage, and the entries are written from registers.
   logic [NumAlloc-1:0] stage_valid_q;
+  logic [NumAlloc-1:0] stage_owed_q;
   notice_t [NumAlloc-1:0] stage_notice_q;
   logic [NumAlloc-1:0][NumTorusPorts-1:0] stage_queued_q, stage_queued_d;
   // rank_slot_q[r][s] is set when staged notice s is written to the free entry of rank r
@@ -175,7 +179,7 @@ module agr_reconfig_record
       for (int j = 0; j < k; j++) begin
         alloc_rank[k] += rank_t'(alloc_valid_i[j]);
       end
-      alloc_ok_o[k] = alloc_valid_i[k] && free_count_q > CountWidth'(alloc_rank[k]);
+      alloc_ok_o[k] = alloc_valid_i[k] && 32'(free_count_q) > 32'(alloc_rank[k]);
     end
   end
 
@@ -227,6 +231,7 @@ module agr_reconfig_record
     for (int s = 0; s < NumAlloc; s++) begin
       if (stage_pick[s]) begin
         select_notice_o |= stage_notice_q[s];
+        select_resend_o |= stage_owed_q[s];
         select_ports_o |= stage_queued_q[s] & ready_ports_i;
       end
     end
@@ -256,6 +261,7 @@ module agr_reconfig_record
   logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_queued;
   logic [NumAlloc-1:0][NumTorusPorts-1:0] rank_expected;
   notice_t [NumAlloc-1:0] rank_notice;
+  logic [NumAlloc-1:0] rank_owed;
 
   // a staged notice can only have been sent in this cycle, so nothing is expected of it yet
   always_comb begin
@@ -277,12 +283,14 @@ module agr_reconfig_record
     rank_queued   = '0;
     rank_expected = '0;
     rank_notice   = '0;
+    rank_owed     = '0;
     for (int r = 0; r < NumAlloc; r++) begin
       for (int s = 0; s < NumAlloc; s++) begin
         if (rank_slot_q[r][s]) begin
           rank_queued[r] |= stage_queued_next[s];
           rank_expected[r] |= stage_expected_next[s];
           rank_notice[r] |= stage_notice_q[s];
+          rank_owed[r] |= stage_owed_q[s];
         end
       end
     end
@@ -290,11 +298,13 @@ module agr_reconfig_record
 
   // next state
   logic [Depth-1:0] written;
+  logic [Depth-1:0] written_owed;
 
   always_comb begin
-    valid_d  = valid_q & ~retire;
+    valid_d = valid_q & ~retire;
     resend_d = resend_q;
-    written  = '0;
+    written = '0;
+    written_owed = '0;
     for (int i = 0; i < Depth; i++) begin
       logic [NumTorusPorts-1:0] acked;
       acked = '0;
@@ -314,8 +324,9 @@ module agr_reconfig_record
       for (int r = 0; r < NumAlloc; r++) begin
         if (rank_written_q[r] && free_slot_q[r][i]) begin
           written[i] = 1'b1;
+          written_owed[i] = rank_owed[r];
           valid_d[i] = 1'b1;
-          resend_d[i] = 1'b0;
+          resend_d[i] = rank_owed[r];
           queued_d[i] = rank_queued[r];
           expected_d[i] = rank_expected[r];
         end
@@ -376,6 +387,7 @@ module agr_reconfig_record
       free_count_q <= CountWidth'(Depth);
       retired_q <= '0;
       stage_valid_q <= '0;
+      stage_owed_q <= '0;
       stage_queued_q <= '0;
       rank_slot_q <= '0;
       rank_written_q <= '0;
@@ -393,6 +405,7 @@ module agr_reconfig_record
       retired_q <= retire;
       free_slot_q <= free_slot_d;
       stage_valid_q <= alloc_ok_o;
+      stage_owed_q <= alloc_ok_o & alloc_owed_i;
       stage_queued_q <= stage_queued_d;
       rank_slot_q <= rank_slot_d;
       rank_written_q <= rank_written_d;
@@ -429,8 +442,9 @@ module agr_reconfig_record
     end
   end
 
-  assign written_o = written;
-  assign notice_o  = notice_q;
+  assign written_o = written & ~written_owed;
+  assign free_o = free_count_q;
+  assign notice_o = notice_q;
 
   // assertions
 `ifndef SYNTHESIS

@@ -31,6 +31,7 @@
 #define AGR_REG_MAP_ADDR           0x0120u  /* RW */
 #define AGR_REG_MAP_DATA           0x0124u  /* RW */
 #define AGR_REG_MAP_STATUS         0x0128u  /* RO */
+#define AGR_REG_DEFERRED           0x012Cu  /* RO */
 #define AGR_REG_TABLE_SOURCE       0x0140u  /* RW */
 #define AGR_REG_COMPUTE_START      0x0144u  /* WO */
 #define AGR_REG_COMPUTE_STATUS     0x0148u  /* RO */
@@ -226,6 +227,10 @@
 #define AGR_MAP_STATUS_SWEEP_SHIFT      0u
 #define AGR_MAP_STATUS_SWEEP_MASK       0x00000001u
 
+/* DEFERRED, notices taken into the deferral queue, wrapping */
+#define AGR_DEFERRED_COUNT_SHIFT        0u
+#define AGR_DEFERRED_COUNT_MASK         0xFFFFFFFFu
+
 /* TABLE_SOURCE */
 #define AGR_TABLE_SOURCE_HARDWARE_SHIFT 0u
 #define AGR_TABLE_SOURCE_HARDWARE_MASK  0x00000001u
@@ -325,6 +330,7 @@
 #define AGR_NOTICE_RECORD_FULL          3u
 #define AGR_NOTICE_LOOKUP_BUSY          4u
 #define AGR_NOTICE_RESTART              5u
+#define AGR_NOTICE_DEFERRED             6u
 
 /* event sources */
 #define AGR_EVENT_SRC_LINK(port)        (0u + (port))
