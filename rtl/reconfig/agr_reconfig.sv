@@ -369,7 +369,7 @@ module agr_reconfig
   logic [NumNew-1:0] alloc_owed;
   logic [CountWidth-1:0] record_free;
   logic owed_valid;
-  logic owed_twin;
+
   agr_notice_t owed_notice;
   logic record_valid;
   agr_notice_t record_notice;
@@ -423,12 +423,7 @@ module agr_reconfig
     alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
     alloc_ports[DeclareSlot]  = declare_ports;
-    // a notice of the owed path taken as new elsewhere in the same cycle counts as held
-    owed_twin = 1'b0;
-    for (int k = 0; k < OwedSlot; k++) begin
-      owed_twin |= alloc_valid[k] && same_key(alloc_notice[k], owed_notice);
-    end
-    alloc_valid[OwedSlot]     = owed_valid && !lookup_hit[OwedSlot] && !owed_twin;
+    alloc_valid[OwedSlot]     = owed_valid && !lookup_hit[OwedSlot];
     alloc_notice[OwedSlot]    = owed_notice;
     alloc_ports[OwedSlot]     = live_ports_i & ~closed_early;
     alloc_owed                = NumNew'(1) << OwedSlot;
@@ -451,15 +446,11 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] slot_busy;
   logic map_busy;
   logic defer_write_valid;
-  agr_notice_t defer_write_notice;
-  logic defer_write_far_end;
-  logic defer_write_owed;
+  map_op_t defer_write_op;
   logic defer_write_issue;
   logic defer_write_done;
   logic owed_op_valid;
-  logic owed_op_clear;
-  agr_node_t owed_op_row;
-  logic [NumTorusPorts-1:0] owed_op_ports;
+  map_op_t owed_op;
   logic owed_op_issue;
   logic owed_op_done;
   logic [NumDefer-1:0] deferred;
@@ -493,15 +484,11 @@ module agr_reconfig
       .decide_new_o   (decide_new),
       .decide_seen_o  (decide_seen),
       .defer_valid_i  (defer_write_valid),
-      .defer_notice_i (defer_write_notice),
-      .defer_far_end_i(defer_write_far_end),
-      .defer_owed_i   (defer_write_owed),
+      .defer_op_i     (defer_write_op),
       .defer_issue_o  (defer_write_issue),
       .defer_done_o   (defer_write_done),
       .owed_valid_i   (owed_op_valid),
-      .owed_clear_i   (owed_op_clear),
-      .owed_row_i     (owed_op_row),
-      .owed_ports_i   (owed_op_ports),
+      .owed_op_i      (owed_op),
       .owed_issue_o   (owed_op_issue),
       .owed_done_o    (owed_op_done),
       .map_op_valid_o (map_op_valid_o),
@@ -520,6 +507,7 @@ module agr_reconfig
 
   agr_reconfig_defer #(
       .Cfg        (Cfg),
+      .map_op_t   (map_op_t),
       .map_field_t(map_field_t),
       .NumCand    (NumDefer),
       .NumLookup  (NumNew)
@@ -527,6 +515,7 @@ module agr_reconfig
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .active_i       (active),
+      .dim_last_i     (cfg_i.dim_last),
       .cand_valid_i   (alloc_valid[NumDefer-1:0]),
       .cand_recorded_i(alloc_ok[NumDefer-1:0]),
       .cand_notice_i  (alloc_notice[NumDefer-1:0]),
@@ -534,22 +523,19 @@ module agr_reconfig
       .push_o         (deferred),
       .lookup_i       (lookup_key),
       .lookup_hit_o   (queue_hit),
+      .new_valid_i    (alloc_valid[OwedSlot-1:0]),
       .write_valid_o  (defer_write_valid),
-      .write_notice_o (defer_write_notice),
-      .write_far_end_o(defer_write_far_end),
-      .write_owed_o   (defer_write_owed),
+      .write_op_o     (defer_write_op),
       .write_issue_i  (defer_write_issue),
       .write_done_i   (defer_write_done),
       .owed_op_valid_o(owed_op_valid),
-      .owed_op_clear_o(owed_op_clear),
-      .owed_op_row_o  (owed_op_row),
-      .owed_op_ports_o(owed_op_ports),
+      .owed_op_o      (owed_op),
       .owed_op_issue_i(owed_op_issue),
       .owed_op_done_i (owed_op_done),
       .owed_row_i     (map_op_row_i),
       .owed_valid_o   (owed_valid),
       .owed_notice_o  (owed_notice),
-      .owed_hit_i     (lookup_hit[OwedSlot] || owed_twin),
+      .owed_hit_i     (lookup_hit[OwedSlot]),
       .owed_recorded_i(alloc_ok[OwedSlot]),
       .deferring_o    (deferring),
       .busy_o         (defer_busy),

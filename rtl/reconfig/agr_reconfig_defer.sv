@@ -3,6 +3,7 @@ module agr_reconfig_defer
 #(
     parameter agr_cfg_t Cfg = AgrDefaultCfg,
     parameter type notice_t = agr_notice_t,
+    parameter type map_op_t = agr_map_op_t,
     parameter type map_field_t = agr_map_field_t,
     parameter int unsigned NumCand = NumTorusPorts + 1,
     parameter int unsigned NumLookup = NumTorusPorts + 3,
@@ -13,27 +14,25 @@ module agr_reconfig_defer
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  agr_epoch_t                     active_i,
+    input  agr_node_t                      dim_last_i,
     // new notices of the cycle in order, and those the record took
     input  logic       [      NumCand-1:0] cand_valid_i,
     input  logic       [      NumCand-1:0] cand_recorded_i,
     input  notice_t    [      NumCand-1:0] cand_notice_i,
     input  logic       [    FreeWidth-1:0] record_free_i,
     output logic       [      NumCand-1:0] push_o,
-    // keys held in the deferral queue
+    // keys held in the deferral queue, and the new notices of the other slots
     input  notice_t    [    NumLookup-1:0] lookup_i,
     output logic       [    NumLookup-1:0] lookup_hit_o,
+    input  logic       [    NumLookup-2:0] new_valid_i,
     // map writes of deferred notices, origin field first
     output logic                           write_valid_o,
-    output notice_t                        write_notice_o,
-    output logic                           write_far_end_o,
-    output logic                           write_owed_o,
+    output map_op_t                        write_op_o,
     input  logic                           write_issue_i,
     input  logic                           write_done_i,
     // row read and owed clear of the owed path
     output logic                           owed_op_valid_o,
-    output logic                           owed_op_clear_o,
-    output agr_node_t                      owed_op_row_o,
-    output logic       [NumTorusPorts-1:0] owed_op_ports_o,
+    output map_op_t                        owed_op_o,
     input  logic                           owed_op_issue_i,
     input  logic                           owed_op_done_i,
     input  map_field_t [NumTorusPorts-1:0] owed_row_i,
@@ -128,16 +127,34 @@ module agr_reconfig_defer
     end
   end
 
-  // writes
+  // writes, the origin's field with the owed bit while the epoch is ahead, then the far end's
   logic head_done;
   logic origin_done;
   logic mark_set;
   row_t mark_row;
+  notice_t write_notice;
+  logic write_owed;
 
   assign write_valid_o = unissued_q != '0;
-  assign write_notice_o = queue_notice_q[issue_q];
-  assign write_far_end_o = issue_far_q;
-  assign write_owed_o = epoch_ahead(queue_notice_q[issue_q].epoch, active_i);
+  assign write_notice = queue_notice_q[issue_q];
+  assign write_owed = epoch_ahead(write_notice.epoch, active_i);
+
+  always_comb begin
+    write_op_o = '0;
+    write_op_o.kind = MapWrite;
+    write_op_o.epoch = write_notice.epoch;
+    write_op_o.fault = write_notice.fault;
+    write_op_o.last_seq = write_notice.last_seq;
+    if (issue_far_q) begin
+      write_op_o.row  = torus_neighbour(write_notice.origin, write_notice.origin_port, dim_last_i);
+      write_op_o.port = port_opposite(write_notice.origin_port);
+    end else begin
+      write_op_o.row = write_notice.origin;
+      write_op_o.port = write_notice.origin_port;
+      write_op_o.origin = 1'b1;
+      write_op_o.owed = write_owed;
+    end
+  end
   assign head_done = write_done_i && head_far_q;
   assign origin_done = write_done_i && !head_far_q;
   assign mark_set = origin_done && queue_owed_q[head_q];
@@ -163,7 +180,7 @@ module agr_reconfig_defer
       if (write_issue_i) begin
         issue_far_q <= !issue_far_q;
         if (!issue_far_q) begin
-          queue_owed_q[issue_q] <= write_owed_o;
+          queue_owed_q[issue_q] <= write_owed;
         end else begin
           issue_q <= issue_q + PtrWidth'(1);
         end
@@ -284,10 +301,14 @@ module agr_reconfig_defer
   assign start = state_q == OwedIdle && found_valid_q && vector_q[found_row_q];
   assign left_pick = left_q & (~left_q + NumTorusPorts'(1));
 
+  // a notice held in the queue or taken as new in another slot of the cycle is passed over
   always_comb begin
     current_queued = 1'b0;
     for (int e = 0; e < QueueDepth; e++) begin
       current_queued |= queue_valid_q[e] && same_key(queue_notice_q[e], current_q);
+    end
+    for (int k = 0; k < NumLookup - 1; k++) begin
+      current_queued |= new_valid_i[k] && same_key(lookup_i[k], current_q);
     end
     current_ahead = epoch_ahead(current_q.epoch, active_i);
     owed_valid_o = state_q == OwedRecord && current_valid_q && current_ahead && !current_queued;
@@ -305,9 +326,13 @@ module agr_reconfig_defer
   end
 
   assign owed_op_valid_o = (state_q == OwedRead || state_q == OwedClear) && !owed_op_sent_q;
-  assign owed_op_clear_o = state_q == OwedClear;
-  assign owed_op_row_o   = agr_node_t'(NodeWidth'(owed_row_q));
-  assign owed_op_ports_o = cleared_q;
+
+  always_comb begin
+    owed_op_o = '0;
+    owed_op_o.kind = state_q == OwedClear ? MapOwedClear : MapRowRead;
+    owed_op_o.row = agr_node_t'(NodeWidth'(owed_row_q));
+    owed_op_o.clear = state_q == OwedClear ? cleared_q : '0;
+  end
 
   notice_t next_notice;
   logic [PortWidth-1:0] next_port;
@@ -449,11 +474,7 @@ module agr_reconfig_defer
     else $error("agr_reconfig_defer: notice both recorded and deferred");
   end
 
-  assert property (write_valid_o && !write_issue_i |=> write_valid_o && $stable(
-      write_notice_o
-  ) && $stable(
-      write_far_end_o
-  ))
+  assert property (write_valid_o && !write_issue_i |=> write_valid_o && $stable(write_op_o))
   else $error("agr_reconfig_defer: deferral write changed before it was issued");
 
   assert property (write_issue_i |-> write_valid_o)
@@ -462,13 +483,7 @@ module agr_reconfig_defer
   assert property (write_done_i |-> queue_valid_q[head_q])
   else $error("agr_reconfig_defer: write done with none issued");
 
-  assert property (owed_op_valid_o && !owed_op_issue_i |=> owed_op_valid_o && $stable(
-      owed_op_row_o
-  ) && $stable(
-      owed_op_clear_o
-  ) && $stable(
-      owed_op_ports_o
-  ))
+  assert property (owed_op_valid_o && !owed_op_issue_i |=> owed_op_valid_o && $stable(owed_op_o))
   else $error("agr_reconfig_defer: owed operation changed before it was issued");
 
   assert property (owed_op_done_i |-> state_q == OwedRead || state_q == OwedWait)

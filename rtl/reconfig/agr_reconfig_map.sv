@@ -33,16 +33,12 @@ module agr_reconfig_map
     output logic                           decide_seen_o,
     // writes of deferred notices, ahead of lookups
     input  logic                           defer_valid_i,
-    input  notice_t                        defer_notice_i,
-    input  logic                           defer_far_end_i,
-    input  logic                           defer_owed_i,
+    input  map_op_t                        defer_op_i,
     output logic                           defer_issue_o,
     output logic                           defer_done_o,
     // row read and owed clear of the owed path, behind record writes
     input  logic                           owed_valid_i,
-    input  logic                           owed_clear_i,
-    input  agr_node_t                      owed_row_i,
-    input  logic       [NumTorusPorts-1:0] owed_ports_i,
+    input  map_op_t                        owed_op_i,
     output logic                           owed_issue_o,
     output logic                           owed_done_o,
     // link map
@@ -155,7 +151,7 @@ module agr_reconfig_map
   map_op_t op_d;
   tag_t op_tag_d;
 
-  // an operation carries only the key of its notice
+  // operation of the picked source
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     notice_t notice;
@@ -164,10 +160,7 @@ module agr_reconfig_map
     notice   = '0;
     far_end  = 1'b0;
     op_tag_d = '0;
-    if (pick_defer) begin
-      notice  = defer_notice_i;
-      far_end = defer_far_end_i;
-    end else if (pick_lookup) begin
+    if (pick_lookup) begin
       for (int p = 0; p < NumTorusPorts; p++) begin
         if (slot_pick[p]) begin
           notice = slot_notice_q[p];
@@ -190,15 +183,9 @@ module agr_reconfig_map
     op_d.epoch = notice.epoch;
     op_d.fault = notice.fault;
     op_d.last_seq = notice.last_seq;
-    op_d.owed = pick_defer && defer_owed_i;
+    op_d.owed = 1'b0;
     op_d.clear = '0;
-    if (pick_owed) begin
-      op_d.kind = owed_clear_i ? MapOwedClear : MapRowRead;
-      op_d.row = owed_row_i;
-      op_d.port = '0;
-      op_d.origin = 1'b0;
-      op_d.clear = owed_clear_i ? owed_ports_i : '0;
-    end else if (far_end) begin
+    if (far_end) begin
       op_d.row = torus_neighbour(notice.origin, notice.origin_port, dim_last_i);
       op_d.port = port_opposite(notice.origin_port);
       op_d.origin = 1'b0;
@@ -206,6 +193,11 @@ module agr_reconfig_map
       op_d.row = notice.origin;
       op_d.port = notice.origin_port;
       op_d.origin = 1'b1;
+    end
+    if (pick_defer) begin
+      op_d = defer_op_i;
+    end else if (pick_owed) begin
+      op_d = owed_op_i;
     end
   end
 
