@@ -38,6 +38,7 @@ reconfig/agr_reconfig_record.sv
 reconfig/agr_reconfig_send.sv
 reconfig/agr_reconfig_events.sv
 reconfig/agr_reconfig_map.sv
+reconfig/agr_reconfig_defer.sv
 reconfig/agr_reconfig_epoch.sv
 reconfig/agr_reconfig.sv
 drain/agr_drain_buffer.sv

@@ -110,6 +110,11 @@ bind agr_reconfig agr_record_checker #(
     .behind_i       (u_record.behind),
     .map_busy_i     (entry_busy),
     .written_i      (entry_written),
+    .written_owed_i (u_record.written_owed),
+    .deferring_i    (deferring),
+    .queue_valid_i  (u_defer.queue_valid_q),
+    .queue_notice_i (u_defer.queue_notice_q),
+    .deferred_i     (deferred[NumTorusPorts-1:0]),
     .dim_last_i     (cfg_i.dim_last),
     .map_op_valid_i (map_op_valid_o),
     .map_op_ready_i (map_op_ready_i),
@@ -123,6 +128,7 @@ bind agr_reconfig agr_record_checker #(
     .rank_written_i (u_record.rank_written_q),
     .alloc_ok_i     (alloc_ok),
     .alloc_notice_i (alloc_notice),
+    .alloc_owed_i   (alloc_owed),
     .alloc_queued_i (alloc_ports),
     .alloc_taken_i  (alloc_taken),
     .take_i         (record_take),
@@ -141,6 +147,6 @@ bind agr_reconfig agr_record_checker #(
     .ack_count_i    (u_send.ack_count_q),
     .lookup_new_i   (decide_new),
     .declaring_i    (|(link_declare_q | settle_q | waiting_q)),
-    .map_waiting_i  (map_busy),
+    .map_waiting_i  (map_busy || defer_busy),
     .flood_busy_i   (flood_busy_o)
 );

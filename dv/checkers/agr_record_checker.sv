@@ -7,6 +7,7 @@ module agr_record_checker
     parameter int unsigned CountWidth = 6,
     parameter int unsigned AckCountWidth = 3,
     parameter int unsigned AckDepth = 4,
+    parameter int unsigned QueueDepth = 4,
     localparam int unsigned Slots = Depth + NumAlloc
 ) (
     input logic                                                clk_i,
@@ -29,6 +30,12 @@ module agr_record_checker
     input logic    [   Depth-1:0]                              behind_i,
     input logic    [   Depth-1:0]                              map_busy_i,
     input logic    [   Depth-1:0]                              written_i,
+    input logic    [   Depth-1:0]                              written_owed_i,
+    // deferral queue
+    input logic                                                deferring_i,
+    input logic    [QueueDepth-1:0]                            queue_valid_i,
+    input notice_t [QueueDepth-1:0]                            queue_notice_i,
+    input logic    [NumTorusPorts-1:0]                         deferred_i,
     // link map operations
     input agr_node_t                                           dim_last_i,
     input logic                                                map_op_valid_i,
@@ -43,6 +50,7 @@ module agr_record_checker
     input logic    [NumAlloc-1:0]                              rank_written_i,
     input logic    [NumAlloc-1:0]                              alloc_ok_i,
     input notice_t [NumAlloc-1:0]                              alloc_notice_i,
+    input logic    [NumAlloc-1:0]                              alloc_owed_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           alloc_queued_i,
     input logic    [NumAlloc-1:0][NumTorusPorts-1:0]           alloc_taken_i,
     input logic                                                take_i,
@@ -136,20 +144,24 @@ module agr_record_checker
       end
     end
 
-    // a first copy on a lower port, or on any other port for a resend, makes a copy seen
+    // a first copy on a lower port, or on any other port for a looked-up copy, makes a copy
+    // seen, and while the node defers every copy that misses is looked up
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
+      for (int e = 0; e < QueueDepth; e++) begin
+        arrival_new[p] &= !(queue_valid_i[e] && same_key(queue_notice_i[e], arrival[p]));
+      end
       for (int q = 0; q < NumTorusPorts; q++) begin
-        if (q != p && (q < p || arrival_resend[p])) begin
-          arrival_new[p] &= !(arrival_notice[q] && !arrival_resend[q] &&
+        if (q != p && (q < p || arrival_resend[p] || deferring_i)) begin
+          arrival_new[p] &= !(arrival_notice[q] && !arrival_resend[q] && !deferring_i &&
                               same_key(arrival[q], arrival[p]));
         end
       end
-      arrival_lookup[p] = arrival_new[p] && arrival_resend[p];
-      arrival_new[p] &= !arrival_resend[p];
+      arrival_lookup[p] = arrival_new[p] && (arrival_resend[p] || deferring_i);
+      arrival_new[p] &= !arrival_resend[p] && !deferring_i;
     end
   end
 
@@ -223,7 +235,7 @@ module agr_record_checker
             passed[p] |= slot_valid[a] && slot_queued[a][p];
           end
           for (int j = 0; j < k; j++) begin
-            passed[p] |= alloc_ok_i[j] && alloc_queued_i[j][p];
+            passed[p] |= alloc_ok_i[j] && !alloc_owed_i[j] && alloc_queued_i[j][p];
           end
         end
       end
@@ -231,8 +243,9 @@ module agr_record_checker
         for (int a = 0; a < Slots; a++) begin
           passed[p] |= slot_valid[a] && slot_queued[a][p];
         end
+        // a notice of the owed path is queued from the next cycle
         for (int k = 0; k < NumAlloc; k++) begin
-          passed[p] |= alloc_ok_i[k] && alloc_queued_i[k][p];
+          passed[p] |= alloc_ok_i[k] && !alloc_owed_i[k] && alloc_queued_i[k][p];
         end
       end
     end
@@ -259,6 +272,19 @@ module agr_record_checker
       a_key_once :
       assert property (!(slot_valid[a] && slot_valid[b] &&
                          same_key(slot_notice[a], slot_notice[b])));
+    end
+    for (genvar e = 0; e < QueueDepth; e++) begin : g_queue
+      a_key_once_deferred :
+      assert property (!(slot_valid[a] && queue_valid_i[e] &&
+                         same_key(slot_notice[a], queue_notice_i[e])));
+    end
+  end
+
+  for (genvar e = 0; e < QueueDepth; e++) begin : g_queue
+    for (genvar f = e + 1; f < QueueDepth; f++) begin : g_pair
+      a_deferred_once :
+      assert property (!(queue_valid_i[e] && queue_valid_i[f] &&
+                         same_key(queue_notice_i[e], queue_notice_i[f])));
     end
   end
 
@@ -297,8 +323,11 @@ module agr_record_checker
     assert property (arrival_new[p] && !alloc_ok_i[p] |-> full_before[p]);
     a_only_new_recorded :
     assert property (alloc_ok_i[p] |-> arrival_new[p] && same_key(alloc_notice_i[p], arrival[p]));
+    a_deferred_full :
+    assert property (deferred_i[p] |-> arrival_new[p] && !alloc_ok_i[p] && full_before[p]);
     a_ack_owed :
-    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p]) && !arrival_lookup[p] &&
+    assert property (arrival_notice[p] && !(arrival_new[p] && !alloc_ok_i[p] && !deferred_i[p]) &&
+                     !arrival_lookup[p] &&
                      !closed_early_i[p] && !drop_ports_i[p] &&
                      ack_count_i[p] != AckCountWidth'(AckDepth) |-> ack_push_i[p]);
     a_port_order :
@@ -370,8 +399,11 @@ module agr_record_checker
     if (notice.origin_port[0]) coord = coord == '0 ? limit : coord - 1'b1;
     else coord = coord == limit ? '0 : coord + 1'b1;
     if (dim < 3) row[CoordWidth*dim+:CoordWidth] = coord;
+    op = '0;
     op.kind = MapWrite;
     op.epoch = notice.epoch;
+    op.fault = notice.fault;
+    op.last_seq = notice.last_seq;
     op.origin = !far_end;
     op.row = far_end ? row : notice.origin;
     op.port = far_end ? notice.origin_port ^ 3'd1 : notice.origin_port;
@@ -399,9 +431,13 @@ module agr_record_checker
       if (map_op_valid_i && map_op_ready_i) begin
         taken_q.push_back(map_op_i);
       end
+      // an entry recorded by the owed path is already in the map
       for (int i = 0; i < Depth; i++) begin
         if (written_i[i]) begin
           mapped_q[i] <= '0;
+        end
+        if (written_owed_i[i]) begin
+          mapped_q[i] <= 2'b11;
         end
       end
     end

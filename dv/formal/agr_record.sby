@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --ignore-timing -DSYNTHESIS agr_pkg.sv agr_rr_arbiter.sv agr_reconfig_record.sv agr_reconfig_send.sv agr_reconfig_events.sv agr_reconfig_map.sv agr_reconfig_epoch.sv agr_reconfig.sv agr_record_formal.sv --top agr_record_formal
+read_slang --ignore-assertions --ignore-timing -DSYNTHESIS agr_pkg.sv agr_rr_arbiter.sv agr_reconfig_record.sv agr_reconfig_send.sv agr_reconfig_events.sv agr_reconfig_map.sv agr_reconfig_epoch.sv agr_reconfig_defer.sv agr_reconfig.sv agr_record_formal.sv --top agr_record_formal
 prep -top agr_record_formal
 add -assume env_ok -if rst_ni
 add -assert ok_unique -if rst_ni
@@ -24,5 +24,6 @@ add -assert ok_busy -if rst_ni
 ../../rtl/reconfig/agr_reconfig_events.sv
 ../../rtl/reconfig/agr_reconfig_map.sv
 ../../rtl/reconfig/agr_reconfig_epoch.sv
+../../rtl/reconfig/agr_reconfig_defer.sv
 ../../rtl/reconfig/agr_reconfig.sv
 agr_record_formal.sv

@@ -18,20 +18,27 @@ module agr_record_formal
     input agr_epoch_t                                          raise_epoch_i,
     input logic                                                map_op_ready_i,
     input logic                                                map_op_done_i,
-    input agr_map_field_t                                      map_op_field_i
+    input agr_map_field_t                                      map_op_field_i,
+    input agr_map_row_t                                        map_op_row_i
 );
 
-  // four entries
+  // four entries and a map of 16 rows
   function automatic agr_cfg_t small_cfg();
     agr_cfg_t cfg;
     cfg = AgrDefaultCfg;
     cfg.RecordDepth = 4;
+    cfg.TableDepth = 16;
     return cfg;
   endfunction
 
   localparam agr_cfg_t Cfg = small_cfg();
   localparam int unsigned Depth = Cfg.RecordDepth;
-  localparam int unsigned NumNew = NumTorusPorts + 2;
+  localparam int unsigned NumNew = NumTorusPorts + 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam logic [1:0] TagEntry = 2'd0;
+  localparam logic [1:0] TagLookup = 2'd1;
+  localparam logic [1:0] TagDefer = 2'd2;
+  localparam logic [1:0] TagOwed = 2'd3;
   localparam int unsigned Slots = Depth + NumNew;
 
   typedef logic [NumTorusPorts-1:0] ports_t;
@@ -57,6 +64,7 @@ module agr_record_formal
   logic [4:0] event_lost;
   logic map_op_valid;
   agr_map_op_t map_op;
+  logic [31:0] deferred_count;
 
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
@@ -97,11 +105,13 @@ module agr_record_formal
       .map_op_o       (map_op),
       .map_op_done_i  (map_op_done_i),
       .map_op_field_i (map_op_field_i),
+      .map_op_row_i   (map_op_row_i),
       .window_o       (window),
       .flood_busy_o   (flood_busy),
       .event_o        (event_out),
       .event_ready_i  (event_ready_i),
-      .event_lost_o   (event_lost)
+      .event_lost_o   (event_lost),
+      .deferred_o     (deferred_count)
   );
 
   function automatic logic same_key(agr_notice_t a, agr_notice_t b);
@@ -188,8 +198,17 @@ module agr_record_formal
   ports_t arrival_new;
   ports_t arrival_lookup;
 
-  // a first copy on a lower port, or on any other port for a resend, makes a copy seen, and a
-  // resend that misses is looked up
+  // deferral queue
+  logic [QueueDepth-1:0] queued;
+  agr_notice_t [QueueDepth-1:0] queued_notice;
+  logic deferring;
+
+  assign queued = u_dut.u_defer.queue_valid_q;
+  assign queued_notice = u_dut.u_defer.queue_notice_q;
+  assign deferring = u_dut.deferring;
+
+  // a first copy on a lower port, or on any other port for a looked-up copy, makes a copy seen,
+  // and a copy that misses is looked up when it is a resend or the node defers
   always_comb begin
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival[p] = notice_of(control_word_i[p]);
@@ -201,14 +220,17 @@ module agr_record_formal
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
+      for (int e = 0; e < QueueDepth; e++) begin
+        arrival_new[p] &= !(queued[e] && same_key(queued_notice[e], arrival[p]));
+      end
       for (int q = 0; q < NumTorusPorts; q++) begin
-        if (q != p && (q < p || control_word_i[p].resend)) begin
-          arrival_new[p] &= !(arrival_notice[q] && !control_word_i[q].resend &&
+        if (q != p && (q < p || control_word_i[p].resend || deferring)) begin
+          arrival_new[p] &= !(arrival_notice[q] && !control_word_i[q].resend && !deferring &&
                               same_key(arrival[q], arrival[p]));
         end
       end
-      arrival_lookup[p] = arrival_new[p] && control_word_i[p].resend;
-      arrival_new[p] &= !control_word_i[p].resend;
+      arrival_lookup[p] = arrival_new[p] && (control_word_i[p].resend || deferring);
+      arrival_new[p] &= !control_word_i[p].resend && !deferring;
     end
   end
 
@@ -231,7 +253,7 @@ module agr_record_formal
         (alloc_req.valid && (alloc_req.route.min_ports & ~control_avail_i) == '0);
     env_ok &= !map_op_done_i || u_dut.u_map.tag_count_q != '0;
     if (u_dut.u_map.head_key.origin == cfg_i.node) begin
-      env_ok &= map_op_field_i.origin && map_op_field_i.epoch == u_dut.u_map.head_key.epoch;
+      env_ok &= map_op_field_i.origin && map_op_field_i.notice_epoch == u_dut.u_map.head_key.epoch;
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (arrival_notice[p] && !control_word_i[p].resend && arrival[p].origin == cfg_i.node &&
@@ -265,6 +287,14 @@ module agr_record_formal
     for (int a = 0; a < Slots; a++) begin
       for (int b = a + 1; b < Slots; b++) begin
         ok_unique &= !(slot_valid[a] && slot_valid[b] && same_key(slot_notice[a], slot_notice[b]));
+      end
+      for (int e = 0; e < QueueDepth; e++) begin
+        ok_unique &= !(slot_valid[a] && queued[e] && same_key(slot_notice[a], queued_notice[e]));
+      end
+    end
+    for (int e = 0; e < QueueDepth; e++) begin
+      for (int f = e + 1; f < QueueDepth; f++) begin
+        ok_unique &= !(queued[e] && queued[f] && same_key(queued_notice[e], queued_notice[f]));
       end
     end
     // a looked-up notice of this node waiting for its decision was found in the map
@@ -390,7 +420,9 @@ module agr_record_formal
       ok_consumed &= !u_dut.alloc_ok[p] || arrival_new[p];
       ok_consumed &= !u_dut.alloc_ok[p] ||
           same_key(u_dut.u_record.alloc_notice_i[p], arrival[p]);
-      if (arrival_notice[p] && !(arrival_new[p] && !u_dut.alloc_ok[p]) && !arrival_lookup[p] &&
+      ok_consumed &= !u_dut.deferred[p] || arrival_new[p] && !u_dut.alloc_ok[p] && taken >= Depth;
+      if (arrival_notice[p] && !(arrival_new[p] && !u_dut.alloc_ok[p] && !u_dut.deferred[p]) &&
+          !arrival_lookup[p] &&
           !u_dut.closed_early[p] && !drop[p] &&
           u_dut.u_send.ack_count_q[p] != 3'd4) begin
         ok_consumed &= u_dut.u_send.ack_push[p];
@@ -528,7 +560,7 @@ module agr_record_formal
             ok_order &= !(slot_valid[a] && slot_queued[a][p]);
           end
           for (int j = 0; j < k; j++) begin
-            ok_order &= !(u_dut.alloc_ok[j] && u_dut.alloc_ports[j][p]);
+            ok_order &= !(u_dut.alloc_ok[j] && !u_dut.alloc_owed[j] && u_dut.alloc_ports[j][p]);
           end
         end
       end
@@ -536,8 +568,9 @@ module agr_record_formal
         for (int a = 0; a < Slots; a++) begin
           ok_order &= !(slot_valid[a] && slot_queued[a][p]);
         end
+        // a notice of the owed path is queued from the next cycle
         for (int k = 0; k < NumNew; k++) begin
-          ok_order &= !(u_dut.alloc_ok[k] && u_dut.alloc_ports[k][p]);
+          ok_order &= !(u_dut.alloc_ok[k] && !u_dut.alloc_owed[k] && u_dut.alloc_ports[k][p]);
         end
       end
     end
@@ -549,7 +582,7 @@ module agr_record_formal
   (* keep *) logic ok_busy;
 
   always_ff @(posedge clk_i) begin
-    busy_cause_q <= u_dut.map_busy;
+    busy_cause_q <= u_dut.map_busy || u_dut.defer_busy;
     for (int a = 0; a < Slots; a++) begin
       if (slot_valid[a] && (slot_pending[a] & live_ports_i & ~declared) != '0) begin
         busy_cause_q <= 1'b1;
@@ -598,8 +631,11 @@ module agr_record_formal
 
   function automatic agr_map_op_t write_of(agr_notice_t notice, logic far_end, agr_node_t last);
     agr_map_op_t op;
+    op = '0;
     op.kind = MapWrite;
     op.epoch = notice.epoch;
+    op.fault = notice.fault;
+    op.last_seq = notice.last_seq;
     op.origin = !far_end;
     op.row = far_end ? far_node(notice.origin, notice.origin_port, last) : notice.origin;
     op.port = far_end ? {notice.origin_port[PortWidth-1:1], !notice.origin_port[0]} :
@@ -640,6 +676,9 @@ module agr_record_formal
         if (u_dut.entry_written[i]) begin
           mapped_q[i] <= '0;
         end
+        if (u_dut.u_record.written_owed[i]) begin
+          mapped_q[i] <= 2'b11;
+        end
       end
     end
   end
@@ -673,7 +712,7 @@ module agr_record_formal
       logic [1:0] slot;
       slot = taken_head_q + 2'(t);
       if (t < taken_count_q) begin
-        if (u_dut.u_map.tag_q[slot].lookup) begin
+        if (u_dut.u_map.tag_q[slot].kind == TagLookup) begin
           ok_map_tracked &= taken_op_q[slot].kind == MapLookup;
           ok_map_tracked &= u_dut.u_map.tag_q[slot].index < 5'(NumTorusPorts);
           for (int p = 0; p < NumTorusPorts; p++) begin
@@ -683,7 +722,7 @@ module agr_record_formal
               looked[p] = 1'b1;
             end
           end
-        end else begin
+        end else if (u_dut.u_map.tag_q[slot].kind == TagEntry) begin
           for (int i = 0; i < Depth; i++) begin
             if (u_dut.u_map.tag_q[slot].index == 5'(i)) begin
               for (int k = 0; k < 2; k++) begin
@@ -701,7 +740,7 @@ module agr_record_formal
       end
     end
     if (u_dut.u_map.op_valid_q) begin
-      if (u_dut.u_map.op_tag_q.lookup) begin
+      if (u_dut.u_map.op_tag_q.kind == TagLookup) begin
         ok_map_tracked &= u_dut.u_map.op_q.kind == MapLookup;
         ok_map_tracked &= u_dut.u_map.op_tag_q.index < 5'(NumTorusPorts);
         for (int p = 0; p < NumTorusPorts; p++) begin
@@ -711,7 +750,7 @@ module agr_record_formal
             looked[p] = 1'b1;
           end
         end
-      end else begin
+      end else if (u_dut.u_map.op_tag_q.kind == TagEntry) begin
         ok_map_tracked &= u_dut.u_map.op_tag_q.index < 5'(Depth);
         for (int i = 0; i < Depth; i++) begin
           if (u_dut.u_map.op_tag_q.index == 5'(i)) begin
@@ -775,7 +814,7 @@ module agr_record_formal
       end
     end
     if (u_dut.decide_valid) begin
-      ok_lookup &= (u_dut.late_ack_owed != '0) == (u_dut.decide_seen || u_dut.alloc_ok[NumTorusPorts])
+      ok_lookup &= (u_dut.late_ack_owed != '0) == (u_dut.decide_seen || u_dut.taken[NumTorusPorts])
           || u_dut.closed_early[port];
       ok_lookup &= !u_dut.alloc_ok[NumTorusPorts] || u_dut.decide_new;
     end else begin

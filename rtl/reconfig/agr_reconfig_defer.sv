@@ -155,6 +155,7 @@ module agr_reconfig_defer
       write_op_o.owed = write_owed;
     end
   end
+
   assign head_done = write_done_i && head_far_q;
   assign origin_done = write_done_i && !head_far_q;
   assign mark_set = origin_done && queue_owed_q[head_q];
@@ -438,6 +439,12 @@ module agr_reconfig_defer
   assign busy_o = deferring_o || state_q != OwedIdle;
 
   // assertions
+  initial begin
+    assert (QueueDepth >= 2 && (1 << PtrWidth) == QueueDepth && Rows >= 4 &&
+            (1 << RowWidth) == Rows)
+    else $fatal(1, "agr_reconfig_defer: queue depth and map rows must be powers of two");
+  end
+
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking

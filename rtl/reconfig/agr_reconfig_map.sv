@@ -176,7 +176,8 @@ module agr_reconfig_map
         end
       end
     end
-    op_tag_d.kind = pick_defer ? TagDefer : pick_lookup ? TagLookup : pick_owed ? TagOwed : TagEntry;
+    op_tag_d.kind = pick_defer ? TagDefer : pick_lookup ? TagLookup :
+        pick_owed ? TagOwed : TagEntry;
     op_tag_d.far_end = far_end;
     op_tag_d.live = 1'b1;
     op_d.kind = pick_lookup ? MapLookup : MapWrite;
