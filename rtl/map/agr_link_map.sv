@@ -17,6 +17,7 @@ module agr_link_map
     input  map_op_t                        op_i,
     output logic                           op_done_o,
     output agr_map_field_t                 op_field_o,
+    output agr_map_row_t                   op_row_o,
     // field access of the register block
     input  logic                           apb_valid_i,
     input  logic                           apb_write_i,
@@ -35,55 +36,56 @@ module agr_link_map
 
   localparam int unsigned Rows = Cfg.TableDepth;
   localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned NumHalves = 2;
-  localparam int unsigned HalfFields = NumTorusPorts / NumHalves;
-  localparam int unsigned HalfWidth = HalfFields * MapFieldWidth;
+  localparam int unsigned RowBits = $bits(agr_map_row_t);
+  // Each RAM is kept within the 39-bit word of the 2048x39 macro, because the wrapper maps a
+  // wider array onto the 256-bit macros.
+  localparam int unsigned MacroWordWidth = 39;
+  localparam int unsigned NumColumns = (RowBits + MacroWordWidth - 1) / MacroWordWidth;
+  localparam int unsigned ColumnWidth = (RowBits + NumColumns - 1) / NumColumns;
+  localparam int unsigned StoredBits = NumColumns * ColumnWidth;
   localparam bit DepthLegal = Rows >= 2 && RowWidth <= NodeWidth && (1 << RowWidth) == Rows;
 
   typedef logic [RowWidth-1:0] row_t;
-  typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [ColumnWidth-1:0] column_t;
 
   typedef enum logic [2:0] {
     KindLookup,
     KindWrite,
+    KindRowRead,
+    KindOwedClear,
     KindApbRead,
     KindApbWrite,
     KindSweep,
     KindRead
   } kind_e;
 
+  // field carries a register write whole, or the origin part of a controller write
   typedef struct packed {
-    logic                 valid;
-    kind_e                kind;
-    agr_node_t            node;
-    logic [PortWidth-1:0] port;
-    agr_epoch_t           epoch;
-    logic                 origin;
-    agr_map_field_t       field;
+    logic                     valid;
+    kind_e                    kind;
+    agr_node_t                node;
+    logic [PortWidth-1:0]     port;
+    agr_epoch_t               epoch;
+    logic                     origin;
+    agr_map_field_t           field;
+    logic [NumTorusPorts-1:0] clear;
   } stage_t;
 
-  function automatic logic port_half(logic [PortWidth-1:0] port);
-    return port >= PortWidth'(HalfFields);
-  endfunction
-
   function automatic logic writes(logic valid, kind_e kind);
-    return valid && (kind == KindWrite || kind == KindApbWrite || kind == KindSweep);
+    return valid && (kind == KindWrite || kind == KindOwedClear || kind == KindApbWrite ||
+                     kind == KindSweep);
   endfunction
 
-  // controller write of a notice, whose result does not depend on the order of notices
-  function automatic agr_map_field_t merge_field(agr_map_field_t field, agr_epoch_t epoch,
-                                                 logic origin);
+  // link part of a controller write, whose result does not depend on the order of notices
+  function automatic agr_map_field_t merge_link(agr_map_field_t field, agr_epoch_t epoch);
     agr_map_field_t result;
     result = field;
     if (!field.down) begin
-      result = '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
-    end else if (field.pending) begin
-      // the origin bit is kept when an older epoch takes the field, so that a resend of the
-      // origin's own notice is still found
-      result.origin = field.origin | origin;
-      if (epoch_ahead(field.epoch, epoch)) begin
-        result.epoch = epoch;
-      end
+      result.down    = 1'b1;
+      result.pending = 1'b1;
+      result.epoch   = epoch;
+    end else if (field.pending && epoch_ahead(field.epoch, epoch)) begin
+      result.epoch = epoch;
     end
     return result;
   endfunction
@@ -184,10 +186,9 @@ module agr_link_map
     end
   end
 
-  // commit sweep over the programmed torus, x fastest
+  // commit sweep over the programmed torus
   assign sweep_start = commit_pending_q && !sweep_active_q && !reset_sweep_q && !apb_any;
-  assign sweep_last = sweep_node_q.x == sweep_bound_q.x && sweep_node_q.y == sweep_bound_q.y &&
-      sweep_node_q.z == sweep_bound_q.z;
+  assign sweep_last  = sweep_node_q == sweep_bound_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,17 +205,7 @@ module agr_link_map
         sweep_bound_q <= dim_last_i;
       end else if (sweep_issue) begin
         sweep_active_q <= !sweep_last;
-        if (sweep_node_q.x != sweep_bound_q.x) begin
-          sweep_node_q.x <= sweep_node_q.x + CoordWidth'(1);
-        end else begin
-          sweep_node_q.x <= '0;
-          if (sweep_node_q.y != sweep_bound_q.y) begin
-            sweep_node_q.y <= sweep_node_q.y + CoordWidth'(1);
-          end else begin
-            sweep_node_q.y <= '0;
-            sweep_node_q.z <= sweep_node_q.z + CoordWidth'(1);
-          end
-        end
+        sweep_node_q   <= torus_next_node(sweep_node_q, sweep_bound_q);
       end
 
       // a commit during a sweep is kept, and its epoch covers every older one
@@ -254,12 +245,23 @@ module agr_link_map
       stage_b_d.node  = sweep_node_q;
       stage_b_d.epoch = sweep_epoch_q;
     end else if (op_issue) begin
-      stage_b_d.valid  = 1'b1;
-      stage_b_d.kind   = (op_i.kind == MapWrite) ? KindWrite : KindLookup;
-      stage_b_d.node   = op_i.row;
-      stage_b_d.port   = op_i.port;
-      stage_b_d.epoch  = op_i.epoch;
-      stage_b_d.origin = op_i.origin;
+      stage_b_d.valid = 1'b1;
+      unique case (op_i.kind)
+        MapWrite:     stage_b_d.kind = KindWrite;
+        MapRowRead:   stage_b_d.kind = KindRowRead;
+        MapOwedClear: stage_b_d.kind = KindOwedClear;
+        default:      stage_b_d.kind = KindLookup;
+      endcase
+      stage_b_d.node               = op_i.row;
+      stage_b_d.port               = op_i.port;
+      stage_b_d.epoch              = op_i.epoch;
+      stage_b_d.origin             = op_i.origin;
+      stage_b_d.field.fault        = op_i.fault;
+      stage_b_d.field.last_seq     = op_i.last_seq;
+      stage_b_d.field.owed         = op_i.owed;
+      stage_b_d.field.notice_epoch = op_i.epoch;
+      stage_b_d.field.origin       = 1'b1;
+      stage_b_d.clear              = op_i.clear;
     end else if (read_issue) begin
       stage_b_d.valid = 1'b1;
       stage_b_d.kind  = KindRead;
@@ -267,53 +269,47 @@ module agr_link_map
     end
   end
 
-  // ram, one instance per half row
-  logic [NumHalves-1:0] ram_req;
-  logic [NumHalves-1:0] ram_we;
+  // ram, every operation reads and writes the whole row
+  logic ram_req;
+  logic ram_we;
   row_t ram_addr;
-  half_t [NumHalves-1:0] ram_wdata;
-  half_t [NumHalves-1:0] ram_rdata;
-  logic [NumHalves-1:0] write_half;
+  logic [StoredBits-1:0] ram_wdata;
+  logic [StoredBits-1:0] ram_rdata;
+  logic write_now;
   agr_map_row_t write_row;
 
+  assign write_now = writes(stage_c_q.valid, stage_c_q.kind);
+
   always_comb begin
-    for (int h = 0; h < NumHalves; h++) begin
-      if (reset_sweep_q) begin
-        ram_req[h]   = 1'b1;
-        ram_we[h]    = 1'b1;
-        ram_wdata[h] = '0;
-      end else if (write_half[h]) begin
-        ram_req[h]   = 1'b1;
-        ram_we[h]    = 1'b1;
-        ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
-      end else begin
-        ram_req[h] = stage_b_d.valid && (stage_b_d.kind == KindSweep ||
-                                         stage_b_d.kind == KindRead ||
-                                         port_half(stage_b_d.port) == 1'(h));
-        ram_we[h] = 1'b0;
-        ram_wdata[h] = write_row[h*HalfFields+:HalfFields];
-      end
-    end
     if (reset_sweep_q) begin
-      ram_addr = reset_row_q;
-    end else if (writes(stage_c_q.valid, stage_c_q.kind)) begin
-      ram_addr = stage_c_q.node[RowWidth-1:0];
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = reset_row_q;
+      ram_wdata = '0;
+    end else if (write_now) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = stage_c_q.node[RowWidth-1:0];
+      ram_wdata = StoredBits'(write_row);
     end else begin
-      ram_addr = stage_b_d.node[RowWidth-1:0];
+      ram_req   = stage_b_d.valid;
+      ram_we    = 1'b0;
+      ram_addr  = stage_b_d.node[RowWidth-1:0];
+      ram_wdata = StoredBits'(write_row);
     end
   end
 
-  for (genvar h = 0; h < NumHalves; h++) begin : g_half
+  for (genvar c = 0; c < NumColumns; c++) begin : g_column
     agr_ram_1p #(
         .Depth(Rows),
-        .Width(HalfWidth)
+        .Width(ColumnWidth)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (ram_req[h]),
-        .we_i   (ram_we[h]),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
         .addr_i (ram_addr),
-        .wdata_i(ram_wdata[h]),
-        .rdata_o(ram_rdata[h])
+        .wdata_i(ram_wdata[c*ColumnWidth+:ColumnWidth]),
+        .rdata_o(ram_rdata[c*ColumnWidth+:ColumnWidth])
     );
   end
 
@@ -332,26 +328,24 @@ module agr_link_map
 
   always_ff @(posedge clk_i) begin
     if (stage_b_q.valid) begin
-      read_row_q <= {ram_rdata[1], ram_rdata[0]};
+      read_row_q <= ram_rdata[RowBits-1:0];
     end
   end
 
-  // The operation issued one cycle earlier wrote its row after this one was read, so its write
-  // data replaces the stale half.
-  logic [NumHalves-1:0] last_write_q;
+  // The operation issued one cycle earlier wrote its row after this one was read, so its written
+  // row replaces the stale one. Nothing is issued in the cycle of a write, so the write before
+  // that one was already in the RAM when this row was read.
+  logic last_write_q;
   row_t last_row_q;
   agr_map_row_t last_data_q;
+  logic forward;
   agr_map_row_t old_row;
   agr_map_field_t old_field;
 
-  always_comb begin
-    old_row = read_row_q;
-    for (int h = 0; h < NumHalves; h++) begin
-      if (last_write_q[h] && last_row_q == stage_c_q.node[RowWidth-1:0]) begin
-        old_row[h*HalfFields+:HalfFields] = last_data_q[h*HalfFields+:HalfFields];
-      end
-    end
+  assign forward = last_write_q && last_row_q == stage_c_q.node[RowWidth-1:0];
 
+  always_comb begin
+    old_row   = forward ? last_data_q : read_row_q;
     old_field = '0;
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (stage_c_q.port == PortWidth'(p)) begin
@@ -360,34 +354,48 @@ module agr_link_map
     end
   end
 
-  // merge and write
+  // merge
   always_comb begin
     write_row = old_row;
     for (int p = 0; p < NumTorusPorts; p++) begin
-      if (stage_c_q.kind == KindSweep) begin
-        if (committed(old_row[p].pending, old_row[p].epoch, stage_c_q.epoch)) begin
-          write_row[p].pending = 1'b0;
+      unique case (stage_c_q.kind)
+        KindSweep: begin
+          if (committed(old_row[p].pending, old_row[p].epoch, stage_c_q.epoch)) begin
+            write_row[p].pending = 1'b0;
+          end
         end
-      end else if (stage_c_q.port == PortWidth'(p)) begin
-        if (stage_c_q.kind == KindApbWrite) begin
-          write_row[p] = stage_c_q.field;
-        end else if (stage_c_q.kind == KindWrite) begin
-          write_row[p] = merge_field(old_row[p], stage_c_q.epoch, stage_c_q.origin);
+        KindOwedClear: begin
+          if (stage_c_q.clear[p]) begin
+            write_row[p].owed = 1'b0;
+          end
         end
-      end
-    end
-
-    for (int h = 0; h < NumHalves; h++) begin
-      write_half[h] = writes(stage_c_q.valid, stage_c_q.kind) &&
-          (stage_c_q.kind == KindSweep || port_half(stage_c_q.port) == 1'(h));
+        KindApbWrite: begin
+          if (stage_c_q.port == PortWidth'(p)) begin
+            write_row[p] = stage_c_q.field;
+          end
+        end
+        KindWrite: begin
+          if (stage_c_q.port == PortWidth'(p)) begin
+            write_row[p] = merge_link(old_row[p], stage_c_q.epoch);
+            if (stage_c_q.origin) begin
+              write_row[p].origin       = 1'b1;
+              write_row[p].notice_epoch = stage_c_q.field.notice_epoch;
+              write_row[p].fault        = stage_c_q.field.fault;
+              write_row[p].last_seq     = stage_c_q.field.last_seq;
+              write_row[p].owed         = stage_c_q.field.owed;
+            end
+          end
+        end
+        default: ;
+      endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_write_q <= '0;
+      last_write_q <= 1'b0;
     end else begin
-      last_write_q <= write_half;
+      last_write_q <= write_now;
     end
   end
 
@@ -397,47 +405,53 @@ module agr_link_map
   end
 
   // completion, in issue order
+  logic c_field_kind;
+  logic c_row_kind;
   logic op_done_q;
   logic apb_done_q;
   agr_map_field_t field_q;
   logic read_done_q;
-  agr_map_row_t read_data_q;
+  agr_map_row_t row_q;
+
+  assign c_field_kind = stage_c_q.kind == KindWrite || stage_c_q.kind == KindLookup ||
+      stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite;
+  assign c_row_kind = stage_c_q.kind == KindRowRead || stage_c_q.kind == KindOwedClear ||
+      stage_c_q.kind == KindRead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_done_q  <= 1'b0;
-      apb_done_q <= 1'b0;
-      field_q    <= '0;
+      op_done_q   <= 1'b0;
+      apb_done_q  <= 1'b0;
+      read_done_q <= 1'b0;
+      field_q     <= '0;
     end else begin
-      op_done_q <= stage_c_q.valid && (stage_c_q.kind == KindWrite || stage_c_q.kind == KindLookup);
+      op_done_q <= stage_c_q.valid && (stage_c_q.kind == KindWrite ||
+                                       stage_c_q.kind == KindLookup ||
+                                       stage_c_q.kind == KindRowRead ||
+                                       stage_c_q.kind == KindOwedClear);
       apb_done_q <= stage_c_q.valid &&
           (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite);
-      if (stage_c_q.valid && stage_c_q.kind != KindSweep && stage_c_q.kind != KindRead) begin
+      read_done_q <= stage_c_q.valid && stage_c_q.kind == KindRead;
+      if (stage_c_q.valid && c_field_kind) begin
         field_q <= old_field;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_done_q <= 1'b0;
-    end else begin
-      read_done_q <= stage_c_q.valid && stage_c_q.kind == KindRead;
-    end
-  end
-
+  // one row register serves the controller and the compute unit, whose results never meet
   always_ff @(posedge clk_i) begin
-    if (stage_c_q.valid && stage_c_q.kind == KindRead) begin
-      read_data_q <= old_row;
+    if (stage_c_q.valid && c_row_kind) begin
+      row_q <= (stage_c_q.kind == KindOwedClear) ? write_row : old_row;
     end
   end
 
   assign op_done_o   = op_done_q;
   assign op_field_o  = field_q;
+  assign op_row_o    = row_q;
   assign apb_done_o  = apb_done_q;
   assign apb_field_o = field_q;
   assign read_done_o = read_done_q;
-  assign read_data_o = read_data_q;
+  assign read_data_o = row_q;
 
   // last row of a sweep written, read by the proof harness
   logic sweep_row;
@@ -456,6 +470,22 @@ module agr_link_map
 
   localparam int unsigned OpLatency = 3;
   localparam int unsigned CountWidth = NodeWidth + 1;
+  localparam int unsigned LinkPartWidth = 2 + EpochNumWidth;
+  localparam int unsigned OriginPartWidth = MapFieldWidth - LinkPartWidth;
+
+  typedef logic [LinkPartWidth-1:0] link_part_t;
+  typedef logic [OriginPartWidth-1:0] origin_part_t;
+
+  // each part reads only some bits of its argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic link_part_t link_part(agr_map_field_t field);
+    return {field.down, field.pending, field.epoch};
+  endfunction
+
+  function automatic origin_part_t origin_part(agr_map_field_t field);
+    return {field.owed, field.last_seq, field.fault, field.notice_epoch, field.origin};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [CountWidth-1:0] sweep_count_q;
   logic [CountWidth-1:0] sweep_rows;
@@ -463,8 +493,15 @@ module agr_link_map
   logic sweep_seen_q;
   logic apb_in_flight;
   logic c_write_op;
+  logic c_clear_op;
   agr_map_field_t c_field;
   agr_map_field_t c_new_field;
+  link_part_t c_link;
+  link_part_t c_new_link;
+  origin_part_t c_origin;
+  origin_part_t c_new_origin;
+  origin_part_t c_written_origin;
+  logic c_older;
 
   assign sweep_rows = CountWidth'((32'(sweep_bound_q.x) + 1) * (32'(sweep_bound_q.y) + 1) *
                                   (32'(sweep_bound_q.z) + 1));
@@ -484,11 +521,31 @@ module agr_link_map
     end
   end
 
+  // every row as last written, to check the forwarding
+  agr_map_row_t shadow_q[Rows];
+
+  always_ff @(posedge clk_i) begin
+    if (reset_sweep_q) begin
+      shadow_q[reset_row_q] <= '0;
+    end else if (write_now) begin
+      shadow_q[stage_c_q.node[RowWidth-1:0]] <= write_row;
+    end
+  end
+
   assign apb_in_flight = (stage_b_q.valid && (stage_b_q.kind == KindApbRead ||
                                                stage_b_q.kind == KindApbWrite)) ||
       (stage_c_q.valid && (stage_c_q.kind == KindApbRead || stage_c_q.kind == KindApbWrite));
   assign c_write_op = stage_c_q.valid && stage_c_q.kind == KindWrite;
+  assign c_clear_op = stage_c_q.valid && stage_c_q.kind == KindOwedClear;
   assign c_field = old_field;
+  assign c_link = link_part(c_field);
+  assign c_new_link = link_part(c_new_field);
+  assign c_origin = origin_part(c_field);
+  assign c_new_origin = origin_part(c_new_field);
+  assign c_written_origin = {
+    stage_c_q.field.owed, stage_c_q.field.last_seq, stage_c_q.field.fault, stage_c_q.epoch, 1'b1
+  };
+  assign c_older = epoch_ahead(c_field.epoch, stage_c_q.epoch);
 
   always_comb begin
     c_new_field = '0;
@@ -511,7 +568,8 @@ module agr_link_map
   a_op_held :
   assert property (op_valid_i && !op_ready_o |=> op_valid_i && $stable(op_i));
   a_op_port :
-  assert property (op_valid_i |-> op_i.port < PortWidth'(NumTorusPorts));
+  assert property (op_valid_i && (op_i.kind == MapWrite || op_i.kind == MapLookup) |->
+                   op_i.port < PortWidth'(NumTorusPorts));
   a_apb_port :
   assert property (apb_valid_i |-> apb_port_i < PortWidth'(NumTorusPorts));
   a_apb_one :
@@ -548,7 +606,7 @@ module agr_link_map
   a_no_issue_in_reset_sweep :
   assert property (reset_sweep_q |-> !stage_b_d.valid);
   a_one_port :
-  assert property (!(stage_b_d.valid && writes(stage_c_q.valid, stage_c_q.kind)));
+  assert property (!(stage_b_d.valid && write_now));
   a_sweep_first_row :
   assert property (sweep_issue && !sweep_seen_q |-> sweep_node_q == '0);
   a_sweep_in_torus :
@@ -559,56 +617,65 @@ module agr_link_map
   a_sweep_all_rows :
   assert property (sweep_issue && sweep_last |-> sweep_count_q + CountWidth'(1) == sweep_rows);
 
-  // merge rule on the written field
-  a_merge_up :
-  assert property (c_write_op && !c_field.down |-> c_new_field == agr_map_field_t
-'{1'b1, 1'b1, stage_c_q.origin, stage_c_q.epoch}
-  );
-  a_merge_committed :
-  assert property (c_write_op && c_field.down && !c_field.pending |-> c_new_field == c_field);
-  a_merge_same_epoch :
-  assert property (c_write_op && c_field.down && c_field.pending &&
-                   c_field.epoch == stage_c_q.epoch |->
-                   c_new_field == agr_map_field_t
-'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, c_field.epoch}
-  );
-  a_merge_older :
-  assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
-      c_field.epoch, stage_c_q.epoch
-  ) |-> c_new_field == agr_map_field_t
-'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, stage_c_q.epoch}
-  );
-  a_merge_newer :
-  assert property (c_write_op && c_field.down && c_field.pending && epoch_ahead(
-      stage_c_q.epoch, c_field.epoch
-  ) |-> c_new_field == agr_map_field_t
-'{1'b1, 1'b1, c_field.origin | stage_c_q.origin, c_field.epoch}
-  );
+  // every operation reads the row as last written, forwarded or not
+  a_forwarded_row :
+  assert property (stage_c_q.valid |-> old_row == shadow_q[stage_c_q.node[RowWidth-1:0]]);
 
-  // a sweep clears only pending bits of the committed epoch and older, and a field write leaves
-  // the other fields of its half row
+  // results of the row operations
+  a_row_read_data :
+  assert property (stage_c_q.valid && stage_c_q.kind == KindRowRead |=>
+                   op_done_o && op_row_o == $past(
+      old_row
+  ));
+  a_owed_clear_data :
+  assert property (c_clear_op |=> op_done_o && op_row_o == $past(write_row));
+
+  // link part merge of a controller write
+  a_merge_up :
+  assert property (c_write_op && !c_field.down |-> c_new_link == {2'b11, stage_c_q.epoch});
+  a_merge_committed :
+  assert property (c_write_op && c_field.down && !c_field.pending |-> c_new_link == c_link);
+  a_merge_same_epoch :
+  assert property (c_write_op && c_field.down && c_field.pending && !c_older |->
+                   c_new_link == c_link);
+  a_merge_older :
+  assert property (c_write_op && c_field.down && c_field.pending && c_older |->
+                   c_new_link == {2'b11, stage_c_q.epoch});
+
+  // origin part, written whole by the origin's write and kept by every other write
+  a_origin_written :
+  assert property (c_write_op && stage_c_q.origin |-> c_new_origin == c_written_origin);
+  a_origin_kept :
+  assert property (c_write_op && !stage_c_q.origin |-> c_new_origin == c_origin);
+
+  // a sweep clears only pending bits of the committed epoch and older, an owed clear only owed
+  // bits of its ports, and a field write leaves the other fields of its row
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_field_checks
     agr_epoch_t age;
+    agr_map_field_t swept;
+    agr_map_field_t owed_cleared;
     assign age = stage_c_q.epoch - old_row[p].epoch;
 
+    always_comb begin
+      swept = old_row[p];
+      swept.pending = old_row[p].pending && age >= agr_epoch_t'(1 << (EpochNumWidth - 1));
+      owed_cleared = old_row[p];
+      owed_cleared.owed = 1'b0;
+    end
+
     a_sweep_field :
-    assert property (sweep_row |-> write_row[p] == agr_map_field_t
-'{
-        old_row[p].down,
-        old_row[p].pending && age >= agr_epoch_t'(1 << (EpochNumWidth - 1)),
-        old_row[p].origin,
-        old_row[p].epoch
-    }
-    );
+    assert property (sweep_row |-> write_row[p] == swept);
+    a_owed_clear_field :
+    assert property (c_clear_op |->
+                     write_row[p] == (stage_c_q.clear[p] ? owed_cleared : old_row[p]));
     a_other_fields :
-    assert property (stage_c_q.valid && stage_c_q.kind != KindSweep &&
-                     stage_c_q.port != PortWidth'(p) &&
-                     port_half(
-        stage_c_q.port
-    ) == port_half(
-        PortWidth'(p)
-    ) |-> write_row[p] == old_row[p]);
+    assert property (stage_c_q.valid && (stage_c_q.kind == KindWrite ||
+                                         stage_c_q.kind == KindApbWrite) &&
+                     stage_c_q.port != PortWidth'(p) |-> write_row[p] == old_row[p]);
   end
+
+  a_reads_write_nothing :
+  assert property (stage_c_q.valid && !write_now |-> write_row == old_row);
 
   a_outputs_known :
   assert property (!$isunknown(
@@ -624,6 +691,12 @@ module agr_link_map
   cover_read_after_write :
   cover property (read_issue && stage_b_q.valid && stage_b_q.kind == KindWrite &&
                   stage_b_q.node == read_row_i);
+  cover_owed_write_then_clear :
+  cover property (c_clear_op && forward && $past(
+      c_write_op && stage_c_q.origin && stage_c_q.field.owed
+  ));
+  cover_clear_then_write :
+  cover property (c_write_op && forward && $past(c_clear_op));
   cover_commit_sweep_done :
   cover property (sweep_finish);
 

@@ -594,6 +594,26 @@ package agr_pkg;
     distance = epoch - reference;
     return distance != '0 && !distance[EpochNumWidth-1];
   endfunction
+
+  // next node of a scan of the torus up to last, x fastest, then y, then z. The scan stops at
+  // last, so last.z is never compared.
+  function automatic agr_node_t torus_next_node(agr_node_t node, agr_node_t last);
+    agr_node_t result;
+    result = node;
+    if (node.x != last.x) begin
+      result.x = node.x + CoordWidth'(1);
+    end else begin
+      result.x = '0;
+      if (node.y != last.y) begin
+        result.y = node.y + CoordWidth'(1);
+      end else begin
+        result.y = '0;
+        result.z = node.z + CoordWidth'(1);
+      end
+    end
+    return result;
+  endfunction
+
   // neighbour across a torus port, wrapping around at the last coordinate of the torus
   function automatic agr_node_t torus_neighbour(agr_node_t node, logic [PortWidth-1:0] port,
                                                 agr_node_t last);

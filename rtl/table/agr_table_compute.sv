@@ -65,23 +65,6 @@ module agr_table_compute
 
   // the last z of the bound is never passed, so it is not read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic agr_node_t next_node(agr_node_t node, agr_node_t bound);
-    agr_node_t result;
-    result = node;
-    if (node.x != bound.x) begin
-      result.x = node.x + CoordWidth'(1);
-    end else begin
-      result.x = '0;
-      if (node.y != bound.y) begin
-        result.y = node.y + CoordWidth'(1);
-      end else begin
-        result.y = '0;
-        result.z = node.z + CoordWidth'(1);
-      end
-    end
-    return result;
-  endfunction
-
   function automatic pair_t next_pair(pair_t pair, agr_node_t bound);
     pair_t result;
     result = pair;
@@ -321,10 +304,10 @@ module agr_table_compute
       end else begin
         if (read_issue) begin
           read_valid_q <= read_row_q != dim_q;
-          read_row_q   <= next_node(read_row_q, dim_q);
+          read_row_q   <= torus_next_node(read_row_q, dim_q);
         end
         if (copy_take) begin
-          back_row_q <= next_node(back_row_q, dim_q);
+          back_row_q <= torus_next_node(back_row_q, dim_q);
         end
       end
 

@@ -115,6 +115,7 @@ module agr_router
   logic map_op_ready;
   logic map_op_done;
   agr_map_field_t map_op_field;
+  agr_map_row_t map_op_row;
   logic raise_valid;
   agr_epoch_t raise_epoch;
   logic map_busy;
@@ -484,6 +485,7 @@ module agr_router
       .op_i          (map_op),
       .op_done_o     (map_op_done),
       .op_field_o    (map_op_field),
+      .op_row_o      (map_op_row),
       .apb_valid_i   (map_valid),
       .apb_write_i   (map_write),
       .apb_row_i     (map_row),
