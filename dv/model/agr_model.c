@@ -86,7 +86,7 @@ static int error_count;
 static int drain_count;
 static struct record_list packet_cuts;
 static struct record_list packet_poisons;
-static unsigned short link_map[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS];
+static unsigned int link_map[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS];
 
 static int *queue;
 static int *distance_up;
@@ -977,17 +977,15 @@ static int map_far_end(int node, int port) {
   return (c[2] << 8) | (c[1] << 4) | c[0];
 }
 
-/* one controller write: a pending field keeps the older epoch and the origin bit of every notice,
-   so the result does not depend on the order of the writes */
-static void map_merge(int node, int port, int epoch, int origin) {
-  unsigned short *field = &link_map[node][port];
-  if (!(*field & AGR_MAP_DOWN)) {
-    *field = (unsigned short)(AGR_MAP_DOWN | AGR_MAP_PENDING | (origin ? AGR_MAP_ORIGIN : 0) | (epoch & 0xff));
-    return;
-  }
-  if (!(*field & AGR_MAP_PENDING)) return;
-  if (origin) *field |= AGR_MAP_ORIGIN;
-  if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) *field = (unsigned short)((*field & ~0xff) | (epoch & 0xff));
+/* one controller write. The link part keeps the older epoch of a pending field, so the result does
+   not depend on the order of the writes, and the origin's write replaces the origin part whole */
+static void map_merge(int node, int port, int epoch, unsigned origin_part) {
+  unsigned int *field = &link_map[node][port];
+  if (!(*field & AGR_MAP_DOWN))
+    *field = (*field & ~AGR_MAP_LINK_MASK) | AGR_MAP_DOWN | AGR_MAP_PENDING | ((unsigned)epoch & 0xffu);
+  else if ((*field & AGR_MAP_PENDING) && epoch_ahead(AGR_MAP_EPOCH(*field), epoch))
+    *field = (*field & ~0xffu) | ((unsigned)epoch & 0xffu);
+  if (origin_part) *field = (*field & AGR_MAP_LINK_MASK) | origin_part;
 }
 
 int agr_model_map_clear(void) {
@@ -995,17 +993,36 @@ int agr_model_map_clear(void) {
   return 0;
 }
 
-int agr_model_map_notice(int epoch, int origin, int port) {
+int agr_model_map_notice_fields(int epoch, int origin, int port, int fault, int last_seq, int owed) {
+  unsigned origin_part;
   if (!map_in_torus(origin) || port < 0 || port >= AGR_NUM_TORUS_PORTS || epoch < 0) return -1;
-  map_merge(origin, port, epoch, 1);
+  origin_part = AGR_MAP_ORIGIN | (((unsigned)epoch & 0xffu) << AGR_MAP_NOTICE_EPOCH_SHIFT) |
+                (((unsigned)fault & 3u) << AGR_MAP_FAULT_SHIFT) |
+                (((unsigned)last_seq & 0xffu) << AGR_MAP_LAST_SEQ_SHIFT) | (owed ? AGR_MAP_OWED : 0u);
+  map_merge(origin, port, epoch, origin_part);
   map_merge(map_far_end(origin, port), opposite(port), epoch, 0);
   if (verbosity >= 2) printf("agr_model: map notice %03x port %d epoch %d\n", origin, port, epoch & 0xff);
   return 0;
 }
 
+int agr_model_map_notice(int epoch, int origin, int port) {
+  return agr_model_map_notice_fields(epoch, origin, port, 0, 0, 0);
+}
+
+int agr_model_map_owed_clear(int node, int clear) {
+  int port;
+  int owed = 0;
+  if (node < 0 || node >= AGR_MAX_NODES) return -1;
+  for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
+    if ((clear >> port) & 1) link_map[node][port] &= ~AGR_MAP_OWED;
+    if (link_map[node][port] & AGR_MAP_OWED) owed |= 1 << port;
+  }
+  return owed;
+}
+
 int agr_model_map_write(int node, int port, int field) {
   if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
-  link_map[node][port] = (unsigned short)(field & AGR_MAP_FIELD_MASK);
+  link_map[node][port] = (unsigned)field & AGR_MAP_FIELD_MASK;
   return 0;
 }
 
@@ -1016,9 +1033,9 @@ int agr_model_map_commit(int epoch) {
   for (node = 0; node < AGR_MAX_NODES; node++) {
     if (!map_in_torus(node)) continue;
     for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
-      unsigned short *field = &link_map[node][port];
+      unsigned int *field = &link_map[node][port];
       if ((*field & AGR_MAP_PENDING) && !epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) {
-        *field &= (unsigned short)~AGR_MAP_PENDING;
+        *field &= ~AGR_MAP_PENDING;
         cleared++;
       }
     }
@@ -1028,7 +1045,7 @@ int agr_model_map_commit(int epoch) {
 
 int agr_model_map_field(int node, int port) {
   if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
-  return link_map[node][port];
+  return (int)link_map[node][port];
 }
 
 /* tables from the link map */

@@ -52,12 +52,20 @@ extern "C" {
 #define AGR_ESC_ACTION(r) (((r) >> 6) & 3)
 #define AGR_ESC_REASON(r) (((r) >> 8) & 15)
 
-/* agr_map_field_t */
-#define AGR_MAP_DOWN (1 << 10)
-#define AGR_MAP_PENDING (1 << 9)
-#define AGR_MAP_ORIGIN (1 << 8)
+/* agr_map_field_t, link part (down, pending, epoch) and origin part (the rest) */
+#define AGR_MAP_DOWN (1u << 10)
+#define AGR_MAP_PENDING (1u << 9)
+#define AGR_MAP_ORIGIN (1u << 8)
 #define AGR_MAP_EPOCH(f) ((f) & 0xff)
-#define AGR_MAP_FIELD_MASK 0x7ff
+#define AGR_MAP_NOTICE_EPOCH_SHIFT 11
+#define AGR_MAP_FAULT_SHIFT 19
+#define AGR_MAP_LAST_SEQ_SHIFT 21
+#define AGR_MAP_NOTICE_EPOCH(f) (((f) >> AGR_MAP_NOTICE_EPOCH_SHIFT) & 0xff)
+#define AGR_MAP_FAULT(f) (((f) >> AGR_MAP_FAULT_SHIFT) & 3)
+#define AGR_MAP_LAST_SEQ(f) (((f) >> AGR_MAP_LAST_SEQ_SHIFT) & 0xff)
+#define AGR_MAP_OWED (1u << 29)
+#define AGR_MAP_LINK_MASK 0x000006ffu
+#define AGR_MAP_FIELD_MASK 0x3fffffffu
 
 #define AGR_REASON_NONE 0
 #define AGR_REASON_DRAIN_FLAG 1
@@ -133,9 +141,12 @@ int agr_model_sb_poison_packet(long long id, int node);
 int agr_model_sb_drain_header(int node, int src, int dst);
 
 /* link map: a notice's two writes by the merge rule, a software write of a whole field, and the
-   commit sweep, which returns the fields it cleared */
+   commit sweep, which returns the fields it cleared. A notice without fields writes fault,
+   sequence number and owed bit as zero, and an owed clear returns the ports still owed */
 int agr_model_map_clear(void);
 int agr_model_map_notice(int epoch, int origin, int port);
+int agr_model_map_notice_fields(int epoch, int origin, int port, int fault, int last_seq, int owed);
+int agr_model_map_owed_clear(int node, int clear);
 int agr_model_map_write(int node, int port, int field);
 int agr_model_map_commit(int epoch);
 int agr_model_map_field(int node, int port);

@@ -175,6 +175,18 @@ import "DPI-C" function int agr_model_map_notice(
   input int origin,
   input int port
 );
+import "DPI-C" function int agr_model_map_notice_fields(
+  input int epoch,
+  input int origin,
+  input int port,
+  input int fault,
+  input int last_seq,
+  input int owed
+);
+import "DPI-C" function int agr_model_map_owed_clear(
+  input int node,
+  input int clear
+);
 import "DPI-C" function int agr_model_map_write(
   input int node,
   input int port,

@@ -536,15 +536,18 @@ static void test_packet_cuts(void) {
 }
 
 #define MAP_FIELD(down, pending, origin, epoch) \
-  (((down) ? AGR_MAP_DOWN : 0) | ((pending) ? AGR_MAP_PENDING : 0) | ((origin) ? AGR_MAP_ORIGIN : 0) | ((epoch) & 0xff))
+  (int)(((down) ? AGR_MAP_DOWN : 0) | ((pending) ? AGR_MAP_PENDING : 0) | ((origin) ? AGR_MAP_ORIGIN : 0) | ((epoch) & 0xff))
+#define MAP_NOTICE(epoch) ((int)(((epoch) & 0xff) << AGR_MAP_NOTICE_EPOCH_SHIFT))
+#define MAP_LINK_ORIGIN(field) ((field) & (int)(AGR_MAP_LINK_MASK | AGR_MAP_ORIGIN))
 
-/* notices of one fault set applied in every order of a small set give one map */
+/* notices of one fault set applied in every order of a small set give one map, apart from the
+   origin part of a port that two notices name as origin, which keeps the last one written */
 static int map_signature(void) {
   int node;
   int port;
   int hash = 0;
   for (node = 0; node < 0x200; node++)
-    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) hash = hash * 31 + agr_model_map_field(node, port);
+    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) hash = hash * 31 + MAP_LINK_ORIGIN(agr_model_map_field(node, port));
   return hash;
 }
 
@@ -562,7 +565,7 @@ static void test_link_map(void) {
 
   /* far ends, with wraparound and across a ring of two */
   agr_model_map_notice(7, 0x000, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map origin row");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7) | MAP_NOTICE(7), "map origin row");
   check_equal(agr_model_map_field(0x003, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 0, 7), "map far end across x wrap");
   agr_model_map_notice(7, 0x133, AGR_PORT_ZPLUS);
   check_equal(agr_model_map_field(0x033, AGR_PORT_ZMINUS), MAP_FIELD(1, 1, 0, 7), "map far end across z ring of two");
@@ -573,35 +576,58 @@ static void test_link_map(void) {
   agr_model_map_clear();
   agr_model_map_notice(7, 0x000, AGR_PORT_XPLUS);
   agr_model_map_notice(7, 0x001, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map same epoch sets origin");
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map both ends origin");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7) | MAP_NOTICE(7), "map same epoch sets origin");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7) | MAP_NOTICE(7), "map both ends origin");
   agr_model_map_notice(8, 0x001, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map newer epoch keeps the older");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7) | MAP_NOTICE(8),
+              "map newer epoch keeps the older in the link part");
   agr_model_map_notice(8, 0x021, AGR_PORT_XPLUS);
   agr_model_map_notice(9, 0x022, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x021, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 8), "map newer epoch sets origin");
+  check_equal(agr_model_map_field(0x021, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 8) | MAP_NOTICE(8), "map newer epoch sets origin");
+  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 8) | MAP_NOTICE(9), "map newer notice keeps its epoch");
   agr_model_map_notice(6, 0x010, AGR_PORT_YPLUS);
   agr_model_map_notice(5, 0x020, AGR_PORT_YMINUS);
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 1, 5), "map older epoch keeps origin");
-  check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 1, 5), "map older epoch origin");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 1, 5) | MAP_NOTICE(6), "map older epoch keeps origin");
+  check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 1, 5) | MAP_NOTICE(5), "map older epoch origin");
   agr_model_map_write(0x030, AGR_PORT_YPLUS, MAP_FIELD(1, 0, 0, 2));
   agr_model_map_notice(1, 0x030, AGR_PORT_YPLUS);
-  check_equal(agr_model_map_field(0x030, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 0, 2), "map committed down kept");
+  check_equal(agr_model_map_field(0x030, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 1, 2) | MAP_NOTICE(1),
+              "map committed link part kept, origin part written");
 
   /* epochs compared modulo 256 */
   agr_model_map_notice(2, 0x100, AGR_PORT_XPLUS);
   agr_model_map_notice(254, 0x100, AGR_PORT_XPLUS);
-  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 254), "map older across wrap");
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 254) | MAP_NOTICE(254), "map older across wrap");
 
-  /* commit sweep: pending cleared at the committed epoch and older, kept when ahead */
-  check_equal(agr_model_map_commit(5), 5, "map sweep of epoch 5 clears five fields");
-  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 8), "map sweep keeps epoch 8");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map sweep keeps a newer epoch");
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 1, 5), "map sweep clears its epoch");
-  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 254), "map sweep clears across wrap");
+  /* origin part: fault kind, sequence number and owed bit, kept by the far end's write */
+  agr_model_map_notice_fields(3, 0x011, AGR_PORT_ZPLUS, 2, 0x5a, 1);
+  check_equal(agr_model_map_field(0x011, AGR_PORT_ZPLUS),
+              MAP_FIELD(1, 1, 1, 3) | MAP_NOTICE(3) | (2 << AGR_MAP_FAULT_SHIFT) | (0x5a << AGR_MAP_LAST_SEQ_SHIFT) |
+                  (int)AGR_MAP_OWED,
+              "map origin part of a deferred notice");
+  check_equal(agr_model_map_field(0x111, AGR_PORT_ZMINUS), MAP_FIELD(1, 1, 0, 3), "map far end without origin part");
+  agr_model_map_notice_fields(2, 0x111, AGR_PORT_ZMINUS, 1, 0x07, 1);
+  check_equal(AGR_MAP_LAST_SEQ(agr_model_map_field(0x011, AGR_PORT_ZPLUS)), 0x5a, "map far end keeps the origin part");
+  check_equal(AGR_MAP_EPOCH(agr_model_map_field(0x011, AGR_PORT_ZPLUS)), 2, "map far end takes the older epoch");
+  check_equal(AGR_MAP_NOTICE_EPOCH(agr_model_map_field(0x011, AGR_PORT_ZPLUS)), 3, "map origin keeps its own epoch");
+  check_equal(AGR_MAP_FAULT(agr_model_map_field(0x111, AGR_PORT_ZMINUS)), 1, "map fault kind of the other end");
+  check_equal(agr_model_map_owed_clear(0x011, 1 << AGR_PORT_ZMINUS), 1 << AGR_PORT_ZPLUS, "map owed clear of another port");
+  check(agr_model_map_field(0x011, AGR_PORT_ZPLUS) & (int)AGR_MAP_OWED, "map owed bit outside the clear kept");
+  check_equal(agr_model_map_owed_clear(0x011, 1 << AGR_PORT_ZPLUS), 0, "map owed clear of its port");
+  check_equal(agr_model_map_field(0x011, AGR_PORT_ZPLUS),
+              MAP_FIELD(1, 1, 1, 2) | MAP_NOTICE(3) | (2 << AGR_MAP_FAULT_SHIFT) | (0x5a << AGR_MAP_LAST_SEQ_SHIFT),
+              "map owed clear leaves the rest");
+
+  /* commit sweep: pending cleared at the committed epoch and older, kept when ahead, owed kept */
+  check_equal(agr_model_map_commit(5), 7, "map sweep of epoch 5 clears seven fields");
+  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 8) | MAP_NOTICE(9), "map sweep keeps epoch 8");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7) | MAP_NOTICE(7), "map sweep keeps a newer epoch");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 1, 5) | MAP_NOTICE(6), "map sweep clears its epoch");
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 254) | MAP_NOTICE(254), "map sweep clears across wrap");
+  check(agr_model_map_field(0x111, AGR_PORT_ZMINUS) & (int)AGR_MAP_OWED, "map sweep keeps the owed bit");
   check_equal(agr_model_map_commit(7), 2, "map sweep of epoch 7 clears two fields");
   check_equal(agr_model_map_commit(8), 2, "map sweep of epoch 8 clears two fields");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 7), "map sweep of 7");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 7) | MAP_NOTICE(7), "map sweep of 7");
   agr_model_map_write(0x000, AGR_PORT_XPLUS, 0);
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), 0, "map software write replaces");
 
@@ -629,8 +655,8 @@ static void test_link_map(void) {
     same &= signature == first;
   }
   check(count == 24 && same, "map independent of notice order");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 4), "map order result origin row");
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 4), "map order result far row");
+  check_equal(MAP_LINK_ORIGIN(agr_model_map_field(0x000, AGR_PORT_XPLUS)), MAP_FIELD(1, 1, 1, 4), "map order result origin row");
+  check_equal(MAP_LINK_ORIGIN(agr_model_map_field(0x001, AGR_PORT_XMINUS)), MAP_FIELD(1, 1, 1, 4), "map order result far row");
   agr_model_reset(4, 4, 2);
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), 0, "map cleared by reset");
 

@@ -211,7 +211,8 @@
 #define AGR_MAP_ADDR(row, port) \
   ((((row) & 0xFFFu) << AGR_MAP_ADDR_ROW_SHIFT) | (((port) & 0x7u) << AGR_MAP_ADDR_PORT_SHIFT))
 
-/* MAP_DATA, one port's field of a link map row */
+/* MAP_DATA, one port's field of a link map row: link part (EPOCH, PENDING, DOWN) and origin
+   part (ORIGIN, NOTICE_EPOCH, FAULT, LAST_SEQ, OWED) */
 #define AGR_MAP_DATA_EPOCH_SHIFT        0u
 #define AGR_MAP_DATA_EPOCH_MASK         0x000000FFu
 #define AGR_MAP_DATA_ORIGIN_SHIFT       8u
@@ -220,7 +221,16 @@
 #define AGR_MAP_DATA_PENDING_MASK       0x00000200u
 #define AGR_MAP_DATA_DOWN_SHIFT         10u
 #define AGR_MAP_DATA_DOWN_MASK          0x00000400u
-#define AGR_MAP_DATA_MASK               0x000007FFu
+#define AGR_MAP_DATA_NOTICE_EPOCH_SHIFT 11u
+#define AGR_MAP_DATA_NOTICE_EPOCH_MASK  0x0007F800u
+#define AGR_MAP_DATA_FAULT_SHIFT        19u
+#define AGR_MAP_DATA_FAULT_MASK         0x00180000u
+#define AGR_MAP_DATA_LAST_SEQ_SHIFT     21u
+#define AGR_MAP_DATA_LAST_SEQ_MASK      0x1FE00000u
+#define AGR_MAP_DATA_OWED_SHIFT         29u
+#define AGR_MAP_DATA_OWED_MASK          0x20000000u
+#define AGR_MAP_DATA_LINK_MASK          0x000006FFu
+#define AGR_MAP_DATA_MASK               0x3FFFFFFFu
 
 /* MAP_STATUS */
 #define AGR_MAP_STATUS_SWEEP_SHIFT      0u
