@@ -370,12 +370,19 @@ module agr_record_checker
     if (notice.origin_port[0]) coord = coord == '0 ? limit : coord - 1'b1;
     else coord = coord == limit ? '0 : coord + 1'b1;
     if (dim < 3) row[CoordWidth*dim+:CoordWidth] = coord;
+    op = '0;
     op.kind = MapWrite;
     op.epoch = notice.epoch;
     op.origin = !far_end;
     op.row = far_end ? row : notice.origin;
     op.port = far_end ? notice.origin_port ^ 3'd1 : notice.origin_port;
     return op;
+  endfunction
+
+  // a write is known by its field, epoch and origin bit, whatever origin part it carries
+  function automatic logic same_write(agr_map_op_t a, agr_map_op_t b);
+    return a.kind == b.kind && a.row == b.row && a.port == b.port && a.epoch == b.epoch &&
+        a.origin == b.origin;
   endfunction
 
   agr_map_op_t taken_q[$];
@@ -389,7 +396,7 @@ module agr_record_checker
       if (map_op_done_i && taken_q.size() != 0) begin
         for (int i = 0; i < Depth; i++) begin
           for (int k = 0; k < 2; k++) begin
-            if (valid_i[i] && taken_q[0] == write_of(notice_i[i], k[0], dim_last_i)) begin
+            if (valid_i[i] && same_write(taken_q[0], write_of(notice_i[i], k[0], dim_last_i))) begin
               mapped_q[i][k] <= 1'b1;
             end
           end

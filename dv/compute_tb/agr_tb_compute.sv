@@ -46,6 +46,7 @@ module agr_tb_compute;
   agr_map_op_t op;
   logic op_done;
   agr_map_field_t op_field;
+  agr_map_row_t op_row;
   logic apb_valid;
   logic apb_write;
   agr_node_t apb_row;
@@ -101,6 +102,7 @@ module agr_tb_compute;
       .op_i          (op),
       .op_done_o     (op_done),
       .op_field_o    (op_field),
+      .op_row_o      (op_row),
       .apb_valid_i   (apb_valid),
       .apb_write_i   (apb_write),
       .apb_row_i     (apb_row),

@@ -40,6 +40,7 @@ module agr_tb_compute_ctrl;
   logic op_ready;
   logic op_done;
   agr_map_field_t op_field;
+  agr_map_row_t op_row;
   logic apb_done;
   agr_map_field_t apb_read_field;
   logic read_valid;
@@ -84,6 +85,7 @@ module agr_tb_compute_ctrl;
       .op_i          (op),
       .op_done_o     (op_done),
       .op_field_o    (op_field),
+      .op_row_o      (op_row),
       .apb_valid_i   (apb_valid),
       .apb_write_i   (apb_write),
       .apb_row_i     (apb_row),
@@ -344,20 +346,37 @@ module agr_tb_compute_ctrl;
     shadow[row_index(row)][port] = field;
   endtask
 
-  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin);
-    if (!field.down) return '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
-    if (!field.pending) return field;
-    if (ahead(field.epoch, epoch)) return '{1'b1, 1'b1, field.origin | origin, epoch};
-    return '{1'b1, 1'b1, field.origin | origin, field.epoch};
+  // the link part, the only one the unit reads
+  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch);
+    agr_map_field_t result = field;
+    if (!field.down) begin
+      result.down = 1'b1;
+      result.pending = 1'b1;
+      result.epoch = epoch;
+    end else if (field.pending && ahead(field.epoch, epoch)) begin
+      result.epoch = epoch;
+    end
+    return result;
+  endfunction
+
+  // a far end's write or a lookup, with no origin part
+  function automatic agr_map_op_t map_op(agr_map_op_kind_e kind, agr_node_t row,
+                                         logic [PortWidth-1:0] port, agr_epoch_t epoch);
+    agr_map_op_t result = '0;
+    result.kind = kind;
+    result.row = row;
+    result.port = port;
+    result.epoch = epoch;
+    return result;
   endfunction
 
   // a controller notice write, issued in the cycle it returns after
   task automatic map_notice_write(agr_node_t row, int unsigned port, agr_epoch_t epoch);
     op_valid <= 1'b1;
-    op <= '{kind: MapWrite, row: row, port: port[PortWidth-1:0], epoch: epoch, origin: 1'b0};
+    op <= map_op(MapWrite, row, port[PortWidth-1:0], epoch);
     do step(); while (!op_ready);
     op_valid <= 1'b0;
-    shadow[row_index(row)][port] = merged(shadow[row_index(row)][port], epoch, 1'b0);
+    shadow[row_index(row)][port] = merged(shadow[row_index(row)][port], epoch);
   endtask
 
   task automatic start_pulse(agr_epoch_t epoch);
@@ -680,12 +699,11 @@ module agr_tb_compute_ctrl;
       errors++;
     end
     op_valid <= 1'b1;
-    op <= '{kind: MapWrite, row: node_of(0, 0, 0), port: 3'd2, epoch: epoch, origin: 1'b0};
-    shadow[0][2] = merged(shadow[0][2], epoch, 1'b0);
+    op <= map_op(MapWrite, node_of(0, 0, 0), 3'd2, epoch);
+    shadow[0][2] = merged(shadow[0][2], epoch);
     do step(); while (!op_ready);
-    op <= '{kind: MapWrite, row: node_of(0, 1, 0), port: 3'd3, epoch: epoch, origin: 1'b0};
-    shadow[row_index(node_of(0, 1, 0))][3] =
-        merged(shadow[row_index(node_of(0, 1, 0))][3], epoch, 1'b0);
+    op <= map_op(MapWrite, node_of(0, 1, 0), 3'd3, epoch);
+    shadow[row_index(node_of(0, 1, 0))][3] = merged(shadow[row_index(node_of(0, 1, 0))][3], epoch);
     do step(); while (!op_ready);
     op_valid <= 1'b0;
     step(3);
@@ -703,12 +721,12 @@ module agr_tb_compute_ctrl;
     commit <= 1'b1;
     commit_epoch <= epoch;
     op_valid <= 1'b1;
-    op <= '{kind: MapWrite, row: node_of(2, 2, 0), port: 3'd1, epoch: epoch, origin: 1'b0};
+    op <= map_op(MapWrite, node_of(2, 2, 0), 3'd1, epoch);
     step();
     commit   <= 1'b0;
     op_valid <= 1'b0;
     shadow[row_index(node_of(2, 2, 0))][1] =
-        merged(shadow[row_index(node_of(2, 2, 0))][1], epoch, 1'b0);
+        merged(shadow[row_index(node_of(2, 2, 0))][1], epoch);
     expect_no_event();
     if (status.ready || status.busy || status.restarts != restarts) begin
       $error("a notice in the commit's cycle restarted");
@@ -756,13 +774,7 @@ module agr_tb_compute_ctrl;
         step($urandom_range(0, 40));
         if ($urandom_range(0, 3) == 0) begin
           op_valid <= 1'b1;
-          op <= '{
-              kind: MapLookup,
-              row: here,
-              port: port[PortWidth-1:0],
-              epoch: notice_epoch,
-              origin: 1'b0
-          };
+          op <= map_op(MapLookup, here, port[PortWidth-1:0], notice_epoch);
           do step(); while (!op_ready);
           op_valid <= 1'b0;
         end else begin

@@ -598,6 +598,7 @@ module agr_record_formal
 
   function automatic agr_map_op_t write_of(agr_notice_t notice, logic far_end, agr_node_t last);
     agr_map_op_t op;
+    op = '0;
     op.kind = MapWrite;
     op.epoch = notice.epoch;
     op.origin = !far_end;
@@ -605,6 +606,12 @@ module agr_record_formal
     op.port = far_end ? {notice.origin_port[PortWidth-1:1], !notice.origin_port[0]} :
         notice.origin_port;
     return op;
+  endfunction
+
+  // a write is known by its field, epoch and origin bit, whatever origin part it carries
+  function automatic logic same_write(agr_map_op_t a, agr_map_op_t b);
+    return a.kind == b.kind && a.row == b.row && a.port == b.port && a.epoch == b.epoch &&
+        a.origin == b.origin;
   endfunction
 
   agr_map_op_t [TagDepth-1:0] taken_op_q;
@@ -628,7 +635,7 @@ module agr_record_formal
         taken_head_q <= taken_head_q + 1'b1;
         for (int i = 0; i < Depth; i++) begin
           for (int k = 0; k < 2; k++) begin
-            if (held[i] && taken_op_q[taken_head_q] == write_of(held_notice[i], k[0], cfg_i.dim_last))
+            if (held[i] && same_write(taken_op_q[taken_head_q], write_of(held_notice[i], k[0], cfg_i.dim_last)))
             begin
               mapped_q[i][k] <= 1'b1;
             end
@@ -690,7 +697,7 @@ module agr_record_formal
                 if (u_dut.u_map.tag_q[slot].far_end == k[0]) begin
                   ok_map_tracked &= held[i] && u_dut.u_map.undone_q[i][k] &&
                       !u_dut.u_map.unissued_q[i][k] && !seen[i][k] &&
-                      taken_op_q[slot] == write_of(held_notice[i], k[0], cfg_i.dim_last);
+                      same_write(taken_op_q[slot], write_of(held_notice[i], k[0], cfg_i.dim_last));
                   seen[i][k] = 1'b1;
                 end
               end
@@ -719,7 +726,7 @@ module agr_record_formal
               if (u_dut.u_map.op_tag_q.far_end == k[0]) begin
                 ok_map_tracked &= held[i] && u_dut.u_map.undone_q[i][k] &&
                     !u_dut.u_map.unissued_q[i][k] && !seen[i][k] &&
-                    u_dut.u_map.op_q == write_of(held_notice[i], k[0], cfg_i.dim_last);
+                    same_write(u_dut.u_map.op_q, write_of(held_notice[i], k[0], cfg_i.dim_last));
               end
             end
           end

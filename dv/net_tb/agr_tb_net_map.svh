@@ -147,19 +147,22 @@
                 for (int unsigned p = 0; p < NumTorusPorts; p++) begin
                   logic [31:0] data;
                   bit error;
+                  agr_map_field_t checked;
                   int expected = agr_model_map_field(int'(row), int'(p));
                   if (!torus.port_used(p) || (marked_only && expected == 0)) continue;
                   apb.write(RegMapAddr, 32'(row) | (32'(p) << 16));
                   apb.transfer(1'b0, RegMapData, '0, data, error);
                   read_count++;
-                  signature = signature * 33 + data[MapFieldWidth-1:0] + (error << 12);
-                  if (error || data[MapFieldWidth-1:0] !== MapFieldWidth'(expected)) begin
+                  checked = agr_tb_map_checked(data[MapFieldWidth-1:0]);
+                  signature = signature * 33 + checked + (error << 12);
+                  if (error || checked !== agr_tb_map_checked(MapFieldWidth'(expected))) begin
                     own_wrong++;
                     if (own_wrong <= 3) begin
                       fail_at_cycle($sformatf(
                                     "node %s %s: map row %03h port %0d reads 0x%03h%s, model 0x%03h",
-                                    torus.label(node), when, row, p, data[MapFieldWidth-1:0],
-                                    error ? " with pslverr" : "", expected));
+                                    torus.label(node), when, row, p, checked,
+                                    error ? " with pslverr" : "",
+                                    agr_tb_map_checked(MapFieldWidth'(expected))));
                     end
                   end
                 end
@@ -421,7 +424,7 @@
     // the link known to be bad leaves the tables and is written down in every map
     take_link(known_node, known_port);
     if (cut_count.size() == 0) cut_count = new[torus.count];
-    field = '{down: 1'b1, pending: 1'b0, origin: 1'b0, epoch: agr_epoch_t'(first)};
+    field = agr_tb_map_field(1'b1, 1'b0, 1'b0, agr_epoch_t'(first));
     manager.update_map(torus.coord(known_node), known_port, field);
     manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
 
@@ -538,7 +541,7 @@
     manager.update_map(torus.coord(far), retrained_port ^ 1, '0);
     if (!pick_survivor_link(known_node, known_port)) $fatal(1, "no link to leave out");
     take_link(known_node, known_port);
-    field = '{down: 1'b1, pending: 1'b0, origin: 1'b0, epoch: agr_epoch_t'(epoch)};
+    field = agr_tb_map_field(1'b1, 1'b0, 1'b0, agr_epoch_t'(epoch));
     manager.update_map(torus.coord(known_node), known_port, field);
     manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
     $display("[%0d] bench: map updates at every node took %0d cycles", current_cycle,

@@ -1199,11 +1199,12 @@ module agr_tb_ctrl;
     field = value[MapFieldWidth-1:0];
   endtask
 
-  task automatic map_expect(agr_node_t row, int unsigned port, string when);
+  // the link part and origin bit, or with whole the field as software wrote it
+  task automatic map_expect(agr_node_t row, int unsigned port, string when, bit whole = 1'b0);
     agr_map_field_t field;
     agr_map_field_t expected = reference.map_field(row, port);
     map_read(row, port, field);
-    if (field !== expected)
+    if (whole ? field !== expected : agr_tb_map_checked(field) !== agr_tb_map_checked(expected))
       fail($sformatf("%s: map row %03h port %0d reads down %0b pending %0b origin %0b epoch %0d, expected %0b %0b %0b %0d",
                      when, row, port, field.down, field.pending, field.origin, field.epoch,
                      expected.down, expected.pending, expected.origin, expected.epoch));
@@ -1498,7 +1499,7 @@ module agr_tb_ctrl;
     host.apb.write(RegEventLost, 32'h0);
 
     // the origin's field as the far end's notice leaves it, then that notice
-    expected = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    expected = agr_tb_map_field(1'b1, 1'b1, 1'b0, 8'd1);
     map_select(origin, side);
     host.apb.write(RegMapData, 32'(expected));
     reference.map_replace(origin, side, expected);
@@ -1506,7 +1507,7 @@ module agr_tb_ctrl;
     settle();
     check_window("after the far end's notice");
     map_read(origin, side, field);
-    if (field !== expected)
+    if (agr_tb_map_checked(field) !== expected)
       fail($sformatf("origin field after the far end's notice: down %0b pending %0b origin %0b epoch %0d",
                      field.down, field.pending, field.origin, field.epoch));
 
@@ -1528,7 +1529,7 @@ module agr_tb_ctrl;
                      in_port));
     expected.origin = 1'b1;
     map_read(origin, side, field);
-    if (field !== expected)
+    if (agr_tb_map_checked(field) !== expected)
       fail($sformatf("origin field after its own notice of epoch 2: down %0b pending %0b origin %0b epoch %0d, expected 1 1 1 1",
                      field.down, field.pending, field.origin, field.epoch));
     map_expect(origin, side, "after the origin's notice");
@@ -1750,16 +1751,16 @@ module agr_tb_ctrl;
       rows.push_back(row);
       written = MapFieldWidth'(random.word());
       map_select(row, ports[i]);
-      host.apb.write(RegMapData, 32'(written) | 32'hffff_f800);
+      host.apb.write(RegMapData, 32'(written) | ~32'({MapFieldWidth{1'b1}}));
       reference.map_replace(row, ports[i], written);
       host.apb.read_expect(RegMapAddr, 32'(row) | (32'(ports[i]) << 16));
     end
-    foreach (rows[i]) map_expect(rows[i], ports[i], "after APB writes");
+    foreach (rows[i]) map_expect(rows[i], ports[i], "after APB writes", 1'b1);
 
     // pending fields around the edge of what a commit of epoch 1 sweeps, and one outside the torus
     foreach (edge_epochs[i]) begin
       row = '{z: CoordWidth'(i / 4), y: CoordWidth'(i % 4), x: CoordWidth'((HereX + 1) % SizeX)};
-      written = '{down: 1'b1, pending: 1'b1, origin: i[0], epoch: edge_epochs[i]};
+      written = agr_tb_map_field(1'b1, 1'b1, i[0], edge_epochs[i]);
       rows.push_back(row);
       ports.push_back(PortXPlus);
       map_select(row, PortXPlus);
@@ -1767,7 +1768,7 @@ module agr_tb_ctrl;
       reference.map_replace(row, PortXPlus, written);
     end
     row = '{z: CoordWidth'(0), y: CoordWidth'(SizeY), x: CoordWidth'(0)};
-    written = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    written = agr_tb_map_field(1'b1, 1'b1, 1'b0, 8'd1);
     rows.push_back(row);
     ports.push_back(PortXPlus);
     map_select(row, PortXPlus);
@@ -1811,7 +1812,7 @@ module agr_tb_ctrl;
                  flits[p].origin_port ^ 1, "after reads beside notices");
     end
 
-    // a notice on a field written down and committed leaves it unchanged
+    // a notice on a field written down and committed leaves its link part unchanged
     row = '{z: CoordWidth'(random.range(0, 3)), y: CoordWidth'(random.range(0, 3)),
             x: CoordWidth'((HereX + 2) % SizeX)};
     written = '0;

@@ -47,20 +47,39 @@ function automatic agr_node_t agr_tb_across(agr_node_t node, int unsigned port, 
 endfunction
 
 // A field after a notice write of (epoch, origin), so that the order of notices is free. A
-// pending field keeps the older epoch and the origin bit of either notice.
+// pending link part keeps the older epoch, and the origin's write sets the origin bit and its
+// notice's epoch. The other bits of the origin part are not modelled here.
 function automatic agr_map_field_t agr_tb_map_merge(agr_map_field_t field, agr_epoch_t epoch,
                                                     bit origin);
   agr_map_field_t merged = field;
   if (!field.down) begin
     merged.down = 1'b1;
     merged.pending = 1'b1;
-    merged.origin = origin;
     merged.epoch = epoch;
   end else if (field.pending) begin
-    merged.origin = field.origin | origin;
     if (agr_tb_is_ahead(field.epoch, epoch)) merged.epoch = epoch;
   end
+  if (origin) begin
+    merged.origin = 1'b1;
+    merged.notice_epoch = epoch;
+  end
   return merged;
+endfunction
+
+// a field with the link part and origin bit given and the rest of the origin part zero
+function automatic agr_map_field_t agr_tb_map_field(bit down, bit pending, bit origin,
+                                                    agr_epoch_t epoch);
+  agr_map_field_t field = '0;
+  field.down = down;
+  field.pending = pending;
+  field.origin = origin;
+  field.epoch = epoch;
+  return field;
+endfunction
+
+// the bits the benches compare with their references: the link part and the origin bit
+function automatic agr_map_field_t agr_tb_map_checked(agr_map_field_t field);
+  return agr_tb_map_field(field.down, field.pending, field.origin, field.epoch);
 endfunction
 
 // controller decisions and link map contents as the reconfiguration chapter states them

@@ -3582,12 +3582,12 @@ module agr_tb_single;
     wait_map_sweep(waited, sweep_cycles);
     cycles(20);
     map_read(notice.origin, notice.origin_port, field);
-    if (field != {1'b1, 1'b1, 1'b1, notice.epoch})
+    if (agr_tb_map_checked(field) != agr_tb_map_field(1'b1, 1'b1, 1'b1, notice.epoch))
       fail($sformatf("origin field 0x%03h after a notice during the sweep", field));
     far_row = notice.origin;
     far_row.z = far_row.z == dim_last.z ? '0 : far_row.z + 1'b1;
     map_read(far_row, PortZMinus, field);
-    if (field != {1'b1, 1'b1, 1'b0, notice.epoch})
+    if (agr_tb_map_checked(field) != agr_tb_map_field(1'b1, 1'b1, 1'b0, notice.epoch))
       fail($sformatf("far-end field 0x%03h after a notice during the sweep", field));
 
     configure();
@@ -4008,7 +4008,7 @@ module agr_tb_single;
     transfer_error(1'b1, RegTableDirs, 32'h3f, 1'b1, "with the unit's bank ready");
     transfer_error(1'b1, RegTableData, 32'h00f6_00f6, 1'b1, "with the unit's bank ready");
     map_read(NodeWidth'(row), PortYPlus, field);
-    if (field != agr_map_field_t'(agr_model_map_field(int'(row), PortYPlus)))
+    if (agr_tb_map_checked(field) != agr_tb_map_checked(agr_map_field_t'(agr_model_map_field(int'(row), PortYPlus))))
       fail($sformatf("MAP_DATA 0x%03h with the unit's bank ready", field));
     host.apb.write(RegMapData, 32'(field));
     host.apb.read(RegComputeStatus, status);
