@@ -3293,11 +3293,9 @@ part does not depend on the order in which the node hears notices.
      - ``EPOCH`` E
 
 The origin part is written whole by the origin's write, whatever the field
-held before, also when the link part is committed and stays unchanged. A write
-with ``origin`` 0 leaves the origin part as it was. Only one notice at a time
-can have a given origin port, because the port must come up again through a
-retrain before it fails again, and the manager retrains a link only after the
-commit that repairs it.
+held before, also when the link part is committed and stays unchanged, so a
+later notice of the same origin port replaces an earlier one, ``OWED``
+included. A write with ``origin`` 0 leaves the origin part as it was.
 
 Every operation sees the map as left by every operation accepted before it,
 register accesses and sweeps included. The map is a one-port RAM that is read
@@ -3309,8 +3307,9 @@ an ``OWED`` bit written by a deferral survives an owed clear of the same row
 accepted in the next cycle unless its port is in ``clear``, and a write
 accepted in the cycle after an owed clear merges into the row as the clear left
 it. The row returned by the owed clear shows what the clear wrote, and a later
-write is not in it. The controller clears only ports it found owed in an
-earlier row read, so a port in ``clear`` still holds the notice it read.
+write is not in it. An owed clear acts on the row as it stands when the clear
+is taken, so a port in ``clear`` whose origin part was rewritten after the
+controller's row read loses the new ``OWED`` bit as well.
 
 Sweeps
 ^^^^^^
