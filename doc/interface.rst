@@ -3319,9 +3319,10 @@ first cycle after reset, so ``MAP_STATUS.SWEEP`` reads 1 for 4,096 cycles at
 full size. At every accepted commit of epoch e a sweep visits every row of the
 programmed torus, x fastest, then y, then z, and clears ``PENDING`` in every
 field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127).
-The origin part, ``OWED`` included, is left as it is, so a deferred notice
-still owed at a commit is forwarded after it and is only acknowledged by
-neighbours that have committed its epoch. The commit sweep takes two cycles
+The origin part, ``OWED`` included, is left as it is. The controller's owed
+path clears the ``OWED`` bits of epochs that are no longer ahead of the active
+epoch without forwarding them (see `Deferral and the owed path`_), and keeps
+those of later epochs. The commit sweep takes two cycles
 per row, and ``SWEEP`` is already 1 for a register access that follows the
 ``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for N rows (66
 cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs or waits to
