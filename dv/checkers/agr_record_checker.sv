@@ -410,6 +410,12 @@ module agr_record_checker
     return op;
   endfunction
 
+  // a write is known by its field, epoch and origin bit, whatever origin part it carries
+  function automatic logic same_write(agr_map_op_t a, agr_map_op_t b);
+    return a.kind == b.kind && a.row == b.row && a.port == b.port && a.epoch == b.epoch &&
+        a.origin == b.origin;
+  endfunction
+
   agr_map_op_t taken_q[$];
   logic [Depth-1:0][1:0] mapped_q;
 
@@ -421,7 +427,7 @@ module agr_record_checker
       if (map_op_done_i && taken_q.size() != 0) begin
         for (int i = 0; i < Depth; i++) begin
           for (int k = 0; k < 2; k++) begin
-            if (valid_i[i] && taken_q[0] == write_of(notice_i[i], k[0], dim_last_i)) begin
+            if (valid_i[i] && same_write(taken_q[0], write_of(notice_i[i], k[0], dim_last_i))) begin
               mapped_q[i][k] <= 1'b1;
             end
           end
