@@ -11,6 +11,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/agr_reset_sync.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'map_op_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'map_op_done'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'map_op_field'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'map_op_row'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'raise_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/agr_router.sv" -match "*'raise_epoch'*"

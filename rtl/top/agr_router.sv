@@ -60,6 +60,7 @@ module agr_router
   // between the reconfiguration controller, the links, the inputs, injection and drain
   agr_window_t window;
   logic flood_busy;
+  logic [Cfg.CounterWidth-1:0] deferred_count;
   logic [NumTorusPorts-1:0] link_declare;
   logic [NumTorusPorts-1:0] far_notice;
   logic [NumTorusPorts-1:0][SeqWidth-1:0] far_seq;
@@ -312,11 +313,13 @@ module agr_router
       .map_op_o       (map_op),
       .map_op_done_i  (map_op_done),
       .map_op_field_i (map_op_field),
+      .map_op_row_i   (map_op_row),
       .window_o       (window),
       .flood_busy_o   (flood_busy),
       .event_o        (events[EventSrcControl]),
       .event_ready_i  (event_free[EventSrcControl]),
-      .event_lost_o   (control_events_dropped)
+      .event_lost_o   (control_events_dropped),
+      .deferred_o     (deferred_count)
   );
 
   assign alloc_req[PortService][NumVcs-1:1] = '0;
@@ -547,6 +550,7 @@ module agr_router
       .event_free_o          (event_free),
       .window_i              (window),
       .flood_busy_i          (flood_busy),
+      .deferred_i            (deferred_count),
       .port_count_i          (port_count),
       .node_count_i          (node_count),
       .ring_base_o           (ring_base),
