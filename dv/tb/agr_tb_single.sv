@@ -1905,23 +1905,26 @@ module agr_tb_single;
     return count;
   endfunction
 
-  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
+  // the record holds 32 notices, a 33rd is deferred and acknowledged, a commit drops it and
   // frees the entries of its epoch
   task automatic test_record_full();
     localparam int unsigned InPort = PortXMinus;
     agr_tb_event_t events[$];
     int unsigned received;
+    int unsigned deferred;
     int unsigned full;
+    int unsigned waited;
+    logic [31:0] window;
     host.apb.write(RegResendTimeout, 32'd0);
     cycles(100);
     host.read_events(events);
-    // paced so that every recorded notice is forwarded and acknowledged before the next
+    // paced so that every recorded notice is forwarded before the next
     for (int i = 0; i <= Cfg.RecordDepth; i++) begin
       void'(push_notice(InPort, i, active_epoch + 1));
       cycles(20);
     end
     cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth)
+    if (count_acks(InPort) != Cfg.RecordDepth + 1)
       fail($sformatf(
            "%0d acknowledgments for %0d notices into a record of %0d",
            count_acks(
@@ -1933,21 +1936,32 @@ module agr_tb_single;
     events.delete();
     host.read_events(events);
     received = 0;
+    deferred = 0;
     full = 0;
     foreach (events[i]) begin
       if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
       if (events[i].info == 1) received++;
+      if (events[i].info == 6) deferred++;
       if (events[i].info == 3) full++;
     end
-    if (received != Cfg.RecordDepth || full != 1)
-      fail($sformatf("%0d notices recorded and %0d refused", received, full));
+    if (received != Cfg.RecordDepth || deferred != 1 || full != 0)
+      fail($sformatf("%0d notices recorded, %0d deferred and %0d refused", received, deferred,
+                     full));
+    host.apb.read_expect(RegDeferred, 32'd1, '1);
 
-    // after the commit a notice of the next epoch finds room
+    // After the commit a notice of the next epoch finds room. The deferred notice keeps the
+    // node deferring until the owed path has dropped it, so the new notice is looked up after
+    // the commit's sweep of the map.
     commit_next_table(active_epoch + 1);
     host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
     void'(push_notice(InPort, 0, active_epoch + 1));
-    cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+    waited = 0;
+    do begin
+      cycles(20);
+      host.apb.read(RegWindow, window);
+      if (++waited > 50) break;
+    end while (window[1]);
+    if (count_acks(InPort) != Cfg.RecordDepth + 2)
       fail("notice of the next epoch not acknowledged after the commit");
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask

@@ -658,8 +658,9 @@ module agr_reconfig
     end
   end
 
+  // the owed path's notices raised the epoch when they were deferred
   agr_reconfig_epoch #(
-      .NumNew(NumNew)
+      .NumNew(OwedSlot)
   ) u_epoch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -667,8 +668,8 @@ module agr_reconfig
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
-      .new_valid_i      (taken),
-      .new_epoch_i      (new_epoch),
+      .new_valid_i      (taken[OwedSlot-1:0]),
+      .new_epoch_i      (new_epoch[OwedSlot-1:0]),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),
