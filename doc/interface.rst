@@ -3254,12 +3254,14 @@ and starts while the vector has a marked row:
 #. It takes each field of the row with ``OWED`` 1, lowest port first, as the
    notice of that field's origin part (row and port as origin, ``NOTICE_EPOCH``
    as epoch, its fault kind and sequence number). A notice whose epoch is not
-   ahead of the active epoch, or that is already in the record or the deferral
-   queue, is passed over. Every other one is recorded as a new entry, one per
-   cycle, in a cycle in which the new notices and the declaration leave a
-   record entry free, and is queued for every live port that is not declared,
-   its arrival port included. The neighbour it came from takes it as a
-   resend, finds it in its own map and only acknowledges it.
+   ahead of the active epoch, that is already in the record, or that is taken
+   as new in the same cycle, is passed over. One that the deferral queue still
+   holds waits until its map writes are done. Every other one is recorded as a
+   new entry, one per cycle, in a cycle in which the new notices and the
+   declaration leave a record entry free, and is queued for every live port
+   that is not declared, its arrival port included. The neighbour it came
+   from takes it as a resend, finds it in its own map and only acknowledges
+   it.
 #. It clears ``OWED`` in the fields it recorded or passed over, and only in
    those, by a read-modify-write of the map that returns the row as written.
 #. When a cleared field of the returned row holds a ``NOTICE_EPOCH`` other
@@ -3274,8 +3276,8 @@ and starts while the vector has a marked row:
 ``DEFERRED`` counts every notice taken into the deferral queue. It is 32 bits
 wide and wraps, and a read returns every deferral made at least two cycles
 before its access phase. Recording from the owed path raises no event and is
-not counted again, and a
-notice it records carries ``resend`` 1 on every copy. A row that the owed
+not counted again, and a notice it records carries ``resend`` 1 on every
+copy. A row that the owed
 path reads while a deferral into it is still waiting for its origin write is
 read without that field, and the row's mark, set after that write, brings the
 owed path back to it.

@@ -292,6 +292,7 @@ module agr_reconfig_defer
   notice_t current_q;
   logic current_ahead;
   logic current_queued;
+  logic current_twin;
   logic current_done;
   logic [NumTorusPorts-1:0] left_pick;
   logic row_owed;
@@ -302,19 +303,22 @@ module agr_reconfig_defer
   assign start = state_q == OwedIdle && found_valid_q && vector_q[found_row_q];
   assign left_pick = left_q & (~left_q + NumTorusPorts'(1));
 
-  // a notice held in the queue or taken as new in another slot of the cycle is passed over
+  // A notice taken as new in another slot of the cycle is passed over. One still in the queue
+  // is waited for, because passing it over would clear the only owed bit that forwards it.
   always_comb begin
     current_queued = 1'b0;
     for (int e = 0; e < QueueDepth; e++) begin
       current_queued |= queue_valid_q[e] && same_key(queue_notice_q[e], current_q);
     end
+    current_twin = 1'b0;
     for (int k = 0; k < NumLookup - 1; k++) begin
-      current_queued |= new_valid_i[k] && same_key(lookup_i[k], current_q);
+      current_twin |= new_valid_i[k] && same_key(lookup_i[k], current_q);
     end
     current_ahead = epoch_ahead(current_q.epoch, active_i);
-    owed_valid_o = state_q == OwedRecord && current_valid_q && current_ahead && !current_queued;
+    owed_valid_o = state_q == OwedRecord && current_valid_q && !current_queued && current_ahead &&
+        !current_twin;
     owed_notice_o = current_q;
-    current_done = state_q == OwedRecord && current_valid_q &&
+    current_done = state_q == OwedRecord && current_valid_q && !current_queued &&
         (!owed_valid_o || owed_hit_i || owed_recorded_i);
     // A notice of the same origin port written between the row read and the clear loses its
     // owed bit to the clear, so a cleared field whose epoch changed is taken again.

@@ -228,9 +228,9 @@ Other weaknesses found by tests, review and the benches:
 - The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
 - After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's own generate block for this node's neighbours still computes them separately.
 
-- Two neighbours whose records are both full, each with 32 notices queued towards the other that the other does not hold, refuse each other's notices and resends for ever, so the flood never ends. This needs at least 64 distinct notices in flight between two neighbours. The flood model's `record_full_cycle` scope shows it with a record of one entry and is kept as a known failure of `make model`. No fix is built.
+- A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
-- The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. More than 32 new notices in that time are refused and resent.
+- The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. The deferral queue drains only by map writes, so more than 36 new notices in that time (32 record entries and 4 deferral places) are refused and resent.
 - The event log loses entries in a notice storm (13 in `agr_tb_net many_notices` seed 1, 76 on seed 2). On seed 2 one `DRAIN` entry was lost, so the test's check that the drain counts equal the model's falls back to counters no lower than the log, and only seed 1 is in `make test`.
 - A table begin raises the pending epoch two cycles after its access phase and the controller registers it, so a fault declared within four cycles of a `BEGIN` still takes the epoch before the raise.
 - The link map's proof is bounded at 12 cycles with 2 rows. A reset in the middle of a commit sweep, a commit during a commit sweep, and a register write meeting a notice write to the same field in the same cycle are not tested.
@@ -238,7 +238,7 @@ Other weaknesses found by tests, review and the benches:
 - A software `FAULT_DECLARE` puts the origin's notice on the transmit interface 6 cycles after the register write, against the 4 cycles the design has after a link goes down, because the write passes the register block and the record first. The flood figure above counts from loss of signal.
 - A control flit whose port lost its last credit after the choice reaches its other ports one cycle late, and the flits behind it too.
 - A port's queue of owed acknowledgments holds 4. When it is full an acknowledgment is dropped, and the sender resends the notice after `RESEND_TIMEOUT`.
-- A new record entry is written one cycle after its grant. A notice that arrives in the cycle after entries of a full record are freed is refused, and its sender resends it. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
+- A new record entry is written one cycle after its grant. A notice that arrives in the cycle after entries of a full record are freed is deferred. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
 - The manager must commit an epoch only after a round of `WINDOW` reads finds the flood-busy bit clear at every node. The router accepts a commit while it is set.
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
