@@ -17,7 +17,7 @@ module agr_defer_formal
     input logic            [NumCand-1:0]       watch_i
 );
 
-  // two new notices a cycle, a record of two entries, a deferral queue of two and a map of four
+  // two new notices a cycle, a record of two entries, a deferral queue of four and a map of four
   // rows
   function automatic agr_cfg_t small_cfg();
     agr_cfg_t cfg;
@@ -29,7 +29,7 @@ module agr_defer_formal
 
   localparam agr_cfg_t Cfg = small_cfg();
   localparam int unsigned Rows = Cfg.TableDepth;
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned InFlight = 2;
 
   typedef logic [NumTorusPorts-1:0] ports_t;
@@ -58,7 +58,8 @@ module agr_defer_formal
     end
   end
 
-  // map model, the origin part's owed bit and epoch of every field
+  // map model, the origin part's origin bit, owed bit and epoch of every field
+  logic [Rows-1:0][NumTorusPorts-1:0] origin_q;
   logic [Rows-1:0][NumTorusPorts-1:0] owed_q;
   agr_epoch_t [Rows-1:0][NumTorusPorts-1:0] epoch_q;
 
@@ -115,12 +116,14 @@ module agr_defer_formal
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      origin_q <= '0;
       owed_q <= '0;
       epoch_q <= '0;
       flight_count_q <= '0;
     end else begin
       if (done) begin
         if (head.write && head.op.origin) begin
+          origin_q[head.op.row[1:0]][head.op.port] <= 1'b1;
           owed_q[head.op.row[1:0]][head.op.port] <= head.op.owed;
           epoch_q[head.op.row[1:0]][head.op.port] <= head.op.epoch;
         end
@@ -182,8 +185,12 @@ module agr_defer_formal
     return result;
   endfunction
 
+  // a notice whose origin part the map holds is found seen by its lookup, and is never new
   function automatic logic field_used(agr_notice_t notice);
-    return owed_q[notice.origin[1:0]][notice.origin_port] || in_queue_origin(notice);
+    logic [1:0] row;
+    row = notice.origin[1:0];
+    return owed_q[row][notice.origin_port] || in_queue_origin(notice) ||
+        origin_q[row][notice.origin_port] && epoch_q[row][notice.origin_port] == notice.epoch;
   endfunction
 
   function automatic logic in_queue_origin(agr_notice_t notice);
@@ -196,9 +203,9 @@ module agr_defer_formal
     return result;
   endfunction
 
-  // Environment: new notices name rows of the map, miss the queue and the owed fields, differ
-  // from each other, and name an origin field that holds no other owed notice. The record grants
-  // only a notice it is offered, and the origin bit of a field comes with its owed bit.
+  // Environment: new notices name rows of the map, miss the queue, the map and the notices the
+  // owed path took, differ from each other, and name an origin field that holds no other owed
+  // notice. The record grants only a notice it is offered.
   (* keep *) logic env_ok;
 
   always_comb begin
@@ -208,6 +215,12 @@ module agr_defer_formal
         env_ok &= NodeWidth'(cand_notice_i[k].origin) < NodeWidth'(Rows);
         env_ok &= cand_notice_i[k].origin_port < PortWidth'(NumTorusPorts);
         env_ok &= !in_queue(cand_notice_i[k]) && !field_used(cand_notice_i[k]);
+        // a notice the owed path has taken is held in the record
+        if (u_dut.state_q >= 3'd2 && cand_notice_i[k].origin[1:0] == u_dut.owed_row_q) begin
+          env_ok &= !u_dut.cleared_q[cand_notice_i[k].origin_port] ||
+              u_dut.fields_q[cand_notice_i[k].origin_port].notice_epoch !=
+              cand_notice_i[k].epoch;
+        end
         for (int j = 0; j < k; j++) begin
           env_ok &= !cand_valid_i[j] ||
               !(cand_notice_i[j].origin == cand_notice_i[k].origin &&
@@ -216,6 +229,14 @@ module agr_defer_formal
       end
     end
     env_ok &= 32'(record_free_i) <= Cfg.RecordDepth;
+    // The active epoch stays 0 and notices take epochs 1 to 3, which keeps the proof small, so
+    // the drop of a notice behind the active epoch is left to the simulation. The rest of a
+    // notice only travels with it.
+    env_ok &= active_i == '0;
+    for (int k = 0; k < NumCand; k++) begin
+      env_ok &= cand_notice_i[k].epoch[EpochNumWidth-1:2] == '0 && cand_notice_i[k].epoch != '0;
+      env_ok &= cand_notice_i[k].fault == FaultLossOfSignal && cand_notice_i[k].last_seq == '0;
+    end
   end
 
   // one deferred notice is watched from its push until the owed path records it, finds it in
@@ -235,7 +256,8 @@ module agr_defer_formal
         watch_notice = cand_notice_i[k];
       end
     end
-    watch_end = u_dut.current_done && same_key(u_dut.current_q, watched_q);
+    watch_end = u_dut.current_done && same_key(u_dut.current_q, watched_q) &&
+        (!u_dut.current_ahead || owed_hit_i || owed_recorded_i);
     watch_end |= write_issue && write_op.origin && !write_op.owed &&
         write_op.epoch == watched_q.epoch && write_op.row == watched_q.origin &&
         write_op.port == watched_q.origin_port;
@@ -298,6 +320,156 @@ module agr_defer_formal
       // a new notice is refused only when the record and the queue are both full
       if (cand_valid_i[k] && !cand_recorded[k] && !push[k]) begin
         ok_queue &= 32'(u_dut.used_q) + $countones(push) == QueueDepth;
+      end
+    end
+  end
+
+  // the first cycle after reset starts from the reset state
+  (* keep *) logic ok_reset;
+
+  assign ok_reset = (rst_ni || !rst_q) && (!rst_ni || rst_q ||
+      u_dut.used_q == '0 && u_dut.queue_valid_q == '0 && u_dut.head_q == '0 &&
+      u_dut.tail_q == '0 && u_dut.issue_q == '0 && !u_dut.issue_far_q && !u_dut.head_far_q &&
+      u_dut.unissued_q == '0 && u_dut.vector_q == '0 && u_dut.group_any_q == '0 &&
+      u_dut.state_q == 3'd0 && !u_dut.current_valid_q && flight_count_q == '0 && owed_q == '0 &&
+      !watching_q);
+
+  // What the induction needs: the queue is a ring from its head, the writes in flight are the
+  // queue's next halves in order, the owed path's operation in flight matches its state, and
+  // the watched notice is never among the fields already cleared.
+  localparam int unsigned PtrWidth = $clog2(QueueDepth);
+  localparam int unsigned PosWidth = PtrWidth + 1;
+
+  (* keep *) logic ok_structure;
+
+  always_comb begin
+    logic [PosWidth-1:0] head_pos;
+    logic [PosWidth-1:0] issue_pos;
+    logic [PosWidth-1:0] pos;
+    int unsigned writes;
+    int unsigned owed_ops;
+    int unsigned issued;
+    head_pos = {u_dut.head_q, u_dut.head_far_q};
+    issue_pos = {u_dut.issue_q, u_dut.issue_far_q};
+    ok_structure = 32'(u_dut.used_q) <= QueueDepth && 32'(flight_count_q) <= InFlight;
+    for (int i = 0; i < QueueDepth; i++) begin
+      ok_structure &= u_dut.queue_valid_q[PtrWidth'(u_dut.head_q + PtrWidth'(i))] ==
+          (i < 32'(u_dut.used_q));
+    end
+    ok_structure &= u_dut.tail_q == PtrWidth'(u_dut.head_q + PtrWidth'(u_dut.used_q));
+    writes = 0;
+    owed_ops = 0;
+    for (int t = 0; t < InFlight; t++) begin
+      if (t < 32'(flight_count_q)) begin
+        if (flight_q[t].write) begin
+          int unsigned entry;
+          logic half;
+          pos = head_pos + PosWidth'(writes);
+          entry = 32'(pos[PosWidth-1:1]);
+          half = pos[0];
+          ok_structure &= u_dut.queue_valid_q[entry];
+          ok_structure &= flight_q[t].op.kind == MapWrite && flight_q[t].op.origin == !half &&
+              flight_q[t].op.epoch == u_dut.queue_notice_q[entry].epoch;
+          if (!half) begin
+            ok_structure &= flight_q[t].op.row == u_dut.queue_notice_q[entry].origin &&
+                flight_q[t].op.port == u_dut.queue_notice_q[entry].origin_port &&
+                flight_q[t].op.owed == u_dut.queue_owed_q[entry];
+          end
+          writes++;
+        end else begin
+          ok_structure &= flight_q[t].op.row[1:0] == u_dut.owed_row_q &&
+              flight_q[t].op.row[NodeWidth-1:2] == '0;
+          ok_structure &= u_dut.state_q == 3'd4 ? flight_q[t].op.kind == MapOwedClear &&
+              flight_q[t].op.clear == u_dut.cleared_q : flight_q[t].op.kind == MapRowRead;
+          owed_ops++;
+        end
+      end
+    end
+    ok_structure &= issue_pos - head_pos == PosWidth'(writes);
+    issued = (writes + 32'(u_dut.head_far_q)) / 2;
+    ok_structure &= issued <= 32'(u_dut.used_q) &&
+        32'(u_dut.unissued_q) == 32'(u_dut.used_q) - issued;
+    ok_structure &= !u_dut.issue_far_q || u_dut.unissued_q != '0;
+    // the owed path
+    ok_structure &= u_dut.state_q <= 3'd4;
+    ok_structure &= owed_ops == 32'(u_dut.state_q == 3'd1 && u_dut.owed_op_sent_q ||
+                                    u_dut.state_q == 3'd4);
+    ok_structure &= u_dut.state_q != 3'd3 || !u_dut.owed_op_sent_q;
+    ok_structure &= !u_dut.current_valid_q || u_dut.state_q == 3'd2;
+    ok_structure &= u_dut.state_q == 3'd0 || u_dut.vector_q[u_dut.owed_row_q];
+    for (int g = 0; g < 2; g++) begin
+      ok_structure &= u_dut.group_any_q[g] == |u_dut.vector_q[2*g+:2];
+    end
+    // the owed path works only on fields the map holds, and the current notice is one of them
+    if (u_dut.current_valid_q) begin
+      ok_structure &= u_dut.current_q.origin == agr_node_t'(NodeWidth'(u_dut.owed_row_q)) &&
+          u_dut.current_q.origin_port == u_dut.current_port_q &&
+          u_dut.current_port_q < PortWidth'(NumTorusPorts) &&
+          !u_dut.left_q[u_dut.current_port_q] && !u_dut.cleared_q[u_dut.current_port_q] &&
+          u_dut.current_q.epoch == u_dut.fields_q[u_dut.current_port_q].notice_epoch;
+      ok_structure &= owed_q[u_dut.owed_row_q][u_dut.current_port_q] &&
+          epoch_q[u_dut.owed_row_q][u_dut.current_port_q] == u_dut.current_q.epoch;
+    end
+    // until its clear is done every field the owed path took is still owed and unchanged, because
+    // no notice is deferred into an owed field
+    if (u_dut.state_q >= 3'd2) begin
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (u_dut.left_q[p] || u_dut.cleared_q[p]) begin
+          ok_structure &= owed_q[u_dut.owed_row_q][p] &&
+              epoch_q[u_dut.owed_row_q][p] == u_dut.fields_q[p].notice_epoch;
+        end
+      end
+      ok_structure &= (u_dut.left_q & u_dut.cleared_q) == '0;
+      ok_structure &= u_dut.state_q == 3'd2 || u_dut.left_q == '0;
+    end
+    // an owed field or one the owed path took holds its origin part
+    ok_structure &= (owed_q & ~origin_q) == '0;
+    if (u_dut.state_q >= 3'd2) begin
+      ok_structure &= ((u_dut.cleared_q | u_dut.left_q) & ~origin_q[u_dut.owed_row_q]) == '0;
+    end
+    // a queued notice whose origin write is done holds its owed field, and none is queued twice
+    if (u_dut.head_far_q && u_dut.queue_owed_q[u_dut.head_q]) begin
+      ok_structure &= owed_q[u_dut.queue_notice_q[u_dut.head_q].origin[1:0]]
+          [u_dut.queue_notice_q[u_dut.head_q].origin_port] &&
+          epoch_q[u_dut.queue_notice_q[u_dut.head_q].origin[1:0]]
+          [u_dut.queue_notice_q[u_dut.head_q].origin_port] ==
+          u_dut.queue_notice_q[u_dut.head_q].epoch;
+    end
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (u_dut.queue_valid_q[e]) begin
+        ok_structure &= NodeWidth'(u_dut.queue_notice_q[e].origin) < NodeWidth'(Rows) &&
+            u_dut.queue_notice_q[e].origin_port < PortWidth'(NumTorusPorts);
+        // with the active epoch at 0 every notice is ahead, so its origin write sets the owed bit
+        ok_structure &= u_dut.queue_notice_q[e].epoch != '0 &&
+            u_dut.queue_notice_q[e].epoch[EpochNumWidth-1:2] == '0;
+        if (2 * 32'(PtrWidth'(PtrWidth'(e) - u_dut.head_q)) < writes + 32'(u_dut.head_far_q)) begin
+          ok_structure &= u_dut.queue_owed_q[e];
+        end
+        // a notice whose origin write is not done yet has a field without an owed bit
+        if (!(PtrWidth'(e) == u_dut.head_q && u_dut.head_far_q)) begin
+          ok_structure &= !owed_q[u_dut.queue_notice_q[e].origin[1:0]]
+              [u_dut.queue_notice_q[e].origin_port];
+        end
+        // the owed path never clears a field for a notice the queue still holds
+        if (u_dut.state_q >= 3'd2 && u_dut.queue_notice_q[e].origin[1:0] == u_dut.owed_row_q) begin
+          ok_structure &= !u_dut.cleared_q[u_dut.queue_notice_q[e].origin_port] ||
+              u_dut.fields_q[u_dut.queue_notice_q[e].origin_port].notice_epoch !=
+              u_dut.queue_notice_q[e].epoch;
+        end
+        for (int f = e + 1; f < QueueDepth; f++) begin
+          ok_structure &= !u_dut.queue_valid_q[f] ||
+              !(u_dut.queue_notice_q[e].origin == u_dut.queue_notice_q[f].origin &&
+                u_dut.queue_notice_q[e].origin_port == u_dut.queue_notice_q[f].origin_port);
+        end
+      end
+    end
+    // the watched notice
+    if (watching_q) begin
+      ok_structure &= NodeWidth'(watched_q.origin) < NodeWidth'(Rows) &&
+          watched_q.origin_port < PortWidth'(NumTorusPorts);
+      if (u_dut.state_q >= 3'd2 && u_dut.owed_row_q == watched_q.origin[1:0]) begin
+        ok_structure &= !u_dut.cleared_q[watched_q.origin_port] ||
+            epoch_q[u_dut.owed_row_q][watched_q.origin_port] != watched_q.epoch;
       end
     end
   end

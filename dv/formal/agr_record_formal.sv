@@ -795,6 +795,56 @@ module agr_record_formal
     end
   end
 
+  // The deferral unit's own state, which the induction needs: the queue is a ring from its head,
+  // the deferral writes in flight are the queue's next halves, and the owed path's operation in
+  // flight matches its state.
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned Groups = 4;
+
+  (* keep *) logic ok_defer;
+
+  always_comb begin
+    logic [QueuePtrWidth:0] head_pos;
+    logic [QueuePtrWidth:0] issue_pos;
+    int unsigned writes;
+    int unsigned owed_ops;
+    head_pos = {u_dut.u_defer.head_q, u_dut.u_defer.head_far_q};
+    issue_pos = {u_dut.u_defer.issue_q, u_dut.u_defer.issue_far_q};
+    ok_defer = 32'(u_dut.u_defer.used_q) <= QueueDepth;
+    for (int i = 0; i < QueueDepth; i++) begin
+      ok_defer &= queued[QueuePtrWidth'(u_dut.u_defer.head_q + QueuePtrWidth'(i))] ==
+          (i < 32'(u_dut.u_defer.used_q));
+    end
+    ok_defer &= u_dut.u_defer.tail_q ==
+        QueuePtrWidth'(u_dut.u_defer.head_q + QueuePtrWidth'(u_dut.u_defer.used_q));
+    writes = 0;
+    owed_ops = 0;
+    for (int t = 0; t < TagDepth; t++) begin
+      if (t < 32'(u_dut.u_map.tag_count_q)) begin
+        writes += 32'(u_dut.u_map.tag_q[2'(u_dut.u_map.tag_head_q + 2'(t))].kind == TagDefer);
+        owed_ops += 32'(u_dut.u_map.tag_q[2'(u_dut.u_map.tag_head_q + 2'(t))].kind == TagOwed);
+      end
+    end
+    if (u_dut.u_map.op_valid_q) begin
+      writes += 32'(u_dut.u_map.op_tag_q.kind == TagDefer);
+      owed_ops += 32'(u_dut.u_map.op_tag_q.kind == TagOwed);
+    end
+    ok_defer &= issue_pos - head_pos == (QueuePtrWidth + 1)'(writes);
+    ok_defer &= (writes + 32'(u_dut.u_defer.head_far_q)) / 2 <= 32'(u_dut.u_defer.used_q) &&
+        32'(u_dut.u_defer.unissued_q) ==
+        32'(u_dut.u_defer.used_q) - (writes + 32'(u_dut.u_defer.head_far_q)) / 2;
+    ok_defer &= !u_dut.u_defer.issue_far_q || u_dut.u_defer.unissued_q != '0;
+    ok_defer &= u_dut.u_defer.state_q <= 3'd4;
+    ok_defer &= owed_ops == 32'(u_dut.u_defer.state_q == 3'd1 && u_dut.u_defer.owed_op_sent_q ||
+                                u_dut.u_defer.state_q == 3'd4);
+    ok_defer &= u_dut.u_defer.state_q != 3'd3 || !u_dut.u_defer.owed_op_sent_q;
+    ok_defer &= !u_dut.u_defer.current_valid_q || u_dut.u_defer.state_q == 3'd2;
+    ok_defer &= u_dut.u_defer.state_q == 3'd0 || u_dut.u_defer.vector_q[u_dut.u_defer.owed_row_q];
+    for (int g = 0; g < Groups; g++) begin
+      ok_defer &= u_dut.u_defer.group_any_q[g] == |u_dut.u_defer.vector_q[4*g+:4];
+    end
+  end
+
   // No notice is lost on the lookup path: a resend that misses the record takes its port's free
   // slot or is refused, neither of them acknowledged, and a decided lookup is acknowledged
   // exactly when it is seen or recorded.

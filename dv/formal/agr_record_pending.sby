@@ -10,6 +10,7 @@ read_slang --ignore-assertions --ignore-timing -DSYNTHESIS agr_pkg.sv agr_rr_arb
 prep -top agr_record_formal
 add -assume env_ok -if rst_ni
 add -assert ok_unique -if rst_ni
+add -assert ok_defer -if rst_ni
 add -assert ok_capacity -if rst_ni
 add -assert ok_request -if rst_ni
 add -assert ok_pending -if rst_ni
