@@ -1170,10 +1170,14 @@ six torus ports and 8-bit sequence numbers).
      - bounded, 20 cycles, abc bmc3
    * - ``agr_record``
      - ``agr_reconfig`` with ``agr_reconfig_record``,
-       ``agr_reconfig_send`` and ``agr_reconfig_events``, 4 record entries,
-       6 torus ports
-     - A key (epoch, origin, origin port) is held at most once over the held
-       and staged entries. The record never holds more than its entries, and
+       ``agr_reconfig_send``, ``agr_reconfig_events`` and
+       ``agr_reconfig_defer``, 4 record entries, 4 deferral places, 16 map
+       rows, 6 torus ports
+     - A key (epoch, origin, origin port) is held at most once over the held,
+       staged and deferred notices, and a notice is deferred only when the
+       record is full. The deferral queue is a ring from its head, its writes
+       in flight are its next halves in order, and the owed path's operation
+       in flight matches its state. The record never holds more than its entries, and
        a staged notice goes to exactly one free entry. Every arriving control
        flit is taken in its cycle: a new notice is recorded unless the
        record is full (held and staged entries, entries dropped a cycle
@@ -1212,6 +1216,22 @@ six torus ports and 8-bit sequence numbers).
        The environment gives a done pulse only for an operation taken, and a
        lookup of the node's own notice finds the origin bit and its epoch.
      - k-induction, unbounded, smtbmc bitwuzla, depth 1
+   * - ``agr_defer``
+     - ``agr_reconfig_defer``, 2 new notices a cycle, 2 record entries, 4
+       deferral places, 4 map rows, a map model in the harness that takes the
+       unit's operations, 2 at a time, and completes them in order
+     - No deferred notice is lost: a watched notice stays in the deferral
+       queue, in an owed field of the map or in the owed path until the owed
+       path records it or finds it in the record, and the unit's busy output,
+       part of ``FLOOD_BUSY``, is set all that time. The owed-row vector
+       marks exactly the rows with an owed field, besides the row the owed
+       path works on. The queue takes no notice it has no place for, never
+       writes over a held notice, and refuses one only when it is full. The
+       environment keeps the active epoch at 0 with notices of epochs 1 to 3,
+       so the drop of a notice that falls behind is left to the simulation,
+       and defers no notice into an origin field that already holds an owed
+       notice.
+     - k-induction, unbounded, smtbmc yices, depth 2
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
