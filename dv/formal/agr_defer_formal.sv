@@ -85,6 +85,7 @@ module agr_defer_formal
   logic deferring;
   logic busy;
   logic [NumCand-1:0] push;
+  logic [NumCand-1:0] taken;
   logic [1:0] lookup_hit;
   logic [Cfg.CounterWidth-1:0] count;
 
@@ -154,6 +155,7 @@ module agr_defer_formal
       .cand_notice_i  (cand_notice_i),
       .record_free_i  (record_free_i),
       .push_o         (push),
+      .taken_o        (taken),
       .lookup_i       (lookup_i),
       .lookup_hit_o   (lookup_hit),
       .new_valid_i    (1'b0),
@@ -308,7 +310,7 @@ module agr_defer_formal
   (* keep *) logic ok_queue;
 
   always_comb begin
-    ok_queue = 32'(u_dut.used_q) <= QueueDepth;
+    ok_queue = 32'(u_dut.used_q) <= QueueDepth && taken == (cand_recorded | push);
     ok_queue &= 32'(u_dut.used_q) == $countones(u_dut.queue_valid_q);
     for (int k = 0; k < NumCand; k++) begin
       if (push[k]) begin

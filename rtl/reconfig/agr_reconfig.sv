@@ -503,7 +503,7 @@ module agr_reconfig
   agr_notice_t [NumNew-1:0] lookup_key;
 
   assign lookup_key = {owed_notice, declare_notice, decide_key, arrival};
-  assign taken = alloc_ok | NumNew'(deferred);
+  assign taken[NumNew-1:NumDefer] = alloc_ok[NumNew-1:NumDefer];
 
   agr_reconfig_defer #(
       .Cfg        (Cfg),
@@ -521,6 +521,7 @@ module agr_reconfig
       .cand_notice_i  (alloc_notice[NumDefer-1:0]),
       .record_free_i  (record_free),
       .push_o         (deferred),
+      .taken_o        (taken[NumDefer-1:0]),
       .lookup_i       (lookup_key),
       .lookup_hit_o   (queue_hit),
       .new_valid_i    (alloc_valid[OwedSlot-1:0]),
@@ -650,10 +651,10 @@ module agr_reconfig
   assign flood_busy_o = flood_busy_q;
 
   // window and pending epoch
-  agr_epoch_t [NumNew-1:0] new_epoch;
+  agr_epoch_t [OwedSlot-1:0] new_epoch;
 
   always_comb begin
-    for (int k = 0; k < NumNew; k++) begin
+    for (int k = 0; k < OwedSlot; k++) begin
       new_epoch[k] = alloc_notice[k].epoch;
     end
   end
@@ -669,7 +670,7 @@ module agr_reconfig
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
       .new_valid_i      (taken[OwedSlot-1:0]),
-      .new_epoch_i      (new_epoch[OwedSlot-1:0]),
+      .new_epoch_i      (new_epoch),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),

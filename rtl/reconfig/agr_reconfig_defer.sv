@@ -21,6 +21,7 @@ module agr_reconfig_defer
     input  notice_t    [      NumCand-1:0] cand_notice_i,
     input  logic       [    FreeWidth-1:0] record_free_i,
     output logic       [      NumCand-1:0] push_o,
+    output logic       [      NumCand-1:0] taken_o,
     // keys held in the deferral queue, and the new notices of the other slots
     input  notice_t    [    NumLookup-1:0] lookup_i,
     output logic       [    NumLookup-1:0] lookup_hit_o,
@@ -111,7 +112,9 @@ module agr_reconfig_defer
       for (int j = 0; j < k; j++) begin
         rank[k] += RankWidth'(cand_valid_i[j]);
       end
-      push_o[k] = cand_valid_i[k] && !cand_recorded_i[k] && RoomWidth'(rank[k]) < room;
+      // recorded or deferred by one compare against the registered room, as fast as the grant
+      taken_o[k] = cand_valid_i[k] && RoomWidth'(rank[k]) < room;
+      push_o[k] = taken_o[k] && !cand_recorded_i[k];
       push_slot[k] = tail_q + PtrWidth'(RoomWidth'(rank[k]) - RoomWidth'(record_free_i));
       pushed += QueueCountWidth'(push_o[k]);
     end
