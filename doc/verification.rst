@@ -1171,13 +1171,12 @@ six torus ports and 8-bit sequence numbers).
    * - ``agr_record``
      - ``agr_reconfig`` with ``agr_reconfig_record``,
        ``agr_reconfig_send``, ``agr_reconfig_events`` and
-       ``agr_reconfig_defer``, 4 record entries, 4 deferral places, 16 map
-       rows, 6 torus ports
+       ``agr_reconfig_defer``, 4 record entries, 16 map rows, 6 torus ports.
+       The environment offers no new notice to a full record, so the
+       deferral unit stays empty (with it the induction did not finish in 30
+       minutes, and ``agr_defer`` proves the unit on its own)
      - A key (epoch, origin, origin port) is held at most once over the held,
-       staged and deferred notices, and a notice is deferred only when the
-       record is full. The deferral queue is a ring from its head, its writes
-       in flight are its next halves in order, and the owed path's operation
-       in flight matches its state. The record never holds more than its entries, and
+       staged and deferred notices. The record never holds more than its entries, and
        a staged notice goes to exactly one free entry. Every arriving control
        flit is taken in its cycle: a new notice is recorded unless the
        record is full (held and staged entries, entries dropped a cycle
