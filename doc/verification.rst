@@ -1033,6 +1033,16 @@ tail buffer never comes close to full. That row was dropped as well and the
 README lists the weakness. Round 4 gave row 41, a forwarding flag of the
 engine set at all times, which ``agr_tb_traverse random`` catches.
 
+The deferral unit's rows were drawn with ``draw.sh defer 1 1``, one control
+and one data line of ``agr_reconfig_defer``, both for ``agr_tb_single
+record_full``, and both survived it. Row 42 sets the reset value of the owed
+path's fields still to take to all ones. The owed path loads them from its row
+read before it reads them, so the fault looks equivalent, and the row stays
+listed as surviving. Row 43 sets the default of a deferral write to all ones,
+so the far end's write also writes that field's origin part with ``OWED`` 1.
+``record_full`` reads no map field, and no test yet reads the far end's field
+after a deferral.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -1054,6 +1064,7 @@ Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
 Table compute unit          4      drawn, all caught (two rows replaced, see
                                    above)
+Deferral unit               2      drawn, both survive (see above)
 ==========================  =====  ===========================================
 
 Formal proofs
