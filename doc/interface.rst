@@ -2771,9 +2771,10 @@ is the newest epoch named by an accepted ``BEGIN`` (see `Table programming and
 commit`_). The pending epoch is the newer of the two while one of them is
 ahead of the active epoch, and the active epoch otherwise. A window is open
 while the recorded epoch is ahead of the active epoch, so a ``BEGIN`` raises
-the pending epoch without opening a window. The window opens in the cycle after
-the first declaration or new notice of a newer epoch is recorded, and it closes
-in the cycle after the commit that makes the active epoch equal to the recorded
+the pending epoch without opening a window. The recorded epoch takes a
+declaration or new notice in the cycle after it is recorded or deferred, so the
+window opens two cycles after the first one of a newer epoch, and it closes in
+the cycle after the commit that makes the active epoch equal to the recorded
 epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
 window opens.
 
@@ -2937,8 +2938,8 @@ The declaration records a new notice with the node's own identifier and port
 as origin, the link's last accepted sequence number and the link's cause (3
 for a software or far-end declaration), and queues it for every other live
 port that is not declared. Its epoch is the pending epoch plus one, taken as
-the pending epoch stood at the start of the cycle, so a notice recorded in the
-same cycle does not raise it. When the pending epoch is already two or more
+the pending epoch stood at the start of the cycle, which a notice recorded in
+that cycle or the cycle before has not raised yet. When the pending epoch is already two or more
 ahead of the active epoch, the notice takes the pending epoch instead and
 ``MERGE`` is logged. A link-down
 declaration is recorded in the cycle of the link's down pulse. A software or
@@ -3146,7 +3147,7 @@ is taken as failed at the recovery time-out.
      - its notice takes epoch e + 1, or e when e is already two ahead of the
        active epoch
    * - a declaration is recorded in the cycle a new notice of epoch e + 1
-       arrives at a node whose pending epoch was e
+       arrives, or the cycle after, at a node whose pending epoch was e
      - both take epoch e + 1, as two faults declared before either notice
        arrived
    * - a notice naming the far end of a live link arrives
@@ -3257,7 +3258,7 @@ and starts while the vector has a marked row:
    ahead of the active epoch, that is already in the record, or that is taken
    as new in the same cycle, is passed over. One that the deferral queue still
    holds waits until its map writes are done. Every other one is recorded as a
-   new entry, one per cycle, in a cycle in which the new notices and the
+   new entry, one every two cycles, in a cycle in which the new notices and the
    declaration leave a record entry free, and is queued for every live port
    that is not declared, its arrival port included. The neighbour it came
    from takes it as a resend, finds it in its own map and only acknowledges

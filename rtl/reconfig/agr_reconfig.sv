@@ -659,7 +659,24 @@ module agr_reconfig
     end
   end
 
-  // the owed path's notices raised the epoch when they were deferred
+  // The epoch unit takes the new notices a cycle after they are recorded or deferred, which keeps
+  // the record's room compare off its pending epoch. The owed path's notices raised the epoch
+  // when they were deferred.
+  logic [OwedSlot-1:0] new_valid_q;
+  agr_epoch_t [OwedSlot-1:0] new_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_valid_q <= '0;
+    end else begin
+      new_valid_q <= taken[OwedSlot-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    new_epoch_q <= new_epoch;
+  end
+
   agr_reconfig_epoch #(
       .NumNew(OwedSlot)
   ) u_epoch (
@@ -669,8 +686,8 @@ module agr_reconfig
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
-      .new_valid_i      (taken[OwedSlot-1:0]),
-      .new_epoch_i      (new_epoch),
+      .new_valid_i      (new_valid_q),
+      .new_epoch_i      (new_epoch_q),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),

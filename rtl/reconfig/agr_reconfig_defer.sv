@@ -390,8 +390,9 @@ module agr_reconfig_defer
         OwedRecord: begin
           if (current_done) begin
             cleared_q[current_port_q] <= 1'b1;
+            current_valid_q <= 1'b0;
           end
-          if (!current_valid_q || current_done) begin
+          if (!current_valid_q) begin
             current_valid_q <= left_q != '0;
             left_q <= left_q & ~left_pick;
             if (left_q == '0) begin
@@ -424,7 +425,8 @@ module agr_reconfig_defer
     if ((state_q == OwedRead || state_q == OwedWait) && owed_op_done_i) begin
       fields_q <= owed_row_i;
     end
-    if (state_q == OwedRecord && (!current_valid_q || current_done)) begin
+    // the next field is loaded a cycle after the last is done, which keeps the grant off its enable
+    if (state_q == OwedRecord && !current_valid_q) begin
       current_q <= next_notice;
       current_port_q <= next_port;
     end
