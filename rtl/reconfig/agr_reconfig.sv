@@ -677,6 +677,15 @@ module agr_reconfig
     new_epoch_q <= new_epoch;
   end
 
+  // a commit in between can leave a registered notice behind the active epoch
+  logic [OwedSlot-1:0] new_ahead;
+
+  always_comb begin
+    for (int k = 0; k < OwedSlot; k++) begin
+      new_ahead[k] = new_valid_q[k] && epoch_ahead(new_epoch_q[k], active);
+    end
+  end
+
   agr_reconfig_epoch #(
       .NumNew(OwedSlot)
   ) u_epoch (
@@ -686,7 +695,7 @@ module agr_reconfig
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
-      .new_valid_i      (new_valid_q),
+      .new_valid_i      (new_ahead),
       .new_epoch_i      (new_epoch_q),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
