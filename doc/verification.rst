@@ -1240,8 +1240,11 @@ six torus ports and 8-bit sequence numbers).
        environment keeps the active epoch at 0 with notices of epochs 1 to 3,
        so the drop of a notice that falls behind is left to the simulation,
        and defers no notice into an origin field that already holds an owed
-       notice.
-     - k-induction, unbounded, smtbmc yices, depth 2
+       notice. The harness asserts the invariants the induction needs: the
+       queue is a ring from its head, the writes in flight are its next
+       halves in order, and the owed path's fields match the map model.
+     - k-induction, unbounded, smtbmc bitwuzla, depth 2 (8 s, yices did not
+       finish in 10 minutes)
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are

@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --ignore-timing -DSYNTHESIS agr_pkg.sv agr_reconfig_defer.sv agr_defer_formal.sv --top agr_defer_formal
