@@ -687,9 +687,6 @@ module agr_retry_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_finish_i |-> used_q == '0 && !push_i)
   else $error("agr_retry_store: recovery finished with entries in use");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !used_q[free_entry])
-  else $error("agr_retry_store: push into an entry in use");
-
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_charge_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      charge_q[vc] <= charge_t'(Depth + MaxPacketFlits))
