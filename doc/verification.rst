@@ -1019,7 +1019,10 @@ row's line is gone and the row left the table, and row 36 was drawn in its
 place with ``DRAW_ROUND=2``. Rows 35 and 36 are caught by
 ``agr_tb_ctrl map_notices``. The controller rework moved the lines of rows 25
 to 27, which ``run.sh`` finds by their text, and the map's row port moved
-rows 35 and 36, whose lines were updated.
+rows 35 and 36, whose lines were updated. Row 25 changed the plus neighbour
+in the controller's generate block for the neighbours of its own node. That
+block now calls the package function ``torus_neighbour``, so the row's line is
+gone and the row left the table. No replacement has been drawn for it.
 
 The table compute unit's four rows were drawn with ``draw.sh table``: one
 control and one data line of the traversal engine and its queue (round 1,
@@ -1048,8 +1051,9 @@ Injection                   2      drawn, all caught
 Ejection and drain          3      drawn, all caught
 Deadlock detector           2      drawn, one caught, one waived (row
                                    replaced after its line was rewritten)
-Reconfiguration controller  4      drawn, three caught, one waived (row
-                                   replaced after its line was rewritten)
+Reconfiguration controller  4      drawn, two caught, one waived (row
+                                   replaced after its line was rewritten),
+                                   one left after its line was removed
 Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
 Table compute unit          4      drawn, all caught (two rows replaced, see

@@ -86,24 +86,7 @@ module agr_reconfig
   agr_node_t [NumTorusPorts-1:0] neighbour;
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_neighbour
-    localparam int unsigned Dim = p / 2;
-    logic [CoordWidth-1:0] coord;
-    logic [CoordWidth-1:0] last;
-    logic [CoordWidth-1:0] next;
-
-    assign coord = cfg_i.node[CoordWidth*Dim+:CoordWidth];
-    assign last  = cfg_i.dim_last[CoordWidth*Dim+:CoordWidth];
-
-    if (p % 2 == 0) begin : g_plus
-      assign next = (coord == last) ? '0 : coord + CoordWidth'(1);
-    end else begin : g_minus
-      assign next = (coord == '0) ? last : coord - CoordWidth'(1);
-    end
-
-    always_comb begin
-      neighbour[p] = cfg_i.node;
-      neighbour[p][CoordWidth*Dim+:CoordWidth] = next;
-    end
+    assign neighbour[p] = torus_neighbour(cfg_i.node, PortWidth'(p), cfg_i.dim_last);
   end
 
   // arrivals

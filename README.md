@@ -226,7 +226,7 @@ Other weaknesses found by tests, review and the benches:
 - The compute unit's modules start from unknown values in the simulator, because the random two-state start of the benches names other modules only.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
 - The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
-- After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's own generate block for this node's neighbours still computes them separately.
+- After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's generate block for this node's neighbours later took the same function, after which lint, elaboration and the controller's `forward`, `map_notices` and `far_end` tests were run again and pass, and mutant row 25, whose line was in that block, left the table.
 
 - Two neighbours whose records are both full, each with 32 notices queued towards the other that the other does not hold, refuse each other's notices and resends for ever, so the flood never ends. This needs at least 64 distinct notices in flight between two neighbours. The flood model's `record_full_cycle` scope shows it with a record of one entry and is kept as a known failure of `make model`. No fix is built.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
