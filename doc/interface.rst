@@ -1037,8 +1037,7 @@ routing word, and all other data bits are carried unchanged.
    * - ``length``
      - number of beats
    * - ``epoch``
-     - epoch of the active bank when the packet is routed, 0 before the first
-       commit
+     - epoch of the active bank when the packet is routed
    * - other fields
      - zero, until the first hop rewrites them
 
@@ -1053,7 +1052,8 @@ the rising edge that took the last beat.
 ``TREADY`` depends only on registered state. It is low while the buffer holds
 32 flits, counting the beats already taken of the frame in progress, except
 while the rest of a dropped frame is being taken. For the first beat of a frame
-it is also low while a static window holds new injection and while the token
+it is also low until the cycle after the first commit after reset (see `Epochs
+after reset`_), while a static window holds new injection and while the token
 bucket of a throttle window is empty (see `New injection in a window`_). Every
 frame increments exactly one of the ``INJECTED`` and ``RANGE_DROP`` counters.
 
@@ -1754,7 +1754,7 @@ Table registers
    * - ``TABLE_EPOCH``
      - 7:0
      - ``ACTIVE_EPOCH``
-     - epoch number of the active bank
+     - epoch number of the active bank, 0 before the first commit
    * - ``TABLE_EPOCH``
      - 15:8
      - ``OTHER_EPOCH``
@@ -1768,6 +1768,11 @@ Table registers
      - ``FLOOD_BUSY``
      - 1 while this node still has a notice to send or to see acknowledged,
        see `Flood busy and commit`_
+   * - ``WINDOW``
+     - 2
+     - ``PENDING_VALID``
+     - 1 once a pending epoch is set, 0 from reset until the first accepted
+       ``BEGIN`` or ``COMPUTE_START``
    * - ``WINDOW``
      - 5:4
      - ``PROTOCOL``
@@ -2039,11 +2044,13 @@ After reset the first table is written into bank 1. A table is written and
 committed as follows.
 
 #. Write ``TABLE_CTRL`` with ``BEGIN`` and the new epoch, which must be the
-   active epoch number plus one (modulo 256) once a table is active. The inactive bank
+   active epoch number plus one (modulo 256) once a table is active. Before
+   the first commit after reset any epoch number is taken. The inactive bank
    enters the writing state with that epoch, its up directions are cleared and
    ``TABLE_ADDR`` is set to zero. The node's pending epoch is raised to the
-   new epoch when that is ahead of it, without opening a window (see
-   `Windows and protocols`_).
+   new epoch when that is ahead of it, or set to it before the first commit,
+   without opening a window (see `Windows and protocols`_ and `Epochs after
+   reset`_).
 #. Write ``TABLE_DIRS`` before the first entry, because the drain flags are
    computed from it.
 #. Write all 2,048 pairs through ``TABLE_DATA``. ``TABLE_ADDR`` advances by
@@ -2171,7 +2178,8 @@ source 17 is logged with the first cause that applies.
    * - 3
      - the bank that is not active is being written over APB
    * - 1
-     - a bank is active and ``EPOCH`` is not the active epoch plus one
+     - a bank is active and ``EPOCH`` is not the active epoch plus one. Before
+       the first commit after reset no epoch is refused.
 
 An accepted start clears ``REFUSED``, ``READY`` and ``RESTARTS``, sets
 ``BUSY`` and ``COMPUTE_STATUS.EPOCH``, and begins the writing bank with epoch
@@ -2501,7 +2509,8 @@ no port accepts or offers a transfer.
        is up
    * - injection stream
      - ``TREADY`` low
-     - ``TREADY`` low. It can rise in the second cycle after reset.
+     - ``TREADY`` low, and low for a first beat until the cycle after the
+       first commit
    * - ejection stream
      - ``TVALID`` low
      - ``TVALID`` low, until a whole packet has arrived
@@ -2516,7 +2525,10 @@ no port accepts or offers a transfer.
      - low
      - low
 
-The first grant on a torus port after reset can happen once its link is up.
+After reset no epoch is active or pending. Until its first commit the node
+injects nothing and routes no user flit from its torus inputs, as given in
+`Epochs after reset`_. The first grant on a torus port after reset can happen
+once its link is up.
 A reset in mid-traffic loses every flit inside the router. A frame partly taken
 on the injection stream is lost, and the source must send it again from its
 first beat. A frame partly shown on the ejection stream ends without
@@ -2699,6 +2711,46 @@ next chapter.
    * - pulses of several units on one node counter in one cycle
      - each counts once
 
+.. list-table:: Reset and the first epoch
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - register access whose access phase is in the first cycle after reset
+     - one wait state, then as at any other time. A ``BEGIN`` or
+       ``COMPUTE_START`` is taken with any epoch and sets the pending epoch, a
+       start then waits for the map's reset sweep, a ``COMMIT`` is refused
+       because no bank is ready, and ``WINDOW`` reads 0
+   * - first ``BEGIN`` or start after reset in the cycle a notice is recorded
+     - both take effect. The pending epoch is set to the epoch begun and the
+       notice sets or moves the recorded epoch, and no window opens
+   * - ``BEGIN`` or start before the first commit while a notice of a later
+       epoch is recorded
+     - taken, and the window opens at the commit because the recorded epoch
+       is ahead of the one committed
+   * - reset while a window is open
+     - the window, the pending, raised and recorded epochs, the record and
+       the active bank are cleared with every other register, and no
+       ``WINDOW_CLOSE`` is logged. The node is then as after any reset, and
+       notices of the old window that arrive later are recorded and forwarded
+       without opening a window
+   * - notice arriving in the access-phase cycle of the first commit
+     - taken as before the commit, and the window opens in the next cycle
+       when its epoch is ahead of the epoch committed
+   * - notice arriving in the cycle after the first commit
+     - taken under the committed epoch, and only acknowledged when its epoch
+       is not ahead of it
+   * - declaration in the cycle after the first commit
+     - recorded with the pending epoch plus one
+   * - a notice naming the far end of a port whose notice waits, recorded in
+       the access-phase cycle of the first commit
+     - the waiting notice takes that notice's epoch
+   * - user head arriving at a torus input in the cycle after the first commit
+     - routed under the committed table at once
+   * - frame offered at injection in the access-phase cycle of the first
+       commit
+     - its first beat can be taken from the next cycle
+
 Reconfiguration
 ---------------
 
@@ -2759,8 +2811,10 @@ is the newest epoch named by an accepted ``BEGIN`` (see `Table programming and
 commit`_). The pending epoch is the newer of the two while one of them is
 ahead of the active epoch, and the active epoch otherwise. A window is open
 while the recorded epoch is ahead of the active epoch, so a ``BEGIN`` raises
-the pending epoch without opening a window. The window opens in the cycle after
-the first declaration or new notice of a newer epoch is recorded, and it closes
+the pending epoch without opening a window. Before the first commit after reset
+no epoch is active and no window opens, see `Epochs after reset`_. The window
+opens in the cycle after the first declaration or new notice of a newer epoch
+is recorded, and it closes
 in the cycle after the commit that makes the active epoch equal to the recorded
 epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
 window opens.
@@ -2783,6 +2837,8 @@ is in the table of e at every node or the round finds the flood not over.
      - protocol latched at the opening of the window
    * - ``pending``
      - the pending epoch, raised epoch included
+   * - ``pending_valid``
+     - a pending epoch is set, see `Epochs after reset`_
 
 .. list-table:: Protocols
    :header-rows: 1
@@ -2839,6 +2895,136 @@ they are ejected there.
 An escape packet whose next port is not live is drained in every protocol, as
 in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
 in every protocol.
+
+Epochs after reset
+~~~~~~~~~~~~~~~~~~
+
+After reset no epoch is active or pending. The first table begun after reset,
+by a ``BEGIN`` or by an accepted ``COMPUTE_START``, can carry any epoch number
+from 0 to 255, and it sets the pending epoch to that number. Its commit sets
+the active epoch. Neither is compared with a reset value, so a node that
+rejoins a pod whose epochs have moved on takes the pod's epoch number as its
+first. A later ``BEGIN`` or start accepted before the first commit sets the
+pending epoch again, so the last one counts. From the first commit on, the
+rules of `Windows and protocols`_ apply.
+
+Until its first commit a node has no epoch of its own. It opens no window,
+injects nothing, routes no user flit that arrives on its torus inputs, and
+records no notice of its own with an epoch it chose. It still receives,
+records, forwards and acknowledges notices and writes them into its link map.
+
+.. list-table:: Behaviour before the first commit
+   :header-rows: 1
+
+   * - Function
+     - Behaviour
+   * - notice received
+     - taken as in `Receiving and sending`_, except that no notice is old, so
+       a notice that misses the record is new (or looked up, with ``resend``
+       1) whatever its epoch. Its map writes, and the restart of a computation
+       that they can cause, are as after a commit.
+   * - recorded epoch
+     - set by the first notice recorded after reset, and moved to the epoch of
+       a later recorded notice when that epoch is ahead of it. Of several
+       notices recorded in one cycle the one furthest ahead of the recorded
+       epoch is taken, and the highest epoch number when none was recorded
+       before.
+   * - window
+     - never open. ``PROTOCOL`` is latched in every cycle in which a notice is
+       recorded, and no ``WINDOW_OPEN`` is logged.
+   * - declaration of a port whose link goes down, or by ``FAULT_DECLARE``
+     - the port is declared as in `Notices and declaration`_ and the link is
+       taken down, but its notice waits. When a notice naming the far end of
+       the port is recorded, the waiting notice is recorded with that notice's
+       epoch, as a far-end declaration is. Otherwise it is recorded after
+       the first commit with the pending epoch plus one, as any declaration.
+       It is dropped when the port's link comes up again after training. A
+       waiting notice is not counted in ``FLOOD_BUSY`` and logs nothing.
+   * - far-end rule
+     - unchanged, the notice takes the epoch of the notice received
+   * - injection
+     - the first beat of a frame is not taken
+   * - torus inputs
+     - user flits are held unrouted in the input buffer, see below
+   * - ``COMPUTE_START``
+     - taken with any epoch, refused only while the unit is busy or the
+       other bank is written over APB
+
+A declared notice waits for the far end's epoch because the far end needs this
+node's last accepted sequence number to loop back, and not discard, the
+packets that this node did not accept (see `Recovery`_). The far end declares
+the link itself, so its notice reaches this node over the other links.
+
+A torus input of a node that has not committed takes user flits as usual at the
+link layer. They are acknowledged and written into the input buffer, but no
+head is routed. A head that reaches the front of its channel stays there
+unrouted and bids for no output, and the flits behind it stay in the buffer.
+Slots are reported freed only when flits leave the buffer, so a channel whose
+slots are all taken stops the far end under the send rule of `Credits and the
+send rule`_ and nothing is lost. Channel 0 is not held, because the controller
+takes every control flit in the cycle it arrives and frees its slot at once,
+and channel 0 keeps its two reserved slots, so notices and acknowledgments
+always pass. This hold needs no change of the link protocol or of the far end.
+Refusing user flits at the link instead would also stop the control flits sent
+after them, because the five channels share one sequence space and a refused
+flit is replayed with everything behind it.
+
+.. list-table:: Ports of a node before its first commit
+   :header-rows: 1
+
+   * - Port
+     - Seen there
+   * - ``phy_rx_i``
+     - data words accepted and acknowledged as in `Sequence numbers and
+       acceptance`_, on every channel
+   * - ``phy_tx_o``
+     - idle words and control flits only. The freed counters of channels 1 to
+       4 do not advance, and that of channel 0 advances with every control
+       flit taken.
+   * - injection stream
+     - ``TREADY`` low
+   * - ejection stream
+     - ``TVALID`` low
+
+A link whose input buffer holds user flits cannot complete training until they
+have left it, which is after the first commit (see `Training`_).
+
+At the first commit of epoch e the following take effect.
+
+* Record entries whose epoch is not ahead of e are freed once their map writes
+  are done, as at any commit.
+* When the recorded epoch is ahead of e, the window opens in the cycle after
+  the commit, with the protocol latched as above, and ``WINDOW_OPEN`` is
+  logged.
+* A waiting declaration is recorded from the cycle after the commit, with the
+  pending epoch plus one.
+* Every held head is read under the new table through its input's table port
+  and routed like an arriving head, the lowest channel of an input first, one
+  read per cycle at each input.
+* The injection input takes the first beat of a frame from the cycle after the
+  commit.
+
+.. list-table:: Epoch fields before the first commit
+   :header-rows: 1
+
+   * - Field
+     - Reads
+   * - ``TABLE_STATUS.ACTIVE_VALID``
+     - 0
+   * - ``TABLE_EPOCH.ACTIVE_EPOCH``
+     - 0, which is no epoch number while ``ACTIVE_VALID`` is 0
+   * - ``TABLE_EPOCH.OTHER_EPOCH``
+     - epoch of the table begun, 0 before the first ``BEGIN`` or start
+   * - ``WINDOW.OPEN``
+     - 0
+   * - ``WINDOW.PENDING_VALID``
+     - 0 until the first accepted ``BEGIN`` or start, then 1 until the next
+       reset
+   * - ``WINDOW.PENDING_EPOCH``
+     - 0 until the first accepted ``BEGIN`` or start, then the epoch of the
+       last one accepted
+   * - ``WINDOW.PROTOCOL``
+     - 0 until a notice is recorded, then the protocol latched as above
 
 Escape entry
 ~~~~~~~~~~~~
