@@ -577,6 +577,9 @@ module agr_table_compute
   assert property (start_i && !status_q.busy && !(shadow_writing && !status_q.ready) &&
                    active_valid && start_epoch_i != next_epoch |=>
                    status_q.refused && event_o.info == InfoEpoch);
+  a_first_start_any_epoch :
+  assert property (start_i && !active_valid && !status_q.busy && !(shadow_writing && !holding) |->
+                   start_accept);
   a_refuse_no_begin :
   assert property (start_refuse |-> !begin_o || restart);
   a_accept :
