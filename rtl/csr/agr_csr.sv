@@ -520,6 +520,7 @@ module agr_csr
       SelWindow: begin
         rdata[0] = window_i.open;
         rdata[1] = flood_busy_i;
+        rdata[2] = window_i.pending_valid;
         rdata[5:4] = window_i.protocol;
         rdata[15:8] = window_i.pending;
       end

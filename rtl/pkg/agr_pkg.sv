@@ -330,6 +330,7 @@ package agr_pkg;
     logic          open;
     agr_protocol_e protocol;
     agr_epoch_t    pending;
+    logic          pending_valid;
   } agr_window_t;
 
   // event log

@@ -17,6 +17,7 @@ module agr_reconfig
     input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  agr_epoch_t                                         active_epoch_i,
+    input  logic                                               active_valid_i,
     input  logic                                               raise_valid_i,
     input  agr_epoch_t                                         raise_epoch_i,
     // links
@@ -72,15 +73,18 @@ module agr_reconfig
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // epochs
+  // epochs, none active before the first commit
   agr_epoch_t active;
+  logic active_valid;
   logic window_open;
   logic window_was_open;
   agr_protocol_e protocol;
   agr_epoch_t report;
+  logic report_valid;
   agr_epoch_t pending_lead;
 
   assign active = active_epoch_i;
+  assign active_valid = active_valid_i;
 
   // neighbour on every port, with the torus wraparound
   agr_node_t [NumTorusPorts-1:0] neighbour;
@@ -131,7 +135,7 @@ module agr_reconfig
       arrival[p] = notice_of(arrival_flit[p]);
       arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
-      arrival_ahead[p] = epoch_ahead(arrival[p].epoch, active);
+      arrival_ahead[p] = !active_valid || epoch_ahead(arrival[p].epoch, active);
       arrival_resend[p] = arrival_flit[p].resend;
     end
     // a first copy seen on a lower port, or on any other port for a resend, makes a copy seen
@@ -245,7 +249,15 @@ module agr_reconfig
   logic declare_done;
   logic full_logged_q;
 
-  assign declare_ready = waiting_q | settle_q | declare_link;
+  // Before the first commit the node has no epoch to give its own notice, so the notice waits
+  // for the far end's, which the far end's recovery needs, or for the first commit.
+  logic [NumTorusPorts-1:0] declare_due;
+  logic [NumTorusPorts-1:0] declare_hold;
+  logic [NumTorusPorts-1:0] held_q;
+
+  assign declare_due = waiting_q | settle_q | declare_link | held_q;
+  assign declare_hold = active_valid ? '0 : ~(fixed_q & ~declare_link);
+  assign declare_ready = declare_due & ~declare_hold;
   assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;
 
@@ -294,6 +306,7 @@ module agr_reconfig
       declare_far_q <= '0;
       settle_q <= '0;
       waiting_q <= '0;
+      held_q <= '0;
       far_done_q <= '0;
       far_pending_q <= '0;
       up_q <= '0;
@@ -304,6 +317,7 @@ module agr_reconfig
       declare_far_q <= declare_far;
       settle_q <= link_declare_q;
       waiting_q <= waiting_d;
+      held_q <= declare_due & declare_hold & closed_d;
       far_done_q <= (far_done_q | far_notice_o) & closed_d;
       far_pending_q <= (far_pending_q | far_capture) & ~far_notice_o & closed_d;
       for (int p = 0; p < NumTorusPorts; p++) begin
@@ -322,6 +336,9 @@ module agr_reconfig
       if (declare_now[p]) begin
         fault_q[p] <= declare_link[p] ? link_status_i[p].cause : FaultSoftware;
         fixed_q[p] <= declare_far[p];
+        fixed_epoch_q[p] <= far_notice[p].epoch;
+      end else if (held_q[p] && far_new[p]) begin
+        fixed_q[p] <= 1'b1;
         fixed_epoch_q[p] <= far_notice[p].epoch;
       end
       if (far_capture[p]) begin
@@ -413,9 +430,9 @@ module agr_reconfig
   assign arrival_full = arrival_new & ~arrival_recorded;
   assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full & ~arrival_lookup;
   assign heard_recorded = {alloc_ok[LookupSlot], arrival_recorded};
-  assign decide_accepted = decide_valid && epoch_ahead(
+  assign decide_accepted = decide_valid && (!active_valid || epoch_ahead(
       decide_key.epoch, active
-  ) && !(decide_new && !alloc_ok[LookupSlot]);
+  )) && !(decide_new && !alloc_ok[LookupSlot]);
 
   // resends that missed the record go to their port's lookup slot, or are refused when it is
   // occupied
@@ -433,6 +450,7 @@ module agr_reconfig
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .active_i       (active),
+      .active_valid_i (active_valid),
       .dim_last_i     (cfg_i.dim_last),
       .entry_written_i(entry_written),
       .entry_notice_i (entry_notice),
@@ -464,6 +482,7 @@ module agr_reconfig
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active),
+      .active_valid_i  (active_valid),
       .lookup_i        ({declare_notice, decide_key, arrival}),
       .lookup_hit_o    (lookup_hit),
       .ack_valid_i     (ack_seen),
@@ -513,6 +532,7 @@ module agr_reconfig
       .rst_ni           (rst_ni),
       .resend_timeout_i (cfg_i.resend_timeout),
       .active_i         (active),
+      .active_valid_i   (active_valid),
       .live_ports_i     (live_ports_i),
       .ready_ports_i    (ready_ports),
       .send_ports_i     (send_ports),
@@ -577,6 +597,7 @@ module agr_reconfig
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .active_i         (active),
+      .active_valid_i   (active_valid),
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
@@ -586,10 +607,16 @@ module agr_reconfig
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),
       .report_o         (report),
+      .report_valid_o   (report_valid),
       .report_lead_o    (pending_lead)
   );
 
-  assign window_o = '{open: window_open, protocol: protocol, pending: report};
+  assign window_o = '{
+          open: window_open,
+          protocol: protocol,
+          pending: report,
+          pending_valid: report_valid
+      };
 
   // events, several per cycle into a short queue
   agr_reconfig_events u_events (
@@ -653,6 +680,20 @@ module agr_reconfig
 
   assert property ((link_declare_o & ~closed_q) == '0)
   else $error("agr_reconfig: link declared without closing its port");
+
+  // before the first commit
+  assert property (window_o.open |-> active_valid)
+  else $error("agr_reconfig: window open before the first commit");
+
+  assert property (alloc_valid[DeclareSlot] && !active_valid |->
+                   |(declare_pick & fixed_q & ~declare_link))
+  else $error("agr_reconfig: own notice with an epoch of its own before the first commit");
+
+  assert property ((held_q & ~closed_q) == '0)
+  else $error("agr_reconfig: declaration waits on a port that is open");
+
+  assert property (!active_valid |-> arrival_old == '0)
+  else $error("agr_reconfig: notice taken as old before the first commit");
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_arrival_checks
     // every control flit is taken in its cycle as exactly one kind
@@ -720,6 +761,10 @@ module agr_reconfig
   cover property (alloc_ok[LookupSlot]);
   cover_lookup_refused :
   cover property (|arrival_refused);
+  cover_held_declare_far :
+  cover property (|(held_q & far_new));
+  cover_held_declare_commit :
+  cover property (|held_q && active_valid);
   cover_full_record_freed :
   cover property (record_used == CountWidth'(Cfg.RecordDepth) &&
                   |(u_record.retire & ~u_record.behind & ~u_record.stale_q));

@@ -6,6 +6,7 @@ module agr_reconfig_epoch
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  agr_epoch_t                 active_i,
+    input  logic                       active_valid_i,
     input  agr_protocol_e              protocol_i,
     input  logic                       raise_valid_i,
     input  agr_epoch_t                 raise_epoch_i,
@@ -17,21 +18,27 @@ module agr_reconfig_epoch
     output agr_protocol_e              protocol_o,
     // pending epoch as reported, and its distance ahead of the active epoch
     output agr_epoch_t                 report_o,
+    output logic                       report_valid_o,
     output agr_epoch_t                 report_lead_o
 );
 
   localparam int unsigned Declare = NumNew - 1;
 
   agr_epoch_t active;
+  agr_epoch_t base;
   agr_epoch_t pending_q, pending_d;
   agr_epoch_t pending;
+  logic pending_set_q;
   logic window_open;
   agr_protocol_e protocol_q;
   logic open_q;
 
+  // Until the first commit no epoch is active, so no window opens and new notices are measured
+  // from the recorded epoch, which holds from the first notice on.
   assign active = active_i;
-  assign window_open = epoch_ahead(pending_q, active);
-  assign pending = window_open ? pending_q : active;
+  assign base = active_valid_i ? active : pending_q;
+  assign window_open = active_valid_i && pending_set_q && epoch_ahead(pending_q, active);
+  assign pending = (window_open || !active_valid_i) ? pending_q : active;
 
   // A raised epoch moves the reported pending epoch, and so the epoch of the next declaration,
   // without opening a window. It is forgotten once it is no longer ahead of the active epoch,
@@ -54,18 +61,20 @@ module agr_reconfig_epoch
     end
   end
 
-  assign report_lead_o = lead;
-  assign report_o = active + lead;
+  // before the first commit the last table begun is the pending epoch, whatever its number
+  assign report_lead_o = active_valid_i ? lead : '0;
+  assign report_o = active_valid_i ? active + lead : raised_q;
+  assign report_valid_o = active_valid_i || raised_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raised_valid_q <= 1'b0;
       raised_q <= '0;
-    end else if (raise_valid_i && epoch_ahead(raise_epoch_i, report_o)) begin
+    end else if (raise_valid_i && (!active_valid_i || epoch_ahead(raise_epoch_i, report_o))) begin
       raised_valid_q <= 1'b1;
       raised_q <= raise_epoch_i;
     end else begin
-      raised_valid_q <= raised_valid_q && epoch_ahead(raised_q, active);
+      raised_valid_q <= raised_valid_q && (!active_valid_i || epoch_ahead(raised_q, active));
     end
   end
 
@@ -77,7 +86,7 @@ module agr_reconfig_epoch
   always_comb begin
     agr_epoch_t declare_lead;
     declare_lead = new_epoch_i[Declare] - active;
-    window_opening = !window_open &&
+    window_opening = active_valid_i && !window_open &&
         ((|new_valid_i[Declare-1:0] && !(new_valid_i[Declare] && declare_lead[EpochNumWidth-1])) ||
          (new_valid_i[Declare] && epoch_ahead(new_epoch_i[Declare], active)));
   end
@@ -92,9 +101,15 @@ module agr_reconfig_epoch
     logic [NumPending-1:0] counted;
     logic [NumPending-1:0] furthest;
     choice  = {new_epoch_i, pending};
-    counted = {new_valid_i, 1'b1};
+    counted = {new_valid_i, active_valid_i || pending_set_q};
     for (int c = 0; c < NumPending; c++) begin
-      ahead_by[c] = choice[c] - active;
+      ahead_by[c] = choice[c] - base;
+    end
+    // before the first commit a notice behind the recorded epoch leaves it in place
+    for (int c = 1; c < NumPending; c++) begin
+      if (!active_valid_i && pending_set_q && ahead_by[c][EpochNumWidth-1]) begin
+        counted[c] = 1'b0;
+      end
     end
     pending_d = '0;
     for (int c = 0; c < NumPending; c++) begin
@@ -114,12 +129,15 @@ module agr_reconfig_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+      pending_set_q <= 1'b0;
       protocol_q <= ProtocolStatic;
       open_q <= 1'b0;
     end else begin
       pending_q <= pending_d;
+      pending_set_q <= pending_set_q || active_valid_i || |new_valid_i;
       open_q <= window_open;
-      if (window_opening) begin
+      // a window that opens at the first commit keeps the protocol of the last notice before it
+      if (window_opening || (!active_valid_i && |new_valid_i)) begin
         protocol_q <= protocol_i;
       end
     end
@@ -141,33 +159,54 @@ module agr_reconfig_epoch
   always_comb begin
     agr_epoch_t distance;
     agr_epoch_t newest;
-    newest = pending - active;
-    for (int k = 0; k < Declare; k++) begin
-      distance = new_epoch_i[k] - active;
-      if (new_valid_i[k] && distance > newest) begin
+    logic found;
+    found = active_valid_i || pending_set_q;
+    newest = pending - base;
+    pending_serial = found ? pending : '0;
+    for (int k = 0; k < NumNew; k++) begin
+      distance = new_epoch_i[k] - base;
+      if (new_valid_i[k] && (!found || distance > newest) &&
+          (active_valid_i || !pending_set_q || !distance[EpochNumWidth-1])) begin
+        found = 1'b1;
         newest = distance;
+        pending_serial = new_epoch_i[k];
       end
-    end
-    pending_serial = active + newest;
-    if (new_valid_i[Declare] && new_epoch_i[Declare] - active > newest) begin
-      pending_serial = new_epoch_i[Declare];
     end
   end
 
   assert property (pending_d == pending_serial)
   else $error("agr_reconfig_epoch: pending epoch not the furthest ahead of the new notices");
 
-  assert property (window_opening == (!window_open && epoch_ahead(pending_d, active)))
+  assert property (active_valid_i |->
+                   window_opening == (!window_open && epoch_ahead(pending_d, active)))
   else $error("agr_reconfig_epoch: window opening differs from the pending epoch");
 
-  assert property (raised_valid_q |-> !epoch_ahead(active, raised_q))
+  assert property (active_valid_i && raised_valid_q |-> !epoch_ahead(active, raised_q))
   else $error("agr_reconfig_epoch: raised epoch kept behind the active epoch");
 
-  assert property (!window_open |-> !epoch_ahead(report_o, active) || raised_ahead)
+  assert property (active_valid_i && !window_open |->
+                   !epoch_ahead(report_o, active) || raised_ahead)
   else $error("agr_reconfig_epoch: pending epoch reported ahead without a window or a raise");
+
+  // nothing opens a window or moves an epoch against a reset value before the first commit
+  assert property (window_open |-> active_valid_i)
+  else $error("agr_reconfig_epoch: window open before the first commit");
+
+  assert property (!active_valid_i |-> !window_opening && report_lead_o == '0)
+  else $error("agr_reconfig_epoch: window opening or epoch lead before the first commit");
+
+  assert property (!active_valid_i && raise_valid_i |=> raised_valid_q && raised_q == $past(
+      raise_epoch_i
+  ))
+  else $error("agr_reconfig_epoch: table begun before the first commit did not set the pending epoch");
+
+  assert property (!active_valid_i && !pending_set_q |-> pending_q == '0)
+  else $error("agr_reconfig_epoch: recorded epoch set before any notice");
 
   cover_pending_raised :
   cover property (raise_valid_i && epoch_ahead(raise_epoch_i, report_o) && !window_open);
+  cover_window_at_first_commit :
+  cover property (window_open && !open_q && !$past(active_valid_i));
 `endif
 
 endmodule

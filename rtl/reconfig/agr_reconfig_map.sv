@@ -12,6 +12,7 @@ module agr_reconfig_map
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  agr_epoch_t                     active_i,
+    input  logic                           active_valid_i,
     input  agr_node_t                      dim_last_i,
     // record entries, each written to the map twice
     input  logic       [        Depth-1:0] entry_written_i,
@@ -283,7 +284,7 @@ module agr_reconfig_map
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_twin |= arrival_new_i[p] && same_key(arrival_i[p], pend_key_q);
     end
-    ahead = epoch_ahead(pend_key_q.epoch, active_i);
+    ahead = !active_valid_i || epoch_ahead(pend_key_q.epoch, active_i);
     decide_valid_o = pend_valid_q && !pend_dropped;
     decide_port_o = pend_slot_q;
     decide_new_o = decide_valid_o && ahead && !decide_hit_i && !arrival_twin && !pend_seen_q;

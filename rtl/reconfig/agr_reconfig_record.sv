@@ -11,6 +11,7 @@ module agr_reconfig_record
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  agr_epoch_t                                        active_i,
+    input  logic                                              active_valid_i,
     // arriving and declared notices
     input  notice_t    [     NumAlloc-1:0]                    lookup_i,
     output logic       [     NumAlloc-1:0]                    lookup_hit_o,
@@ -242,7 +243,8 @@ module agr_reconfig_record
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       in_alloc[i] = done_valid_i && same_key(notice_q[i], done_i);
-      behind[i] = valid_q[i] && !stale_q[i] && !epoch_ahead(notice_q[i].epoch, active_i);
+      behind[i] = valid_q[i] && !stale_q[i] && active_valid_i &&
+          !epoch_ahead(notice_q[i].epoch, active_i);
       idle[i] = queued_q[i] == '0 && expected_q[i] == '0 && !in_alloc[i];
       retire[i] = valid_q[i] && !map_busy_i[i] && (behind[i] || stale_q[i] || idle[i]);
     end

@@ -12,6 +12,7 @@ module agr_reconfig_send
     input  logic                                              rst_ni,
     input  logic       [ TimeoutWidth-1:0]                    resend_timeout_i,
     input  agr_epoch_t                                        active_i,
+    input  logic                                              active_valid_i,
     input  logic       [NumTorusPorts-1:0]                    live_ports_i,
     // channel 0 free with a credit on a live port that is not declared, a cycle ago and now
     input  logic       [NumTorusPorts-1:0]                    ready_ports_i,
@@ -190,7 +191,8 @@ module agr_reconfig_send
   logic req_gone_q;
   logic req_dropped;
 
-  assign req_dropped = req_notice_q && (req_gone_q || !epoch_ahead(req_epoch_q, active_i));
+  assign req_dropped = req_notice_q && (req_gone_q ||
+      (active_valid_i && !epoch_ahead(req_epoch_q, active_i)));
 
   // The request names the chosen ports from registers, because the allocator's arbiters all wait
   // on it. A port without a credit in this cycle stops the grant for one cycle. It leaves the

@@ -73,6 +73,7 @@ module agr_router
   agr_table_state_t table_state;
   agr_table_state_t [NumTableCopies-1:0] copy_table_state;
   agr_epoch_t active_epoch;
+  logic active_valid;
   agr_table_write_t table_write;
   logic table_begin;
   agr_epoch_t table_begin_epoch;
@@ -290,6 +291,7 @@ module agr_router
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .active_epoch_i (active_epoch),
+      .active_valid_i (active_valid),
       .raise_valid_i  (raise_valid),
       .raise_epoch_i  (raise_epoch),
       .live_ports_i   (live_ports),
@@ -405,6 +407,7 @@ module agr_router
       .state_o            (table_state),
       .copy_state_o       (copy_table_state),
       .active_epoch_o     (active_epoch),
+      .active_valid_o     (active_valid),
       .write_i            (table_write),
       .begin_i            (table_begin),
       .begin_epoch_i      (table_begin_epoch),
