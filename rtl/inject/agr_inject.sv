@@ -131,10 +131,14 @@ module agr_inject
   logic grant;
   logic buffer_grant;
 
-  // a frame in progress is always finished, a new one needs a token and no static window
+  // a frame in progress is always finished, a new one needs a committed table, a token and no
+  // static window
+  logic table_active;
+
+  assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
   assign rsp_o.tready = open_q && !drop_pending_q &&
       (used_q < CountWidth'(Depth) || dropping_q || beats_q == LongestFrame) &&
-      (in_frame_q || (!stopped && token));
+      (in_frame_q || (!stopped && token && table_active));
   assign beat = req_i.tvalid && rsp_o.tready;
 
   assign first = !in_frame_q;
@@ -659,6 +663,9 @@ module agr_inject
 
   assert property (take_token |-> token && !stopped)
   else $error("agr_inject: frame started while new injection was held");
+
+  assert property (!table_active |-> !take_token && !alloc_req_o.valid)
+  else $error("agr_inject: packet injected before the first commit");
 
   assert property (reinject_take |-> !lookup)
   else $error("agr_inject: two packets routed in one cycle");

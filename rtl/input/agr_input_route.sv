@@ -42,8 +42,12 @@ module agr_input_route
 
   // A read of a buffered head takes the table port from the lookahead. The head that lookahead
   // was for is stored unrouted and gets its own read when it reaches the front of its channel.
-  assign compute_arrival = data_head_i && !reread_q;
-  assign deferred = data_head_i && reread_q;
+  // Before the first commit every head is stored unrouted and waits there for the first table.
+  logic table_active;
+
+  assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
+  assign compute_arrival = data_head_i && !reread_q && table_active;
+  assign deferred = data_head_i && (reread_q || !table_active);
 
   // the routing word of a buffered head is registered with its read, to keep the channel select
   // off the route compute path
@@ -100,7 +104,7 @@ module agr_input_route
     reread_issue = 1'b0;
     reread_vc = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      waiting[v] = waiting_i[v] && !(reread_q && reread_vc_q == VcWidth'(v));
+      waiting[v] = waiting_i[v] && table_active && !(reread_q && reread_vc_q == VcWidth'(v));
     end
     for (int v = NumVcs - 1; v >= 0; v--) begin
       if (waiting[v] && heads_i[v].unrouted) begin
@@ -157,6 +161,9 @@ module agr_input_route
 
   assert property (reread_issue |-> waiting_i[reread_vc])
   else $error("agr_input_route: table read for a channel that does not wait for one");
+
+  assert property (!table_active |-> !compute_arrival && !reread_issue)
+  else $error("agr_input_route: head routed before the first commit");
 
   assert property (reread_q |-> reread_word_q.dst == heads_i[reread_vc_q].dst &&
                    reread_word_q.epoch == heads_i[reread_vc_q].route.epoch)

@@ -746,6 +746,9 @@ module agr_input_unit
 
     assert property (channel.state == ChanRouted |-> !channel.head.unrouted)
     else $error("agr_input_unit: unrouted head offered to the allocator");
+
+    assert property (!table_active |-> !alloc_req_o[v].valid && channel.state != ChanRouted)
+    else $error("agr_input_unit: user flit routed before the first commit");
   end
 
   // cover points
