@@ -4,6 +4,7 @@ module agr_record_formal
     input logic                                                clk_i,
     input agr_csr_cfg_t                                        cfg_i,
     input agr_epoch_t                                          active_i,
+    input logic                                                active_valid_i,
     input logic              [NumTorusPorts-1:0]               live_ports_i,
     input agr_link_status_t  [NumTorusPorts-1:0]               link_status_i,
     input logic              [NumTorusPorts-1:0]               link_down_i,
@@ -76,6 +77,7 @@ module agr_record_formal
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .active_epoch_i (active_i),
+      .active_valid_i (active_valid_i),
       .raise_valid_i  (raise_valid_i),
       .raise_epoch_i  (raise_epoch_i),
       .live_ports_i   (live_ports_i),
@@ -197,7 +199,8 @@ module agr_record_formal
       arrival_ack[p] = control_valid_i[p] && control_word_i[p].kind == ControlAck;
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
-      arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
+      arrival_new[p] = arrival_notice[p] &&
+          (!active_valid_i || epoch_ahead(arrival[p].epoch, active_i));
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
@@ -212,7 +215,7 @@ module agr_record_formal
     end
   end
 
-  // Environment: the configuration is fixed, and the switch grants input 7 only when every
+  // Environment: the configuration is fixed, a table once active stays active, and the switch grants input 7 only when every
   // port its request names has a channel-0 credit. A first copy of a notice naming this node as
   // its origin and ahead of the active epoch comes back only while the node holds it, because
   // only this node records such a notice first, and a lookup of such a notice finds it in the
@@ -220,13 +223,16 @@ module agr_record_formal
   // has taken.
   (* keep *) logic env_ok;
   agr_csr_cfg_t cfg_q;
+  logic active_valid_q;
 
   always_ff @(posedge clk_i) begin
     cfg_q <= cfg_i;
+    active_valid_q <= active_valid_i;
   end
 
   always_comb begin
     env_ok = !rst_q || cfg_i == cfg_q;
+    env_ok &= !rst_q || !active_valid_q || active_valid_i;
     env_ok &= !grant_valid_i ||
         (alloc_req.valid && (alloc_req.route.min_ports & ~control_avail_i) == '0);
     env_ok &= !map_op_done_i || u_dut.u_map.tag_count_q != '0;
@@ -235,7 +241,7 @@ module agr_record_formal
     end
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (arrival_notice[p] && !control_word_i[p].resend && arrival[p].origin == cfg_i.node &&
-          epoch_ahead(arrival[p].epoch, active_i)) begin
+          (!active_valid_i || epoch_ahead(arrival[p].epoch, active_i))) begin
         logic found;
         found = 1'b0;
         for (int a = 0; a < Slots; a++) begin

@@ -53,6 +53,7 @@ module agr_table_swap_formal
   agr_table_state_t                            table_state;
   agr_table_state_t [ NumTableCopies-1:0]      copy_state;
   agr_epoch_t                                  active_epoch;
+  logic                                        active_epoch_valid;
   logic                                        commit_done;
   logic                                        commit_refused;
   logic                                        begin_refused;
@@ -86,6 +87,7 @@ module agr_table_swap_formal
       .state_o           (table_state),
       .copy_state_o      (copy_state),
       .active_epoch_o    (active_epoch),
+      .active_valid_o    (active_epoch_valid),
       .write_i           (write_i),
       .begin_i           (begin_i),
       .begin_epoch_i     (begin_epoch_i),
@@ -189,6 +191,7 @@ module agr_table_swap_formal
 
   always_comb begin
     ok_banks = table_state.bank[!table_state.active_bank].state != BankActive;
+    ok_banks &= active_epoch_valid == active_valid;
     ok_banks &= (table_state.active_bank != active_bank_q) == commit_ok_q;
     ok_banks &= table_state.swap == commit_ok_q;
     if (commit_ok_q) begin

@@ -531,6 +531,14 @@ int agr_model_node_commit(int node, int epoch) {
   return 0;
 }
 
+/* a reset of one router leaves both banks idle and no epoch active */
+int agr_model_node_reset(int node) {
+  int index = index_of_id(node);
+  if (index == NO_NODE) return -1;
+  memset(&tables[index], 0, sizeof tables[index]);
+  return 0;
+}
+
 int agr_model_node_active(int node) {
   int index = index_of_id(node);
   if (index == NO_NODE) return -2;

@@ -178,10 +178,13 @@ module agr_tb_pair;
     join
   endtask
 
+  // a node injects and routes nothing before its first commit, so the manager commits first
   task automatic bring_up(int unsigned size_x = 2);
     build(size_x);
     reset_all();
     configure_all();
+    load_tables(0);
+    commit_tables(0);
   endtask
 
   task automatic load_tables(int unsigned epoch);
@@ -426,8 +429,6 @@ module agr_tb_pair;
     bit accepted;
     bring_up();
     apb = host[0].apb;
-    load_tables(0);
-    commit_tables(0);
     host[0].read_events(events);
     events.delete();
 
@@ -711,6 +712,7 @@ module agr_tb_pair;
     agr_tb_packet local_packet;
     logic [31:0] data;
     bit error;
+    bit accepted;
     int unsigned node = 1;
     void'($value$plusargs("reset_node=%d", node));
     bring_up();
@@ -758,6 +760,15 @@ module agr_tb_pair;
         host[node].source.push(local_packet);
       end
     join
+
+    // the frame waits for the node's first commit, which may carry any epoch
+    repeat (200) @(posedge clock_if.clk);
+    if (host[node].source.quiet()) fail_at_cycle("frame taken before the first commit after reset");
+    check_reset_values(node);
+    void'(agr_model_node_reset(host[node].node));
+    host[node].tables.load(0);
+    host[node].tables.commit(0, accepted);
+    if (!accepted) fail_at_cycle("first commit after reset refused");
     begin
       int unsigned waited = 0;
       while (!host[node].source.quiet() && waited < 2000) begin
@@ -768,7 +779,6 @@ module agr_tb_pair;
       if (!scoreboard.is_finished(local_packet.id))
         fail_at_cycle("packet injected after reset was not ejected");
     end
-    check_reset_values(node);
     host[node].coord = coord[node];
     foreach (monitor[n, p]) monitor[n][p].resync();
 
@@ -1267,8 +1277,6 @@ module agr_tb_pair;
   // acknowledged once, and an open window
   task automatic declare_node0();
     bring_up();
-    load_tables(0);
-    commit_tables(0);
     expect_window(0, 0, 0);
     expect_window(1, 0, 0);
     host[0].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
@@ -1333,8 +1341,6 @@ module agr_tb_pair;
     longint unsigned down_cycle[NumNodes];
     if ($test$plusargs("silent")) cut_kind = agr_tb_phy_channel::CutSilent;
     bring_up();
-    load_tables(0);
-    commit_tables(0);
 `ifdef AGR_GATE_LEVEL
     // a netlist has no link-down signals to probe
     fail_at_cycle("cut_epoch needs the RTL hierarchy");
@@ -1380,8 +1386,6 @@ module agr_tb_pair;
     int unsigned resends;
     int unsigned copies;
     bring_up();
-    load_tables(0);
-    commit_tables(0);
     host[0].apb.write(RegResendTimeout, 32'd100);
     channel[3].cut(agr_tb_phy_channel::CutSilent);
     host[0].apb.write(RegFaultDeclare, 32'(1 << PortXPlus));
