@@ -3102,7 +3102,8 @@ port that is not declared. Its epoch is the pending epoch plus one, taken as
 the pending epoch stood at the start of the cycle, so a notice recorded in the
 same cycle does not raise it. When the pending epoch is already two or more
 ahead of the active epoch, the notice takes the pending epoch instead and
-``MERGE`` is logged. A link-down
+``MERGE`` is logged. Before the first commit after reset the notice
+waits instead, as given in `Epochs after reset`_. A link-down
 declaration is recorded in the cycle of the link's down pulse. A software or
 far-end declaration is recorded two cycles after it was made, once the link
 has stopped accepting flits, so that the sequence number in the notice is
