@@ -209,9 +209,7 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-One test is marked `known`, and no proof is listed in `dv/formal/known.txt`.
-
-- `agr_tb_single compute_reset 3 +first_epoch=200`: when the first epoch committed after reset is 129 to 255, the commit opens a window with pending epoch 0, because the controller's pending epoch leaves reset at 0 and is then ahead of the active epoch modulo 256, and the node drains its traffic. It happens in both table sources. The first table after reset must name an epoch of 0 to 128 until this is fixed, which also limits a node that rejoins a pod whose epoch has passed 128.
+No test is marked `known`, and no proof is listed in `dv/formal/known.txt`.
 
 Other weaknesses found by tests, review and the benches:
 
