@@ -43,7 +43,7 @@ module agr_input_route
   // A read of a buffered head takes the table port from the lookahead. The head that lookahead
   // was for is stored unrouted and gets its own read when it reaches the front of its channel.
   // Before the first commit every head is stored unrouted and waits there for the first table.
-  logic table_active;
+  logic                          table_active;
 
   assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
   assign compute_arrival = data_head_i && !reread_q && table_active;

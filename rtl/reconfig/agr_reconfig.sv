@@ -255,8 +255,8 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] declare_hold;
   logic [NumTorusPorts-1:0] held_q;
 
-  assign declare_due = waiting_q | settle_q | declare_link | held_q;
-  assign declare_hold = active_valid ? '0 : ~(fixed_q & ~declare_link);
+  assign declare_due   = waiting_q | settle_q | declare_link | held_q;
+  assign declare_hold  = active_valid ? '0 : ~(fixed_q & ~declare_link);
   assign declare_ready = declare_due & ~declare_hold;
   assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;

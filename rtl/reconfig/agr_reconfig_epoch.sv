@@ -177,15 +177,17 @@ module agr_reconfig_epoch
   assert property (pending_d == pending_serial)
   else $error("agr_reconfig_epoch: pending epoch not the furthest ahead of the new notices");
 
-  assert property (active_valid_i |->
-                   window_opening == (!window_open && epoch_ahead(pending_d, active)))
+  assert property (active_valid_i |-> window_opening == (!window_open && epoch_ahead(
+      pending_d, active
+  )))
   else $error("agr_reconfig_epoch: window opening differs from the pending epoch");
 
   assert property (active_valid_i && raised_valid_q |-> !epoch_ahead(active, raised_q))
   else $error("agr_reconfig_epoch: raised epoch kept behind the active epoch");
 
-  assert property (active_valid_i && !window_open |->
-                   !epoch_ahead(report_o, active) || raised_ahead)
+  assert property (active_valid_i && !window_open |-> !epoch_ahead(
+      report_o, active
+  ) || raised_ahead)
   else $error("agr_reconfig_epoch: pending epoch reported ahead without a window or a raise");
 
   // nothing opens a window or moves an epoch against a reset value before the first commit
@@ -198,7 +200,7 @@ module agr_reconfig_epoch
   assert property (!active_valid_i && raise_valid_i |=> raised_valid_q && raised_q == $past(
       raise_epoch_i
   ))
-  else $error("agr_reconfig_epoch: table begun before the first commit did not set the pending epoch");
+  else $error("agr_reconfig_epoch: first table begun did not set the pending epoch");
 
   assert property (!active_valid_i && !pending_set_q |-> pending_q == '0)
   else $error("agr_reconfig_epoch: recorded epoch set before any notice");

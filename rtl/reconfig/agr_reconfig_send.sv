@@ -191,8 +191,9 @@ module agr_reconfig_send
   logic req_gone_q;
   logic req_dropped;
 
-  assign req_dropped = req_notice_q && (req_gone_q ||
-      (active_valid_i && !epoch_ahead(req_epoch_q, active_i)));
+  assign req_dropped = req_notice_q && (req_gone_q || (active_valid_i && !epoch_ahead(
+      req_epoch_q, active_i
+  )));
 
   // The request names the chosen ports from registers, because the allocator's arbiters all wait
   // on it. A port without a credit in this cycle stops the grant for one cycle. It leaves the
