@@ -79,10 +79,14 @@ that were not run are listed under known issues.
   the notices of one epoch, and a resend that misses the record is looked up
   in the link map. A table begin raises the pending epoch without opening a
   window, so a later fault never takes an epoch another node has committed.
-- Link map: the fault state of the pod, one row per node with a down, pending
-  and origin bit and the 8-bit epoch per port, written by the controller for
-  every notice, swept after reset and at every commit, and read and written
-  over APB.
+- Link map: the fault state of the pod, one row per node with a 30-bit field
+  per port. Its link part (down, pending, 8-bit epoch) is merged by every
+  notice naming the port, and its origin part (origin bit, the notice's own
+  epoch, fault kind, sequence number and forward-owed bit) is written by the
+  origin's notice. The controller writes, looks up, reads whole rows and
+  clears owed bits, with forwarding between back-to-back operations on one
+  row, and the map is swept after reset and at every commit and read and
+  written over APB.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
   over APB or from the table compute unit, hardware drain flags and an atomic
   commit.
