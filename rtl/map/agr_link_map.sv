@@ -46,7 +46,6 @@ module agr_link_map
   localparam bit DepthLegal = Rows >= 2 && RowWidth <= NodeWidth && (1 << RowWidth) == Rows;
 
   typedef logic [RowWidth-1:0] row_t;
-  typedef logic [ColumnWidth-1:0] column_t;
 
   typedef enum logic [2:0] {
     KindLookup,
@@ -269,7 +268,7 @@ module agr_link_map
     end
   end
 
-  // ram, every operation reads and writes the whole row
+  // ram, every operation reads the whole row and a write writes it back
   logic ram_req;
   logic ram_we;
   row_t ram_addr;
