@@ -2921,8 +2921,8 @@ records, forwards and acknowledges notices and writes them into its link map.
    * - notice received
      - taken as in `Receiving and sending`_, except that no notice is old, so
        a notice that misses the record is new (or looked up, with ``resend``
-       1) whatever its epoch. Its map writes, and the restart of a computation
-       that they can cause, are as after a commit.
+       1) whatever its epoch. It is written into the link map and can restart
+       a computation as at any other time.
    * - recorded epoch
      - set by the first notice recorded after reset, and moved to the epoch of
        a later recorded notice when that epoch is ahead of it. Of several
