@@ -34,6 +34,10 @@ run_mutant() {
   MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$target" perl -pi -e \
     'if ($. == $ENV{MUTANT_LINE}) { my $o = quotemeta($ENV{MUTANT_OLD}); s{$o}{$ENV{MUTANT_NEW}}; }' \
     "$copy/$file"
+  if [[ $test == equivalent:* ]]; then
+    prove_equal "$id" "$unit" "$file" "$target" "${test#equivalent: }"
+    return
+  fi
   read -r bench name seed extra <<< "$test"
   printf '%s %s %s %s\n' "$bench" "$name" "$seed" "${extra:-}" > "$copy/mutant.list"
   local flist
@@ -51,7 +55,31 @@ run_mutant() {
     echo "m$id KILLED $unit $file:$target" > "$copy.result"
   fi
 }
-export -f run_mutant
+# A row that no test can catch names a module instead, and the module is checked equal to its
+# mutant with the registers paired by name.
+prove_equal() {
+  local id=$1 unit=$2 file=$3 target=$4 top=$5
+  local copy="$out/m$id"
+  local root=$copy
+  [[ $root == /* ]] || root=$PWD/$copy
+  local side script=""
+  for side in gold mutant; do
+    local list=$PWD/rtl/agr_router.f
+    [ "$side" = mutant ] && list=$root/rtl/agr_router.f
+    script+="read_slang -DSYNTHESIS -F $list $PWD/syn/agr_macros.v --top $top --empty-blackboxes; "
+    script+="hierarchy -top $top; proc; flatten; memory; async2sync; opt_clean; "
+    script+="rename $top $side; design -stash $side; "
+  done
+  script+="design -copy-from gold -as gold gold; design -copy-from mutant -as mutant mutant; "
+  script+="equiv_make gold mutant equiv; hierarchy -top equiv; equiv_simple -seq 2; equiv_induct; "
+  script+="equiv_status -assert"
+  if timeout 900 yosys -q -l "$copy/equiv.log" -p "$script" > /dev/null 2>&1; then
+    echo "m$id PROVED-EQUAL $unit $file:$target" > "$copy.result"
+  else
+    echo "m$id NOT-PROVED $unit $file:$target" > "$copy.result"
+  fi
+}
+export -f run_mutant prove_equal
 export out SIM SIM_FLAGS SIM_ELAB
 
 rm -f "$out"/m*.result
@@ -62,6 +90,7 @@ done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _
 killed=0
 survived=0
 waived=0
+proved=0
 other=0
 for result in "$out"/m*.result; do
   cat "$result"
@@ -69,8 +98,9 @@ for result in "$out"/m*.result; do
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
     WAIVED) waived=$((waived + 1)) ;;
+    PROVED-EQUAL) proved=$((proved + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not run"
+echo "mutants: $killed killed, $survived survived, $proved proved equal, $waived waived, $other not run"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]
