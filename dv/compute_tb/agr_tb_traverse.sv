@@ -1,4 +1,6 @@
-module agr_tb_traverse;
+module agr_tb_traverse #(
+    parameter int unsigned TailDepth = 32
+);
   timeunit 1ns; timeprecision 1ps;
   import agr_pkg::*;
   import agr_tb_pkg::*;
@@ -32,7 +34,8 @@ module agr_tb_traverse;
   agr_table_entry_t [1:0] result;
 
   agr_table_traverse #(
-      .Cfg(Cfg)
+      .Cfg           (Cfg),
+      .QueueTailDepth(TailDepth)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),

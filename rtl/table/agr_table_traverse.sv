@@ -1,7 +1,8 @@
 module agr_table_traverse
   import agr_pkg::*;
 #(
-    parameter agr_cfg_t Cfg = AgrDefaultCfg
+    parameter agr_cfg_t Cfg = AgrDefaultCfg,
+    parameter int unsigned QueueTailDepth = 32
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -33,7 +34,6 @@ module agr_table_traverse
   localparam int unsigned Rows = Depth / Columns;
   localparam int unsigned RowWidth = (DepthLog > CoordWidth) ? DepthLog - CoordWidth : 1;
   localparam int unsigned PairWidth = DepthLog - 1;
-  localparam int unsigned QueueTailDepth = 32;
   localparam int unsigned FreeWidth = $clog2(QueueTailDepth) + 1;
   localparam int unsigned NumMarks = NumTorusPorts + 1;
   localparam int unsigned InjectMark = NumTorusPorts;
@@ -586,6 +586,8 @@ module agr_table_traverse
   initial begin
     assert (DepthLegal)
     else $fatal(1, "agr_table_traverse needs a power-of-two depth of 32 to 4096");
+    assert (QueueTailDepth >= NumTorusPorts && (1 << $clog2(QueueTailDepth)) == QueueTailDepth)
+    else $fatal(1, "agr_table_traverse needs a power-of-two tail of six states or more");
   end
 
   logic [NumTorusPorts-1:0] enqueued_before;
