@@ -1024,17 +1024,37 @@ in the controller's generate block for the neighbours of its own node. That
 block now calls the package function ``torus_neighbour``, so the row's line is
 gone and the row left the table. No replacement has been drawn for it.
 
-The table compute unit's four rows were drawn with ``draw.sh table``: one
-control and one data line of the traversal engine and its queue (round 1,
-caught by ``agr_tb_traverse random``), and one of each in the control
-(round 2, caught by ``agr_tb_compute small``). Row 38 raised a loop bound of
-the queue's tail buffer one past its last entry, which writes nothing, so it
-is equivalent and left the table. Its replacement from round 3 weakened the
-room the engine reserves in the tail buffer before it issues a state, and
-survived every engine and unit test, the 16x16x16 runs included, because the
-tail buffer never comes close to full. That row was dropped as well and the
-README lists the weakness. Round 4 gave row 41, a forwarding flag of the
-engine set at all times, which ``agr_tb_traverse random`` catches.
+The table compute unit's rows were drawn with ``draw.sh table``, one control
+and one data line a round. Rounds 1, 3 and 4 drew from the traversal engine and
+its queue with ``agr_tb_traverse random`` as the test, and round 2 from the
+control with ``agr_tb_compute small``. Only the data lines of rounds 3 and 4
+were kept. Row 37 (round 1), rows 39 and 40 (round 2) and row 41 (round 4, a
+forwarding flag of the engine set at all times) are caught by their tests.
+
+Row 42 (round 1) raises the bound of the loop that writes the queue's tail
+buffer one past its last entry. The extra pass can only write an entry that
+does not exist, so no test can catch it. Its test column names the module
+``agr_table_queue`` instead, and ``run.sh`` reads the queue and its mutant at
+their default size (a tail of 32 states and six pushes) from the router's file
+list, flattens both, pairs their registers by name and proves every pair equal
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``). The check takes about
+a minute and a half and is reported as proved equal, which is neither a kill
+nor a waiver. The references that the synthesis tool writes for the equivalence
+check from the unit and from its mutant are also identical.
+
+Row 43 (round 3) weakens the room that the engine reserves in the tail buffer
+before it issues a state. The reserve is six pushes for each state in flight,
+and the mutant reserves twelve fewer whenever the second pipeline stage holds a
+state, or none when the first stage is empty. With the router's tail of 32 states the
+reserve never decides an issue in any engine or unit test, the 16x16x16 runs
+included, so the row survived ``agr_tb_traverse random``. The tail depth is
+now a parameter of the engine (``QueueTailDepth``, 32 in the router), and
+``agr_tb_traverse_tail`` runs the same bench with a tail of eight states, which
+is less than the 18 pushes of three states in flight, so the reserve holds back
+most issues. Under the mutant the engine pushes into a full tail late in
+``agr_tb_traverse_tail random 1``, a line of the regression, and the queue's
+assertion on tail room fails the run. The results of that run still matched the model, so the row is
+caught by the assertion and not by the comparison.
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1056,8 +1076,8 @@ Reconfiguration controller  4      drawn, two caught, one waived (row
                                    one left after its line was removed
 Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
-Table compute unit          4      drawn, all caught (two rows replaced, see
-                                   above)
+Table compute unit          6      drawn, five caught, one proved equal
+                                   (two control lines not kept, see above)
 ==========================  =====  ===========================================
 
 Formal proofs
