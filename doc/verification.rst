@@ -1215,13 +1215,19 @@ six torus ports and 8-bit sequence numbers).
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
-       taken, a lookup returns the reference field, a notice write follows
-       the merge rule, a register write replaces the field, the reset sweep
+       taken, a lookup and a row read return the reference field and row, a
+       notice write follows the merge rule of the link part, writes the
+       origin part only with ``origin`` set and returns the field before it,
+       an owed clear clears exactly the ``OWED`` bits of its ports and returns
+       the row written, a register write replaces the field, the reset sweep
        clears every row and a commit sweep clears the pending bits of the
        committed epoch and older in every row of the programmed torus, and no
-       operation is taken during a sweep.
-     - bounded, 12 cycles, abc bmc3 (depth 16 did not finish), covering the
-       reset sweep, one commit sweep and a lookup after it
+       operation is taken during a sweep. Operations of every kind may follow
+       each other on one row in consecutive cycles.
+     - bounded, 12 cycles, smtbmc bitwuzla (abc bmc3 and smtbmc yices did not
+       finish step 11 within five minutes once the field had its origin
+       part), covering the reset sweep, one commit sweep and a lookup after
+       it
 
 Environment
 ~~~~~~~~~~~~~~~~~~

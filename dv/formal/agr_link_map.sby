@@ -3,7 +3,7 @@ mode bmc
 depth 12
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --ignore-timing -DSYNTHESIS agr_pkg.sv agr_ram_1p.sv agr_link_map.sv agr_link_map_formal.sv --top agr_link_map_formal

@@ -39,6 +39,7 @@ module agr_link_map_formal
   logic op_ready;
   logic op_done;
   agr_map_field_t op_field;
+  agr_map_row_t op_row;
   logic apb_done;
   agr_map_field_t apb_field;
   logic read_ready;
@@ -60,6 +61,7 @@ module agr_link_map_formal
       .op_i          (op_i),
       .op_done_o     (op_done),
       .op_field_o    (op_field),
+      .op_row_o      (op_row),
       .apb_valid_i   (apb_valid_i),
       .apb_write_i   (apb_write_i),
       .apb_row_i     (apb_row_i),
@@ -110,7 +112,8 @@ module agr_link_map_formal
     env_ok = dim_last_i.y == '0 && dim_last_i.z == '0 && dim_last_i.x < CoordWidth'(Rows);
     env_ok &= !rst_ni || dim_last_i == dim_last_q;
     env_ok &= !op_valid_i || (op_i.row.y == '0 && op_i.row.z == '0 && op_i.row.x < CoordWidth'(Rows));
-    env_ok &= !op_valid_i || op_i.port < PortWidth'(NumTorusPorts);
+    env_ok &= !op_valid_i || !(op_i.kind inside {MapWrite, MapLookup}) ||
+        op_i.port < PortWidth'(NumTorusPorts);
     env_ok &= !op_valid_q || op_taken_q || (op_valid_i && op_i == op_q);
     env_ok &= !read_valid_i || (read_row_i.y == '0 && read_row_i.z == '0 &&
                                 read_row_i.x < CoordWidth'(Rows));
@@ -122,16 +125,19 @@ module agr_link_map_formal
 
   // reference map, changed in issue order two cycles after issue, when the map writes its row
   typedef struct packed {
-    logic                 valid;
-    logic                 controller;
-    logic                 write;
-    logic                 lookup;
-    logic                 read;
-    logic [RowWidth-1:0]  row;
-    logic [PortWidth-1:0] port;
-    agr_epoch_t           epoch;
-    logic                 origin;
-    agr_map_field_t       field;
+    logic                     valid;
+    logic                     controller;
+    logic                     write;
+    logic                     lookup;
+    logic                     read;
+    logic                     row_read;
+    logic                     owed_clear;
+    logic [RowWidth-1:0]      row;
+    logic [PortWidth-1:0]     port;
+    agr_epoch_t               epoch;
+    logic                     origin;
+    agr_map_field_t           field;
+    logic [NumTorusPorts-1:0] clear;
   } pending_t;
 
   agr_map_row_t [Rows-1:0] model_q;
@@ -143,38 +149,59 @@ module agr_link_map_formal
   logic sweep_row;
   logic [RowWidth-1:0] sweep_row_index;
   logic [Rows-1:0] visited_q;
+  // field before the last write, which a controller write returns
+  agr_map_field_t before_q;
 
-  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin);
-    if (!field.down) return '{down: 1'b1, pending: 1'b1, origin: origin, epoch: epoch};
-    if (!field.pending) return field;
-    if (epoch_ahead(field.epoch, epoch)) return '{1'b1, 1'b1, field.origin | origin, epoch};
-    return '{1'b1, 1'b1, field.origin | origin, field.epoch};
+  // a write carries the origin part it writes in field
+  function automatic agr_map_field_t merged(agr_map_field_t field, agr_epoch_t epoch, logic origin,
+                                            agr_map_field_t part);
+    agr_map_field_t result;
+    result = field;
+    if (!field.down) begin
+      result.down = 1'b1;
+      result.pending = 1'b1;
+      result.epoch = epoch;
+    end else if (field.pending && epoch_ahead(field.epoch, epoch)) begin
+      result.epoch = epoch;
+    end
+    if (origin) begin
+      result.origin = 1'b1;
+      result.notice_epoch = epoch;
+      result.fault = part.fault;
+      result.last_seq = part.last_seq;
+      result.owed = part.owed;
+    end
+    return result;
   endfunction
 
   function automatic agr_map_field_t swept(agr_map_field_t field, agr_epoch_t epoch);
+    agr_map_field_t result;
     agr_epoch_t distance;
+    result = field;
     distance = epoch - field.epoch;
     if (field.pending && !distance[EpochNumWidth-1]) begin
-      return '{field.down, 1'b0, field.origin, field.epoch};
+      result.pending = 1'b0;
     end
-    return field;
+    return result;
   endfunction
 
   always_comb begin
     issued = '0;
     if (op_valid_i && op_ready) begin
-      issued = '{
-          1'b1,
-          1'b1,
-          op_i.kind == MapWrite,
-          op_i.kind == MapLookup,
-          1'b0,
-          op_i.row.x[RowWidth-1:0],
-          op_i.port,
-          op_i.epoch,
-          op_i.origin,
-          '0
-      };
+      issued.valid = 1'b1;
+      issued.controller = 1'b1;
+      issued.write = op_i.kind == MapWrite;
+      issued.lookup = op_i.kind == MapLookup;
+      issued.row_read = op_i.kind == MapRowRead;
+      issued.owed_clear = op_i.kind == MapOwedClear;
+      issued.row = op_i.row.x[RowWidth-1:0];
+      issued.port = op_i.port;
+      issued.epoch = op_i.epoch;
+      issued.origin = op_i.origin;
+      issued.field.fault = op_i.fault;
+      issued.field.last_seq = op_i.last_seq;
+      issued.field.owed = op_i.owed;
+      issued.clear = op_i.clear;
     end else if (u_map.apb_issue) begin
       issued.valid = 1'b1;
       if (u_map.apb_pending_q) begin
@@ -212,7 +239,16 @@ module agr_link_map_formal
         for (int p = 0; p < NumTorusPorts; p++) begin
           if (executing.port == PortWidth'(p)) begin
             model_q[executing.row][p] <= executing.controller ? merged(
-                model_q[executing.row][p], executing.epoch, executing.origin) : executing.field;
+                model_q[executing.row][p], executing.epoch, executing.origin, executing.field) :
+                executing.field;
+            before_q <= model_q[executing.row][p];
+          end
+        end
+      end
+      if (executing.valid && executing.owed_clear) begin
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          if (executing.clear[p]) begin
+            model_q[executing.row][p].owed <= 1'b0;
           end
         end
       end
@@ -275,6 +311,12 @@ module agr_link_map_formal
     ok_data = 1'b1;
     if (op_done && completing.lookup) begin
       ok_data = op_field == expected;
+    end
+    if (op_done && completing.write) begin
+      ok_data &= op_field == before_q;
+    end
+    if (op_done && (completing.row_read || completing.owed_clear)) begin
+      ok_data &= op_row == model_q[completing.row];
     end
     if (apb_done && !completing.write) begin
       ok_data &= apb_field == expected;
