@@ -3270,13 +3270,14 @@ operations complete in the order they were accepted.
        leaves every other bit of the row
      - ``op_row_o``, the row as written
 
-When the controller records a new notice it issues two writes: the origin's
-own field (row ``origin``, port ``origin_port``) with ``origin`` 1, and the far
+When the controller records a new notice it issues two writes: the origin's own
+field (row ``origin``, port ``origin_port``) with ``origin`` 1, and the far
 end's field (the neighbour of ``origin`` across ``origin_port`` with
-wraparound, the opposite port) with ``origin`` 0, both with the notice's
-epoch. A deferred notice issues the same two writes, with ``owed`` 1 on the
-first. A write merges its epoch E into the link part as follows, so the link
-part does not depend on the order in which the node hears notices.
+wraparound, the opposite port) with ``origin`` 0, both with the notice's epoch.
+A deferred notice issues the same two writes, with ``owed`` on the first as
+`Deferral and the owed path`_ gives it. A write merges its epoch E into the
+link part as follows, so the link part does not depend on the order in which
+the node hears notices.
 
 .. list-table:: Notice write into the link part
    :header-rows: 1
@@ -3322,15 +3323,14 @@ field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127).
 The origin part, ``OWED`` included, is left as it is. The controller's owed
 path clears the ``OWED`` bits of epochs that are no longer ahead of the active
 epoch without forwarding them (see `Deferral and the owed path`_), and keeps
-those of later epochs. The commit sweep takes two cycles
-per row, and ``SWEEP`` is already 1 for a register access that follows the
-``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for N rows (66
-cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs or waits to
-start. During a sweep the map takes no controller operation and no row read of
-the table compute unit. They wait in the controller, whose record entries and
-deferral queue stay held meanwhile, so no notice is lost. A commit during a
-commit sweep starts another sweep of the newest committed epoch when the first
-ends.
+those of later epochs. The commit sweep takes two cycles per row, and ``SWEEP``
+is already 1 for a register access that follows the ``COMMIT`` transfer and
+stays 1 for at most 2N + 3 cycles for N rows (66 cycles for the 4x4x2 torus).
+``SWEEP`` is 1 while either sweep runs or waits to start. During a sweep the
+map takes no controller operation and no row read of the table compute unit.
+Controller operations wait in the controller, whose record entries and
+deferral queue stay held meanwhile, so no notice is lost. A commit during a commit sweep starts another
+sweep of the newest committed epoch when the first ends.
 
 Register access
 ^^^^^^^^^^^^^^^
