@@ -509,6 +509,7 @@ module agr_tb_compute_ctrl;
               0, dim_last.z)
       );
       port = $urandom_range(0, NumTorusPorts - 1);
+      field = '0;
       field.down = $urandom_range(0, 3) != 0;
       field.pending = $urandom_range(0, 1);
       field.origin = $urandom_range(0, 1);
