@@ -265,9 +265,10 @@ its first commit, also when it commits node by node, and it finishes every map
 update at every node before its next ``BEGIN``, waiting for
 ``MAP_STATUS.SWEEP`` to clear before each ``MAP_DATA`` access. The C model
 keeps a link map of its own with the notice-write rule of the specification,
-register writes of whole fields and the commit sweep, with its own self-test.
-Epochs are committed in order up
-to the newest one named by a notice, and every node has committed one epoch
+register writes of whole fields, the owed clear and the commit sweep, with its
+own self-test. The bench compares the link part and the origin bit of each
+field with it. Epochs are committed in order up to the newest one named by a
+notice, and every node has committed one epoch
 before the next is written. Drain flags and parity read back from the table
 must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
 nodes must equal the ``DRAIN`` entries of the logs and the model's count.
@@ -763,16 +764,17 @@ keeps the record of keys, the active and pending epochs, the window and its
 latched protocol, the acknowledgments owed and the notices queued per port, and
 the last send of every notice per port, and it checks every control flit the
 router sends against them. It also keeps a link map with the merge rule, the
-commit sweep of the programmed torus and register writes, frees an entry once
-no live port has it queued or expected, looks up in its map the resends that
-miss, and checks the resend bit of every control flit. It takes map writes as
-done at once, so every test starts after the first commit sweep and
-``FLOOD_BUSY`` is checked only while no sweep runs. Acknowledgments beyond the
-fourth owed on a port may or may not be sent by its count, and only
-``resend_freed`` checks the drop exactly. Most tests also compare the window with the
-``WINDOW`` register and with the controller's ``window`` output, and every
-test ends by checking that nothing owed or queued on a live port was left
-unsent.
+commit sweep of the programmed torus and register writes, and compares the link
+part and the origin bit of each field with the router's (the whole field after
+register writes). It frees an entry once no live port has it queued or
+expected, looks up in its map the resends that miss, and checks the resend bit
+of every control flit. It takes map writes as done at once, so every test
+starts after the first commit sweep and ``FLOOD_BUSY`` is checked only while no
+sweep runs. Acknowledgments beyond the fourth owed on a port may or may not be
+sent by its count, and only ``resend_freed`` checks the drop exactly. Most
+tests also compare the window with the ``WINDOW`` register and with the
+controller's ``window`` output, and every test ends by checking that nothing
+owed or queued on a live port was left unsent.
 
 =============  ================================================================
 Test           Case
