@@ -1226,10 +1226,10 @@ six torus ports and 8-bit sequence numbers).
        committed epoch and older in every row of the programmed torus, and no
        operation is taken during a sweep. Operations of every kind may follow
        each other on one row in consecutive cycles.
-     - bounded, 12 cycles, smtbmc bitwuzla (abc bmc3 and smtbmc yices did not
-       finish step 11 within five minutes once the field had its origin
-       part), covering the reset sweep, one commit sweep and a lookup after
-       it
+     - bounded, 12 cycles, smtbmc bitwuzla (once the field had its origin
+       part, abc bmc3 did not finish step 11 and smtbmc yices step 10 within
+       six minutes), covering the reset sweep, one commit sweep and a lookup
+       after it
 
 Environment
 ~~~~~~~~~~~~~~~~~~
