@@ -653,10 +653,10 @@ module agr_reconfig
   assign flood_busy_o = flood_busy_q;
 
   // window and pending epoch
-  agr_epoch_t [NumNew-1:0] new_epoch;
+  agr_epoch_t [OwedSlot-1:0] new_epoch;
 
   always_comb begin
-    for (int k = 0; k < NumNew; k++) begin
+    for (int k = 0; k < OwedSlot; k++) begin
       new_epoch[k] = alloc_notice[k].epoch;
     end
   end
@@ -673,7 +673,7 @@ module agr_reconfig
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
       .new_valid_i      (taken[OwedSlot-1:0]),
-      .new_epoch_i      (new_epoch[OwedSlot-1:0]),
+      .new_epoch_i      (new_epoch),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),
