@@ -94,6 +94,7 @@ bind agr_reconfig agr_record_checker #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .active_i       (active),
+    .active_valid_i (active_valid),
     .live_ports_i   (live_ports_i),
     .declared_i     (closed_q),
     .closed_early_i (closed_early),

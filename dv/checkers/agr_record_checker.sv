@@ -12,6 +12,7 @@ module agr_record_checker
     input logic                                                clk_i,
     input logic                                                rst_ni,
     input agr_epoch_t                                          active_i,
+    input logic                                                active_valid_i,
     input logic    [NumTorusPorts-1:0]                         live_ports_i,
     input logic    [NumTorusPorts-1:0]                         declared_i,
     input logic    [NumTorusPorts-1:0]                         closed_early_i,
@@ -138,7 +139,8 @@ module agr_record_checker
 
     // a first copy on a lower port, or on any other port for a resend, makes a copy seen
     for (int p = 0; p < NumTorusPorts; p++) begin
-      arrival_new[p] = arrival_notice[p] && epoch_ahead(arrival[p].epoch, active_i);
+      arrival_new[p] = arrival_notice[p] &&
+          (!active_valid_i || epoch_ahead(arrival[p].epoch, active_i));
       for (int a = 0; a < Slots; a++) begin
         arrival_new[p] &= !(slot_valid[a] && same_key(slot_notice[a], arrival[p]));
       end
