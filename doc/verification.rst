@@ -942,7 +942,8 @@ every cause of a refused start and its event, ``compute_pslverr`` every new
 bus error, ``compute_restart`` restarts by late notices during the
 computation and after ``READY`` and a commit during a restart,
 ``compute_reset`` a reset in mid-computation followed by a register access in
-the first cycle after reset and a new start, and ``source_window`` the table
+the first cycle after reset and a new start, whose epoch (0, 100 and 200 in
+its three seeds) is the first after reset and opens no window at its commit, and ``source_window`` the table
 source in an open window.
 
 .. list-table:: Compute time, ``COMPUTE_CYCLES`` or the engine alone
@@ -1811,7 +1812,9 @@ agr_tb_pair        ``lengths``, ``latency``, ``random``, ``reset_traffic`` and
                    model, monitors and assertions of ``make test``.
                    ``reset_traffic`` resets a node in mid-traffic, gives it a
                    register read, a link word and an injection beat in the
-                   first cycle after the reset ends, and retrains both ends.
+                   first cycle after the reset ends, checks that the beat is
+                   not taken before the node's first commit, commits a first
+                   table there and retrains both ends.
                    ``drain_reinject`` drains packets at a link cut, spills
                    them to the ring and reinjects them, as described below.
                    ``compute_traffic`` sets the hardware table source at both

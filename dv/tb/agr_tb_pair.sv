@@ -179,12 +179,14 @@ module agr_tb_pair;
   endtask
 
   // a node injects and routes nothing before its first commit, so the manager commits first
-  task automatic bring_up(int unsigned size_x = 2);
+  task automatic bring_up(int unsigned size_x = 2, bit first_table = 1'b1);
     build(size_x);
     reset_all();
     configure_all();
-    load_tables(0);
-    commit_tables(0);
+    if (first_table) begin
+      load_tables(0);
+      commit_tables(0);
+    end
   endtask
 
   task automatic load_tables(int unsigned epoch);
@@ -579,7 +581,7 @@ module agr_tb_pair;
     logic [31:0] nodes[NumNodes];
     logic [31:0] status;
     bit accepted[NumNodes];
-    bring_up();
+    bring_up(2, 1'b0);
 
     // the model's map is clear, as the hardware's is after its reset sweep
     void'(agr_model_build_map(int'(Epoch), 0));
