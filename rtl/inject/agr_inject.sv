@@ -135,7 +135,7 @@ module agr_inject
   // static window
   logic table_active;
 
-  assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
+  assign table_active = table_state_i.committed;
   assign rsp_o.tready = open_q && !drop_pending_q &&
       (used_q < CountWidth'(Depth) || dropping_q || beats_q == LongestFrame) &&
       (in_frame_q || (!stopped && token && table_active));

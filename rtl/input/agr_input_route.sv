@@ -45,7 +45,7 @@ module agr_input_route
   // Before the first commit every head is stored unrouted and waits there for the first table.
   logic                          table_active;
 
-  assign table_active = table_state_i.bank[table_state_i.active_bank].state == BankActive;
+  assign table_active = table_state_i.committed;
   assign compute_arrival = data_head_i && !reread_q && table_active;
   assign deferred = data_head_i && (reread_q || !table_active);
 

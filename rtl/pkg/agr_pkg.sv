@@ -245,6 +245,7 @@ package agr_pkg;
     logic                 active_bank;
     agr_bank_info_t [1:0] bank;
     logic                 swap;
+    logic                 committed;
   } agr_table_state_t;
 
   typedef struct packed {

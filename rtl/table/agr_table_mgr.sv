@@ -149,6 +149,7 @@ module agr_table_mgr
       state_d.bank[shadow_bank].state = BankActive;
       state_d.bank[active_bank].state = BankIdle;
       state_d.swap = 1'b1;
+      state_d.committed = 1'b1;
     end
   end
 
@@ -167,23 +168,21 @@ module agr_table_mgr
   // its buffering alone missed the clock
   agr_table_state_t [NumTableCopies-1:0] copy_state_q;
   agr_epoch_t active_epoch_q;
-  logic active_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_state_q   <= '0;
       active_epoch_q <= '0;
-      active_valid_q <= 1'b0;
     end else begin
       for (int unsigned c = 0; c < NumTableCopies; c++) copy_state_q[c] <= state_d;
       active_epoch_q <= state_d.bank[state_d.active_bank].epoch;
-      active_valid_q <= state_d.bank[state_d.active_bank].state == BankActive;
     end
   end
 
+  // the first commit is kept as its own bit, so the inputs and the controller read no bank decode
   assign copy_state_o   = copy_state_q;
   assign active_epoch_o = active_epoch_q;
-  assign active_valid_o = active_valid_q;
+  assign active_valid_o = state_q.committed;
 
   // drain flag and parity of a new pair
   function automatic logic turns_up(logic [PortWidth-1:0] port, logic [NumTorusPorts-1:0] old_dirs,
@@ -454,11 +453,11 @@ module agr_table_mgr
 
   // no epoch is compared before the first commit, and the first one stays
   a_active_valid :
-  assert property (active_valid_q == active_valid);
+  assert property (state_q.committed == active_valid);
   a_first_begin_any_epoch :
   assert property (begin_valid && !active_valid |-> begin_accept);
   a_active_valid_kept :
-  assert property (active_valid_q |=> active_valid_q);
+  assert property (state_q.committed |=> state_q.committed);
 
   cover_begin_refused :
   cover property (begin_i && active_valid && !begin_accept);
