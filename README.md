@@ -220,6 +220,7 @@ Other weaknesses found by tests, review and the benches:
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A mutant that weakened the room the engine reserves in its queue's tail buffer before issuing a state survived every test, including the 16x16x16 runs, because the tail never comes close to full. It was replaced by the next draw (see `doc/verification.rst`), and no test shows that the reserve is needed.
+- A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
 - No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
 - The compute unit's modules start from unknown values in the simulator, because the random two-state start of the benches names other modules only.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
