@@ -504,7 +504,7 @@ module agr_reconfig
   agr_notice_t [NumNew-1:0] lookup_key;
 
   assign lookup_key = {owed_notice, declare_notice, decide_key, arrival};
-  assign taken = alloc_ok | NumNew'(deferred);
+  assign taken[NumNew-1:NumDefer] = alloc_ok[NumNew-1:NumDefer];
 
   agr_reconfig_defer #(
       .Cfg        (Cfg),
@@ -522,6 +522,7 @@ module agr_reconfig
       .cand_notice_i  (alloc_notice[NumDefer-1:0]),
       .record_free_i  (record_free),
       .push_o         (deferred),
+      .taken_o        (taken[NumDefer-1:0]),
       .lookup_i       (lookup_key),
       .lookup_hit_o   (queue_hit),
       .new_valid_i    (alloc_valid[OwedSlot-1:0]),
