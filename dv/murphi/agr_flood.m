@@ -11,15 +11,25 @@ const
   -- the record holds 32 entries in the design, a scope shrinks it to make it fill
   RECORD_SIZE: 4;
 
-  -- two changed rules, both off in the specified design
+  -- deferral queue in front of the map
+  DEFER_SIZE: 2;
 
-  -- a first copy taken from the buffer of a declared port that misses the record is looked up
-  -- as a resend is, instead of being taken as new
-  DECLARED_PORT_LOOKUP: false;
+  -- rules of the specified design that a known-bad scope turns off
 
-  -- a map field keeps the origin bit whatever the order of its writes, and a looked-up resend is
-  -- seen when the origin bit is set with an epoch not newer than the notice's
+  -- no entry is freed while a declared port can still deliver
+  DECLARED_PORT_HOLD: true;
+
+  -- an older epoch taking the link part of a field leaves its origin part alone
   ORIGIN_KEPT: true;
+
+  -- every record miss is looked up while a deferral is queued or a row is owed
+  FIRST_COPY_LOOKUP: true;
+
+  -- the owed clear writes the row as it stands, not the row the owed path read
+  OWED_CLEAR_FORWARDED: true;
+
+  -- only the notice whose origin a field names writes the field's origin part
+  ORIGIN_PART_OWN: true;
 
   -- owed acknowledgments that a full queue may lose, over the whole run
   ACK_DROPS: 0;
@@ -47,6 +57,7 @@ type
   slot_t: 0..DEPTH-1;
   kind_t: enum { NOTICE, ACK };
   phase_t: enum { IDLE, RAISING, COMMITTING };
+  lookup_result_t: enum { UNREAD, UNSEEN, SEEN };
 
   message_t: record
     kind: kind_t;
@@ -65,11 +76,16 @@ type
     port: origin_port_t;
   end;
 
+  -- pending and epoch are undefined while the port is up, and the origin part's epoch and owed
+  -- bit while the origin bit is clear
   field_t: record
     down: boolean;
     pending: boolean;
-    origin: boolean;
     epoch: epoch_t;
+
+    origin: boolean;
+    origin_epoch: epoch_t;
+    owed: boolean;
   end;
 
   router_t: record
@@ -87,8 +103,19 @@ type
 
     ack_owed: array [port_t] of array [notice_t] of boolean;
     lookup: array [port_t] of slot_notice_t;
+    lookup_result: array [port_t] of lookup_result_t;
     declaration_waits: array [origin_port_t] of boolean;
     declaration_epoch: array [origin_port_t] of declared_epoch_t;
+
+    -- deferral queue, kept as a set because its writes may go in any order
+    deferred: array [notice_t] of boolean;
+
+    -- owed rows and the owed clear between its row read and its write; clear_bits holds the
+    -- owed bits recorded from the row, or with a stale clear the owed bits to write back
+    owed_row: array [node_t] of boolean;
+    clearing: boolean;
+    clear_row: node_t;
+    clear_bits: array [origin_port_t] of boolean;
 
     -- link map, a row per node and a field per port
     map: array [node_t] of array [origin_port_t] of field_t;
@@ -110,8 +137,10 @@ var
   raised: array [node_t] of boolean;
   idle_starts: 0..MAX_EPOCH;
 
-  -- bookkeeping of the checks, never read by the routers
+  -- bookkeeping of the checks, never read by the routers: how often a node took a notice as
+  -- new, recorded or deferred, and the deferred notices not yet recorded by the owed path
   recorded: array [node_t] of array [notice_t] of 0..2;
+  forward_owed: array [node_t] of array [notice_t] of boolean;
 
 -- port 0 leads to node + 1, port 1 to node - 1
 function neighbour(n: node_t; p: port_t): node_t;
@@ -220,10 +249,29 @@ begin
   return count >= RECORD_SIZE;
 end;
 
+function defer_count(n: node_t): notice_count_t;
+var
+  count: notice_count_t;
+begin
+  count := 0;
+  for k: notice_t do
+    if router[n].deferred[k] then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function deferrals_outstanding(n: node_t): boolean;
+begin
+  return defer_count(n) > 0 | router[n].clearing | exists r: node_t do router[n].owed_row[r] endexists;
+end;
+
 -- the flood-busy bit of a node
 function busy(n: node_t): boolean;
 begin
   return
+    deferrals_outstanding(n) |
     (exists q: origin_port_t do router[n].declaration_waits[q] endexists) |
     (exists p: port_t do router[n].lookup[p] != 0 endexists) |
     exists k: notice_t do
@@ -283,11 +331,19 @@ begin
   endif;
 end;
 
+-- The router frees no entry in the two cycles after a declaration, while the declared link can
+-- still deliver. Without time, the model holds every entry until the declared port's buffer is
+-- empty.
+function delivering(n: node_t): boolean;
+begin
+  return exists p: port_t do router[n].declared[p] & inbox[n][p].count > 0 endexists;
+end;
+
 -- an entry is freed once no port is queued or expected and both of its map writes are done
 procedure try_free(n: node_t; k: notice_t);
 begin
   alias r: router[n] do
-    if r.held[k] & !r.map_write[k] &
+    if r.held[k] & !r.map_write[k] & !(DECLARED_PORT_HOLD & delivering(n)) &
        forall p: port_t do !r.send[k][p] & !r.waiting[k][p] endforall then
       r.held[k] := false;
       r.resent[k] := false;
@@ -303,31 +359,74 @@ begin
     router[n].ack_owed[p][k] := false;
   endfor;
   router[n].lookup[p] := 0;
+  router[n].lookup_result[p] := UNREAD;
   for k: notice_t do
     try_free(n, k);
   endfor;
 end;
 
--- merge of a controller write into a map field, independent of the order of the writes
-procedure map_write(n: node_t; row: node_t; p: origin_port_t; e: epoch_t; origin: boolean);
+-- link part: the older epoch wins, so the field does not depend on the order of the writes
+procedure link_write(n: node_t; row: node_t; p: origin_port_t; e: epoch_t);
 begin
   alias f: router[n].map[row][p] do
-    if ORIGIN_KEPT & f.down then
-      f.origin := f.origin | origin;
-    endif;
     if !f.down then
       f.down := true;
       f.pending := true;
-      f.origin := origin;
       f.epoch := e;
-    elsif !f.pending then
-    elsif f.epoch = e then
-      f.origin := f.origin | origin;
-    elsif is_ahead(f.epoch, e) then
-      f.origin := origin | (ORIGIN_KEPT & f.origin);
+    elsif f.pending & is_ahead(f.epoch, e) then
       f.epoch := e;
+      if !ORIGIN_KEPT then
+        f.origin := false;
+        undefine f.origin_epoch;
+        undefine f.owed;
+      endif;
     endif;
   endalias;
+end;
+
+-- origin part, written by the notice whose origin the field names
+procedure origin_write(n: node_t; row: node_t; p: origin_port_t; e: epoch_t; owed: boolean);
+begin
+  alias f: router[n].map[row][p] do
+    f.origin := true;
+    f.origin_epoch := e;
+    f.owed := owed;
+  endalias;
+end;
+
+-- the notice's writes into its origin's field and the far end's field
+procedure notice_writes(n: node_t; k: notice_t; owed: boolean);
+var
+  row: node_t;
+  p: origin_port_t;
+begin
+  link_write(n, notices[k].origin, notices[k].port, notices[k].epoch);
+  origin_write(n, notices[k].origin, notices[k].port, notices[k].epoch, owed);
+  if notices[k].port != 2 then
+    row := neighbour(notices[k].origin, notices[k].port);
+    p := far_port(notices[k].port);
+    link_write(n, row, p, notices[k].epoch);
+    if !ORIGIN_PART_OWN & router[n].map[row][p].origin then
+      router[n].map[row][p].origin_epoch := notices[k].epoch;
+      router[n].map[row][p].owed := false;
+    endif;
+  endif;
+end;
+
+-- map operations complete in order and a lookup decides in the cycle after its read returns,
+-- so a write issued after a read of its field is still outstanding at that decision
+function read_before_write(n: node_t; k: notice_t): boolean;
+begin
+  return exists p: port_t do
+    router[n].lookup[p] = k & router[n].lookup_result[p] = UNSEEN
+  endexists;
+end;
+
+-- the origin part of the notice's own field shows it was seen
+function map_holds(n: node_t; k: notice_t): boolean;
+begin
+  return router[n].map[notices[k].origin][notices[k].port].origin &
+    router[n].map[notices[k].origin][notices[k].port].origin_epoch = notices[k].epoch;
 end;
 
 procedure declare(n: node_t; p: port_t; e: declared_epoch_t);
@@ -339,25 +438,36 @@ begin
   router[n].declaration_epoch[p] := e;
 end;
 
--- record a new notice: map writes, acknowledgment, forward to every other live port, far-end rule
-procedure take_notice(n: node_t; k: notice_t; arrival: origin_port_t);
+-- a record entry queued for every live port but the arrival port
+procedure enter(n: node_t; k: notice_t; arrival: origin_port_t);
 begin
-  if recorded[n][k] = 2 then
-    error "a notice recorded three times at one node";
-  endif;
-  recorded[n][k] := recorded[n][k] + 1;
-
   alias r: router[n] do
     r.held[k] := true;
-    r.resent[k] := false;
-    r.map_write[k] := true;
-    raise_pending(n, notices[k].epoch);
     for q: port_t do
       if q != arrival & !r.declared[q] then
         r.send[k][q] := true;
       endif;
     endfor;
   endalias;
+end;
+
+-- a new notice, recorded or deferred: window, acknowledgment and far-end rule
+procedure take_notice(n: node_t; k: notice_t; arrival: origin_port_t; defer: boolean);
+begin
+  if recorded[n][k] = 2 then
+    error "a notice recorded three times at one node";
+  endif;
+  recorded[n][k] := recorded[n][k] + 1;
+
+  if defer then
+    router[n].deferred[k] := true;
+    forward_owed[n][k] := true;
+  else
+    enter(n, k, arrival);
+    router[n].resent[k] := false;
+    router[n].map_write[k] := true;
+  endif;
+  raise_pending(n, notices[k].epoch);
 
   if arrival != 2 then
     owe_ack(n, arrival, k);
@@ -368,6 +478,16 @@ begin
       declare(n, q, notices[k].epoch);
     endif;
   endfor;
+end;
+
+-- a full record defers a new notice, and a full deferral queue refuses it
+procedure accept(n: node_t; k: notice_t; arrival: port_t);
+begin
+  if !record_full(n) then
+    take_notice(n, k, arrival, false);
+  elsif defer_count(n) < DEFER_SIZE then
+    take_notice(n, k, arrival, true);
+  endif;
 end;
 
 -- a fault that would put the pending epoch three ahead of the active one joins the pending epoch
@@ -419,8 +539,9 @@ end;
 
 function fields_agree(a: field_t; b: field_t; compare_pending: boolean): boolean;
 begin
-  return a.down = b.down &
-    (a.down -> (a.origin = b.origin & a.epoch = b.epoch & (compare_pending -> a.pending = b.pending)));
+  return a.down = b.down & a.origin = b.origin &
+    (a.down -> (a.epoch = b.epoch & (compare_pending -> a.pending = b.pending))) &
+    (a.origin -> (a.origin_epoch = b.origin_epoch & a.owed = b.owed));
 end;
 
 procedure record_declaration(n: node_t; q: origin_port_t);
@@ -446,7 +567,7 @@ begin
   notices[k].port := q;
   router[n].declaration_waits[q] := false;
   undefine router[n].declaration_epoch[q];
-  take_notice(n, k, 2);
+  take_notice(n, k, 2, false);
 end;
 
 -- faults: both directions of a link, or one direction only; the ring turns so that the
@@ -546,68 +667,188 @@ ruleset n: node_t; p: port_t do
     elsif router[n].held[k] then
       owe_ack(n, p, k);
 
-    elsif !resend & !(DECLARED_PORT_LOOKUP & router[n].declared[p]) then
+    elsif !resend & !(FIRST_COPY_LOOKUP & deferrals_outstanding(n)) then
       if notices[k].epoch <= router[n].active then
         error "an old notice taken for a newer one";
       endif;
-      if !record_full(n) then
-        if recorded[n][k] > 0 then
-          error "a first copy missed the record after its entry was freed";
-        endif;
-        take_notice(n, k, p);
+      if recorded[n][k] > 0 then
+        error "a first copy of a notice the node has taken missed the record";
       endif;
+      accept(n, k, p);
 
     elsif router[n].lookup[p] = 0 then
       router[n].lookup[p] := k;
     endif;
 
     dequeue(n, p);
+    if router[n].declared[p] & inbox[n][p].count = 0 then
+      for j: notice_t do
+        try_free(n, j);
+      endfor;
+    endif;
   end;
 endruleset;
 
--- the lookup result is checked against the record again in the cycle it returns
+-- the map serves every queued deferral write before a lookup
+ruleset n: node_t; p: port_t do
+  rule "lookup read"
+    router[n].lookup[p] != 0 & router[n].lookup_result[p] = UNREAD & defer_count(n) = 0
+  ==>
+  begin
+    if map_holds(n, router[n].lookup[p]) then
+      router[n].lookup_result[p] := SEEN;
+    else
+      router[n].lookup_result[p] := UNSEEN;
+    endif;
+  end;
+endruleset;
+
+-- the lookup result is checked against the record and the deferral queue again in the cycle it
+-- returns
 ruleset n: node_t; p: port_t do
   rule "lookup done"
-    router[n].lookup[p] != 0
+    router[n].lookup[p] != 0 & router[n].lookup_result[p] != UNREAD
   ==>
   var
     k: notice_t;
+    seen: boolean;
   begin
     k := router[n].lookup[p];
+    seen := router[n].lookup_result[p] = SEEN;
     router[n].lookup[p] := 0;
+    router[n].lookup_result[p] := UNREAD;
 
     if !is_ahead(notices[k].epoch, router[n].active) | router[n].held[k] then
       owe_ack(n, p, k);
 
-    elsif router[n].map[notices[k].origin][notices[k].port].origin &
-          (router[n].map[notices[k].origin][notices[k].port].epoch = notices[k].epoch |
-           (ORIGIN_KEPT & !is_ahead(router[n].map[notices[k].origin][notices[k].port].epoch, notices[k].epoch))) then
+    elsif seen then
       if recorded[n][k] = 0 then
         error "a resend of an unseen notice taken as seen";
       endif;
       owe_ack(n, p, k);
 
-    elsif !record_full(n) then
+    else
       if recorded[n][k] > 0 then
         error "a resend of a recorded notice found unseen in the map";
       endif;
-      take_notice(n, k, p);
+      accept(n, k, p);
     endif;
   end;
 endruleset;
 
--- the origin's row with the origin bit and the far end's row without it, as one step
+-- the writes of a recorded notice, as one step
 ruleset n: node_t; k: notice_t do
   rule "map writes"
-    router[n].map_write[k]
+    router[n].map_write[k] & !read_before_write(n, k)
   ==>
   begin
-    map_write(n, notices[k].origin, notices[k].port, notices[k].epoch, true);
-    if notices[k].port != 2 then
-      map_write(n, neighbour(notices[k].origin, notices[k].port), far_port(notices[k].port), notices[k].epoch, false);
-    endif;
+    notice_writes(n, k, false);
     router[n].map_write[k] := false;
     try_free(n, k);
+  end;
+endruleset;
+
+ruleset n: node_t; k: notice_t do
+  rule "deferral write"
+    router[n].deferred[k] & !read_before_write(n, k)
+  ==>
+  begin
+    notice_writes(n, k, true);
+    router[n].owed_row[notices[k].origin] := true;
+    router[n].deferred[k] := false;
+  end;
+endruleset;
+
+-- the lowest owed row is read and each owed field recorded while entries are free
+ruleset n: node_t do
+  rule "owed row read"
+    !router[n].clearing & !record_full(n) & exists r: node_t do router[n].owed_row[r] endexists
+  ==>
+  var
+    row: node_t;
+    found: boolean;
+    k: notice_t;
+  begin
+    found := false;
+    for m: node_t do
+      if !found & router[n].owed_row[m] then
+        row := m;
+        found := true;
+      endif;
+    endfor;
+
+    alias r: router[n] do
+      r.clearing := true;
+      r.clear_row := row;
+      for q: origin_port_t do
+        r.clear_bits[q] := false;
+        if r.map[row][q].origin & !record_full(n) then
+          if r.map[row][q].owed then
+            k := 1;
+            for j: notice_t do
+              if j <= notice_count & notices[j].origin = row & notices[j].port = q then
+                k := j;
+              endif;
+            endfor;
+            if notices[k].origin != row | notices[k].port != q | recorded[n][k] = 0 then
+              error "an owed field names a notice the node never took";
+            endif;
+            if notices[k].epoch != r.map[row][q].origin_epoch then
+              error "a deferred notice forwarded with another epoch";
+            endif;
+            if r.held[k] then
+              error "an owed notice already in the record";
+            endif;
+
+            -- every live port, the arrival port included, with the resend bit set
+            enter(n, k, 2);
+            r.resent[k] := true;
+            r.map_write[k] := false;
+            forward_owed[n][k] := false;
+            r.clear_bits[q] := true;
+            try_free(n, k);
+          endif;
+        endif;
+      endfor;
+
+      -- a stale clear writes back the owed bits of the row as it was read
+      if !OWED_CLEAR_FORWARDED then
+        for q: origin_port_t do
+          r.clear_bits[q] := r.map[row][q].origin & !r.clear_bits[q];
+          if r.clear_bits[q] then
+            r.clear_bits[q] := r.map[row][q].owed;
+          endif;
+        endfor;
+      endif;
+    endalias;
+  end;
+endruleset;
+
+-- read-modify-write of the row, the mark kept while the row holds an owed bit
+ruleset n: node_t do
+  rule "owed clear"
+    router[n].clearing
+  ==>
+  begin
+    alias r: router[n] do
+      alias row: r.map[r.clear_row] do
+        for q: origin_port_t do
+          if row[q].origin then
+            if OWED_CLEAR_FORWARDED then
+              row[q].owed := row[q].owed & !r.clear_bits[q];
+            else
+              row[q].owed := r.clear_bits[q];
+            endif;
+          endif;
+        endfor;
+        if !exists q: origin_port_t do row[q].origin & row[q].owed endexists then
+          r.owed_row[r.clear_row] := false;
+        endif;
+      endalias;
+      r.clearing := false;
+      undefine r.clear_row;
+      undefine r.clear_bits;
+    endalias;
   end;
 endruleset;
 
@@ -722,6 +963,9 @@ ruleset n: node_t do
       if k <= notice_count & !is_ahead(notices[k].epoch, sweep) & recorded[n][k] = 0 & can_reach(k, n) then
         error "a commit before the flood of its epoch reached the node";
       endif;
+      if forward_owed[n][k] & !is_ahead(notices[k].epoch, sweep) then
+        error "a commit before a deferred notice of its epoch was forwarded";
+      endif;
     endfor;
 
     alias r: router[n] do
@@ -742,8 +986,10 @@ ruleset n: node_t do
       -- commit sweep
       for row: node_t do
         for p: origin_port_t do
-          if r.map[row][p].pending & !is_ahead(r.map[row][p].epoch, sweep) then
-            r.map[row][p].pending := false;
+          if r.map[row][p].down then
+            if r.map[row][p].pending & !is_ahead(r.map[row][p].epoch, sweep) then
+              r.map[row][p].pending := false;
+            endif;
           endif;
         endfor;
       endfor;
@@ -773,6 +1019,7 @@ begin
     for p: port_t do
       router[n].declared[p] := false;
       router[n].lookup[p] := 0;
+      router[n].lookup_result[p] := UNREAD;
       inbox[n][p].count := 0;
       undefine inbox[n][p].slot;
       cut[n][p] := false;
@@ -785,7 +1032,9 @@ begin
       router[n].held[k] := false;
       router[n].resent[k] := false;
       router[n].map_write[k] := false;
+      router[n].deferred[k] := false;
       recorded[n][k] := 0;
+      forward_owed[n][k] := false;
       for p: port_t do
         router[n].send[k][p] := false;
         router[n].waiting[k][p] := false;
@@ -793,13 +1042,19 @@ begin
       endfor;
     endfor;
     for row: node_t do
+      router[n].owed_row[row] := false;
       for q: origin_port_t do
         router[n].map[row][q].down := false;
-        router[n].map[row][q].pending := false;
         router[n].map[row][q].origin := false;
-        router[n].map[row][q].epoch := 0;
+        undefine router[n].map[row][q].pending;
+        undefine router[n].map[row][q].epoch;
+        undefine router[n].map[row][q].origin_epoch;
+        undefine router[n].map[row][q].owed;
       endfor;
     endfor;
+    router[n].clearing := false;
+    undefine router[n].clear_row;
+    undefine router[n].clear_bits;
     raised[n] := true;
   endfor;
   undefine notices;
@@ -840,10 +1095,17 @@ invariant "maps equal at both ends of every live link"
 invariant "the map holds every recorded fault once its writes are done"
   forall n: node_t do
     forall k: notice_t do
-      (k > notice_count | recorded[n][k] = 0 | router[n].map_write[k]) |
+      (k > notice_count | recorded[n][k] = 0 | router[n].map_write[k] | router[n].deferred[k]) |
       (router[n].map[notices[k].origin][notices[k].port].down &
        (router[n].map[notices[k].origin][notices[k].port].pending ->
         !is_ahead(router[n].map[notices[k].origin][notices[k].port].epoch, notices[k].epoch)))
+    endforall
+  endforall;
+
+invariant "a deferred notice is recorded again before flood-busy clears"
+  forall n: node_t do
+    forall k: notice_t do
+      forward_owed[n][k] -> busy(n)
     endforall
   endforall;
 
