@@ -1,9 +1,11 @@
 # commands of the team's synthesis, simulation and equivalence tools
 
 SIM := poppy sim
-# every test starts the design from a random two-state value in each register
-SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link \
-	--two-state-module agr_drain
+# every test starts the design from a random two-state value in each register, drawn from the
+# test's own seed (random:S would draw it from S for every seed)
+SIM_FLAGS := --two-state=random --two-state-module agr_router --two-state-module agr_link \
+	--two-state-module agr_drain --two-state-module agr_link_map --two-state-module agr_table_compute \
+	--two-state-module agr_table_traverse --two-state-module agr_table_queue
 SIM_ELAB := poppy elab
 
 SYNTH := gatesyn
