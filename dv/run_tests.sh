@@ -27,19 +27,23 @@ bench_list() {
   echo "$found"
 }
 
+# the result line ends with the wall and processor seconds of the run
 run_one() {
   local bench=$1 test=$2 seed=$3
   shift 3
   local log="$out/$bench.$test.$seed.log"
   local flist
   flist=$(bench_list "$bench") || { echo "FAIL $bench $test $seed (no file list)" > "$log.result"; return; }
-  timeout "${TEST_TIMEOUT:-900}" $SIM ${SIM_FLAGS:-} -F "$flist" "$model_src" --top "$bench" --seed "$seed" \
-    +test="$test" "$@" > "$log" 2>&1
+  local TIMEFORMAT='%R %U %S'
+  { time timeout "${TEST_TIMEOUT:-900}" $SIM ${SIM_FLAGS:-} -F "$flist" "$model_src" --top "$bench" \
+      --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } 2> "$log.time"
   local rc=$?
+  local seconds
+  seconds=$(awk '{ printf "%.0f s, %.0f s cpu", $1, $2 + $3 }' "$log.time")
   if [ $rc -eq 0 ] && grep -q "TEST PASSED $test" "$log"; then
-    echo "PASS $bench $test $seed" > "$log.result"
+    echo "PASS $bench $test $seed ($seconds)" > "$log.result"
   else
-    echo "FAIL $bench $test $seed (exit $rc)" > "$log.result"
+    echo "FAIL $bench $test $seed (exit $rc, $seconds)" > "$log.result"
   fi
 }
 export -f run_one bench_list
@@ -48,11 +52,25 @@ export out model_src SIM SIM_FLAGS
 rm -f "$out"/*.result
 grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "$out/lines.txt"
 
-# a network bench of 9 or 32 routers needs up to 5 GB, so only a few of them run at once
-net_jobs=${NET_JOBS:-3}
+# network benches
+# A network bench of 32 routers peaks at NET_GB (7 GB in the hardware table source), so the
+# number that run at once follows the memory. They are the longest lines and start first, the
+# 9-router benches after them, and the other lines share the remaining jobs.
+net_gb=${NET_GB:-7}
+memory_gb=$(awk '$1 == "MemTotal:" { printf "%d", $2 / 1048576 }' /proc/meminfo)
+net_jobs=${NET_JOBS:-$(( memory_gb / net_gb ))}
+[ "$net_jobs" -ge 1 ] || net_jobs=1
 [ "$net_jobs" -lt "$jobs" ] || net_jobs=$jobs
-grep -v '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
-grep '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$net_jobs" -L 1 bash -c 'run_one "$@"' _
+unit_jobs=$(( jobs - net_jobs ))
+[ "$unit_jobs" -ge 1 ] || unit_jobs=1
+
+{
+  grep '^agr_tb_net ' "$out/lines.txt"
+  grep '^agr_tb_net_' "$out/lines.txt"
+} | xargs -r -P "$net_jobs" -L 1 bash -c 'run_one "$@"' _ &
+net_pid=$!
+grep -v '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$unit_jobs" -L 1 bash -c 'run_one "$@"' _
+wait "$net_pid"
 
 passed=0
 failed=0
@@ -70,6 +88,13 @@ while read -r bench test seed rest; do
     failed=$((failed + 1))
   fi
 done < "$list"
+
+# time per bench, wall and processor seconds summed over its lines
+cat "$out"/*.result 2>/dev/null | sed -E 's/^[A-Z]+ ([^ ]+) .*[(, ]([0-9]+) s, ([0-9]+) s cpu\)$/\1 \2 \3/' |
+  awk 'NF == 3 { lines[$1]++; wall[$1] += $2; cpu[$1] += $3 }
+       END { for (b in lines) printf "%-22s %4d lines %7d s %7d s cpu\n", b, lines[b], wall[b], cpu[b] }' |
+  sort > "$out/times.txt"
+cat "$out/times.txt"
 
 grep -h "^MEASURED" "$out"/*.log 2>/dev/null | sort -u > "$out/measured.txt"
 cat "$out/measured.txt"

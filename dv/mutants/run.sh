@@ -43,7 +43,7 @@ run_mutant() {
     return
   fi
   (cd "$copy" && TEST_DIR=build/test JOBS=1 dv/run_tests.sh mutant.list > run.log 2>&1)
-  if grep -q "^FAIL.*(exit 124)" "$copy/run.log"; then
+  if grep -q "^FAIL.*(exit 124[,)]" "$copy/run.log"; then
     echo "m$id TIME-OUT $unit $file:$target" > "$copy.result"
   elif grep -q "^PASS" "$copy/run.log"; then
     echo "m$id SURVIVED $unit $file:$target" > "$copy.result"
