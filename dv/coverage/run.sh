@@ -47,14 +47,21 @@ build_bench() {
     -Mdir "$out/$bench" -o "$bench" -j "$jobs" --MAKEFLAGS "$cxx_opt" > "$out/$bench.build.log" 2>&1
 }
 
-status=0
-for bench in $(awk '{ print $1 }' "$out/run.txt" | sort -u); do
-  echo "building $bench"
-  if ! build_bench "$bench"; then
-    echo "coverage: $bench does not build, see $out/$bench.build.log" >&2
-    status=1
+# the benches build side by side, two compiler jobs each
+build_one() {
+  echo "building $1"
+  if ! build_bench "$1"; then
+    echo "coverage: $1 does not build, see $out/$1.build.log" >&2
+    return 1
   fi
-done
+}
+export -f build_one build_bench
+export cxx_opt model_src
+
+status=0
+build_jobs=$(( jobs / 2 ))
+[ "$build_jobs" -ge 1 ] || build_jobs=1
+awk '{ print $1 }' "$out/run.txt" | sort -u | xargs -r -P "$build_jobs" -n 1 env jobs=2 bash -c 'build_one "$0"' || status=1
 
 # Every register starts from zero. With random values the first clock edge comes before the
 # asynchronous reset takes effect, because the reset has no falling edge at time zero, and the
