@@ -31,14 +31,16 @@ lint:
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
 
-# random network runs on SEEDS seeds from FIRST_SEED, outside ci, each drawing its table source
+# random network runs on SEEDS seeds from FIRST_SEED and the seeds of
+# dv/tests/cases/regress_net.list, outside ci, each drawing its table source
 SEEDS ?= 40
 FIRST_SEED ?= 101
 regress-net: model-test
 	mkdir -p $(BUILD)/regress-net
-	for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
-	  echo "agr_tb_net random $$seed"; \
-	done > $(BUILD)/regress-net/random.list
+	{ grep -v -E '^\s*(#|$$)' dv/tests/cases/regress_net.list; \
+	  for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
+	    echo "agr_tb_net random $$seed"; \
+	  done; } > $(BUILD)/regress-net/random.list
 	TEST_DIR=$(BUILD)/regress-net NET_JOBS=$${NET_JOBS:-2} dv/run_tests.sh $(BUILD)/regress-net/random.list
 
 model-test:
@@ -59,13 +61,20 @@ mutants:
 coverage:
 	COVERAGE_DIR=$(BUILD)/coverage COVERAGE_ENFORCE="--enforce --enforce-points" dv/coverage/run.sh dv/tests/cases/regression.list
 
-# symbiyosys proofs, one per file of dv/formal, FORMAL_JOBS at a time
-FORMAL_JOBS ?= 4
+# symbiyosys proofs, one per file of dv/formal, FORMAL_JOBS at a time. An unbounded proof runs
+# its base case and induction as two processes, so the default is half the cores. The longest
+# jobs start first (FORMAL_FIRST, about 55 to 130 s each on eight cores).
+FORMAL_JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
+FORMAL_FIRST := agr_switch agr_record agr_input_buffer_order agr_record_map agr_record_busy \
+	agr_drain_order agr_record_pending
 
 formal:
 	mkdir -p $(BUILD)/formal
 	rm -f $(BUILD)/formal/*.result
-	ls dv/formal/*.sby | xargs -n 1 -P $(FORMAL_JOBS) sh -c '\
+	ls dv/formal/*.sby | awk -v first="$(FORMAL_FIRST)" \
+	  'BEGIN { count = split(first, name, " "); for (i = 1; i <= count; i++) rank["dv/formal/" name[i] ".sby"] = i } \
+	   { print (($$0 in rank) ? rank[$$0] : count + 1), $$0 }' | sort -n -s -k1,1 | cut -d' ' -f2 | \
+	  xargs -n 1 -P $(FORMAL_JOBS) sh -c '\
 	  name=$$(basename $$0 .sby); start=$$(date +%s); \
 	  (cd dv/formal && timeout 600 sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
 	    > $(BUILD)/formal/$$name.log 2>&1; \
