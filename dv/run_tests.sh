@@ -54,22 +54,31 @@ grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "
 
 # network benches
 # A network bench of 32 routers peaks at NET_GB (7 GB in the hardware table source), so the
-# number that run at once follows the memory. They are the longest lines and start first, the
-# 9-router benches after them, and the other lines share the remaining jobs.
+# number that run at once follows the memory, with 1 GB kept for each other line beside them.
+# They are the longest lines and start first, the 9-router benches after them. Once the other
+# lines are done, xargs takes one more network line at once for each SIGUSR1.
 net_gb=${NET_GB:-7}
 memory_gb=$(awk '$1 == "MemTotal:" { printf "%d", $2 / 1048576 }' /proc/meminfo)
-net_jobs=${NET_JOBS:-$(( memory_gb / net_gb ))}
-[ "$net_jobs" -ge 1 ] || net_jobs=1
-[ "$net_jobs" -lt "$jobs" ] || net_jobs=$jobs
-unit_jobs=$(( jobs - net_jobs ))
+net_alone=${NET_JOBS:-$(( memory_gb / net_gb ))}
+[ "$net_alone" -lt "$jobs" ] || net_alone=$jobs
+[ "$net_alone" -ge 1 ] || net_alone=1
+net_beside=$net_alone
+while [ "$net_beside" -gt 1 ] && [ $(( net_beside * net_gb + jobs - net_beside )) -gt "$memory_gb" ]; do
+  net_beside=$(( net_beside - 1 ))
+done
+unit_jobs=$(( jobs - net_beside ))
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
 
 {
   grep '^agr_tb_net ' "$out/lines.txt"
   grep '^agr_tb_net_' "$out/lines.txt"
-} | xargs -r -P "$net_jobs" -L 1 bash -c 'run_one "$@"' _ &
+} | xargs -r -P "$net_beside" -L 1 bash -c 'run_one "$@"' _ &
 net_pid=$!
 grep -v '^agr_tb_net' "$out/lines.txt" | xargs -r -P "$unit_jobs" -L 1 bash -c 'run_one "$@"' _
+for _ in $(seq $(( net_alone - net_beside ))); do
+  kill -USR1 "$net_pid" 2> /dev/null
+  sleep 0.2
+done
 wait "$net_pid"
 
 passed=0
