@@ -59,14 +59,17 @@ grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "
 # lines are done, xargs takes one more network line at once for each SIGUSR1.
 net_gb=${NET_GB:-7}
 memory_gb=$(awk '$1 == "MemTotal:" { printf "%d", $2 / 1048576 }' /proc/meminfo)
+net_lines=$(grep -c '^agr_tb_net' "$out/lines.txt")
 net_alone=${NET_JOBS:-$(( memory_gb / net_gb ))}
 [ "$net_alone" -lt "$jobs" ] || net_alone=$jobs
+[ "$net_alone" -lt "$net_lines" ] || net_alone=$net_lines
 [ "$net_alone" -ge 1 ] || net_alone=1
 net_beside=$net_alone
 while [ "$net_beside" -gt 1 ] && [ $(( net_beside * net_gb + jobs - net_beside )) -gt "$memory_gb" ]; do
   net_beside=$(( net_beside - 1 ))
 done
 unit_jobs=$(( jobs - net_beside ))
+[ "$net_lines" -gt 0 ] || unit_jobs=$jobs
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
 
 {
