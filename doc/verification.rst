@@ -34,10 +34,18 @@ agr_tb_ctrl     One router with six emulated neighbours that speak the link prot
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
-from a random two-state value, runs with assertions on, and ends with a cycle
-watchdog. ``dv/tests/cases/regression.list`` lists every test with its seed.
-A test that fails against the design stays in the list marked ``known``, and
-the README gives the reason.
+from a random two-state value drawn from its seed, runs with assertions on, and
+ends with a cycle watchdog. ``dv/tests/cases/regression.list`` lists every test
+with its seed. A test that fails against the design stays in the list marked
+``known``, and the README gives the reason.
+
+``make test`` runs ``JOBS`` lines at a time (every core unless set). The
+network lines are the longest and start first, the 32-router lines ahead of
+the 9-router ones. As many of them run at once as the memory holds at
+``NET_GB`` (7 GB) each, with 1 GB kept for every other line that runs beside
+them. On eight cores and 23 GiB that is two network lines beside six others,
+and three once the others are done. Each result gives the wall and processor
+seconds of its line, and ``build/test/times.txt`` sums them per bench.
 
 Every router bench (``agr_tb_single``, ``agr_tb_pair``, ``agr_tb_ctrl``,
 ``agr_tb_net`` and ``agr_tb_net_ternary``) builds each router through one node
@@ -506,13 +514,15 @@ through the failed node are excused as in ``node_fault``. A packet still
 queued at the failed node's source was never expected by the scoreboard and
 is not excused.
 
-``make test`` runs seeds 1, 2 and 116, of which seed 1 draws the hardware
-table source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+``make test`` runs seed 1, which draws the hardware table source. Seeds 2
+and 116 were moved from ``make test`` to ``make regress-net`` to shorten CI,
+which runs them from ``dv/tests/cases/regress_net.list`` beside its own
+range. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
-The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of N
-seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two benches at a
-time (``NET_JOBS``).
+The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of the
+listed seeds and N seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two
+benches at a time (``NET_JOBS``).
 
 The table lists the runs of the random test on this release. They ran on
 its RTL before the controller's event queue and the register block's table
@@ -520,7 +530,7 @@ access path became modules of their own. The synthesized controller is the
 same netlist with the moved names prefixed. A reading of the old and new
 register block finds its outputs unchanged, because its responses are still
 gated by the access phase, but no proof of that was completed. Seeds 101 to 178 were run, and all 78 passed. Seeds 1 and 2
-run in ``make test`` and are not in the table.
+ran in ``make test`` at the time and are not in the table.
 
 The runs were made two benches at a time on the shared build machine (8 cores
 and 23 GiB), with a limit of 1,800 seconds per run (``TEST_TIMEOUT``). Other
@@ -1061,8 +1071,10 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys job of ``dv/formal`` through Yosys with
 ``read_slang``, each against one module or a small group of modules at a small
-size, and fails unless every job ends in PASS. Four jobs run at a time
-(``FORMAL_JOBS``), each is stopped after 600 s, and a job that is stopped or
+size, and fails unless every job ends in PASS. Half as many jobs as there
+are cores run at a time (``FORMAL_JOBS``), because an unbounded job runs its
+base case and induction side by side, and the seven longest jobs start first
+(``FORMAL_FIRST``). Each job is stopped after 600 s, and a job that is stopped or
 ends undecided counts as failed. Each job prints its result and wall time, and
 leaves its log in ``build/formal``.
 

@@ -124,13 +124,15 @@ make model        # rumur models of the link replay and the flood (outside CI)
 make synth        # full-size synthesis at the ASAP7 slow corner (outside CI)
 make gatesim      # tests of the netlist of make synth from unknown register values (outside CI)
 make pnr          # layout and equivalence check of every unit (outside CI), UNIT=... for one
-make regress-net  # random network test on SEEDS seeds from FIRST_SEED (outside CI)
+make regress-net  # random network test on SEEDS seeds from FIRST_SEED and the seeds of
+                  # dv/tests/cases/regress_net.list (outside CI)
 ```
 
 CI runs `.ci/run`, which installs its packages and runs `make lint`,
 `make elab`, `make test`, `make mutants`, `make coverage` and `make formal`.
 The tools that run each step, and their versions, are listed in
-`tools/README.rst`. `make model` also needs the distribution's `rumur`
+`tools/README.rst`. `make test` gives the wall and processor time of each
+line and sums them per bench in `build/test/times.txt`. `make model` also needs the distribution's `rumur`
 package, and `make synth`, `make gatesim` and `make pnr` take the ASAP7
 platform of OpenROAD-flow-scripts from `FLOW_HOME` (`/opt/orfs/flow` unless
 set).
@@ -146,7 +148,7 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 (hardware source), 2 and 116 pass in `make test`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`, seeds 2 and 116 passed there before they moved to `make regress-net`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -254,4 +256,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. Three network tests in the hardware source (link_fault 7 static, link_fault 8 throttle and flood 2) were added to the list after that run and passed when run alone. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release, and it was not shortened. It was not timed on two cores.
+- `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. Three network tests in the hardware source (link_fault 7 static, link_fault 8 throttle and flood 2) were added to the list after that run and passed when run alone. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release. The order and number of the runs in `make test`, `make coverage` and `make formal` were changed after that run to shorten it, and the whole of `.ci/run` has not been timed since, on eight cores or on two.
