@@ -999,7 +999,8 @@ only to copies of the tree by ``dv/mutants/run.sh``. ``dv/mutants/draw.sh``
 draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
 fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
 holds the old and new text and the test that must catch each fault, and
-``make mutants`` runs them.
+``make mutants`` runs them ``JOBS`` at a time (every core unless set), each in
+its own copy of the tree.
 
 When the table access path moved into ``agr_csr_table``, rows 18 and 19 kept
 their text in ``rtl/csr/agr_csr.sv`` at new lines. Row 19 sets the default of the
@@ -1493,8 +1494,9 @@ Coverage
 
 ``make coverage`` builds each bench of ``dv/tests/cases/regression.list`` in
 Verilator with line and branch coverage and cover properties
-(``--coverage-line --coverage-user``), runs every line of the list with its
-seed and plusargs, merges the data with ``verilator_coverage``, and reports
+(``--coverage-line --coverage-user``), half as many benches at a time as
+``JOBS`` with two compiler jobs each, runs every line of the list with its
+seed and plusargs, ``JOBS`` at a time, merges the data with ``verilator_coverage``, and reports
 line and branch coverage per unit. A unit is a folder of ``rtl``, and the
 report takes its files from ``rtl/agr_router.f``, so new units and benches are
 picked up without a change. Every register starts from zero, unlike in
