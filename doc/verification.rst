@@ -1494,8 +1494,8 @@ Coverage
 
 ``make coverage`` builds each bench of ``dv/tests/cases/regression.list`` in
 Verilator with line and branch coverage and cover properties
-(``--coverage-line --coverage-user``), half as many benches at a time as
-``JOBS`` with two compiler jobs each, runs every line of the list with its
+(``--coverage-line --coverage-user``), one bench at a time for every four
+``JOBS``, runs every line of the list with its
 seed and plusargs, ``JOBS`` at a time, merges the data with ``verilator_coverage``, and reports
 line and branch coverage per unit. A unit is a folder of ``rtl``, and the
 report takes its files from ``rtl/agr_router.f``, so new units and benches are

@@ -47,7 +47,9 @@ build_bench() {
     -Mdir "$out/$bench" -o "$bench" -j "$jobs" --MAKEFLAGS "$cxx_opt" > "$out/$bench.build.log" 2>&1
 }
 
-# the benches build side by side, two compiler jobs each
+# Benches build side by side, one for every four jobs, and share the jobs. Verilator joins the
+# C++ of a bench into as many files as it has jobs, and one such file of a router bench took
+# 2.1 GB to compile at two jobs, so more builds at once could run out of memory.
 build_one() {
   echo "building $1"
   if ! build_bench "$1"; then
@@ -59,9 +61,11 @@ export -f build_one build_bench
 export cxx_opt model_src
 
 status=0
-build_jobs=$(( jobs / 2 ))
-[ "$build_jobs" -ge 1 ] || build_jobs=1
-awk '{ print $1 }' "$out/run.txt" | sort -u | xargs -r -P "$build_jobs" -n 1 env jobs=2 bash -c 'build_one "$0"' || status=1
+builds=$(( jobs / 4 ))
+[ "$builds" -ge 1 ] || builds=1
+build_jobs=$(( jobs / builds ))
+awk '{ print $1 }' "$out/run.txt" | sort -u |
+  xargs -r -P "$builds" -n 1 env jobs="$build_jobs" bash -c 'build_one "$0"' || status=1
 
 # Every register starts from zero. With random values the first clock edge comes before the
 # asynchronous reset takes effect, because the reset has no falling edge at time zero, and the
