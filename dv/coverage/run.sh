@@ -58,14 +58,14 @@ build_one() {
   fi
 }
 export -f build_one build_bench
-export cxx_opt model_src
+export out cxx_opt model_src
 
 status=0
 builds=$(( jobs / 4 ))
 [ "$builds" -ge 1 ] || builds=1
 build_jobs=$(( jobs / builds ))
 awk '{ print $1 }' "$out/run.txt" | sort -u |
-  xargs -r -P "$builds" -n 1 env jobs="$build_jobs" bash -c 'build_one "$0"' || status=1
+  xargs -r -P "$builds" -n 1 env jobs="$build_jobs" bash -u -c 'build_one "$0"' || status=1
 
 # Every register starts from zero. With random values the first clock edge comes before the
 # asynchronous reset takes effect, because the reset has no falling edge at time zero, and the
