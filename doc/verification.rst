@@ -34,8 +34,8 @@ agr_tb_ctrl     One router with six emulated neighbours that speak the link prot
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
-from a random two-state value drawn from its seed, runs with assertions on, and
-ends with a cycle watchdog. ``dv/tests/cases/regression.list`` lists every test
+from a random two-state value, runs with assertions on, and ends with a cycle
+watchdog. ``dv/tests/cases/regression.list`` lists every test
 with its seed. A test that fails against the design stays in the list marked
 ``known``, and the README gives the reason.
 
