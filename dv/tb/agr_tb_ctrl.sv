@@ -41,6 +41,31 @@ module agr_tb_ctrl;
   control_record_t control_log[NumTorusPorts][$];
   bit auto_ack[NumTorusPorts];
 
+  // bench observations for the cover points
+  bit seen_deferral;
+  bit seen_queue_full;
+  bit seen_owed_recorded;
+  bit seen_first_looked_up;
+
+  // A neighbour modelled as a controller of the same rules, whose record entries are held by
+  // its other ports until the test releases them. It defers at a full record and forwards its
+  // deferred notices later as resends, to this router as well.
+  int unsigned peer_port;
+  bit peer_active;
+  bit peer_released;
+  longint unsigned peer_gap;
+  agr_tb_key_t peer_record[$];
+  bit peer_queued[agr_tb_key_t];
+  bit peer_expected[agr_tb_key_t];
+  bit peer_resend[agr_tb_key_t];
+  longint unsigned peer_sent_cycle[agr_tb_key_t];
+  agr_control_flit_t peer_notices[agr_tb_key_t];
+  agr_tb_key_t peer_owed[$];
+  bit peer_seen[agr_tb_key_t];
+  int unsigned peer_recorded[agr_tb_key_t];
+  agr_tb_key_t peer_acks[$];
+  longint unsigned peer_last_notice;
+
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
     agr_tb_phy_if neighbour_if (.clk(clock_if.clk));
 
@@ -153,11 +178,12 @@ module agr_tb_ctrl;
     longint unsigned other;
     bit queued = 1'b0;
     foreach (reference.queued[port][i]) if (reference.queued[port][i] == key) queued = 1'b1;
-    if (!queued) return;
+    if (!queued || reference.from_owed.exists(key)) return;
     arrived = first_arrival(key);
     if (arrived == 0) return;
     foreach (reference.queued[port][i]) begin
-      if (reference.queued[port][i] == key) continue;
+      if (reference.queued[port][i] == key || reference.from_owed.exists(reference.queued[port][i]))
+        continue;
       other = first_arrival(reference.queued[port][i]);
       if (other != 0 && other < arrived)
         fail($sformatf("port %0d: %s (arrived in cycle %0d) sent before %s (arrived in cycle %0d)",
@@ -178,7 +204,8 @@ module agr_tb_ctrl;
       control_log[port].push_back('{current_cycle, control});
       if (control.kind == ControlNotice) check_notice_order(port, control);
       reference.sent(port, control, current_cycle);
-      if (control.kind == ControlNotice && auto_ack[port]) begin
+      if (peer_active && port == peer_port) peer_take(control);
+      else if (control.kind == ControlNotice && auto_ack[port]) begin
         answer = control;
         answer.kind = ControlAck;
         answer.resend = 1'b0;
@@ -225,11 +252,16 @@ module agr_tb_ctrl;
     return NumTorusPorts;
   endfunction
 
+  function automatic int unsigned accepted_seq(int unsigned port);
+    return int'(bfm[port].next_seq - 1'b1);
+  endfunction
+
   function automatic void send_control(int unsigned port, agr_control_flit_t flit);
     agr_flit_t flits[$];
+    int unsigned far_port = far_port_of(flit);
     flits.push_back(control_flit(flit));
     bfm[port].push_packet(flits);
-    reference.receive(port, flit, far_port_of(flit));
+    reference.receive(port, flit, far_port, far_port < NumTorusPorts ? accepted_seq(far_port) : 0);
   endfunction
 
   task automatic cycles(int unsigned n);
@@ -249,7 +281,7 @@ module agr_tb_ctrl;
   endtask
 
   task automatic declare(int unsigned port);
-    void'(reference.declare_software(port));
+    void'(reference.declare_software(port, accepted_seq(port)));
     host.apb.write(RegFaultDeclare, 32'(1 << port));
   endtask
 
@@ -464,64 +496,44 @@ module agr_tb_ctrl;
   endtask
 
   // One neighbour holds back its acknowledgments, so 32 entries stay expected there and the
-  // next notice is refused. Once that neighbour acknowledges, the entries are freed, and the
-  // refused notice sent again as a resend is taken as new.
+  // next notice is deferred and acknowledged. Once that neighbour acknowledges, the entries are
+  // freed, and the owed path forwards the deferred notice on every live port as a resend.
   task automatic test_record_full();
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
     int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
     agr_control_flit_t flits[$];
     agr_control_flit_t flit;
-    agr_control_flit_t answer;
     ctrl_event_t events[$];
-    int unsigned full;
     int unsigned taken;
     host.apb.write(RegResendTimeout, 32'd0);
-    auto_ack[silent] = 1'b0;
     read_events(events);
-    // paced, so that the four owed acknowledgments of the port never overflow
-    for (int i = 0; i < Cfg.RecordDepth; i++) begin
-      flits.push_back(notice(1, distant_origin(), i % 6));
-      send_control(in_port, flits[i]);
-      cycles(8);
-    end
-    settle(200);
+    events.delete();
+    fill_record(in_port, silent, flits);
     flit = notice(2, distant_origin(), 5);
     send_control(in_port, flit);
     settle(200);
-    if (reference.refused != 1) fail("the reference recorded the last notice");
+    if (reference.deferred != 1) fail("the reference did not defer the last notice");
     for (int p = 0; p < NumTorusPorts; p++)
-    if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 0 || count_sent(p, ControlAck, agr_tb_notice_key(flit)) != 0)
-      fail($sformatf("port %0d answered a notice that found the record full", p));
+    if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != 0)
+      fail($sformatf("port %0d forwarded a notice that found the record full", p));
+    if (count_sent(in_port, ControlAck, agr_tb_notice_key(flit)) != 1)
+      fail("a deferred notice was not acknowledged");
     check_window("with a full record");
     check_busy("with a full record");
+    check_deferred("with a full record");
+    map_expect(flit.origin, flit.origin_port, "with a deferred notice");
 
-    // the held acknowledgments free every entry
-    foreach (flits[i]) begin
-      answer = flits[i];
-      answer.kind = ControlAck;
-      send_control(silent, answer);
-    end
-    auto_ack[silent] = 1'b1;
-    settle(100);
-    if (reference.record.size() != 0) fail("reference entries left after the acknowledgments");
-    check_busy("after the held acknowledgments");
-    send_control(in_port, resend_of(flit));
-    settle(200);
-    for (int p = 0; p < NumTorusPorts; p++) begin
-      if (count_sent(p, ControlNotice, agr_tb_notice_key(flit)) != (p == in_port ? 0 : 1))
-        fail($sformatf("port %0d sent the refused notice %0d times after it was sent again", p,
-                       count_sent(p, ControlNotice, agr_tb_notice_key(flit))));
-      if (p != in_port && logged_notice(p, agr_tb_notice_key(flit)).resend)
-        fail($sformatf("port %0d: first copy of the refused notice with the resend bit", p));
-    end
-    if (count_sent(in_port, ControlAck, agr_tb_notice_key(flit)) != 1)
-      fail("the refused notice was not acknowledged when sent again");
+    release_record(silent, flits);
+    if (reference.record.size() != 1) fail("the reference holds other than the deferred notice");
+    check_forwarded(flit, "deferred notice");
     read_events(events);
-    full = count_notice_events(events, 3);
     taken = count_notice_events(events, 1);
-    if (full != 1 || taken != Cfg.RecordDepth + 1)
-      fail($sformatf("%0d notices logged as new and %0d as refused, expected %0d and 1", taken, full,
-                     Cfg.RecordDepth + 1));
+    if (taken != Cfg.RecordDepth || count_notice_events(events, 6) != 1 ||
+        count_notice_events(events, 3) != 0)
+      fail($sformatf("%0d notices logged as new, %0d as deferred and %0d as refused, expected %0d, 1 and 0",
+                     taken, count_notice_events(events, 6), count_notice_events(events, 3),
+                     Cfg.RecordDepth));
+    map_expect(flit.origin, flit.origin_port, "after the owed forward");
     check_window("after the record was freed");
     check_busy("after the record was freed");
   endtask
@@ -629,7 +641,7 @@ module agr_tb_ctrl;
     agr_control_flit_t expected;
     longint unsigned departure;
     agr_tb_key_t key;
-    key = reference.declare_software(port);
+    key = reference.declare_software(port, accepted_seq(port));
     host.apb.write(RegFaultDeclare, 32'(1 << port));
     settle();
     expected = own_notice(1, port, FaultSoftware);
@@ -669,7 +681,7 @@ module agr_tb_ctrl;
     send_control(port, notice(1, distant_origin(), 3));
     settle();
     last_seq = bfm[port].next_seq - 1'b1;
-    key = reference.declare_software(port);
+    key = reference.declare(port, reference.next_epoch(), FaultLossOfSignal, last_seq);
     to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
     down = 0;
     repeat (200) begin
@@ -1183,30 +1195,39 @@ module agr_tb_ctrl;
   endtask
 
   // link map registers
+  function automatic agr_tb_map_field_t link_field(bit down, bit pending, bit origin,
+                                                   agr_epoch_t epoch);
+    agr_tb_map_field_t field = '0;
+    field.down = down;
+    field.pending = pending;
+    field.origin = origin;
+    field.epoch = epoch;
+    return field;
+  endfunction
+
   task automatic map_select(agr_node_t row, int unsigned port);
     host.apb.write(RegMapAddr, 32'(row) | (32'(port) << 16));
   endtask
 
-  task automatic map_read(agr_node_t row, int unsigned port, output agr_map_field_t field);
+  task automatic map_read(agr_node_t row, int unsigned port, output agr_tb_map_field_t field);
     logic [31:0] value;
     map_select(row, port);
     host.apb.read(RegMapData, value);
     if (host.apb.last_wait_states > MapAccessLimit - 1)
       fail($sformatf("MAP_DATA read took %0d cycles from its access phase", host.apb.last_wait_states + 1));
-    if (value[31:MapFieldWidth] != 0)
+    if (value[31:TbMapFieldWidth] != 0)
       fail($sformatf("MAP_DATA of row %03h port %0d reads 0x%08h, reserved bits set", row, port,
                      value));
-    field = value[MapFieldWidth-1:0];
+    field = value[TbMapFieldWidth-1:0];
   endtask
 
   task automatic map_expect(agr_node_t row, int unsigned port, string when);
-    agr_map_field_t field;
-    agr_map_field_t expected = reference.map_field(row, port);
+    agr_tb_map_field_t field;
+    agr_tb_map_field_t expected = reference.map_field(row, port);
     map_read(row, port, field);
     if (field !== expected)
-      fail($sformatf("%s: map row %03h port %0d reads down %0b pending %0b origin %0b epoch %0d, expected %0b %0b %0b %0d",
-                     when, row, port, field.down, field.pending, field.origin, field.epoch,
-                     expected.down, expected.pending, expected.origin, expected.epoch));
+      fail($sformatf("%s: map row %03h port %0d reads %s, expected %s", when, row, port,
+                     agr_tb_field_text(field), agr_tb_field_text(expected)));
   endtask
 
   // every field of the programmed torus and a few rows outside it
@@ -1330,7 +1351,8 @@ module agr_tb_ctrl;
   endtask
 
   // A resend of a notice never seen is new, and so are one whose field lacks the origin bit and
-  // one older than its field's epoch. One newer than its field's epoch has been seen.
+  // one whose epoch differs from the notice epoch of its field, older or newer. A resend of the
+  // notice its field holds has been seen.
   task automatic test_resend_new();
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
     agr_control_flit_t first = resend_of(notice(2, distant_origin(), PortYPlus));
@@ -1366,12 +1388,18 @@ module agr_tb_ctrl;
     newer = resend_of(notice(3, first.origin, PortYPlus));
     send_control((in_port + 3) % NumTorusPorts, newer);
     settle();
-    for (int p = 0; p < NumTorusPorts; p++)
-    if (count_sent(p, ControlNotice, agr_tb_notice_key(newer)) != 0)
-      fail($sformatf("port %0d forwarded a resend whose field holds an older epoch", p));
-    if (count_sent((in_port + 3) % NumTorusPorts, ControlAck, agr_tb_notice_key(newer)) != 1)
-      fail("a resend whose field holds an older epoch was not acknowledged");
-    if (reference.looked_up_seen != 1) fail("reference took the newer resend as new");
+    check_flooded_once(newer, (in_port + 3) % NumTorusPorts, "resend of a newer epoch");
+    map_expect(first.origin, PortYPlus, "after the newer resend");
+    events.delete();
+    read_events(events);
+    if (count_notice_events(events, 1) != 1) fail("the newer resend was not logged as new");
+
+    send_control((in_port + 4) % NumTorusPorts, newer);
+    settle();
+    check_flooded_once(newer, (in_port + 3) % NumTorusPorts, "resend of the notice its field holds");
+    if (count_sent((in_port + 4) % NumTorusPorts, ControlAck, agr_tb_notice_key(newer)) != 1)
+      fail("a resend of the notice its field holds was not acknowledged");
+    if (reference.looked_up_seen != 1) fail("reference took the resend of the held notice as new");
     events.delete();
     read_events(events);
     if (count_notice_events(events, 1) != 0) fail("a seen resend was logged as new");
@@ -1487,8 +1515,8 @@ module agr_tb_ctrl;
     agr_control_flit_t own = notice(2, origin, side);
     agr_tb_key_t key = agr_tb_notice_key(own);
     agr_control_flit_t burst[$];
-    agr_map_field_t field;
-    agr_map_field_t expected;
+    agr_tb_map_field_t field;
+    agr_tb_map_field_t expected;
     notice_entry_t entries[$];
     logic [31:0] lost;
     host.apb.write(RegResendTimeout, 32'd0);
@@ -1498,7 +1526,7 @@ module agr_tb_ctrl;
     host.apb.write(RegEventLost, 32'h0);
 
     // the origin's field as the far end's notice leaves it, then that notice
-    expected = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    expected = link_field(1'b1, 1'b1, 1'b0, 8'd1);
     map_select(origin, side);
     host.apb.write(RegMapData, 32'(expected));
     reference.map_replace(origin, side, expected);
@@ -1507,8 +1535,7 @@ module agr_tb_ctrl;
     check_window("after the far end's notice");
     map_read(origin, side, field);
     if (field !== expected)
-      fail($sformatf("origin field after the far end's notice: down %0b pending %0b origin %0b epoch %0d",
-                     field.down, field.pending, field.origin, field.epoch));
+      fail($sformatf("origin field after the far end's notice: %s", agr_tb_field_text(field)));
 
     // four notices ahead of the origin's own fill the acknowledgment queue of the port
     for (int i = 0; i < 4; i++) burst.push_back(notice(1, distant_origin(), PortZPlus + i % 2));
@@ -1527,10 +1554,13 @@ module agr_tb_ctrl;
       fail($sformatf("the origin's notice was acknowledged on port %0d, so no resend can miss the record",
                      in_port));
     expected.origin = 1'b1;
+    expected.notice_epoch = own.epoch;
+    expected.fault = own.fault;
+    expected.last_seq = own.last_seq;
     map_read(origin, side, field);
     if (field !== expected)
-      fail($sformatf("origin field after its own notice of epoch 2: down %0b pending %0b origin %0b epoch %0d, expected 1 1 1 1",
-                     field.down, field.pending, field.origin, field.epoch));
+      fail($sformatf("origin field after its own notice of epoch 2: %s, expected %s",
+                     agr_tb_field_text(field), agr_tb_field_text(expected)));
     map_expect(origin, side, "after the origin's notice");
     map_expect(other_end.origin, other_end.origin_port, "after the origin's notice");
     check_busy("after the other neighbours acknowledged");
@@ -1611,7 +1641,7 @@ module agr_tb_ctrl;
       copy.delete();
       copy.push_back(control_flit(flit));
       reference.receive(port, flit, NumTorusPorts);
-      declared_key = reference.declare_software(port);
+      declared_key = reference.declare_software(port, accepted_seq(port));
       lead = offset + 2 - int'(delay);
       @(negedge clock_if.clk);
       fork
@@ -1728,8 +1758,8 @@ module agr_tb_ctrl;
   task automatic test_map_apb();
     agr_node_t rows[$];
     int unsigned ports[$];
-    agr_map_field_t field;
-    agr_map_field_t written;
+    agr_tb_map_field_t field;
+    agr_tb_map_field_t written;
     agr_control_flit_t flit;
     agr_control_flit_t flits[NumTorusPorts];
     agr_epoch_t edge_epochs[7] = '{8'd0, 8'd1, 8'd2, 8'd129, 8'd130, 8'd200, 8'd255};
@@ -1748,7 +1778,7 @@ module agr_tb_ctrl;
                    x: CoordWidth'(random.range(0, 3))};
       ports.push_back(random.range(0, NumTorusPorts - 1));
       rows.push_back(row);
-      written = MapFieldWidth'(random.word());
+      written = TbMapFieldWidth'(random.word());
       map_select(row, ports[i]);
       host.apb.write(RegMapData, 32'(written) | 32'hffff_f800);
       reference.map_replace(row, ports[i], written);
@@ -1759,7 +1789,7 @@ module agr_tb_ctrl;
     // pending fields around the edge of what a commit of epoch 1 sweeps, and one outside the torus
     foreach (edge_epochs[i]) begin
       row = '{z: CoordWidth'(i / 4), y: CoordWidth'(i % 4), x: CoordWidth'((HereX + 1) % SizeX)};
-      written = '{down: 1'b1, pending: 1'b1, origin: i[0], epoch: edge_epochs[i]};
+      written = link_field(1'b1, 1'b1, i[0], edge_epochs[i]);
       rows.push_back(row);
       ports.push_back(PortXPlus);
       map_select(row, PortXPlus);
@@ -1767,7 +1797,7 @@ module agr_tb_ctrl;
       reference.map_replace(row, PortXPlus, written);
     end
     row = '{z: CoordWidth'(0), y: CoordWidth'(SizeY), x: CoordWidth'(0)};
-    written = '{down: 1'b1, pending: 1'b1, origin: 1'b0, epoch: 8'd1};
+    written = link_field(1'b1, 1'b1, 1'b0, 8'd1);
     rows.push_back(row);
     ports.push_back(PortXPlus);
     map_select(row, PortXPlus);
@@ -1831,7 +1861,7 @@ module agr_tb_ctrl;
     if (!reference.open) fail("reference window closed after a notice of epoch 2");
     check_window("before writes in an open window");
     foreach (rows[i]) begin
-      written = MapFieldWidth'(random.word());
+      written = TbMapFieldWidth'(random.word());
       map_select(rows[i], ports[i]);
       host.apb.write(RegMapData, 32'(written));
       reference.map_replace(rows[i], ports[i], written);
@@ -1856,7 +1886,7 @@ module agr_tb_ctrl;
     if (accepted) reference.begin_table(3);
     check_window("after a refused BEGIN");
 
-    key = reference.declare_software(port);
+    key = reference.declare_software(port, accepted_seq(port));
     host.apb.write(RegFaultDeclare, 32'(1 << port));
     settle();
     if (agr_tb_key_epoch(key) != 2) fail("reference epoch of the declaration");
@@ -1915,6 +1945,755 @@ module agr_tb_ctrl;
     check_window("after the commit");
   endtask
 
+  // deferral
+  localparam logic [ApbAddrWidth-1:0] RegDeferredCount = 'h012C;
+  localparam int unsigned InfoNew = 1;
+  localparam int unsigned InfoRefused = 3;
+  localparam int unsigned InfoSlot = 4;
+  localparam int unsigned InfoDeferred = 6;
+  // deferrals this far apart find the deferral queue empty
+  localparam int unsigned DeferGap = 60;
+
+  task automatic check_deferred(string when);
+    logic [31:0] value;
+    host.apb.read(RegDeferredCount, value);
+    if (value !== 32'(reference.deferred))
+      fail($sformatf("%s: DEFERRED reads %0d, expected %0d", when, value, reference.deferred));
+    else if (value != 0) seen_deferral = 1'b1;
+  endtask
+
+  // The record is filled with 32 notices of epoch 1 from nodes two hops away in x, naming their
+  // x ports, while one neighbour holds back its acknowledgments. They are paced, so that the
+  // four owed acknowledgments of the port never overflow.
+  task automatic fill_record(int unsigned in_port, int unsigned silent,
+                             ref agr_control_flit_t flits[$]);
+    agr_node_t origin;
+    auto_ack[silent] = 1'b0;
+    for (int i = 0; i < Cfg.RecordDepth; i++) begin
+      origin = '{z: CoordWidth'(i / 4 % 4), y: CoordWidth'(i % 4), x: CoordWidth'((HereX + 2) % SizeX)};
+      flits.push_back(notice(1, origin, i < 16 ? PortXPlus : PortXMinus));
+      send_control(in_port, flits[i]);
+      cycles(8);
+    end
+    settle(200);
+    if (reference.record.size() != Cfg.RecordDepth) fail("the reference record is not full");
+  endtask
+
+  task automatic release_record(int unsigned silent, const ref agr_control_flit_t flits[$]);
+    agr_control_flit_t answer;
+    foreach (flits[i]) begin
+      answer = flits[i];
+      answer.kind = ControlAck;
+      answer.resend = 1'b0;
+      send_control(silent, answer);
+    end
+    auto_ack[silent] = 1'b1;
+    settle(300);
+  endtask
+
+  // the held acknowledgments of the notices the owed path recorded while the port was silent
+  task automatic answer_held(int unsigned silent);
+    agr_control_flit_t answer;
+    agr_tb_key_t keys[$];
+    foreach (reference.sent_cycle[silent][key]) keys.push_back(key);
+    foreach (keys[i]) begin
+      answer = reference.notices[keys[i]];
+      answer.kind = ControlAck;
+      answer.resend = 1'b0;
+      send_control(silent, answer);
+    end
+    settle(300);
+  endtask
+
+  // a notice from the owed path goes once to every live port, its arrival port included, as a
+  // resend with the fields of the deferred notice
+  task automatic check_forwarded(agr_control_flit_t flit, string what);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    agr_control_flit_t sent;
+    int unsigned earlier_failures = failures;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!reference.live[p]) continue;
+      if (count_sent(p, ControlNotice, key) != 1) begin
+        fail($sformatf("%s: port %0d sent %s %0d times", what, p, agr_tb_key_text(key),
+                       count_sent(p, ControlNotice, key)));
+        continue;
+      end
+      sent = logged_notice(p, key);
+      if (!sent.resend)
+        fail($sformatf("%s: port %0d sent %s without the resend bit", what, p, agr_tb_key_text(key)));
+      if (sent.fault != flit.fault || sent.last_seq != flit.last_seq)
+        fail($sformatf("%s: port %0d sent %s with fault %0d sequence %0d, expected %0d and %0d", what,
+                       p, agr_tb_key_text(key), sent.fault, sent.last_seq, flit.fault,
+                       flit.last_seq));
+    end
+    if (failures == earlier_failures) seen_owed_recorded = 1'b1;
+  endtask
+
+  task automatic check_not_sent(agr_control_flit_t flit, string what);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlNotice, key) != 0)
+      fail($sformatf("%s: port %0d sent %s %0d times", what, p, agr_tb_key_text(key),
+                     count_sent(p, ControlNotice, key)));
+  endtask
+
+  function automatic int unsigned count_info(const ref ctrl_event_t events[$], input int unsigned info,
+                                             input agr_epoch_t epoch);
+    int unsigned count = 0;
+    foreach (events[i])
+    if (events[i].source == EventSrcControl && events[i].kind == EventNotice &&
+        events[i].info == info && events[i].epoch == epoch)
+      count++;
+    return count;
+  endfunction
+
+  // a row of nodes two hops away in x that no fill notice names on its y and z ports
+  function automatic agr_node_t defer_row(int unsigned index);
+    return '{z: CoordWidth'(index / 4 % 4), y: CoordWidth'(index % 4),
+             x: CoordWidth'((HereX + 2) % SizeX)};
+  endfunction
+
+  function automatic void pick_ports(output int unsigned ports[$], input int unsigned count);
+    int unsigned port;
+    ports.delete();
+    while (ports.size() < count) begin
+      bit used = 1'b0;
+      port = random.range(0, NumTorusPorts - 1);
+      foreach (ports[i]) if (ports[i] == port) used = 1'b1;
+      if (!used) ports.push_back(port);
+    end
+  endfunction
+
+  function automatic void peer_record_key(agr_tb_key_t key, bit to_router, bit resend);
+    peer_record.push_back(key);
+    peer_queued[key] = to_router;
+    peer_expected[key] = 1'b0;
+    peer_resend[key] = resend;
+    peer_seen[key] = 1'b1;
+    if (!peer_recorded.exists(key)) peer_recorded[key] = 0;
+    peer_recorded[key]++;
+    if (peer_recorded[key] > 1)
+      fail($sformatf("peer on port %0d recorded %s %0d times", peer_port, agr_tb_key_text(key),
+                     peer_recorded[key]));
+  endfunction
+
+  function automatic void peer_free();
+    agr_tb_key_t kept[$];
+    foreach (peer_record[i]) begin
+      agr_tb_key_t key = peer_record[i];
+      if (peer_released && !peer_queued[key] && !peer_expected[key]) continue;
+      kept.push_back(key);
+    end
+    peer_record = kept;
+    while (peer_owed.size() != 0 && peer_record.size() < Cfg.RecordDepth)
+      peer_record_key(peer_owed.pop_front(), 1'b1, 1'b1);
+  endfunction
+
+  function automatic bit peer_holds(agr_tb_key_t key);
+    foreach (peer_record[i]) if (peer_record[i] == key) return 1'b1;
+    foreach (peer_owed[i]) if (peer_owed[i] == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void peer_take(agr_control_flit_t flit);
+    agr_tb_key_t key = agr_tb_notice_key(flit);
+    if (flit.kind == ControlAck) begin
+      if (peer_expected.exists(key)) peer_expected[key] = 1'b0;
+      peer_free();
+      return;
+    end
+    if (peer_holds(key)) begin
+      peer_acks.push_back(key);
+      return;
+    end
+    if (peer_seen.exists(key)) begin
+      // seen before and freed, only a resend may come now
+      if (!flit.resend)
+        fail($sformatf("peer on port %0d got a first copy of %s after it had freed it", peer_port,
+                       agr_tb_key_text(key)));
+      peer_acks.push_back(key);
+      return;
+    end
+    peer_notices[key] = flit;
+    peer_notices[key].resend = 1'b0;
+    peer_seen[key] = 1'b1;
+    if (peer_record.size() < Cfg.RecordDepth) peer_record_key(key, 1'b0, 1'b0);
+    else peer_owed.push_back(key);
+    peer_acks.push_back(key);
+  endfunction
+
+  // one control flit a cycle, its own notices no closer than peer_gap cycles
+  function automatic void peer_step();
+    agr_control_flit_t flit;
+    if (bfm[peer_port].queued() != 0) return;
+    foreach (peer_record[i]) begin
+      agr_tb_key_t key = peer_record[i];
+      if (peer_expected[key] && current_cycle - peer_sent_cycle[key] > 4 * ResendTimeout) begin
+        peer_queued[key] = 1'b1;
+        peer_resend[key] = 1'b1;
+      end
+    end
+    if (current_cycle - peer_last_notice >= peer_gap)
+      foreach (peer_record[i]) begin
+        agr_tb_key_t key = peer_record[i];
+        if (!peer_queued[key]) continue;
+        flit = peer_notices[key];
+        flit.resend = peer_resend[key];
+        peer_queued[key] = 1'b0;
+        peer_expected[key] = 1'b1;
+        peer_sent_cycle[key] = current_cycle;
+        peer_last_notice = current_cycle;
+        send_control(peer_port, flit);
+        return;
+      end
+    if (peer_acks.size() != 0) begin
+      flit = peer_notices.exists(peer_acks[0]) ? peer_notices[peer_acks[0]] :
+             reference.notices[peer_acks[0]];
+      flit.kind = ControlAck;
+      flit.resend = 1'b0;
+      void'(peer_acks.pop_front());
+      send_control(peer_port, flit);
+    end
+  endfunction
+
+  always @(posedge clock_if.clk) begin
+    if (bfm_running && peer_active) peer_step();
+  end
+
+  function automatic bit peer_idle();
+    foreach (peer_record[i]) if (peer_queued[peer_record[i]] || peer_expected[peer_record[i]]) return 1'b0;
+    return peer_owed.size() == 0 && peer_acks.size() == 0;
+  endfunction
+
+  // Two full records, each holding notices the other lacks. The router's 32 entries wait for a
+  // silent neighbour and the peer's 32 for its other ports. Each defers the other's notices and
+  // acknowledges them, and both floods complete once the entries free.
+  task automatic test_defer_two_full();
+    int unsigned ports[$];
+    int unsigned in_port;
+    int unsigned silent;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t own[$];
+    agr_tb_key_t key;
+    ctrl_event_t events[$];
+    agr_node_t origin;
+    pick_ports(ports, 3);
+    in_port = ports[0];
+    silent = ports[1];
+    peer_port = ports[2];
+    $display("notices on port %0d, port %0d silent, peer on port %0d", in_port, silent, peer_port);
+    host.apb.write(RegResendTimeout, 32'd0);
+    read_events(events);
+    events.delete();
+
+    // the peer's record is full of notices of nodes two hops away in y
+    for (int i = 0; i < Cfg.RecordDepth; i++) begin
+      origin = '{z: CoordWidth'(i % 4), y: CoordWidth'((HereY + 2) % SizeY),
+                 x: CoordWidth'(i / 4 % 4)};
+      own.push_back(notice(1, origin, PortZPlus + i / 16));
+      key = agr_tb_notice_key(own[i]);
+      peer_notices[key] = own[i];
+      peer_record_key(key, 1'b0, 1'b0);
+    end
+    peer_gap = DeferGap;
+    peer_last_notice = current_cycle;
+    peer_active = 1'b1;
+    auto_ack[peer_port] = 1'b0;
+
+    fill_record(in_port, silent, fill);
+    check_busy("with the router's record full");
+    foreach (own[i]) peer_queued[agr_tb_notice_key(own[i])] = 1'b1;
+    cycles(Cfg.RecordDepth * DeferGap + 400);
+    foreach (own[i]) begin
+      if (rx_cycle(peer_port, own[i]) == 0) fail($sformatf("peer notice %0d never reached the router", i));
+      check_not_sent(own[i], "peer notice at a full record");
+    end
+    if (reference.deferred != Cfg.RecordDepth) fail("the reference did not defer every peer notice");
+    check_deferred("with both records full");
+    check_busy("with both records full");
+    if (peer_owed.size() != Cfg.RecordDepth)
+      fail($sformatf("the peer deferred %0d of the router's notices, expected %0d", peer_owed.size(),
+                     Cfg.RecordDepth));
+
+    // the silent neighbour answers, then the peer's other ports
+    release_record(silent, fill);
+    cycles(400);
+    peer_released = 1'b1;
+    peer_gap = 10;
+    peer_free();
+    for (int i = 0; i < 40 && !(peer_idle() && bfm[peer_port].queued() == 0); i++) settle(100);
+    settle(400);
+
+    if (!peer_idle()) fail("the peer still has notices to send or to see acknowledged");
+    foreach (own[i]) check_forwarded(own[i], $sformatf("peer notice %0d", i));
+    foreach (fill[i]) begin
+      key = agr_tb_notice_key(fill[i]);
+      for (int p = 0; p < NumTorusPorts; p++)
+      if (count_sent(p, ControlNotice, key) != (p == in_port ? 0 : 1))
+        fail($sformatf("port %0d sent %s %0d times", p, agr_tb_key_text(key), count_sent(p, ControlNotice, key)));
+      if (peer_recorded[key] != 1) fail($sformatf("the peer recorded %s %0d times", agr_tb_key_text(key),
+                                                  peer_recorded[key]));
+      if (count_sent(peer_port, ControlAck, key) == 0)
+        fail($sformatf("the peer's resend of %s was not acknowledged", agr_tb_key_text(key)));
+    end
+    read_events(events);
+    if (count_notice_events(events, InfoNew) != Cfg.RecordDepth ||
+        count_notice_events(events, InfoDeferred) != Cfg.RecordDepth ||
+        count_notice_events(events, InfoRefused) != 0)
+      fail($sformatf("%0d notices logged as new, %0d as deferred and %0d as refused, expected %0d, %0d and 0",
+                     count_notice_events(events, InfoNew), count_notice_events(events, InfoDeferred),
+                     count_notice_events(events, InfoRefused), Cfg.RecordDepth, Cfg.RecordDepth));
+    check_deferred("after both floods");
+    check_busy("after both floods");
+    check_window("after both floods");
+    peer_active = 1'b0;
+    auto_ack[peer_port] = 1'b1;
+  endtask
+
+  // The same new notice comes from two ports some cycles apart at a full record. The first copy
+  // is deferred, the second is looked up and only acknowledged, and the owed path floods the
+  // notice once.
+  task automatic test_defer_two_ports();
+    int unsigned gaps[8] = '{0, 1, 2, 3, 5, 8, 13, 40};
+    int unsigned ports[$];
+    int unsigned in_port;
+    int unsigned silent;
+    int unsigned first_port[8];
+    int unsigned second_port[8];
+    agr_control_flit_t fill[$];
+    agr_control_flit_t flits[8];
+    ctrl_event_t events[$];
+    agr_flit_t copy[$];
+    host.apb.write(RegResendTimeout, 32'd0);
+    pick_ports(ports, 2);
+    in_port = ports[0];
+    silent = ports[1];
+    read_events(events);
+    events.delete();
+    fill_record(in_port, silent, fill);
+
+    foreach (gaps[g]) begin
+      pick_ports(ports, 2);
+      first_port[g] = ports[0];
+      second_port[g] = ports[1];
+      flits[g] = notice(1, defer_row(g), PortYPlus + g % 4);
+      copy.delete();
+      copy.push_back(control_flit(flits[g]));
+      @(negedge clock_if.clk);
+      bfm[first_port[g]].push_packet(copy);
+      reference.receive(first_port[g], flits[g], NumTorusPorts);
+      repeat (gaps[g]) @(negedge clock_if.clk);
+      bfm[second_port[g]].push_packet(copy);
+      reference.receive(second_port[g], flits[g], NumTorusPorts);
+      settle(DeferGap);
+      $display("gap %0d: copies on ports %0d and %0d in cycles %0d and %0d", gaps[g], first_port[g],
+               second_port[g], rx_cycle(first_port[g], flits[g]), rx_cycle(second_port[g], flits[g]));
+      check_not_sent(flits[g], $sformatf("copies %0d cycles apart at a full record", gaps[g]));
+      if (count_sent(first_port[g], ControlAck, agr_tb_notice_key(flits[g])) != 1 ||
+          count_sent(second_port[g], ControlAck, agr_tb_notice_key(flits[g])) != 1)
+        fail($sformatf("copies %0d cycles apart acknowledged %0d and %0d times", gaps[g],
+                       count_sent(first_port[g], ControlAck, agr_tb_notice_key(flits[g])),
+                       count_sent(second_port[g], ControlAck, agr_tb_notice_key(flits[g]))));
+      else if (gaps[g] != 0) seen_first_looked_up = 1'b1;
+    end
+    check_deferred("after the copies");
+    check_busy("after the copies");
+    check_window("after the copies");
+
+    release_record(silent, fill);
+    foreach (flits[g]) check_forwarded(flits[g], $sformatf("notice of copies %0d cycles apart", gaps[g]));
+    foreach (flits[g])
+    if (count_sent(first_port[g], ControlAck, agr_tb_notice_key(flits[g])) != 1 ||
+        count_sent(second_port[g], ControlAck, agr_tb_notice_key(flits[g])) != 1)
+      fail($sformatf("copies %0d cycles apart acknowledged again after the forward", gaps[g]));
+    read_events(events);
+    if (count_notice_events(events, InfoDeferred) != gaps.size() ||
+        count_notice_events(events, InfoNew) != Cfg.RecordDepth ||
+        count_notice_events(events, InfoRefused) != 0 || count_notice_events(events, InfoSlot) != 0)
+      fail($sformatf("%0d notices logged as deferred, %0d as new, %0d refused and %0d slot refusals, expected %0d, %0d, 0 and 0",
+                     count_notice_events(events, InfoDeferred), count_notice_events(events, InfoNew),
+                     count_notice_events(events, InfoRefused), count_notice_events(events, InfoSlot),
+                     gaps.size(), Cfg.RecordDepth));
+    check_deferred("after the forwards");
+    check_busy("after the forwards");
+  endtask
+
+  // Six new notices reach a full record in one cycle. Ports 0 to 3 fill the deferral queue and
+  // ports 4 and 5 are refused. Their resends are looked up, not found, and deferred.
+  task automatic test_defer_queue_full();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t flits[NumTorusPorts];
+    ctrl_event_t events[$];
+    agr_flit_t copy[$];
+    longint unsigned arrival;
+    host.apb.write(RegResendTimeout, 32'd0);
+    read_events(events);
+    events.delete();
+    fill_record(in_port, silent, fill);
+    cycles(DeferGap);
+
+    @(negedge clock_if.clk);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      flits[p] = notice(2, defer_row(p), PortYPlus + p % 4);
+      copy.delete();
+      copy.push_back(control_flit(flits[p]));
+      bfm[p].push_packet(copy);
+    end
+    for (int p = 0; p < NumTorusPorts; p++) reference.receive(p, flits[p], NumTorusPorts);
+    settle(DeferGap);
+    arrival = rx_cycle(0, flits[0]);
+    for (int p = 1; p < NumTorusPorts; p++)
+    if (rx_cycle(p, flits[p]) != arrival)
+      fail($sformatf("notice on port %0d arrived in cycle %0d, on port 0 in %0d", p,
+                     rx_cycle(p, flits[p]), arrival));
+    if (reference.refused != 2) fail("the reference did not refuse two notices");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      check_not_sent(flits[p], $sformatf("notice of port %0d at a full record", p));
+      if (count_sent(p, ControlAck, agr_tb_notice_key(flits[p])) != (p < 4 ? 1 : 0))
+        fail($sformatf("notice on port %0d acknowledged %0d times, expected %0d", p,
+                       count_sent(p, ControlAck, agr_tb_notice_key(flits[p])), p < 4 ? 1 : 0));
+    end
+    read_events(events);
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (count_notice_events(events, p < 4 ? InfoDeferred : InfoRefused, p) != 1)
+      fail($sformatf("notice on port %0d not logged with INFO %0d", p, p < 4 ? InfoDeferred : InfoRefused));
+    if (count_notice_events(events, InfoRefused, 4) == 1 && count_notice_events(events, InfoRefused, 5) == 1)
+      seen_queue_full = 1'b1;
+    check_deferred("after six notices in one cycle");
+    check_window("after six notices in one cycle");
+
+    // the refused neighbours send again
+    events.delete();
+    for (int p = 4; p < NumTorusPorts; p++) send_control(p, resend_of(flits[p]));
+    settle(DeferGap);
+    for (int p = 4; p < NumTorusPorts; p++)
+    if (count_sent(p, ControlAck, agr_tb_notice_key(flits[p])) != 1)
+      fail($sformatf("resend on port %0d acknowledged %0d times", p,
+                     count_sent(p, ControlAck, agr_tb_notice_key(flits[p]))));
+    read_events(events);
+    if (count_notice_events(events, InfoDeferred) != 2 || count_notice_events(events, InfoRefused) != 0)
+      fail($sformatf("the resends logged %0d deferrals and %0d refusals, expected 2 and 0",
+                     count_notice_events(events, InfoDeferred), count_notice_events(events, InfoRefused)));
+    check_deferred("after the resends");
+    check_busy("after the resends");
+
+    release_record(silent, fill);
+    foreach (flits[p]) check_forwarded(flits[p], $sformatf("notice of port %0d", p));
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      map_expect(flits[p].origin, flits[p].origin_port, "after the forwards");
+      map_expect(agr_tb_across(flits[p].origin, flits[p].origin_port, dim_last),
+                 flits[p].origin_port ^ 1, "after the forwards");
+    end
+    check_busy("after the forwards");
+    check_window("after the forwards");
+  endtask
+
+  // A row owes two notices. One entry frees and the owed path records the lower one, then waits
+  // with the row for an entry for the other. When the next entry frees, a third notice is
+  // deferred into the row a different number of cycles later each round, so its write lands
+  // around the owed path's clear of the row. Its owed bit survives and it is forwarded in a later
+  // turn.
+  task automatic test_defer_owed_row();
+    localparam int unsigned Rounds = 8;
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t lower[Rounds];
+    agr_control_flit_t upper[Rounds];
+    agr_control_flit_t middle[Rounds];
+    agr_control_flit_t answer;
+    int unsigned freed = 0;
+    host.apb.write(RegResendTimeout, 32'd0);
+    fill_record(in_port, silent, fill);
+
+    for (int round = 0; round < Rounds; round++) begin
+      agr_node_t row = defer_row(round);
+      lower[round] = notice(1, row, PortYPlus, FaultTimeout, 8'h10 + round);
+      middle[round] = notice(1, row, PortYMinus, FaultReplayLimit, 8'h20 + round);
+      upper[round] = notice(1, row, PortZPlus, FaultLossOfSignal, 8'h30 + round);
+      send_control((in_port + 1 + round) % NumTorusPorts, lower[round]);
+      cycles(DeferGap);
+      send_control((in_port + 2 + round) % NumTorusPorts, upper[round]);
+      cycles(DeferGap);
+      map_expect(row, PortYPlus, $sformatf("round %0d, row owed", round));
+      map_expect(row, PortZPlus, $sformatf("round %0d, row owed", round));
+
+      answer = fill[freed++];
+      answer.kind = ControlAck;
+      send_control(silent, answer);
+      settle(DeferGap);
+      check_forwarded(lower[round], $sformatf("round %0d, lower notice on the first entry", round));
+      check_not_sent(upper[round], $sformatf("round %0d, upper notice with no entry", round));
+      check_busy($sformatf("round %0d, with a notice owed", round));
+
+      // the middle notice is deferred round cycles after the acknowledgment that frees the entry
+      // the upper notice takes
+      answer = fill[freed++];
+      answer.kind = ControlAck;
+      send_control(silent, answer);
+      repeat (round) @(posedge clock_if.clk);
+      send_control((in_port + 3 + round) % NumTorusPorts, middle[round]);
+      settle(DeferGap);
+      check_forwarded(upper[round], $sformatf("round %0d, upper notice", round));
+      check_not_sent(middle[round], $sformatf("round %0d, notice deferred into the row", round));
+      map_expect(row, PortYMinus, $sformatf("round %0d, deferred into the row", round));
+      map_expect(row, PortZPlus, $sformatf("round %0d, deferred into the row", round));
+      check_busy($sformatf("round %0d, with the middle notice owed", round));
+
+      answer = fill[freed++];
+      answer.kind = ControlAck;
+      send_control(silent, answer);
+      settle(DeferGap);
+      check_forwarded(middle[round], $sformatf("round %0d, notice deferred into the row", round));
+      for (int p = PortYPlus; p < NumTorusPorts; p++) map_expect(row, p, $sformatf("round %0d, forwarded", round));
+      if (reference.owed_rows.size() != 0) fail($sformatf("round %0d: the reference still owes a row", round));
+    end
+
+    release_record(silent, fill);
+    answer_held(silent);
+    check_deferred("after every round");
+    check_busy("after every round");
+    check_window("after every round");
+  endtask
+
+  // The two ends of one link announce it with epochs 1 and 2 at a full record, in both orders.
+  // Each end's origin part keeps its own notice, the link parts keep epoch 1, and each notice is
+  // forwarded with its own epoch, fault kind and sequence number.
+  task automatic test_defer_two_epochs();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t near[2];
+    agr_control_flit_t far[2];
+    agr_node_t row;
+    host.apb.write(RegResendTimeout, 32'd0);
+    fill_record(in_port, silent, fill);
+
+    for (int order = 0; order < 2; order++) begin
+      row = defer_row(order * 5);
+      near[order] = notice(1, row, PortZPlus, FaultTimeout, 8'h40 + order);
+      far[order] = notice(2, agr_tb_across(row, PortZPlus, dim_last), PortZMinus,
+                          FaultLossOfSignal, 8'hc0 + order);
+      send_control((silent + 1) % NumTorusPorts, order == 0 ? near[order] : far[order]);
+      cycles(DeferGap);
+      send_control((silent + 2) % NumTorusPorts, order == 0 ? far[order] : near[order]);
+      cycles(DeferGap);
+      check_not_sent(near[order], "near end at a full record");
+      check_not_sent(far[order], "far end at a full record");
+      map_expect(row, PortZPlus, $sformatf("order %0d, both ends deferred", order));
+      map_expect(far[order].origin, PortZMinus, $sformatf("order %0d, both ends deferred", order));
+    end
+    if (reference.deferred != 4) fail("the reference did not defer the four notices");
+    check_deferred("with both ends deferred");
+    check_window("with both ends deferred");
+
+    release_record(silent, fill);
+    for (int order = 0; order < 2; order++) begin
+      check_forwarded(near[order], $sformatf("order %0d, near end", order));
+      check_forwarded(far[order], $sformatf("order %0d, far end", order));
+      map_expect(near[order].origin, PortZPlus, $sformatf("order %0d, after the forwards", order));
+      map_expect(far[order].origin, PortZMinus, $sformatf("order %0d, after the forwards", order));
+    end
+    check_busy("after the forwards");
+    check_window("after the forwards");
+  endtask
+
+  function automatic int unsigned count_far(int unsigned port, logic [SeqWidth-1:0] seq);
+    int unsigned count = 0;
+    foreach (far_log[i]) if (far_log[i].port == port && far_log[i].seq == seq) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned count_far_any(int unsigned port);
+    int unsigned count = 0;
+    foreach (far_log[i]) if (far_log[i].port == port) count++;
+    return count;
+  endfunction
+
+  // The neighbour across a port announces their link, and this router hears it only from a
+  // deferred forward of another node, first with an open record, which takes it as new after a
+  // lookup, then at a full record, which defers it and still declares the port at once.
+  task automatic test_defer_far_end();
+    int unsigned ports[$];
+    int unsigned first_link;
+    int unsigned second_link;
+    int unsigned in_port;
+    int unsigned silent;
+    int unsigned arrival_port;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t first;
+    agr_control_flit_t second;
+    agr_tb_key_t own;
+    agr_control_flit_t declared;
+    int unsigned seq;
+    host.apb.write(RegResendTimeout, 32'd0);
+    pick_ports(ports, 5);
+    first_link = ports[0];
+    second_link = ports[1];
+    in_port = ports[2];
+    silent = ports[3];
+    arrival_port = ports[4];
+    $display("links %0d and %0d, notices on %0d, port %0d silent, forwards on %0d", first_link,
+             second_link, in_port, silent, arrival_port);
+
+    // a forward as a resend, with the record open
+    first = resend_of(notice(1, neighbour(first_link), first_link ^ 1, FaultLossOfSignal, 8'h5a));
+    seq = accepted_seq(first_link);
+    send_control(arrival_port, first);
+    settle();
+    own = {8'd1, NodeWidth'(here_id), PortWidth'(first_link)};
+    check_link(first_link, 1'b0);
+    if (count_far(first_link, 8'h5a) != 1 || count_far_any(first_link) != 1)
+      fail($sformatf("port %0d: %0d far notices, %0d of them with sequence 0x5a", first_link,
+                     count_far_any(first_link), count_far(first_link, 8'h5a)));
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == first_link) continue;
+      if (!sent_key(p, own)) begin
+        fail($sformatf("port %0d never sent the declaration of port %0d", p, first_link));
+        continue;
+      end
+      declared = logged_notice(p, own);
+      if (declared.last_seq != SeqWidth'(seq))
+        fail($sformatf("declaration of port %0d carries sequence %0d, the link accepted %0d",
+                       first_link, declared.last_seq, seq));
+      if (p != arrival_port && count_sent(p, ControlNotice, agr_tb_notice_key(first)) != 1)
+        fail($sformatf("port %0d sent the far end's notice %0d times", p,
+                       count_sent(p, ControlNotice, agr_tb_notice_key(first))));
+    end
+    check_window("after a far end heard from a forward");
+
+    // the same at a full record
+    fill_record(in_port, silent, fill);
+    second = notice(1, neighbour(second_link), second_link ^ 1, FaultTimeout, 8'ha7);
+    seq = accepted_seq(second_link);
+    send_control(arrival_port, second);
+    settle(DeferGap);
+    own = {8'd1, NodeWidth'(here_id), PortWidth'(second_link)};
+    check_link(second_link, 1'b0);
+    if (count_far(second_link, 8'ha7) != 1 || count_far_any(second_link) != 1)
+      fail($sformatf("port %0d at a full record: %0d far notices, %0d of them with sequence 0xa7",
+                     second_link, count_far_any(second_link), count_far(second_link, 8'ha7)));
+    check_not_sent(second, "far end's notice at a full record");
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (sent_key(p, own)) fail($sformatf("port %0d sent a declaration that has no entry", p));
+    check_busy("with a declaration waiting");
+
+    release_record(silent, fill);
+    check_forwarded(second, "far end's notice from the owed path");
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!reference.live[p]) continue;
+      if (count_sent(p, ControlNotice, own) != 1) begin
+        fail($sformatf("port %0d sent the waiting declaration %0d times", p, count_sent(p, ControlNotice, own)));
+        continue;
+      end
+      declared = logged_notice(p, own);
+      if (declared.last_seq != SeqWidth'(seq))
+        fail($sformatf("declaration of port %0d carries sequence %0d, the link accepted %0d",
+                       second_link, declared.last_seq, seq));
+    end
+    if (count_far_any(second_link) != 1)
+      fail($sformatf("port %0d: %0d far notices after the owed forward", second_link,
+                     count_far_any(second_link)));
+    check_busy("after the forwards");
+    check_window("after the forwards");
+  endtask
+
+  // A commit of epoch 1 while notices of epochs 1 and 2 are owed. The owed fields of epoch 1
+  // are passed over, those of epoch 2 survive the sweep and are forwarded.
+  task automatic test_defer_commit();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t current[4];
+    agr_control_flit_t next[3];
+    bit accepted;
+    host.apb.write(RegResendTimeout, 32'd0);
+    void'(agr_model_build(1));
+    host.tables.load(1);
+    reference.begin_table(1);
+    fill_record(in_port, silent, fill);
+
+    for (int i = 0; i < 3; i++) begin
+      current[i] = notice(1, defer_row(i), PortYPlus + i, FaultTimeout, 8'h50 + i);
+      next[i] = notice(2, defer_row(i), PortYMinus + i, FaultTimeout, 8'h60 + i);
+      send_control((in_port + 1 + i) % NumTorusPorts, current[i]);
+      cycles(DeferGap);
+      send_control((in_port + 2 + i) % NumTorusPorts, next[i]);
+      cycles(DeferGap);
+    end
+    for (int i = 0; i < 3; i++) map_expect(defer_row(i), PortYPlus + i, "with notices owed");
+    check_busy("with notices owed");
+
+    // the last one of epoch 1 is still in the deferral queue at the commit
+    current[3] = notice(1, defer_row(3), PortZMinus, FaultTimeout, 8'h5f);
+    send_control((in_port + 1) % NumTorusPorts, current[3]);
+    host.tables.commit(1, accepted);
+    if (!accepted) fail("commit of epoch 1 refused");
+    reference.commit(1);
+    wait_sweep();
+    settle(300);
+    answer_held(silent);
+    auto_ack[silent] = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      check_not_sent(current[i], $sformatf("owed notice %0d of the committed epoch", i));
+      check_forwarded(next[i], $sformatf("owed notice %0d of the next epoch", i));
+      map_expect(current[i].origin, current[i].origin_port, "after the commit");
+      map_expect(next[i].origin, next[i].origin_port, "after the commit");
+    end
+    check_not_sent(current[3], "notice deferred beside the commit");
+    check_busy("after the commit");
+    check_window("after the commit");
+  endtask
+
+  // A reset while rows are owed. The reset sweep clears the map, and nothing deferred before the
+  // reset is forwarded after it.
+  task automatic test_defer_reset();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t owed_notices[4];
+    int unsigned logged[NumTorusPorts];
+    logic [31:0] value;
+    host.apb.write(RegResendTimeout, 32'd0);
+    fill_record(in_port, silent, fill);
+    for (int i = 0; i < 4; i++) begin
+      owed_notices[i] = notice(1, defer_row(i * 3), PortZPlus, FaultTimeout, 8'h70 + i);
+      send_control((in_port + 1 + i) % NumTorusPorts, owed_notices[i]);
+      cycles(DeferGap);
+    end
+    check_busy("with rows owed");
+
+    // the neighbours drop what they hold, as the links go down with the reset
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].far_heartbeat = 0;
+      bfm[p].abandon();
+      for (int v = 0; v < NumVcs; v++) bfm[p].tx_queue[v].delete();
+      monitor[p].resync();
+      logged[p] = control_log[p].size();
+    end
+    watchdog.forget_all();
+    reset.apply(8);
+    reference.reset();
+    foreach (auto_ack[p]) auto_ack[p] = 1'b1;
+    configure();
+    wait_links_up();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    settle(400);
+
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (control_log[p].size() != logged[p])
+      fail($sformatf("port %0d sent %0d control flits after the reset", p,
+                     control_log[p].size() - logged[p]));
+    host.apb.read(RegDeferredCount, value);
+    if (value != 0) fail($sformatf("DEFERRED reads %0d after the reset", value));
+    foreach (owed_notices[i]) map_expect(owed_notices[i].origin, PortZPlus, "after the reset");
+    foreach (fill[i]) map_expect(fill[i].origin, fill[i].origin_port, "after the reset");
+    check_busy("after the reset");
+    check_window("after the reset");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "forward": test_forward();
@@ -1945,6 +2724,14 @@ module agr_tb_ctrl;
       "map_apb": test_map_apb();
       "begin_raise": test_begin_raise();
       "record_free": test_record_free();
+      "defer_two_full": test_defer_two_full();
+      "defer_two_ports": test_defer_two_ports();
+      "defer_queue_full": test_defer_queue_full();
+      "defer_owed_row": test_defer_owed_row();
+      "defer_two_epochs": test_defer_two_epochs();
+      "defer_far_end": test_defer_far_end();
+      "defer_commit": test_defer_commit();
+      "defer_reset": test_defer_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -2038,5 +2825,10 @@ module agr_tb_ctrl;
     $display("TEST PASSED %s", test_name);
     $finish;
   end
+
+  cover_deferral : cover property (@(posedge clock_if.clk) seen_deferral);
+  cover_deferral_queue_full : cover property (@(posedge clock_if.clk) seen_queue_full);
+  cover_owed_recorded : cover property (@(posedge clock_if.clk) seen_owed_recorded);
+  cover_first_copy_looked_up : cover property (@(posedge clock_if.clk) seen_first_looked_up);
 
 endmodule
