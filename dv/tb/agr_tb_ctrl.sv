@@ -1780,7 +1780,7 @@ module agr_tb_ctrl;
       rows.push_back(row);
       written = TbMapFieldWidth'(random.word());
       map_select(row, ports[i]);
-      host.apb.write(RegMapData, 32'(written) | 32'hffff_f800);
+      host.apb.write(RegMapData, 32'(written) | ~32'({TbMapFieldWidth{1'b1}}));
       reference.map_replace(row, ports[i], written);
       host.apb.read_expect(RegMapAddr, 32'(row) | (32'(ports[i]) << 16));
     end
