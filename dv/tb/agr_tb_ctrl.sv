@@ -2200,7 +2200,9 @@ module agr_tb_ctrl;
     peer_active = 1'b1;
     auto_ack[peer_port] = 1'b0;
 
+    // the event log holds 64 entries, fewer than the two floods log, so it is read between them
     fill_record(in_port, silent, fill);
+    read_events(events);
     check_busy("with the router's record full");
     foreach (own[i]) peer_queued[agr_tb_notice_key(own[i])] = 1'b1;
     cycles(Cfg.RecordDepth * DeferGap + 400);
@@ -2211,6 +2213,7 @@ module agr_tb_ctrl;
     if (reference.deferred != Cfg.RecordDepth) fail("the reference did not defer every peer notice");
     check_deferred("with both records full");
     check_busy("with both records full");
+    read_events(events);
     if (peer_owed.size() != Cfg.RecordDepth)
       fail($sformatf("the peer deferred %0d of the router's notices, expected %0d", peer_owed.size(),
                      Cfg.RecordDepth));
