@@ -2697,6 +2697,120 @@ module agr_tb_ctrl;
     check_window("after the reset");
   endtask
 
+  // At a full record with nothing deferred or owed, a resend of a notice waits in its lookup slot
+  // while a first copy of it from another port is deferred two cycles later. The lookup then
+  // finds the notice held. In the second round an entry frees one cycle after the first copy, so
+  // it is free at the lookup's decision, and the notice still goes out from the owed path alone.
+  task automatic test_defer_lookup_order();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    int unsigned ports[$];
+    agr_control_flit_t fill[$];
+    agr_control_flit_t flits[2];
+    agr_control_flit_t answer;
+    agr_flit_t copy[$];
+    ctrl_event_t events[$];
+    int unsigned resend_port[2];
+    int unsigned first_port[2];
+    host.apb.write(RegResendTimeout, 32'd0);
+    fill_record(in_port, silent, fill);
+    read_events(events);
+    events.delete();
+
+    for (int round = 0; round < 2; round++) begin
+      pick_ports(ports, 2);
+      resend_port[round] = ports[0];
+      first_port[round] = ports[1];
+      flits[round] = notice(1, defer_row(round), PortZMinus, FaultTimeout, 8'h90 + round);
+      @(negedge clock_if.clk);
+      copy.delete();
+      copy.push_back(control_flit(resend_of(flits[round])));
+      bfm[resend_port[round]].push_packet(copy);
+      reference.receive(resend_port[round], resend_of(flits[round]), NumTorusPorts);
+      repeat (2) @(negedge clock_if.clk);
+      copy.delete();
+      copy.push_back(control_flit(flits[round]));
+      bfm[first_port[round]].push_packet(copy);
+      reference.receive(first_port[round], flits[round], NumTorusPorts);
+      if (round == 1) begin
+        @(negedge clock_if.clk);
+        answer = fill[1];
+        answer.kind = ControlAck;
+        send_control(silent, answer);
+      end
+      settle(DeferGap);
+      $display("round %0d: resend on port %0d in cycle %0d, first copy on port %0d in cycle %0d", round,
+               resend_port[round], rx_cycle(resend_port[round], resend_of(flits[round])),
+               first_port[round], rx_cycle(first_port[round], flits[round]));
+      if (count_sent(resend_port[round], ControlAck, agr_tb_notice_key(flits[round])) != 1 ||
+          count_sent(first_port[round], ControlAck, agr_tb_notice_key(flits[round])) != 1)
+        fail($sformatf("round %0d: the two copies acknowledged %0d and %0d times", round,
+                       count_sent(resend_port[round], ControlAck, agr_tb_notice_key(flits[round])),
+                       count_sent(first_port[round], ControlAck, agr_tb_notice_key(flits[round]))));
+      if (round == 1) begin
+        check_forwarded(flits[round], "notice deferred beside its own lookup, entry freed");
+        continue;
+      end
+
+      // the owed path forwards it on the next free entry, so that nothing is owed again
+      check_not_sent(flits[round], "notice deferred beside its own lookup");
+      answer = fill[0];
+      answer.kind = ControlAck;
+      send_control(silent, answer);
+      settle(DeferGap);
+      check_forwarded(flits[round], "notice deferred beside its own lookup");
+    end
+    read_events(events);
+    if (count_notice_events(events, InfoDeferred) != 2 || count_notice_events(events, InfoNew) != 0)
+      fail($sformatf("%0d deferrals and %0d new notices logged, expected 2 and 0",
+                     count_notice_events(events, InfoDeferred), count_notice_events(events, InfoNew)));
+    check_deferred("after both rounds");
+
+    release_record(silent, fill);
+    foreach (flits[round]) check_forwarded(flits[round], $sformatf("round %0d", round));
+    check_busy("after the forwards");
+    check_window("after the forwards");
+  endtask
+
+  // Every torus port is declared while a deferred notice is owed and the record is full. The
+  // entries lose their ports and free, the six declarations take entries first, then the owed
+  // path records the notice. No port is live, so each entry frees at once and FLOOD_BUSY falls.
+  task automatic test_defer_all_declared();
+    int unsigned in_port = random.range(0, NumTorusPorts - 1);
+    int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
+    agr_control_flit_t fill[$];
+    agr_control_flit_t flit;
+    int unsigned logged[NumTorusPorts];
+    host.apb.write(RegResendTimeout, 32'd0);
+    fill_record(in_port, silent, fill);
+    flit = notice(1, defer_row(6), PortYPlus, FaultSoftware, 8'h77);
+    send_control((in_port + 1) % NumTorusPorts, flit);
+    settle(DeferGap);
+    check_not_sent(flit, "notice deferred before the declarations");
+    check_deferred("with the notice owed");
+
+    // one write declares every port at once, and the declarations are then recorded one a cycle
+    foreach (auto_ack[p]) auto_ack[p] = 1'b0;
+    for (int p = 0; p < NumTorusPorts; p++) reference.drop_port(p);
+    for (int p = 0; p < NumTorusPorts; p++) void'(reference.declare_software(p, accepted_seq(p)));
+    host.apb.write(RegFaultDeclare, 32'h3f);
+    for (int p = 0; p < NumTorusPorts; p++) logged[p] = control_log[p].size();
+    cycles(400);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) bfm[p].tx_queue[v].delete();
+      check_link(p, 1'b0);
+    end
+    for (int p = 0; p < NumTorusPorts; p++)
+    if (control_log[p].size() != logged[p])
+      fail($sformatf("port %0d sent %0d control flits after its declaration", p,
+                     control_log[p].size() - logged[p]));
+    if (reference.flood_busy()) fail("the reference is still busy with every port declared");
+    check_busy("with every port declared");
+    check_window("with every port declared");
+    map_expect(flit.origin, flit.origin_port, "with every port declared");
+    for (int p = 0; p < NumTorusPorts; p++) map_expect(here, p, "with every port declared");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "forward": test_forward();
@@ -2735,6 +2849,8 @@ module agr_tb_ctrl;
       "defer_far_end": test_defer_far_end();
       "defer_commit": test_defer_commit();
       "defer_reset": test_defer_reset();
+      "defer_lookup_order": test_defer_lookup_order();
+      "defer_all_declared": test_defer_all_declared();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
