@@ -524,7 +524,8 @@ module agr_tb_ctrl;
     map_expect(flit.origin, flit.origin_port, "with a deferred notice");
 
     release_record(silent, flits);
-    if (reference.record.size() != 1) fail("the reference holds other than the deferred notice");
+    if (reference.record.size() != 0 || reference.owed_recorded != 1)
+      fail("the reference did not record the deferred notice from the owed path and free it");
     check_forwarded(flit, "deferred notice");
     read_events(events);
     taken = count_notice_events(events, 1);
