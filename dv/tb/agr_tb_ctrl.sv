@@ -2311,13 +2311,13 @@ module agr_tb_ctrl;
         count_sent(second_port[g], ControlAck, agr_tb_notice_key(flits[g])) != 1)
       fail($sformatf("copies %0d cycles apart acknowledged again after the forward", gaps[g]));
     read_events(events);
-    if (count_notice_events(events, InfoDeferred) != gaps.size() ||
+    if (count_notice_events(events, InfoDeferred) != $size(gaps) ||
         count_notice_events(events, InfoNew) != Cfg.RecordDepth ||
         count_notice_events(events, InfoRefused) != 0 || count_notice_events(events, InfoSlot) != 0)
       fail($sformatf("%0d notices logged as deferred, %0d as new, %0d refused and %0d slot refusals, expected %0d, %0d, 0 and 0",
                      count_notice_events(events, InfoDeferred), count_notice_events(events, InfoNew),
                      count_notice_events(events, InfoRefused), count_notice_events(events, InfoSlot),
-                     gaps.size(), Cfg.RecordDepth));
+                     $size(gaps), Cfg.RecordDepth));
     check_deferred("after the forwards");
     check_busy("after the forwards");
   endtask
@@ -2469,25 +2469,25 @@ module agr_tb_ctrl;
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
     int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
     agr_control_flit_t fill[$];
-    agr_control_flit_t near[2];
-    agr_control_flit_t far[2];
+    agr_control_flit_t near_end[2];
+    agr_control_flit_t far_end[2];
     agr_node_t row;
     host.apb.write(RegResendTimeout, 32'd0);
     fill_record(in_port, silent, fill);
 
     for (int order = 0; order < 2; order++) begin
       row = defer_row(order * 5);
-      near[order] = notice(1, row, PortZPlus, FaultTimeout, 8'h40 + order);
-      far[order] = notice(2, agr_tb_across(row, PortZPlus, dim_last), PortZMinus,
-                          FaultLossOfSignal, 8'hc0 + order);
-      send_control((silent + 1) % NumTorusPorts, order == 0 ? near[order] : far[order]);
+      near_end[order] = notice(1, row, PortZPlus, FaultTimeout, 8'h40 + order);
+      far_end[order] = notice(2, agr_tb_across(row, PortZPlus, dim_last), PortZMinus,
+                              FaultLossOfSignal, 8'hc0 + order);
+      send_control((silent + 1) % NumTorusPorts, order == 0 ? near_end[order] : far_end[order]);
       cycles(DeferGap);
-      send_control((silent + 2) % NumTorusPorts, order == 0 ? far[order] : near[order]);
+      send_control((silent + 2) % NumTorusPorts, order == 0 ? far_end[order] : near_end[order]);
       cycles(DeferGap);
-      check_not_sent(near[order], "near end at a full record");
-      check_not_sent(far[order], "far end at a full record");
+      check_not_sent(near_end[order], "near end at a full record");
+      check_not_sent(far_end[order], "far end at a full record");
       map_expect(row, PortZPlus, $sformatf("order %0d, both ends deferred", order));
-      map_expect(far[order].origin, PortZMinus, $sformatf("order %0d, both ends deferred", order));
+      map_expect(far_end[order].origin, PortZMinus, $sformatf("order %0d, both ends deferred", order));
     end
     if (reference.deferred != 4) fail("the reference did not defer the four notices");
     check_deferred("with both ends deferred");
@@ -2495,10 +2495,10 @@ module agr_tb_ctrl;
 
     release_record(silent, fill);
     for (int order = 0; order < 2; order++) begin
-      check_forwarded(near[order], $sformatf("order %0d, near end", order));
-      check_forwarded(far[order], $sformatf("order %0d, far end", order));
-      map_expect(near[order].origin, PortZPlus, $sformatf("order %0d, after the forwards", order));
-      map_expect(far[order].origin, PortZMinus, $sformatf("order %0d, after the forwards", order));
+      check_forwarded(near_end[order], $sformatf("order %0d, near end", order));
+      check_forwarded(far_end[order], $sformatf("order %0d, far end", order));
+      map_expect(near_end[order].origin, PortZPlus, $sformatf("order %0d, after the forwards", order));
+      map_expect(far_end[order].origin, PortZMinus, $sformatf("order %0d, after the forwards", order));
     end
     check_busy("after the forwards");
     check_window("after the forwards");

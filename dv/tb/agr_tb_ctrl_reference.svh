@@ -189,7 +189,7 @@ class agr_tb_ctrl_reference;
     agr_control_flit_t flit = notices[key];
     agr_node_t origin = agr_tb_key_origin(key);
     int unsigned port = agr_tb_key_port(key);
-    agr_node_t far = agr_tb_across(origin, port, dim_last);
+    agr_node_t far_row = agr_tb_across(origin, port, dim_last);
     agr_tb_map_field_t field = agr_tb_map_merge(map_field(origin, port), flit.epoch);
     field.origin = 1'b1;
     field.notice_epoch = flit.epoch;
@@ -197,7 +197,7 @@ class agr_tb_ctrl_reference;
     field.last_seq = flit.last_seq;
     field.owed = owe_forward;
     map_replace(origin, port, field);
-    map_replace(far, port ^ 1, agr_tb_map_merge(map_field(far, port ^ 1), flit.epoch));
+    map_replace(far_row, port ^ 1, agr_tb_map_merge(map_field(far_row, port ^ 1), flit.epoch));
   endfunction
 
   // commit sweep, rows of the programmed torus only, the origin part stays
