@@ -265,9 +265,10 @@ its first commit, also when it commits node by node, and it finishes every map
 update at every node before its next ``BEGIN``, waiting for
 ``MAP_STATUS.SWEEP`` to clear before each ``MAP_DATA`` access. The C model
 keeps a link map of its own with the notice-write rule of the specification,
-register writes of whole fields and the commit sweep, with its own self-test.
-Epochs are committed in order up
-to the newest one named by a notice, and every node has committed one epoch
+register writes of whole fields, the owed clear and the commit sweep, with its
+own self-test. The bench compares the link part and the origin bit of each
+field with it. Epochs are committed in order up to the newest one named by a
+notice, and every node has committed one epoch
 before the next is written. Drain flags and parity read back from the table
 must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
 nodes must equal the ``DRAIN`` entries of the logs and the model's count.
@@ -1070,17 +1071,37 @@ in the controller's generate block for the neighbours of its own node. That
 block now calls the package function ``torus_neighbour``, so the row's line is
 gone and the row left the table. No replacement has been drawn for it.
 
-The table compute unit's four rows were drawn with ``draw.sh table``: one
-control and one data line of the traversal engine and its queue (round 1,
-caught by ``agr_tb_traverse random``), and one of each in the control
-(round 2, caught by ``agr_tb_compute small``). Row 38 raised a loop bound of
-the queue's tail buffer one past its last entry, which writes nothing, so it
-is equivalent and left the table. Its replacement from round 3 weakened the
-room the engine reserves in the tail buffer before it issues a state, and
-survived every engine and unit test, the 16x16x16 runs included, because the
-tail buffer never comes close to full. That row was dropped as well and the
-README lists the weakness. Round 4 gave row 41, a forwarding flag of the
-engine set at all times, which ``agr_tb_traverse random`` catches.
+The table compute unit's rows were drawn with ``draw.sh table``, one control
+and one data line a round. Rounds 1, 3 and 4 drew from the traversal engine and
+its queue with ``agr_tb_traverse random`` as the test, and round 2 from the
+control with ``agr_tb_compute small``. Only the data lines of rounds 3 and 4
+were kept. Row 37 (round 1), rows 39 and 40 (round 2) and row 41 (round 4, a
+forwarding flag of the engine set at all times) are caught by their tests.
+
+Row 42 (round 1) raises the bound of the loop that writes the queue's tail
+buffer one past its last entry. The extra pass can only write an entry that
+does not exist, so no test can catch it. Its test column names the module
+``agr_table_queue`` instead, and ``run.sh`` reads the queue and its mutant at
+their default size (a tail of 32 states and six pushes) from the router's file
+list, flattens both, pairs their registers by name and proves every pair equal
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``). The check takes about
+a minute and a half and is reported as proved equal, which is neither a kill
+nor a waiver. The references that the synthesis tool writes for the equivalence
+check from the unit and from its mutant are also identical.
+
+Row 43 (round 3) weakens the room that the engine reserves in the tail buffer
+before it issues a state. The reserve is six pushes for each state in flight,
+and the mutant reserves twelve fewer whenever the second pipeline stage holds a
+state, or none when the first stage is empty. With the router's tail of 32 states the
+reserve never decides an issue in any engine or unit test, the 16x16x16 runs
+included, so the row survived ``agr_tb_traverse random``. The tail depth is
+now a parameter of the engine (``QueueTailDepth``, 32 in the router), and
+``agr_tb_traverse_tail`` runs the same bench with a tail of eight states, which
+is less than the 18 pushes of three states in flight, so the reserve holds back
+most issues. Under the mutant the engine pushes into a full tail late in
+``agr_tb_traverse_tail random 1``, a line of the regression, and the queue's
+assertion on tail room fails the run. The results of that run still matched the model, so the row is
+caught by the assertion and not by the comparison.
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1102,8 +1123,8 @@ Reconfiguration controller  4      drawn, two caught, one waived (row
                                    one left after its line was removed
 Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
-Table compute unit          4      drawn, all caught (two rows replaced, see
-                                   above)
+Table compute unit          6      drawn, five caught, one proved equal
+                                   (two control lines not kept, see above)
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -1265,13 +1286,19 @@ six torus ports and 8-bit sequence numbers).
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
-       taken, a lookup returns the reference field, a notice write follows
-       the merge rule, a register write replaces the field, the reset sweep
+       taken, a lookup and a row read return the reference field and row, a
+       notice write follows the merge rule of the link part, writes the
+       origin part only with ``origin`` set and returns the field before it,
+       an owed clear clears exactly the ``OWED`` bits of its ports and returns
+       the row written, a register write replaces the field, the reset sweep
        clears every row and a commit sweep clears the pending bits of the
        committed epoch and older in every row of the programmed torus, and no
-       operation is taken during a sweep.
-     - bounded, 12 cycles, abc bmc3 (depth 16 did not finish), covering the
-       reset sweep, one commit sweep and a lookup after it
+       operation is taken during a sweep. Operations of every kind may follow
+       each other on one row in consecutive cycles.
+     - bounded, 12 cycles, smtbmc bitwuzla (once the field had its origin
+       part, abc bmc3 did not finish step 11 and smtbmc yices step 10 within
+       six minutes), covering the reset sweep, one commit sweep and a lookup
+       after it
 
 Environment
 ~~~~~~~~~~~~~~~~~~

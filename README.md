@@ -79,10 +79,14 @@ that were not run are listed under known issues.
   the notices of one epoch, and a resend that misses the record is looked up
   in the link map. A table begin raises the pending epoch without opening a
   window, so a later fault never takes an epoch another node has committed.
-- Link map: the fault state of the pod, one row per node with a down, pending
-  and origin bit and the 8-bit epoch per port, written by the controller for
-  every notice, swept after reset and at every commit, and read and written
-  over APB.
+- Link map: the fault state of the pod, one row per node with a 30-bit field
+  per port. Its link part (down, pending, 8-bit epoch) is merged by every
+  notice naming the port, and its origin part (origin bit, the notice's own
+  epoch, fault kind, sequence number and forward-owed bit) is written by the
+  origin's notice. The controller writes, looks up, reads whole rows and
+  clears owed bits, with forwarding between back-to-back operations on one
+  row, and the map is swept after reset and at every commit and read and
+  written over APB.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
   over APB or from the table compute unit, hardware drain flags and an atomic
   commit.
@@ -219,7 +223,6 @@ Other weaknesses found by tests, review and the benches:
 - A new notice writes two map fields, so it restarts a computation twice and logs two restart events. A restart in the cycle of a refused start is counted but only the refusal is logged.
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
-- A mutant that weakened the room the engine reserves in its queue's tail buffer before issuing a state survived every test, including the 16x16x16 runs, because the tail never comes close to full. It was replaced by the next draw (see `doc/verification.rst`), and no test shows that the reserve is needed.
 - No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
 - The compute unit's modules start from unknown values in the simulator, because the random two-state start of the benches names other modules only.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
