@@ -46,6 +46,7 @@ module agr_tb_ctrl;
   bit seen_queue_full;
   bit seen_owed_recorded;
   bit seen_first_looked_up;
+  bit seen_row_race;
 
   // A neighbour modelled as a controller of the same rules, whose record entries are held by
   // its other ports until the test releases them. It defers at a full record and forwards its
@@ -104,6 +105,27 @@ module agr_tb_ctrl;
     if (bfm_running)
       for (int p = 0; p < NumTorusPorts; p++)
       if (node.dut.far_notice[p] === 1'b1) far_log.push_back('{current_cycle - 1, p, node.dut.far_seq[p]});
+  end
+
+  // link map operations of the controller as the map takes them
+  localparam int unsigned OpWrite = 0;
+  localparam int unsigned OpRowRead = 2;
+  localparam int unsigned OpOwedClear = 3;
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned kind;
+    agr_node_t row;
+    int unsigned port;
+    bit origin;
+    bit owed;
+  } map_op_record_t;
+  map_op_record_t map_ops[$];
+  always @(posedge clock_if.clk) begin
+    if (bfm_running && node.dut.u_reconfig.map_op_valid_o === 1'b1 &&
+        node.dut.u_reconfig.map_op_ready_i === 1'b1)
+      map_ops.push_back('{current_cycle - 1, int'(node.dut.u_reconfig.map_op_o.kind),
+                          node.dut.u_reconfig.map_op_o.row, int'(node.dut.u_reconfig.map_op_o.port),
+                          node.dut.u_reconfig.map_op_o.origin, node.dut.u_reconfig.map_op_o.owed});
   end
 
   // bench objects
@@ -2394,13 +2416,17 @@ module agr_tb_ctrl;
     check_window("after the forwards");
   endtask
 
-  // A row owes two notices. One entry frees and the owed path records the lower one, then waits
-  // with the row for an entry for the other. When the next entry frees, a third notice is
-  // deferred into the row a different number of cycles later each round, so its write lands
-  // around the owed path's clear of the row. Its owed bit survives and it is forwarded in a later
-  // turn.
+  // A row owes two notices. One entry frees and the owed path forwards the lower one, then reads
+  // the row again and waits for an entry for the other. A third notice is deferred into the row
+  // around the acknowledgment that frees that entry, a different lead each round, so its write
+  // lands while the owed path works on the row or next to its owed clear. Its owed bit survives
+  // and it is forwarded in a later turn.
   task automatic test_defer_owed_row();
-    localparam int unsigned Rounds = 8;
+    localparam int unsigned Rounds = 7;
+    // Leads of 2 to 4 cycles are left out. The third notice's decision would then fall in the
+    // cycles in which it and the owed path compete for the freed entry, which this bench does not
+    // model to the cycle.
+    int leads[Rounds] = '{12, 8, 6, 5, 1, 0, -2};
     int unsigned in_port = random.range(0, NumTorusPorts - 1);
     int unsigned silent = (in_port + random.range(1, NumTorusPorts - 1)) % NumTorusPorts;
     agr_control_flit_t fill[$];
@@ -2409,6 +2435,10 @@ module agr_tb_ctrl;
     agr_control_flit_t middle[Rounds];
     agr_control_flit_t answer;
     int unsigned freed = 0;
+    int unsigned during_turn = 0;
+    longint write_cycle;
+    longint read_cycle;
+    longint clear_cycle;
     host.apb.write(RegResendTimeout, 32'd0);
     fill_record(in_port, silent, fill);
 
@@ -2432,19 +2462,50 @@ module agr_tb_ctrl;
       check_not_sent(upper[round], $sformatf("round %0d, upper notice with no entry", round));
       check_busy($sformatf("round %0d, with a notice owed", round));
 
-      // the middle notice is deferred round cycles after the acknowledgment that frees the entry
+      // the middle notice comes leads[round] cycles before the acknowledgment that frees the entry
       // the upper notice takes
       answer = fill[freed++];
       answer.kind = ControlAck;
-      send_control(silent, answer);
-      repeat (round) @(posedge clock_if.clk);
-      send_control((in_port + 3 + round) % NumTorusPorts, middle[round]);
+      if (leads[round] > 0) begin
+        send_control((in_port + 3 + round) % NumTorusPorts, middle[round]);
+        repeat (leads[round]) @(posedge clock_if.clk);
+        send_control(silent, answer);
+      end else begin
+        send_control(silent, answer);
+        repeat (-leads[round]) @(posedge clock_if.clk);
+        send_control((in_port + 3 + round) % NumTorusPorts, middle[round]);
+      end
       settle(DeferGap);
       check_forwarded(upper[round], $sformatf("round %0d, upper notice", round));
       check_not_sent(middle[round], $sformatf("round %0d, notice deferred into the row", round));
       map_expect(row, PortYMinus, $sformatf("round %0d, deferred into the row", round));
       map_expect(row, PortZPlus, $sformatf("round %0d, deferred into the row", round));
       check_busy($sformatf("round %0d, with the middle notice owed", round));
+
+      // where the middle notice's origin write fell against the owed path's turn on the row
+      write_cycle = -1;
+      read_cycle = -1;
+      clear_cycle = -1;
+      foreach (map_ops[i])
+      if (write_cycle < 0 && map_ops[i].kind == OpWrite && map_ops[i].row == row &&
+          map_ops[i].port == PortYMinus && map_ops[i].origin)
+        write_cycle = longint'(map_ops[i].cycle);
+      foreach (map_ops[i])
+      if (map_ops[i].row == row && map_ops[i].kind == OpRowRead &&
+          longint'(map_ops[i].cycle) < write_cycle)
+        read_cycle = longint'(map_ops[i].cycle);
+      foreach (map_ops[i])
+      if (map_ops[i].row == row && map_ops[i].kind == OpOwedClear && clear_cycle < 0 &&
+          read_cycle >= 0 && longint'(map_ops[i].cycle) > read_cycle)
+        clear_cycle = longint'(map_ops[i].cycle);
+      $display("round %0d, lead %0d: row read in cycle %0d, deferral write in %0d, owed clear in %0d",
+               round, leads[round], read_cycle, write_cycle, clear_cycle);
+      if (write_cycle < 0)
+        fail($sformatf("round %0d: no origin write of the middle notice was taken by the map", round));
+      if (read_cycle >= 0 && write_cycle > read_cycle && (clear_cycle < 0 || write_cycle < clear_cycle))
+        during_turn++;
+      if (clear_cycle >= 0 && (write_cycle - clear_cycle == 1 || clear_cycle - write_cycle == 1))
+        seen_row_race = 1'b1;
 
       answer = fill[freed++];
       answer.kind = ControlAck;
@@ -2455,6 +2516,8 @@ module agr_tb_ctrl;
       if (reference.owed_rows.size() != 0) fail($sformatf("round %0d: the reference still owes a row", round));
     end
 
+    if (during_turn == 0)
+      fail("no middle notice was written while the owed path worked on its row");
     release_record(silent, fill);
     answer_held(silent);
     check_deferred("after every round");
@@ -2950,5 +3013,6 @@ module agr_tb_ctrl;
   cover_deferral_queue_full : cover property (@(posedge clock_if.clk) seen_queue_full);
   cover_owed_recorded : cover property (@(posedge clock_if.clk) seen_owed_recorded);
   cover_first_copy_looked_up : cover property (@(posedge clock_if.clk) seen_first_looked_up);
+  cover_deferral_beside_owed_clear : cover property (@(posedge clock_if.clk) seen_row_race);
 
 endmodule

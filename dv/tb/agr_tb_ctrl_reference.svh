@@ -126,6 +126,10 @@ class agr_tb_ctrl_reference;
   agr_tb_key_t deferral_queue[$];
   longint unsigned deferral_cycle[$];
   bit owed_rows[int unsigned];
+  bit turn_active;
+  int unsigned turn_row;
+  bit turn_ports[NumTorusPorts];
+  bit turn_taken[NumTorusPorts];
   agr_tb_key_t waiting_declarations[$];
 
   function new(int unsigned here, int unsigned record_depth, agr_node_t dim_last = '1);
@@ -163,6 +167,7 @@ class agr_tb_ctrl_reference;
     deferral_queue.delete();
     deferral_cycle.delete();
     owed_rows.delete();
+    turn_active = 1'b0;
     waiting_declarations.delete();
   endfunction
 
@@ -294,21 +299,29 @@ class agr_tb_ctrl_reference;
     owed_path();
   endfunction
 
-  // The owed path takes the lowest marked row and its owed fields lowest port first. It stops at
-  // a field that needs an entry while the record is full, and goes on as entries free.
+  // The owed path reads the lowest marked row and works on the fields owed in that read, lowest
+  // port first, waiting at one that needs an entry while the record is full. At the end of the
+  // turn it clears those fields alone, so a field deferred into the row meanwhile stays owed and
+  // keeps the row marked.
   function void owed_path();
-    int unsigned index;
     agr_tb_map_field_t field;
     agr_tb_key_t key;
     agr_control_flit_t flit;
     bit left;
-    while (owed_rows.size() != 0) begin
-      int unsigned row;
-      void'(owed_rows.first(row));
+    forever begin
+      if (!turn_active) begin
+        if (owed_rows.size() == 0) return;
+        void'(owed_rows.first(turn_row));
+        for (int p = 0; p < NumTorusPorts; p++) begin
+          turn_ports[p] = map_field(NodeWidth'(turn_row), p).owed;
+          turn_taken[p] = 1'b0;
+        end
+        turn_active = 1'b1;
+      end
       for (int p = 0; p < NumTorusPorts; p++) begin
-        field = map_field(NodeWidth'(row), p);
-        if (!field.owed) continue;
-        key = {field.notice_epoch, NodeWidth'(row), PortWidth'(p)};
+        if (!turn_ports[p] || turn_taken[p]) continue;
+        field = map_field(NodeWidth'(turn_row), p);
+        key = {field.notice_epoch, NodeWidth'(turn_row), PortWidth'(p)};
         // a deferred notice is out of the deferral queue before its row is read, so only the
         // record can hold it here
         if (!agr_tb_is_ahead(field.notice_epoch, active) || recorded(key)) begin
@@ -318,7 +331,7 @@ class agr_tb_ctrl_reference;
           flit = '0;
           flit.kind = ControlNotice;
           flit.epoch = field.notice_epoch;
-          flit.origin = NodeWidth'(row);
+          flit.origin = NodeWidth'(turn_row);
           flit.origin_port = PortWidth'(p);
           flit.fault = agr_fault_kind_e'(field.fault);
           flit.last_seq = field.last_seq;
@@ -329,10 +342,15 @@ class agr_tb_ctrl_reference;
           owed_recorded++;
           queue_others(key, NumTorusPorts);
         end
-        index = map_index(NodeWidth'(row), p);
-        map[index].owed = 1'b0;
+        turn_taken[p] = 1'b1;
       end
-      owed_rows.delete(row);
+      left = 1'b0;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (turn_ports[p]) map[map_index(NodeWidth'(turn_row), p)].owed = 1'b0;
+        if (map_field(NodeWidth'(turn_row), p).owed) left = 1'b1;
+      end
+      if (!left) owed_rows.delete(turn_row);
+      turn_active = 1'b0;
     end
   endfunction
 
