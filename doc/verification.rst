@@ -770,10 +770,11 @@ it queued or expected, looks up in its map the resends that miss and every miss
 while the node defers, and checks the resend bit of every control flit and the
 fault kind and sequence number of every forwarded notice. At a full record it
 defers a new notice into a deferral queue of 4, sets ``OWED`` and marks the
-row, and refuses it when the queue is full. Its owed path records the owed
-fields of the lowest marked row, lowest port first, as entries free, queues
-them for every live port and expects ``resend`` 1 on every copy, and passes over
-fields whose epoch is no longer ahead. It takes map writes as done at once, so
+row, and refuses it when the queue is full. Its owed path takes the lowest
+marked row as it stands at the start of a turn, records the owed fields of that
+read, lowest port first, as entries free, queues them for every live port and
+expects ``resend`` 1 on every copy, passes over fields whose epoch is no longer
+ahead, and clears only the fields of its read at the end of the turn. It takes map writes as done at once, so
 every test starts after the first commit sweep and ``FLOOD_BUSY`` is checked
 only while no sweep runs. A deferred notice is taken to leave the deferral
 queue 40 cycles after it entered, so the deferral tests space their notices 60
@@ -784,129 +785,146 @@ fourth owed on a port may or may not be sent by its count, and only
 test ends by checking that nothing owed or queued on a live port was left
 unsent.
 
-=================  ================================================================
-Test               Case
-=================  ================================================================
-forward            a new notice is acknowledged on its arrival port and sent once
-                   on every other port, 5 cycles after the receive interface
-duplicate          the same notice again, on the same port and on another, is only
-                   acknowledged. Later copies carry ``resend`` and are
-                   acknowledged after the map lookup once the entry is freed
-same_cycle         two copies in one cycle, the lower port's copy taken as new
-two_origins        notices whose keys differ in the origin, the origin port or the
-                   epoch alone are all flooded
-old_epoch          notices of the active epoch and one behind are only acknowledged
-record_full        one neighbour withholds its acknowledgments so that 32 entries
-                   stay expected, and a 33rd notice is deferred, acknowledged, not
-                   forwarded, counted in ``DEFERRED`` and logged with ``INFO`` 6.
-                   Once the acknowledgments arrive the owed path forwards it once
-                   on every live port, its arrival port included, as a resend
-resend             a neighbour that does not acknowledge gets the notice again
-                   after ``RESEND_TIMEOUT``, the others never, and resends stop at
-                   its acknowledgment
-ack_declare        an acknowledgment reaches the receive interface from two
-                   cycles before to two cycles after its port is declared, and
-                   is discarded
-declare            ``FAULT_DECLARE`` gives a notice of epoch pending + 1 with fault
-                   3 on every other port, 6 cycles after the strobe
-link_down          loss of signal gives a notice with fault 0 and the link's last
-                   sequence number, 4 cycles after the link goes down
-merge              a third declaration joins epoch 2 and logs ``MERGE``
-far_end            a notice naming the far end of a live link declares that port
-                   with the notice's epoch and passes ``last_seq`` to the link
-window             the window opens with the latched protocol, stays open at the
-                   commit of the older of two epochs and closes at the newer, and
-                   an overtaken far-end notice is only acknowledged
-channel_zero       every other channel of an input is full and the neighbour sends
-                   notices back to back, which arrive at the rate of the two
-                   reserved slots and are all acknowledged
-epoch_alias        with epochs 1 and 2 pending at active epoch 0, a neighbour's
-                   notice of epoch 3 for the link between them is taken as new and
-                   declares the link
-credit_hold        one neighbour returns no credit and its shared slots are full. A
-                   burst of four notices and then spaced ones reach the other ports
-                   in 5 cycles (6 for the flit that lost the held port's last
-                   credit and those behind it), and the held port gets its
-                   queued notices oldest first and then its owed acknowledgments
-                   once credit returns, with ``FLOOD_BUSY`` set until then
-flood_busy         ``FLOOD_BUSY`` rises with an unacknowledged notice and falls at
-                   the last acknowledgment, and a commit while it is set is
-                   accepted and clears it
-record_free        40 distinct notices of one epoch, 3 cycles apart from all six
-                   neighbours, acknowledged as they are forwarded, are each
-                   forwarded and acknowledged once, none is refused, ``FLOOD_BUSY``
-                   falls and the map equals the reference's
-resend_freed       six notices in a row from one neighbour leave two
-                   acknowledgments lost in its full queue. Once the others
-                   acknowledge, the entries are freed, and a resend of a lost one,
-                   on its port or another, is found in the map, acknowledged and
-                   not forwarded again
-resend_new         a resend never seen, one for the far end of a recorded link, and
-                   one older and one newer than its field's notice epoch are taken
-                   as new (forwarded with ``resend`` 0, acknowledged, ``INFO`` 1),
-                   and a resend of the notice its field holds is found
-resend_slot        two resends on one port during a commit sweep: the first waits
-                   in the lookup slot and is taken after the sweep, the second is
-                   refused with ``INFO`` 4 and taken when sent again, and a new
-                   notice beside them is forwarded in 5 cycles and reaches the map
-                   after the sweep
-origin_kept        the origin's field holds the far end's older epoch without the
-                   origin bit, the origin's own notice sets the bit and keeps the
-                   epoch, and its resend after the entry was freed is found and not
-                   forwarded again
-declared_copy      a neighbour's first copy reaches the receive interface 0 to 4
-                   cycles after a ``FAULT_DECLARE`` of its port (accepted by the
-                   link up to one cycle after the strobe) and finds the entry held,
-                   so the notice is logged new once and never forwarded twice
-map_notices        the map of the programmed torus and four rows outside it after
-                   reset, after notices of two epochs on one field in both orders,
-                   both ends of a link in one and in two epochs, a declaration, the
-                   commits of epochs 1 and 2 (each sweep within 2N + 3 cycles) and
-                   a notice on a committed field
-map_apb            ``MAP_ADDR`` and ``MAP_DATA`` written and read back, ``PSLVERR``
-                   for ports 6 and 7 and during a sweep, the sweep's edge epochs
-                   0, 1, 2, 129, 130, 200 and 255, reads beside six notices' writes
-                   within 8 cycles, and writes in an open window
-begin_raise        a ``BEGIN`` with no window open reads ``OPEN`` 0 and the raised
-                   ``PENDING_EPOCH``, a refused ``BEGIN`` changes nothing, and a
-                   declaration then takes the next epoch and opens the window
-defer_two_full     the router's record waits for a silent neighbour and a peer's
-                   for its other ports, each holding 32 notices the other lacks.
-                   The peer, modelled by the bench with the same rules, defers the
-                   router's notices and the router the peer's. Once both records
-                   free, every notice is recorded once at both, the router's
-                   forwards of the peer's notices carry ``resend`` 1, the peer's
-                   resends are found in the map, and ``FLOOD_BUSY`` falls
-defer_two_ports    at a full record the same new notice comes from two ports 0, 1,
-                   2, 3, 5, 8, 13 and 40 cycles apart. The second copy is looked up,
-                   found and only acknowledged, and the owed path floods the
-                   notice once
-defer_queue_full   six new notices in one cycle at a full record: ports 0 to 3 are
-                   deferred and acknowledged, ports 4 and 5 refused with ``INFO``
-                   3. Their resends are looked up and deferred, and all six are
-                   forwarded once
-defer_owed_row     a row owes two notices and one entry frees, so the owed path
-                   forwards the lower one and waits with the row. When the next
-                   entry frees, a third notice is deferred into the row 0 to 7
-                   cycles after its acknowledgment. Its ``OWED`` bit survives the
-                   owed path's clear and it is forwarded with the next entry
-defer_two_epochs   the two ends of one link announce it with epochs 1 and 2 at a
-                   full record, in both orders. The link parts keep epoch 1, each
-                   origin part keeps its own notice, and each is forwarded with its
-                   own epoch, fault kind and sequence number
-defer_far_end      a neighbour's notice of their shared link arrives only as a
-                   forward of another node, as a resend with the record open and as
-                   a first copy at a full record. The port is declared with the
-                   notice's epoch and ``far_notice`` carries its sequence number
-                   once, also when the owed path forwards the deferred notice later.
-                   The declaration at a full record waits for an entry
-defer_commit       a commit of epoch 1 while notices of epochs 1 and 2 are owed,
-                   one of epoch 1 sent beside the commit. Those of epoch 1 are
-                   never forwarded and lose ``OWED``, those of epoch 2 survive the
-                   sweep and are forwarded
-defer_reset        a reset while four rows are owed. Nothing is sent after it,
-                   ``DEFERRED`` reads 0 and the map is clear
-=================  ================================================================
+===================  ================================================================
+Test                 Case
+===================  ================================================================
+forward              a new notice is acknowledged on its arrival port and sent once
+                     on every other port, 5 cycles after the receive interface
+duplicate            the same notice again, on the same port and on another, is only
+                     acknowledged. Later copies carry ``resend`` and are
+                     acknowledged after the map lookup once the entry is freed
+same_cycle           two copies in one cycle, the lower port's copy taken as new
+two_origins          notices whose keys differ in the origin, the origin port or the
+                     epoch alone are all flooded
+old_epoch            notices of the active epoch and one behind are only acknowledged
+record_full          one neighbour withholds its acknowledgments so that 32 entries
+                     stay expected, and a 33rd notice is deferred, acknowledged, not
+                     forwarded, counted in ``DEFERRED`` and logged with ``INFO`` 6.
+                     Once the acknowledgments arrive the owed path forwards it once
+                     on every live port, its arrival port included, as a resend
+resend               a neighbour that does not acknowledge gets the notice again
+                     after ``RESEND_TIMEOUT``, the others never, and resends stop at
+                     its acknowledgment
+ack_declare          an acknowledgment reaches the receive interface from two
+                     cycles before to two cycles after its port is declared, and
+                     is discarded
+declare              ``FAULT_DECLARE`` gives a notice of epoch pending + 1 with fault
+                     3 on every other port, 6 cycles after the strobe
+link_down            loss of signal gives a notice with fault 0 and the link's last
+                     sequence number, 4 cycles after the link goes down
+merge                a third declaration joins epoch 2 and logs ``MERGE``
+far_end              a notice naming the far end of a live link declares that port
+                     with the notice's epoch and passes ``last_seq`` to the link
+window               the window opens with the latched protocol, stays open at the
+                     commit of the older of two epochs and closes at the newer, and
+                     an overtaken far-end notice is only acknowledged
+channel_zero         every other channel of an input is full and the neighbour sends
+                     notices back to back, which arrive at the rate of the two
+                     reserved slots and are all acknowledged
+epoch_alias          with epochs 1 and 2 pending at active epoch 0, a neighbour's
+                     notice of epoch 3 for the link between them is taken as new and
+                     declares the link
+credit_hold          one neighbour returns no credit and its shared slots are full. A
+                     burst of four notices and then spaced ones reach the other ports
+                     in 5 cycles (6 for the flit that lost the held port's last
+                     credit and those behind it), and the held port gets its
+                     queued notices oldest first and then its owed acknowledgments
+                     once credit returns, with ``FLOOD_BUSY`` set until then
+flood_busy           ``FLOOD_BUSY`` rises with an unacknowledged notice and falls at
+                     the last acknowledgment, and a commit while it is set is
+                     accepted and clears it
+record_free          40 distinct notices of one epoch, 3 cycles apart from all six
+                     neighbours, acknowledged as they are forwarded, are each
+                     forwarded and acknowledged once, none is refused, ``FLOOD_BUSY``
+                     falls and the map equals the reference's
+resend_freed         six notices in a row from one neighbour leave two
+                     acknowledgments lost in its full queue. Once the others
+                     acknowledge, the entries are freed, and a resend of a lost one,
+                     on its port or another, is found in the map, acknowledged and
+                     not forwarded again
+resend_new           a resend never seen, one for the far end of a recorded link, and
+                     one older and one newer than its field's notice epoch are taken
+                     as new (forwarded with ``resend`` 0, acknowledged, ``INFO`` 1),
+                     and a resend of the notice its field holds is found
+resend_slot          two resends on one port during a commit sweep: the first waits
+                     in the lookup slot and is taken after the sweep, the second is
+                     refused with ``INFO`` 4 and taken when sent again, and a new
+                     notice beside them is forwarded in 5 cycles and reaches the map
+                     after the sweep
+origin_kept          the origin's field holds the far end's older epoch without the
+                     origin bit, the origin's own notice sets the bit and keeps the
+                     epoch, and its resend after the entry was freed is found and not
+                     forwarded again
+declared_copy        a neighbour's first copy reaches the receive interface 0 to 4
+                     cycles after a ``FAULT_DECLARE`` of its port (accepted by the
+                     link up to one cycle after the strobe) and finds the entry held,
+                     so the notice is logged new once and never forwarded twice
+map_notices          the map of the programmed torus and four rows outside it after
+                     reset, after notices of two epochs on one field in both orders,
+                     both ends of a link in one and in two epochs, a declaration, the
+                     commits of epochs 1 and 2 (each sweep within 2N + 3 cycles) and
+                     a notice on a committed field
+map_apb              ``MAP_ADDR`` and ``MAP_DATA`` written and read back, ``PSLVERR``
+                     for ports 6 and 7 and during a sweep, the sweep's edge epochs
+                     0, 1, 2, 129, 130, 200 and 255, reads beside six notices' writes
+                     within 8 cycles, and writes in an open window
+begin_raise          a ``BEGIN`` with no window open reads ``OPEN`` 0 and the raised
+                     ``PENDING_EPOCH``, a refused ``BEGIN`` changes nothing, and a
+                     declaration then takes the next epoch and opens the window
+defer_two_full       the router's record waits for a silent neighbour and a peer's
+                     for its other ports, each holding 32 notices the other lacks.
+                     The peer, modelled by the bench with the same rules, defers the
+                     router's notices and the router the peer's. Once both records
+                     free, every notice is recorded once at both, the router's
+                     forwards of the peer's notices carry ``resend`` 1, the peer's
+                     resends are found in the map, and ``FLOOD_BUSY`` falls
+defer_two_ports      at a full record the same new notice comes from two ports 0, 1,
+                     2, 3, 5, 8, 13 and 40 cycles apart. The second copy is looked up,
+                     found and only acknowledged, and the owed path floods the
+                     notice once
+defer_queue_full     six new notices in one cycle at a full record: ports 0 to 3 are
+                     deferred and acknowledged, ports 4 and 5 refused with ``INFO``
+                     3. Their resends are looked up and deferred, and all six are
+                     forwarded once
+defer_owed_row       a row owes two notices and one entry frees, so the owed path
+                     forwards the lower one and reads the row again for the other.
+                     A third notice is deferred into the row 12, 8, 6, 5, 1 and 0
+                     cycles before and 2 cycles after the acknowledgment that frees
+                     the next entry. The bench watches the controller's map
+                     operations and requires at least one of these deferral writes
+                     between the owed path's row read and its owed clear. The third
+                     notice's ``OWED`` bit survives the clear and it is forwarded
+                     with the next entry. Leads of 2 to 4 cycles are left out,
+                     because the third notice then competes with the owed path for
+                     the freed entry in cycles the reference does not model
+defer_two_epochs     the two ends of one link announce it with epochs 1 and 2 at a
+                     full record, in both orders. The link parts keep epoch 1, each
+                     origin part keeps its own notice, and each is forwarded with its
+                     own epoch, fault kind and sequence number
+defer_far_end        a neighbour's notice of their shared link arrives only as a
+                     forward of another node, as a resend with the record open and as
+                     a first copy at a full record. The port is declared with the
+                     notice's epoch and ``far_notice`` carries its sequence number
+                     once, also when the owed path forwards the deferred notice later.
+                     The declaration at a full record waits for an entry
+defer_commit         a commit of epoch 1 while notices of epochs 1 and 2 are owed,
+                     one of epoch 1 sent beside the commit. Those of epoch 1 are
+                     never forwarded and lose ``OWED``, those of epoch 2 survive the
+                     sweep and are forwarded
+defer_reset          a reset while four rows are owed. Nothing is sent after it,
+                     ``DEFERRED`` reads 0 and the map is clear
+defer_lookup_order   at a full record with nothing owed, a resend waits in its
+                     lookup slot while a first copy of the same notice from another
+                     port is deferred two cycles later. The lookup finds it held,
+                     both copies are acknowledged once, and only the owed path
+                     forwards it, also when an entry frees one cycle after the
+                     first copy
+defer_all_declared   every port is declared with one ``FAULT_DECLARE`` while a
+                     deferred notice is owed and the record is full. Nothing is
+                     sent after the declaration, the six declarations and the owed
+                     notice are recorded and freed at once, ``OWED`` clears and
+                     ``FLOOD_BUSY`` falls
+===================  ================================================================
 
 Every test also checks that each port sends its queued notices in the order
 they arrived and its acknowledgments in the order they were owed. Notices of the
