@@ -39,6 +39,15 @@ class agr_tb_manager;
   int unsigned signatures[int unsigned];
   bit notice_applied[int unsigned];
 
+  // starts one node at a time in this order when the gap is set, and what the units reported
+  int unsigned start_order[$];
+  int unsigned start_gap;
+  int unsigned started_count;
+  int unsigned compute_passes;
+  int unsigned compute_refusals;
+  int unsigned restart_events;
+  int unsigned refusal_events;
+
   // a BEGIN since the last round of WINDOW reads, and map updates not yet done at every node
   bit round_owed;
   int unsigned map_updates;
@@ -136,6 +145,10 @@ class agr_tb_manager;
         end
       end
       EventNotice, EventWindowOpen: begin
+        if (entry.source == EventSrcCompute) begin
+          restart_events++;
+          return;
+        end
         // notice epochs are within a few of the active one, so the count is rebuilt from it
         int base = (active_epoch < 0) ? 0 : active_epoch;
         int epoch = base - (base % 256) + int'(entry.epoch);
@@ -143,6 +156,7 @@ class agr_tb_manager;
         if (epoch > noticed_epoch) noticed_epoch = epoch;
         if (epoch > active_epoch) note_fault();
       end
+      EventBeginRefused: if (entry.source == EventSrcCompute) refusal_events++;
       EventCut: void'(cuts.try_put(entry));
       EventDrain: begin
         node_drains[entry.node_index]++;
@@ -314,17 +328,51 @@ class agr_tb_manager;
     end
   endfunction
 
+  // A start refused while the unit still computes the same epoch after a restart is waited out
+  // like an accepted one. Any other outcome must be the model's.
   task start_compute(int unsigned node, int unsigned epoch);
     agr_tb_apb_manager apb = hosts[node].apb;
     int id = int'(torus.coord(node));
-    bit accepted = agr_model_node_begin(id, int'(epoch)) == 0;
+    bit accepted;
     logic [31:0] status;
     apb.write(RegComputeStart, 32'(epoch));
     apb.read(RegComputeStatus, status);
+    started_count++;
+    if (status[2] && status[1:0] != 2'b00 && int'(status[15:8]) == int'(epoch)) begin
+      compute_refusals++;
+      $display("[%0d] manager: node %s refused the start of epoch %0d while computing it, status 0x%08h",
+               current_cycle, torus.label(node), epoch, status);
+      return;
+    end
+    accepted = agr_model_node_begin(id, int'(epoch)) == 0;
     if (status[2] == accepted || (accepted && int'(status[15:8]) != int'(epoch))) begin
       fail_at_cycle($sformatf("manager: node %s start of epoch %0d, status 0x%08h, model %s",
                               torus.label(node), epoch, status, accepted ? "accepts" : "refuses"));
     end
+  endtask
+
+  task start_everywhere(int unsigned epoch);
+    started_count = 0;
+    if (start_gap != 0) begin
+      foreach (start_order[i]) begin
+        if (failed[start_order[i]]) continue;
+        start_compute(start_order[i], epoch);
+        repeat (start_gap) @(posedge hosts[0].apb.vif.clk);
+      end
+      return;
+    end
+    fork
+      begin
+        for (int unsigned n = 0; n < torus.count; n++) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            start_compute(node, epoch);
+          join_none
+        end
+        wait fork;
+      end
+    join
   endtask
 
   // READY with BUSY clear, polled while the unit computes
@@ -346,9 +394,11 @@ class agr_tb_manager;
     end
   endtask
 
-  // nodes whose unit has left READY since the last poll, restarted by a late notice
-  task count_not_ready(output int unsigned restarted);
-    int unsigned count = 0;
+  // one round of WINDOW and COMPUTE_STATUS reads, issued to every node at once: nodes whose
+  // unit has left READY, restarted by a late notice, and nodes with a flood under way
+  task check_round(output int unsigned restarted, output int unsigned flooding);
+    int unsigned not_ready = 0;
+    int unsigned busy_nodes = 0;
     fork
       begin
         for (int unsigned n = 0; n < torus.count; n++) begin
@@ -356,16 +406,20 @@ class agr_tb_manager;
           if (failed[node]) continue;
           fork
             begin
+              logic [31:0] window;
               logic [31:0] status;
+              hosts[node].apb.read(RegWindow, window);
               hosts[node].apb.read(RegComputeStatus, status);
-              if (!status[1] || status[0]) count++;
+              if (window[1]) busy_nodes++;
+              if (!status[1] || status[0]) not_ready++;
             end
           join_none
         end
         wait fork;
       end
     join
-    restarted = count;
+    restarted = not_ready;
+    flooding = busy_nodes;
   endtask
 
   // signature, reached nodes and cycles of the ready bank against the model and the budget
@@ -416,38 +470,24 @@ class agr_tb_manager;
     void'(agr_model_node_finish(id));
   endtask
 
-  // Flood over, a start at every node, every node ready, one more round of WINDOW reads, and
-  // the signatures and tables checked. A node found restarted after the round is waited for
-  // again, with another round after it.
+  // Flood over, a start at every node, every node ready, and one more round of reads. A round
+  // that finds a flood under way or a unit restarted goes back to the flood wait and starts
+  // every node again, where a unit still busy with the epoch refuses. Then the signatures and
+  // tables are checked.
   task compute_epoch(int epoch);
     int unsigned number = register_epoch(epoch);
     int unsigned signature;
     int unsigned nodes;
     int unsigned restarted;
-    int unsigned waits = 0;
+    int unsigned flooding;
+    int unsigned passes = 0;
     longint unsigned begun = current_cycle;
     longint unsigned started;
-    wait_flood_over();
-    take_notices();
-    void'(agr_model_build_map(int'(number), 0));
-    signature = agr_model_map_signature(int'(number));
-    nodes = agr_model_map_nodes(int'(number));
-    started = current_cycle;
-    fork
-      begin
-        for (int unsigned n = 0; n < torus.count; n++) begin
-          automatic int unsigned node = n;
-          if (failed[node]) continue;
-          fork
-            start_compute(node, number);
-          join_none
-        end
-        wait fork;
-      end
-    join
-    round_owed = 1'b1;
-
     do begin
+      wait_flood_over();
+      started = current_cycle;
+      start_everywhere(number);
+      round_owed = 1'b1;
       fork
         begin
           for (int unsigned n = 0; n < torus.count; n++) begin
@@ -460,21 +500,26 @@ class agr_tb_manager;
           wait fork;
         end
       join
-      wait_flood_over();
+      check_round(restarted, flooding);
       compute_rounds++;
-      count_not_ready(restarted);
-      if (restarted != 0) begin
-        $display("[%0d] manager: %0d nodes no longer ready with epoch %0d after the round",
-                 current_cycle, restarted, epoch);
-        started = current_cycle;
+      passes++;
+      compute_passes++;
+      if (restarted != 0 || flooding != 0) begin
+        $display("[%0d] manager: epoch %0d, %0d units restarted and %0d nodes flooding after the round, starting again",
+                 current_cycle, epoch, restarted, flooding);
       end
-      waits++;
-    end while (restarted != 0 && waits < 8);
-    if (restarted != 0) begin
-      fail_at_cycle($sformatf("manager: epoch %0d still restarting after %0d rounds", epoch,
-                              waits));
+    end while ((restarted != 0 || flooding != 0) && passes < 8);
+    if (restarted != 0 || flooding != 0) begin
+      fail_at_cycle($sformatf("manager: epoch %0d still restarting after %0d passes", epoch,
+                              passes));
     end
+    round_owed = 1'b0;
 
+    // the model's map takes every notice seen until the last round
+    take_notices();
+    void'(agr_model_build_map(int'(number), 0));
+    signature = agr_model_map_signature(int'(number));
+    nodes = agr_model_map_nodes(int'(number));
     signatures.delete();
     fork
       begin
@@ -495,8 +540,8 @@ class agr_tb_manager;
       fail_at_cycle($sformatf("manager: %0d distinct signatures for epoch %0d", signatures.num(),
                               epoch));
     end
-    $display("[%0d] manager: epoch %0d computed at every node in %0d cycles, signature 0x%08h, %0d nodes reached",
-             current_cycle, epoch, current_cycle - begun, signature, nodes);
+    $display("[%0d] manager: epoch %0d computed at every node in %0d cycles and %0d passes, signature 0x%08h, %0d nodes reached",
+             current_cycle, epoch, current_cycle - begun, passes, signature, nodes);
   endtask
 
   // the flood and its far-end declarations are over once a round of reads, issued to every node
@@ -559,10 +604,70 @@ class agr_tb_manager;
     $display("[%0d] manager: epoch %0d committed at every node", current_cycle, epoch);
   endtask
 
-  // first tables after reset
-  task initial_tables();
-    write_epoch(0);
-    commit_epoch(0);
+  // first tables after reset, which may take any epoch number
+  task initial_tables(int first = 0);
+    write_epoch(first);
+    commit_epoch(first);
+  endtask
+
+  // The pod's map, as the model holds it, written field by field into the map of a node that
+  // rejoins after its own reset. Its reset sweep must be over first, which map_access waits for.
+  task copy_map(int unsigned node);
+    int unsigned written = 0;
+    for (int unsigned r = 0; r < torus.count; r++) begin
+      agr_node_t row = torus.coord(r);
+      for (int unsigned p = 0; p < NumTorusPorts; p++) begin
+        logic [31:0] field = 32'(agr_model_map_field(int'(row), int'(p)));
+        if (!torus.port_used(p) || field == 0) continue;
+        map_access(node, 1'b1, row, p, field);
+        written++;
+      end
+    end
+    $display("[%0d] manager: %0d map fields written at rejoining node %s", current_cycle, written,
+             torus.label(node));
+  endtask
+
+  // A node back from its own reset holds no table and a clear map. Once the bench has written
+  // its registers, the manager copies the pod's map into it, retrains both ends of its links and
+  // clears their fields at every node. Its first begin and commit come with the next epoch,
+  // which the manager builds everywhere as usual.
+  task rejoin(int unsigned node, logic [NumTorusPorts-1:0] ports);
+    logic [NumTorusPorts-1:0] far_ports[];
+    far_ports = new[torus.count];
+    void'(agr_model_node_reset(int'(torus.coord(node))));
+    copy_map(node);
+
+    // both ends of every link, the far ends first because they are down
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (!ports[p]) continue;
+      far_ports[torus.neighbor(node, p)][p^1] = 1'b1;
+    end
+    foreach (far_ports[n]) if (far_ports[n] != 0) hosts[n].apb.write(RegLinkRetrain, 32'(far_ports[n]));
+    fork
+      begin
+        foreach (far_ports[n]) begin
+          automatic int unsigned far = n;
+          if (far_ports[far] == 0) continue;
+          fork
+            hosts[far].wait_links_up(far_ports[far], 3000, 1000);
+          join_none
+        end
+        hosts[node].wait_links_up(ports, 3000, 1000);
+        wait fork;
+      end
+    join
+    $display("[%0d] manager: links 0x%02h of node %s retrained at both ends", current_cycle, ports,
+             torus.label(node));
+
+    // the retrained links are up again in every map, the rejoining node's included
+    failed[node] = 1'b0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned far = torus.neighbor(node, p);
+      if (!ports[p]) continue;
+      void'(agr_model_link_tables(int'(torus.coord(node)), p, 1));
+      update_map(torus.coord(node), p, '0);
+      update_map(torus.coord(far), p ^ 1, '0);
+    end
   endtask
 
   task wait_idle();
@@ -595,7 +700,7 @@ class agr_tb_manager;
   // MAP_DATA is refused while a sweep runs, so the status is read first. The manager starts no
   // commit while it updates a map, so a refusal after a clear status is an error
   task map_access(int unsigned node, bit write, agr_node_t row, int unsigned port,
-                  inout agr_map_field_t field);
+                  inout logic [31:0] field);
     agr_tb_apb_manager apb = hosts[node].apb;
     logic [31:0] status;
     logic [31:0] data;
@@ -616,18 +721,18 @@ class agr_tb_manager;
                               torus.label(node), write ? "write" : "read", row, port));
       return;
     end
-    if (!write) field = data[MapFieldWidth-1:0];
+    if (!write) field = data;
   endtask
 
   // one field written at every live node, and in the model's map
-  task update_map(agr_node_t row, int unsigned port, agr_map_field_t field);
+  task update_map(agr_node_t row, int unsigned port, logic [31:0] field);
     map_updates++;
     void'(agr_model_map_write(int'(row), int'(port), int'(field)));
     fork
       begin
         for (int unsigned n = 0; n < torus.count; n++) begin
           automatic int unsigned node = n;
-          automatic agr_map_field_t value = field;
+          automatic logic [31:0] value = field;
           if (failed[node]) continue;
           fork
             map_access(node, 1'b1, row, port, value);
@@ -637,7 +742,7 @@ class agr_tb_manager;
       end
     join
     map_updates--;
-    $display("[%0d] manager: map row %03h port %0d written with 0x%03h at every node",
+    $display("[%0d] manager: map row %03h port %0d written with 0x%08h at every node",
              current_cycle, row, port, field);
   endtask
 

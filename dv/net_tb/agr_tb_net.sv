@@ -74,6 +74,7 @@ module agr_tb_net #(
   int unsigned misroute_limit = 2;
   int unsigned manager_delay = 2000;
   bit hardware_source;
+  int first_epoch = 0;
 
   // bench
 
@@ -231,7 +232,7 @@ module agr_tb_net #(
     configure_all();
     manager.enable_interrupts();
     if (hardware_source) manager.select_hardware_source();
-    manager.initial_tables();
+    manager.initial_tables(first_epoch);
     fork
       manager.run();
     join_none
@@ -2600,6 +2601,7 @@ module agr_tb_net #(
   endfunction
 
   `include "agr_tb_net_map.svh"
+  `include "agr_tb_net_rejoin.svh"
 
   initial begin
     int unsigned seed;
@@ -2612,6 +2614,7 @@ module agr_tb_net #(
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("rate=%d", rate_permille));
     void'($value$plusargs("timeout=%d", blocked_timeout));
+    void'($value$plusargs("first_epoch=%d", first_epoch));
     if ($value$plusargs("protocol=%s", protocol_name)) begin
       case (protocol_name)
         "static": protocol = ProtocolStatic;
@@ -2653,6 +2656,9 @@ module agr_tb_net #(
       "many_notices": test_many_notices();
       "begin_no_window": test_begin_no_window();
       "map_window": test_map_window();
+      "storm": test_storm();
+      "rejoin": test_rejoin();
+      "compute_restart": test_compute_restart();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

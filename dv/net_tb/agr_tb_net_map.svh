@@ -49,9 +49,10 @@
     return reached == live;
   endfunction
 
-  // a link between live nodes, not taken, whose ends keep four live links and whose loss keeps
-  // the live nodes connected
-  function automatic bit pick_survivor_link(output int unsigned node, output int unsigned port);
+  // a link between live nodes, not taken, whose ends keep 6 - max_cuts live links and whose loss
+  // keeps the live nodes connected
+  function automatic bit pick_survivor_link(output int unsigned node, output int unsigned port,
+                                            input int unsigned max_cuts = 2);
     if (cut_count.size() == 0) cut_count = new[torus.count];
     for (int attempt = 0; attempt < 2000; attempt++) begin
       int unsigned far;
@@ -59,7 +60,7 @@
       port = random.range(0, NumTorusPorts - 1);
       if (!torus.port_used(port) || failed[node] || link_taken[node][port]) continue;
       far = torus.neighbor(node, port);
-      if (failed[far] || cut_count[node] >= 2 || cut_count[far] >= 2) continue;
+      if (failed[far] || cut_count[node] >= max_cuts || cut_count[far] >= max_cuts) continue;
       link_taken[node][port] = 1'b1;
       link_taken[far][port^1] = 1'b1;
       if (!survivors_connected()) begin
@@ -84,13 +85,13 @@
   endtask
 
   // WINDOW read at every live node in one round
-  task automatic check_windows(bit open, int pending, string when);
+  task automatic check_windows(bit open, int pending, string when, int skip = -1);
     int unsigned wrong = 0;
     fork
       begin
         foreach (host[n]) begin
           automatic int unsigned node = n;
-          if (failed[node]) continue;
+          if (failed[node] || node == skip) continue;
           fork
             begin
               logic [31:0] window;
@@ -554,5 +555,99 @@
     check_windows(1'b0, epoch, "after the commit");
     check_maps("after the commit");
     void'(check_notice_keys("two faults"));
+    release_manager();
+  endtask
+
+  // At least 40 links fail in one cycle, each node keeping three live links and the pod staying
+  // connected. Their 80 notices take one epoch and fill the records of many nodes, which defer
+  // what they cannot record. The floods must end, the maps and the next tables must equal the
+  // model's, and every packet must be delivered once.
+  task automatic test_storm();
+    int unsigned links = 40;
+    int unsigned cut_nodes[$];
+    int unsigned cut_ports[$];
+    int unsigned node;
+    int unsigned port;
+    longint unsigned struck;
+    longint unsigned last_first_copy = 0;
+    int unsigned draws = 0;
+    int first;
+    int epoch;
+    string source_label = hardware_source ? "hardware" : "software";
+    void'($value$plusargs("links=%d", links));
+    manager_delay = 64;
+    bring_up();
+    if (!$test$plusargs("cycle_limit=")) watchdog.cycle_limit = 60000;
+    if (torus_name != "4x4x2") $fatal(1, "the storm test needs the 4x4x2 torus");
+    take_manager();
+    manager.flood_limit = 10000;
+    record_hops();
+    start_traffic();
+    repeat (300) @(posedge clock_if.clk);
+    first = manager.active_epoch;
+
+    // a draw that gets stuck before the count is taken back and drawn again
+    while (cut_nodes.size() < links) begin
+      if (draws++ == 50) $fatal(1, "no set of %0d links found", links);
+      foreach (cut_nodes[i]) begin
+        link_taken[cut_nodes[i]][cut_ports[i]] = 1'b0;
+        link_taken[torus.neighbor(cut_nodes[i], cut_ports[i])][cut_ports[i]^1] = 1'b0;
+      end
+      cut_nodes.delete();
+      cut_ports.delete();
+      cut_count = new[torus.count];
+      while (cut_nodes.size() < links && pick_survivor_link(node, port, 3)) begin
+        cut_nodes.push_back(node);
+        cut_ports.push_back(port);
+      end
+    end
+    foreach (cut_nodes[i]) begin
+      expect_notice(first + 1, cut_nodes[i], cut_ports[i]);
+      expect_notice(first + 1, torus.neighbor(cut_nodes[i], cut_ports[i]), cut_ports[i] ^ 1);
+    end
+
+    @(posedge clock_if.clk);
+    foreach (cut_nodes[i]) begin
+      int unsigned far = torus.neighbor(cut_nodes[i], cut_ports[i]);
+      take_link(cut_nodes[i], cut_ports[i]);
+      channel[cut_nodes[i]][cut_ports[i]].cut_cycle = current_cycle;
+      channel[far][cut_ports[i]^1].cut_cycle = current_cycle;
+    end
+    struck = current_cycle + 1;
+    $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected in epoch %0d",
+             current_cycle, links, draws, expected_keys.num(), first + 1);
+
+    // drained packets wait for the commit, which comes after the floods and a table write
+    watchdog.age_limit += 10000;
+
+    repeat (100) @(posedge clock_if.clk);
+    poll_logs();
+    manager.wait_flood_over();
+    foreach (agr_tb_net_monitor::notice_first[key])
+      if (expected_keys.exists(key) && agr_tb_net_monitor::notice_first[key] > last_first_copy)
+        last_first_copy = agr_tb_net_monitor::notice_first[key];
+    if (failures == 0) begin
+      $display("MEASURED storm_flood_over_%s=%0d cycles, last first copy sent after %0d, %0d links",
+               source_label, current_cycle - struck, last_first_copy - struck, links);
+    end
+    void'(check_notice_keys("storm"));
+    poll_logs();
+    report_deferrals();
+    if (failures != 0) begin
+      $error("TEST FAILED %s with %0d failures, the floods are not over", test_name, failures);
+      $finish;
+    end
+    check_windows(1'b1, first + 1, "after the floods");
+    check_maps("before the commit", 1'b1);
+
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(epoch);
+    check_windows(1'b0, epoch, "after the commit");
+    check_maps("after the commit");
+
+    repeat (300) @(posedge clock_if.clk);
+    stop_traffic();
+    repeat (1000) @(posedge clock_if.clk);
     release_manager();
   endtask

@@ -4277,6 +4277,165 @@ module agr_tb_single;
     set_table_source(1'b0);
   endtask
 
+  // user flits that leave the router, and frames and flits it takes, before its first commit
+  bit before_first_commit;
+  int unsigned early_departures;
+  int unsigned early_ejections;
+  int unsigned early_frames;
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_early
+    always @(posedge clock_if.clk) begin
+      if (before_first_commit && node.g_port[p].phy_if.tx.word.valid === 1'b1 &&
+          node.g_port[p].phy_if.tx.word.ctrl.is_data === 1'b1 &&
+          node.g_port[p].phy_if.tx.word.ctrl.vc != VcControl)
+        early_departures++;
+    end
+  end
+
+  always @(posedge clock_if.clk) begin
+    if (before_first_commit) begin
+      if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1)
+        early_ejections++;
+      if (node.inject_if.req.tvalid === 1'b1 && node.inject_if.rsp.tready === 1'b1)
+        early_frames++;
+    end
+  end
+
+  // WINDOW four cycles after the access that should have set it
+  task automatic expect_window(bit open, int unsigned pending, string when);
+    logic [31:0] window;
+    cycles(4);
+    host.apb.read(RegWindow, window);
+    if (window[0] !== open || window[15:8] !== pending[7:0])
+      fail($sformatf("WINDOW 0x%08h %s, expected open %0d pending epoch %0d", window, when, open,
+                     pending));
+  endtask
+
+  // A reset in mid-traffic, then traffic from the neighbours and the host while no table is
+  // committed. The first table after reset takes +first_epoch in the software source or, with
+  // +source=hardware, from the compute unit. No window opens at its begin or its commit, nothing
+  // leaves the router before the commit, and everything held is delivered once after it.
+  task automatic test_first_epoch();
+    int unsigned first;
+    int unsigned waited;
+    bit hardware;
+    string source_name;
+    logic [31:0] value;
+    logic [31:0] status;
+    bit error;
+    bit accepted;
+    agr_control_flit_t notice;
+    logic [NumTorusPorts-1:0] dirs;
+    int unsigned held[$];
+    if (!$value$plusargs("first_epoch=%d", first)) first = random.range(0, 255);
+    first = first % 256;
+    hardware = $value$plusargs("source=%s", source_name) && source_name == "hardware";
+    host.apb.write(RegResendTimeout, 32'd0);
+    watchdog.age_limit = 20_000;
+
+    // traffic in flight through and into the router when it is reset
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].abandon_on_reset = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      int unsigned dst = random.chance(1, 5) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst,
+                             random.range(VcAdaptive0, VcAdaptive2)));
+      if (i % 4 == 0) void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+    end
+    cycles(random.range(20, 120));
+    forget_traffic();
+    void'(host.source.flush());
+    reset.apply();
+
+    // first cycle after reset
+    host.apb.transfer(1'b0, RegTableStatus, '0, value, error, '1, 1'b1);
+    if (error || value[0] !== 1'b0 || host.apb.last_wait_states != 1)
+      fail($sformatf("TABLE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d waits",
+                     value, error, host.apb.last_wait_states));
+    before_first_commit = 1'b1;
+    host.apb.read(RegWindow, value);
+    if (value[0] !== 1'b0) fail($sformatf("WINDOW 0x%08h after reset", value));
+
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    host.configure(misroute_limit);
+    host.apb.write(RegHeartbeat, 32'd32);
+    host.apb.write(RegResendTimeout, 32'd0);
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    wait_links_up();
+    if (hardware) set_table_source(1'b1);
+
+    // packets offered while the router has no table
+    active_epoch = first;
+    for (int i = 0; i < 24; i++) begin
+      int unsigned dst = random.chance(1, 4) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+      agr_tb_packet packet = neighbour_packet(random.range(0, NumTorusPorts - 1), dst,
+                                              random.range(VcAdaptive0, VcAdaptive2));
+      held.push_back(packet.id);
+    end
+    for (int i = 0; i < 6; i++) begin
+      agr_tb_packet packet = host_packet(neighbour(i));
+      held.push_back(packet.id);
+    end
+    cycles(300);
+
+    // a distant notice is forwarded and opens no window
+    notice = push_notice(PortXMinus, 16 * PortYPlus + 7, first);
+    void'(agr_model_map_notice(int'(first), int'(notice.origin), int'(notice.origin_port)));
+    cycles(60);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned copies = 0;
+      foreach (monitor[p].tx_heads[i])
+        if (monitor[p].tx_heads[i].vc == VcControl && monitor[p].tx_heads[i].data == notice)
+          copies++;
+      if (p != PortXMinus && copies != 1)
+        fail($sformatf("port %0d sent %0d copies of a notice before the first table", p, copies));
+    end
+    expect_window(1'b0, 0, "after a notice with no table");
+
+    // the first table
+    if (hardware) begin
+      wait_map_sweep(waited, Cfg.TableDepth + 16);
+      start_compute(first);
+      expect_window(1'b0, first, $sformatf("after the first start, of epoch %0d", first));
+      wait_compute_ready(status, 4 * ComputeBudget);
+      check_computed(first, -1);
+    end else begin
+      void'(agr_model_build(int'(first)));
+      host.tables.begin_table(first, dirs);
+      host.apb.read(RegTableStatus, status);
+      if (status[17]) fail($sformatf("first begin, of epoch %0d, refused", first));
+      expect_window(1'b0, first, $sformatf("after the first begin, of epoch %0d", first));
+      host.tables.finish_table(first);
+    end
+    expect_window(1'b0, first, "with the first table ready");
+    if (early_departures != 0 || early_ejections != 0)
+      fail($sformatf("%0d user flits sent and %0d beats ejected before the first commit",
+                     early_departures, early_ejections));
+    if (early_frames != 0)
+      fail($sformatf("%0d beats injected before the first commit", early_frames));
+
+    if (hardware) begin
+      commit_computed(first);
+    end else begin
+      host.tables.commit(first, accepted);
+      if (!accepted) fail($sformatf("first commit, of epoch %0d, refused", first));
+    end
+    before_first_commit = 1'b0;
+    commit_cycle = current_cycle;
+    expect_window(1'b0, first, "after the first commit");
+    host.apb.read_expect(RegTableEpoch, 32'(first), 32'h0000_00ff);
+    host.apb.read_expect(RegTableStatus, 32'h1 | (32'(first & 3) << 4), 32'h0000_0031);
+    $display("[%0d] first epoch %0d committed, %0d packets held", current_cycle, first,
+             held.size());
+
+    // held traffic, then traffic on every port
+    wait_delivered();
+    foreach (held[i])
+      if (!scoreboard.is_finished(held[i]))
+        fail($sformatf("packet %0d offered before the first commit was not delivered", held[i]));
+    expect_window(1'b0, first, "after the held traffic");
+    test_all_ports();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -4330,6 +4489,7 @@ module agr_tb_single;
       "compute_restart": test_compute_restart();
       "compute_reset": test_compute_reset();
       "source_window": test_source_window();
+      "first_epoch": test_first_epoch();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
