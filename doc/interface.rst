@@ -1037,8 +1037,7 @@ routing word, and all other data bits are carried unchanged.
    * - ``length``
      - number of beats
    * - ``epoch``
-     - epoch of the active bank when the packet is routed, 0 before the first
-       commit
+     - epoch of the active bank when the packet is routed
    * - other fields
      - zero, until the first hop rewrites them
 
@@ -1053,7 +1052,8 @@ the rising edge that took the last beat.
 ``TREADY`` depends only on registered state. It is low while the buffer holds
 32 flits, counting the beats already taken of the frame in progress, except
 while the rest of a dropped frame is being taken. For the first beat of a frame
-it is also low while a static window holds new injection and while the token
+it is also low until the cycle after the first commit after reset (see `Epochs
+after reset`_), while a static window holds new injection and while the token
 bucket of a throttle window is empty (see `New injection in a window`_). Every
 frame increments exactly one of the ``INJECTED`` and ``RANGE_DROP`` counters.
 
@@ -1514,6 +1514,11 @@ Register map
      - RO
      - 0x00000001
      - link map sweep state
+   * - 0x012C
+     - ``DEFERRED``
+     - RO
+     - 0x00000000
+     - notices deferred by the controller
    * - 0x0140
      - ``TABLE_SOURCE``
      - RW
@@ -1754,7 +1759,7 @@ Table registers
    * - ``TABLE_EPOCH``
      - 7:0
      - ``ACTIVE_EPOCH``
-     - epoch number of the active bank
+     - epoch number of the active bank, 0 before the first commit
    * - ``TABLE_EPOCH``
      - 15:8
      - ``OTHER_EPOCH``
@@ -1766,8 +1771,13 @@ Table registers
    * - ``WINDOW``
      - 1
      - ``FLOOD_BUSY``
-     - 1 while this node still has a notice to send or to see acknowledged,
-       see `Flood busy and commit`_
+     - 1 while this node still has a notice to send, to see acknowledged or
+       to forward from the link map, see `Flood busy and commit`_
+   * - ``WINDOW``
+     - 2
+     - ``PENDING_VALID``
+     - 1 once a pending epoch is set, 0 from reset until the first accepted
+       ``BEGIN`` or ``COMPUTE_START``
    * - ``WINDOW``
      - 5:4
      - ``PROTOCOL``
@@ -1785,13 +1795,19 @@ Table registers
      - ``PORT``
      - torus port of the field, 0 to 5
    * - ``MAP_DATA``
-     - 10:0
+     - 29:0
      - ``FIELD``
-     - the field at ``MAP_ADDR``, laid out as in `Link map`_
+     - the field at ``MAP_ADDR``, link part and origin part, laid out as in
+       `Link map`_
    * - ``MAP_STATUS``
      - 0
      - ``SWEEP``
      - 1 while a sweep of the link map runs or waits to start
+   * - ``DEFERRED``
+     - 31:0
+     - ``COUNT``
+     - notices taken into the deferral queue since reset, wrapping, see
+       `Deferral and the owed path`_
    * - ``TABLE_SOURCE``
      - 0
      - ``HARDWARE``
@@ -2039,11 +2055,13 @@ After reset the first table is written into bank 1. A table is written and
 committed as follows.
 
 #. Write ``TABLE_CTRL`` with ``BEGIN`` and the new epoch, which must be the
-   active epoch number plus one (modulo 256) once a table is active. The inactive bank
+   active epoch number plus one (modulo 256) once a table is active. Before
+   the first commit after reset any epoch number is taken. The inactive bank
    enters the writing state with that epoch, its up directions are cleared and
    ``TABLE_ADDR`` is set to zero. The node's pending epoch is raised to the
-   new epoch when that is ahead of it, without opening a window (see
-   `Windows and protocols`_).
+   new epoch when that is ahead of it, or set to it before the first commit,
+   without opening a window (see `Windows and protocols`_ and `Epochs after
+   reset`_).
 #. Write ``TABLE_DIRS`` before the first entry, because the drain flags are
    computed from it.
 #. Write all 2,048 pairs through ``TABLE_DATA``. ``TABLE_ADDR`` advances by
@@ -2171,7 +2189,8 @@ source 17 is logged with the first cause that applies.
    * - 3
      - the bank that is not active is being written over APB
    * - 1
-     - a bank is active and ``EPOCH`` is not the active epoch plus one
+     - a bank is active and ``EPOCH`` is not the active epoch plus one. Before
+       the first commit after reset no epoch is refused.
 
 An accepted start clears ``REFUSED``, ``READY`` and ``RESTARTS``, sets
 ``BUSY`` and ``COMPUTE_STATUS.EPOCH``, and begins the writing bank with epoch
@@ -2425,10 +2444,11 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - controller
      - declared, arrival or resending port
      - epoch of the notice, the pending epoch for a resend
-     - 0 declaration, 1 new notice received (also a looked-up resend found
-       new), 2 resend, 3 notice or declaration not recorded because the
-       record is full, 4 resend refused because its port's lookup slot is
-       occupied
+     - 0 declaration, 1 new notice received and recorded (also a looked-up
+       notice found new), 2 resend, 3 declaration waiting because the record
+       is full, or new notice refused because the record and the deferral
+       queue are full, 4 notice refused because its port's lookup slot is
+       occupied, 6 new notice deferred because the record is full
      - bits 63:0 of the notice, zero for a resend
    * - 3
      - ``WINDOW_OPEN``
@@ -2501,7 +2521,8 @@ no port accepts or offers a transfer.
        is up
    * - injection stream
      - ``TREADY`` low
-     - ``TREADY`` low. It can rise in the second cycle after reset.
+     - ``TREADY`` low, and low for a first beat until the cycle after the
+       first commit
    * - ejection stream
      - ``TVALID`` low
      - ``TVALID`` low, until a whole packet has arrived
@@ -2516,7 +2537,10 @@ no port accepts or offers a transfer.
      - low
      - low
 
-The first grant on a torus port after reset can happen once its link is up.
+After reset no epoch is active or pending. Until its first commit the node
+injects nothing and routes no user flit from its torus inputs, as given in
+`Epochs after reset`_. The first grant on a torus port after reset can happen
+once its link is up.
 A reset in mid-traffic loses every flit inside the router. A frame partly taken
 on the injection stream is lost, and the source must send it again from its
 first beat. A frame partly shown on the ejection stream ends without
@@ -2699,6 +2723,46 @@ next chapter.
    * - pulses of several units on one node counter in one cycle
      - each counts once
 
+.. list-table:: Reset and the first epoch
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - register access whose access phase is in the first cycle after reset
+     - one wait state, then as at any other time. A ``BEGIN`` or
+       ``COMPUTE_START`` is taken with any epoch and sets the pending epoch, a
+       start then waits for the map's reset sweep, a ``COMMIT`` is refused
+       because no bank is ready, and ``WINDOW`` reads 0
+   * - first ``BEGIN`` or start after reset in the cycle a notice is recorded
+     - both take effect. The pending epoch is set to the epoch begun and the
+       notice sets or moves the recorded epoch, and no window opens
+   * - ``BEGIN`` or start before the first commit while a notice of a later
+       epoch is recorded
+     - taken, and the window opens at the commit because the recorded epoch
+       is ahead of the one committed
+   * - reset while a window is open
+     - the window, the pending, raised and recorded epochs, the record and
+       the active bank are cleared with every other register, and no
+       ``WINDOW_CLOSE`` is logged. The node is then as after any reset, and
+       notices of the old window that arrive later are recorded and forwarded
+       without opening a window
+   * - notice arriving in the access-phase cycle of the first commit
+     - taken as before the commit, and the window opens in the next cycle
+       when its epoch is ahead of the epoch committed
+   * - notice arriving in the cycle after the first commit
+     - taken under the committed epoch, and only acknowledged when its epoch
+       is not ahead of it
+   * - declaration in the cycle after the first commit
+     - recorded with the pending epoch plus one
+   * - a notice naming the far end of a port whose notice waits, recorded in
+       the access-phase cycle of the first commit
+     - the waiting notice takes that notice's epoch
+   * - user head arriving at a torus input in the cycle after the first commit
+     - routed under the committed table at once
+   * - frame offered at injection in the access-phase cycle of the first
+       commit
+     - its first beat can be taken from the next cycle
+
 Reconfiguration
 ---------------
 
@@ -2759,8 +2823,10 @@ is the newest epoch named by an accepted ``BEGIN`` (see `Table programming and
 commit`_). The pending epoch is the newer of the two while one of them is
 ahead of the active epoch, and the active epoch otherwise. A window is open
 while the recorded epoch is ahead of the active epoch, so a ``BEGIN`` raises
-the pending epoch without opening a window. The window opens in the cycle after
-the first declaration or new notice of a newer epoch is recorded, and it closes
+the pending epoch without opening a window. Before the first commit after reset
+no epoch is active and no window opens, see `Epochs after reset`_. The window
+opens in the cycle after the first declaration or new notice of a newer epoch
+is recorded, and it closes
 in the cycle after the commit that makes the active epoch equal to the recorded
 epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
 window opens.
@@ -2783,6 +2849,8 @@ is in the table of e at every node or the round finds the flood not over.
      - protocol latched at the opening of the window
    * - ``pending``
      - the pending epoch, raised epoch included
+   * - ``pending_valid``
+     - a pending epoch is set, see `Epochs after reset`_
 
 .. list-table:: Protocols
    :header-rows: 1
@@ -2840,6 +2908,136 @@ An escape packet whose next port is not live is drained in every protocol, as
 in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
 in every protocol.
 
+Epochs after reset
+~~~~~~~~~~~~~~~~~~
+
+After reset no epoch is active or pending. The first table begun after reset,
+by a ``BEGIN`` or by an accepted ``COMPUTE_START``, can carry any epoch number
+from 0 to 255, and it sets the pending epoch to that number. Its commit sets
+the active epoch. Neither is compared with a reset value, so a node that
+rejoins a pod whose epochs have moved on takes the pod's epoch number as its
+first. A later ``BEGIN`` or start accepted before the first commit sets the
+pending epoch again, so the last one counts. From the first commit on, the
+rules of `Windows and protocols`_ apply.
+
+Until its first commit a node has no epoch of its own. It opens no window,
+injects nothing, routes no user flit that arrives on its torus inputs, and
+records no notice of its own with an epoch it chose. It still receives,
+records, forwards and acknowledges notices and writes them into its link map.
+
+.. list-table:: Behaviour before the first commit
+   :header-rows: 1
+
+   * - Function
+     - Behaviour
+   * - notice received
+     - taken as in `Receiving and sending`_, except that no notice is old, so
+       a notice that misses the record is new (or looked up, with ``resend``
+       1) whatever its epoch. Its map writes, and the restart of a computation
+       that they can cause, are as after a commit.
+   * - recorded epoch
+     - set by the first notice recorded after reset, and moved to the epoch of
+       a later recorded notice when that epoch is ahead of it. Of several
+       notices recorded in one cycle the one furthest ahead of the recorded
+       epoch is taken, and the highest epoch number when none was recorded
+       before.
+   * - window
+     - never open. ``PROTOCOL`` is latched in every cycle in which a notice is
+       recorded, and no ``WINDOW_OPEN`` is logged.
+   * - declaration of a port whose link goes down, or by ``FAULT_DECLARE``
+     - the port is declared as in `Notices and declaration`_ and the link is
+       taken down, but its notice waits. When a notice naming the far end of
+       the port is recorded, the waiting notice is recorded with that notice's
+       epoch, as a far-end declaration is. Otherwise it is recorded after
+       the first commit with the pending epoch plus one, as any declaration.
+       It is dropped when the port's link comes up again after training. A
+       waiting notice is not counted in ``FLOOD_BUSY`` and logs nothing.
+   * - far-end rule
+     - unchanged, the notice takes the epoch of the notice received
+   * - injection
+     - the first beat of a frame is not taken
+   * - torus inputs
+     - user flits are held unrouted in the input buffer, see below
+   * - ``COMPUTE_START``
+     - taken with any epoch, refused only while the unit is busy or the
+       other bank is written over APB
+
+A declared notice waits for the far end's epoch because the far end needs this
+node's last accepted sequence number to loop back, and not discard, the
+packets that this node did not accept (see `Recovery`_). The far end declares
+the link itself, so its notice reaches this node over the other links.
+
+A torus input of a node that has not committed takes user flits as usual at the
+link layer. They are acknowledged and written into the input buffer, but no
+head is routed. A head that reaches the front of its channel stays there
+unrouted and bids for no output, and the flits behind it stay in the buffer.
+Slots are reported freed only when flits leave the buffer, so a channel whose
+slots are all taken stops the far end under the send rule of `Credits and the
+send rule`_ and nothing is lost. Channel 0 is not held, because the controller
+takes every control flit in the cycle it arrives and frees its slot at once,
+and channel 0 keeps its two reserved slots, so notices and acknowledgments
+always pass. This hold needs no change of the link protocol or of the far end.
+Refusing user flits at the link instead would also stop the control flits sent
+after them, because the five channels share one sequence space and a refused
+flit is replayed with everything behind it.
+
+.. list-table:: Ports of a node before its first commit
+   :header-rows: 1
+
+   * - Port
+     - Seen there
+   * - ``phy_rx_i``
+     - data words accepted and acknowledged as in `Sequence numbers and
+       acceptance`_, on every channel
+   * - ``phy_tx_o``
+     - idle words and control flits only. The freed counters of channels 1 to
+       4 do not advance, and that of channel 0 advances with every control
+       flit taken.
+   * - injection stream
+     - ``TREADY`` low
+   * - ejection stream
+     - ``TVALID`` low
+
+A link whose input buffer holds user flits cannot complete training until they
+have left it, which is after the first commit (see `Training`_).
+
+At the first commit of epoch e the following take effect.
+
+* Record entries whose epoch is not ahead of e are freed once their map writes
+  are done, as at any commit.
+* When the recorded epoch is ahead of e, the window opens in the cycle after
+  the commit, with the protocol latched as above, and ``WINDOW_OPEN`` is
+  logged.
+* A waiting declaration is recorded from the cycle after the commit, with the
+  pending epoch plus one.
+* Every held head is read under the new table through its input's table port
+  and routed like an arriving head, the lowest channel of an input first, one
+  read per cycle at each input.
+* The injection input takes the first beat of a frame from the cycle after the
+  commit.
+
+.. list-table:: Epoch fields before the first commit
+   :header-rows: 1
+
+   * - Field
+     - Reads
+   * - ``TABLE_STATUS.ACTIVE_VALID``
+     - 0
+   * - ``TABLE_EPOCH.ACTIVE_EPOCH``
+     - 0, which is no epoch number while ``ACTIVE_VALID`` is 0
+   * - ``TABLE_EPOCH.OTHER_EPOCH``
+     - epoch of the table begun, 0 before the first ``BEGIN`` or start
+   * - ``WINDOW.OPEN``
+     - 0
+   * - ``WINDOW.PENDING_VALID``
+     - 0 until the first accepted ``BEGIN`` or start, then 1 until the next
+       reset
+   * - ``WINDOW.PENDING_EPOCH``
+     - 0 until the first accepted ``BEGIN`` or start, then the epoch of the
+       last one accepted
+   * - ``WINDOW.PROTOCOL``
+     - 0 until a notice is recorded, then the protocol latched as above
+
 Escape entry
 ~~~~~~~~~~~~
 
@@ -2887,18 +3085,30 @@ well, once its map writes are done. So the record holds the notices in flight
 and not the fault set, and nothing bounds the number of notices of one epoch.
 A notice of the active epoch or behind is only acknowledged.
 
-A notice that misses the record is new unless it carries ``resend``. A
-neighbour's first copy of a notice always arrives before that neighbour's
-acknowledgment of the same notice, because channel 0 is in order and a port
-sends a queued notice before an owed acknowledgment, so a first copy never
-arrives after the entry it would hit was freed. Only a resend can, and a
-resend that misses the record is looked up in the map, so a node forwards a
-notice at most once. A declaration drops the port's queued and expected bits
-and can leave an entry with nothing to wait for while the declared link still
-delivers the flits it took, for up to two cycles after a software or far-end
-declaration. No entry is freed in the cycle of a declaration or in the two
-cycles after it, so a first copy taken on the port then still finds its
-entry.
+A new notice that finds the record full is deferred. It waits in a deferral
+queue of 4 entries for its two map writes, which also set ``OWED`` in the
+origin part of its origin field, and the origin's row is then marked in the
+owed-row vector, one bit per row of the map. The deferred notice is
+acknowledged on its arrival port as if it had been recorded, and it is
+forwarded later from the map by the owed path (see `Deferral and the owed
+path`_). A new notice is refused, and not acknowledged, only when the record
+and the deferral queue are both full. The deferral queue empties by map writes
+alone, which wait for no neighbour, so two nodes with full records never
+refuse each other's notices for long.
+
+A notice that misses the record and the deferral queue is new unless it
+carries ``resend``, except while the node defers (see `Deferral and the owed
+path`_). A neighbour's first copy of a notice always arrives before that
+neighbour's acknowledgment of the same notice, because channel 0 is in order
+and a port sends a queued notice before an owed acknowledgment, so a first
+copy never arrives after the entry it would hit was freed. Only a resend can,
+and a resend that misses the record is looked up in the map, so a node
+forwards a notice at most once. A declaration drops the port's queued and
+expected bits and can leave an entry with nothing to wait for while the
+declared link still delivers the flits it took, for up to two cycles after a
+software or far-end declaration. No entry is freed in the cycle of a
+declaration or in the two cycles after it, so a first copy taken on the port
+then still finds its entry.
 
 A node declares a port down when its link reports down (``LINK_DOWN``), when
 software writes ``FAULT_DECLARE`` for a port whose link is up, or by the
@@ -2921,8 +3131,9 @@ declaration is recorded in the cycle of the link's down pulse. A software or
 far-end declaration is recorded two cycles after it was made, once the link
 has stopped accepting flits, so that the sequence number in the notice is
 final. One declaration is recorded per cycle, those waiting first and then the
-lowest port. A declaration that finds the record full waits for a free entry,
-and the first cycle it waits logs ``NOTICE`` with ``INFO`` 3.
+lowest port. A declaration that finds the record full waits for a free entry
+and is never deferred, and the first cycle it waits logs ``NOTICE`` with
+``INFO`` 3.
 
 A node that records a new notice naming the far end of one of its own live,
 undeclared ports declares that port down at once. The far end of port p is the
@@ -2955,69 +3166,92 @@ waits for sending. Acknowledgments owed are kept in a queue of 4 per port.
        acknowledgment that matches no expected notice is discarded
    * - acknowledgment on a declared port
      - discarded
-   * - notice already recorded, or whose epoch is not ahead of the active
-       epoch
+   * - notice held in the record or the deferral queue, or whose epoch is not
+       ahead of the active epoch
      - an acknowledgment is owed on the arrival port
-   * - notice that misses the record, ``resend`` 0
-     - new: recorded and written to the map, the recorded epoch is raised to
-       its epoch, an acknowledgment is owed on the arrival port and the notice
-       is queued for every other live port that is not declared, and
-       ``NOTICE`` is logged with ``INFO`` 1
-   * - notice that misses the record, ``resend`` 1
+   * - notice that misses the record and the deferral queue, ``resend`` 0,
+       while the node does not defer
+     - new, see below
+   * - notice that misses the record and the deferral queue, ``resend`` 1, or
+       any such notice while the node defers
      - held in the arrival port's lookup slot and looked up in the map, see
        below
-   * - notice that misses the record, ``resend`` 1, while the arrival port's
-       lookup slot is occupied
+   * - notice to be held in a lookup slot while the slot is occupied
      - refused: not recorded and not acknowledged, so that the sender resends
        it later, and ``NOTICE`` is logged with ``INFO`` 4
-   * - new notice while the record is full
-     - refused: not recorded and not acknowledged, so that the sender resends
-       it, and ``NOTICE`` is logged with ``INFO`` 3
-   * - new notice in the cycle after entries of a full record were freed
-     - refused as with a full record, because freed entries can be taken one
-       cycle after they are freed
+
+A new notice raises the recorded epoch to its epoch, applies the far-end rule
+and owes an acknowledgment on its arrival port, whether it is recorded or
+deferred. The new notices of a cycle, arrivals by port, lowest first, then the
+looked-up notice decided new, take the free entries of the record first, then
+the free places of the deferral queue, and the rest are refused:
+
+.. list-table:: New notice
+   :header-rows: 1
+
+   * - Place
+     - Action
+   * - free record entry
+     - recorded and written to the map, queued for every other live port that
+       is not declared, and ``NOTICE`` is logged with ``INFO`` 1
+   * - record full, free place in the deferral queue
+     - deferred, ``DEFERRED`` counts it, and ``NOTICE`` is logged with
+       ``INFO`` 6
+   * - record and deferral queue full
+     - refused: not recorded, not deferred and not acknowledged, so that the
+       sender resends it, and ``NOTICE`` is logged with ``INFO`` 3. The
+       recorded epoch, the far-end rule and the window are not affected
+
+Free record entries are counted as they stood in the cycle before, so an entry
+freed in cycle t takes a notice from cycle t + 2, and free places of the
+deferral queue as they stand at the start of the cycle, so a place freed in
+cycle t takes a notice from cycle t + 1. A declaration, and then the owed
+path, take an entry only when the new notices of the cycle leave one free.
 
 No acknowledgment is owed on a declared port. An acknowledgment that finds its
 port's queue full is not sent, and the sender's resend brings the notice
-again. Two copies of one notice that miss the record in the same cycle count
-once: when any of them has ``resend`` 0, the lowest such port takes it as new
-and every other copy as recorded, and when all of them have ``resend`` 1 each
-is held in its own port's lookup slot.
+again. Two copies of one notice that miss the record and the deferral queue in
+the same cycle count once: when any of them is new (``resend`` 0 while the
+node does not defer), the lowest such port takes it as new and every other
+copy as held, and otherwise each is held in its own port's lookup slot.
 
 Each torus port has one lookup slot. A held notice reads its origin's field
 of the map (row = ``origin``, port = ``origin_port``), and in the cycle after
-the field returns it is decided against the record as it then stands, that
-cycle's new notices included. An entry whose map write the read did not see
-is still held then, because it is freed only after its own write is done:
+the field returns it is decided against the record and the deferral queue as
+they then stand, that cycle's new notices included. An entry or a deferred
+notice whose map write the read did not see is still held then, because it is
+freed only after its own writes are done:
 
-* a notice now in the record is recorded, and an acknowledgment is owed on its
-  arrival port;
-* otherwise a notice whose field has ``ORIGIN`` set and an ``EPOCH`` equal to
-  the notice's epoch or older has been seen before, and an acknowledgment is
+* a notice now in the record or the deferral queue is taken as held, and an
+  acknowledgment is owed on its arrival port;
+* otherwise a notice whose field has ``ORIGIN`` set and a ``NOTICE_EPOCH``
+  equal to the notice's epoch has been seen before, and an acknowledgment is
   owed;
 * otherwise it is new and is taken as a new notice arriving in that cycle,
-  ordered after the arrivals of the cycle and before a declaration, with a
-  full record refusing it as above;
+  ordered after the arrivals of the cycle, so it is recorded, deferred or
+  refused as above;
 * a notice whose epoch is no longer ahead of the active epoch is only
   acknowledged.
 
-A resend that misses the record in cycle t holds its slot from t + 1. Slots
-are looked up ahead of map writes, lowest port first, with at most four map
-operations in flight, and on an idle map the decision falls in cycle t + 6.
-When a decision and an arrival owe an acknowledgment on one port in the same
-cycle, the arrival's is queued first, and with one free place in the port's
-queue only the arrival's is kept. A looked-up resend taken as new logs
-``NOTICE`` with ``INFO`` 1, or ``INFO`` 3 when the record is full, on the
-slot's port, and one found seen logs nothing. The controller's events of one
-cycle are queued in the order arrivals, resend time-outs, the looked-up
-resend, the declaration, ``MERGE``, window open and window close.
+A notice that misses in cycle t holds its slot from t + 1. Map operations are
+issued one per cycle, deferral writes first, then lookups, lowest port first,
+then record writes, then the owed path, with at most four in flight, and on an
+idle map the decision falls in cycle t + 6. When a decision and an arrival owe
+an acknowledgment on one port in the same cycle, the arrival's is queued
+first, and with one free place in the port's queue only the arrival's is kept.
+A looked-up notice taken as new logs ``NOTICE`` on the slot's port with
+``INFO`` 1, 6 or 3 as above, and one found seen logs nothing. The
+controller's events of one cycle are queued in the order arrivals, resend
+time-outs, the looked-up notice, the declaration, ``MERGE``, window open and
+window close.
 
 The slot is free again from the cycle after the decision, and is emptied when
-its port is declared, together with a lookup still in flight for it. A resend
-on a port declared in the cycle it arrives takes no slot and is neither
-acknowledged nor logged. A notice sent by this node carries ``resend`` 0 until
-its entry has been queued again by a resend time-out on any port, and 1 on
-every copy after that.
+its port is declared, together with a lookup still in flight for it. A notice
+to be held on a port declared in the cycle it arrives takes no slot and is
+neither acknowledged nor logged. A notice sent by this node carries ``resend``
+0 until its entry has been queued again by a resend time-out on any port, and
+1 on every copy after that. An entry recorded by the owed path carries
+``resend`` 1 on every copy.
 
 The controller sends through input 7 of the switch, one control flit per
 cycle, which the crossbar copies to every port the flit names. A port can send
@@ -3127,7 +3361,7 @@ is taken as failed at the recovery time-out.
    * - a resend of a notice this node never received
      - looked up, not found, and taken as new
    * - a resend and a first copy of the same notice in one cycle, on two
-       ports
+       ports, while the node does not defer
      - the first copy is new and the resend counts as recorded
    * - a first copy arrives while a resend of the same notice waits in a
        lookup slot
@@ -3143,7 +3377,94 @@ is taken as failed at the recovery time-out.
      - its notice takes e + 1 and opens the window
    * - the record is full and entries are freed by acknowledgments
      - a notice arriving in the cycle after the entries are freed is still
-       refused, and the entries take new notices from the cycle after that
+       deferred, and the entries take new notices from the cycle after that
+   * - the same new notice arrives from two ports some cycles apart at a full
+       record
+     - the first copy is deferred and acknowledged, the second is looked up,
+       found in the deferral queue or the map, and only acknowledged. The
+       notice is recorded once, by the owed path, and flooded once
+   * - six new notices arrive in one cycle at a full record with 4 free places
+       in the deferral queue
+     - ports 0 to 3 are deferred and acknowledged, ports 4 and 5 are refused
+       with ``INFO`` 3 and come back as resends, which are looked up
+   * - a notice is deferred into a row the owed path is working on
+     - the owed path clears only the bits it recorded, the returned row still
+       holds the new ``OWED`` bit, or the row is marked again after it, and the
+       notice is forwarded in a later turn
+   * - the two ends of a link announce it with epochs e and e + 1 at a node
+       whose record is full
+     - both notices are deferred, the link part keeps e, each origin part
+       keeps its own notice, and the owed path forwards each with its own
+       epoch, fault kind and sequence number
+   * - a commit of e while notices of e are deferred or owed
+     - their map writes are made, without ``OWED`` from the commit on, and
+       owed fields of e are cleared and not forwarded, so ``FLOOD_BUSY`` falls
+       once they are cleared
+   * - a reset while rows are owed
+     - the deferral queue and the owed-row vector are emptied and the reset
+       sweep clears the map, so nothing is forwarded from before the reset
+   * - two notices of one origin port with different epochs are both
+       deferred before the owed path reads the row
+     - the origin part holds the later one written, and only that one is
+       forwarded by the owed path
+   * - a notice of one origin port is written between the owed path's read
+       of the row and its clear
+     - the returned row shows the other epoch, and the owed path forwards
+       that notice as well
+
+Deferral and the owed path
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The node defers while its deferral queue holds a notice or a row of its
+owed-row vector is marked, both as they stood at the start of the cycle. While
+it defers, a first copy of a notice can arrive from a second neighbour after
+the first neighbour's copy was deferred and acknowledged, so every notice that
+misses the record and the deferral queue is looked up in the map, with
+``resend`` 0 or 1. While it does not defer, no first copy is looked up, and a
+forwarded notice keeps the 5-cycle path of `Receiving and sending`_.
+
+A deferred notice leaves the deferral queue in the order it entered, once both
+of its map writes are done. The origin write (row ``origin``, port
+``origin_port``) merges the link part as a recorded notice does and writes the
+origin part with ``ORIGIN`` 1, the notice's epoch, fault kind and sequence
+number, and ``OWED`` 1. The far-end write merges the link part of the far
+end's field only. A deferred notice whose epoch is no longer ahead of the
+active epoch when its origin write is issued is written with ``OWED`` 0 and
+marks no row. Otherwise the origin's row is marked in the owed-row vector in
+the cycle after the origin write is done.
+
+The owed path forwards one marked row at a time, the lowest marked row first,
+and starts while the vector has a marked row:
+
+#. It reads the whole row from the map.
+#. It takes each field of the row with ``OWED`` 1, lowest port first, as the
+   notice of that field's origin part (row and port as origin, ``NOTICE_EPOCH``
+   as epoch, its fault kind and sequence number). A notice whose epoch is not
+   ahead of the active epoch, or that is already in the record or the deferral
+   queue, is passed over. Every other one is recorded as a new entry, one per
+   cycle, in a cycle in which the new notices and the declaration leave a
+   record entry free, and is queued for every live port that is not declared,
+   its arrival port included. The neighbour it came from takes it as a
+   resend, finds it in its own map and only acknowledges it.
+#. It clears ``OWED`` in the fields it recorded or passed over, and only in
+   those, by a read-modify-write of the map that returns the row as written.
+#. When a cleared field of the returned row holds a ``NOTICE_EPOCH`` other
+   than the one it read, another notice of that origin port was written
+   between the read and the clear, and the owed path takes those fields again
+   from step 2 with the returned row.
+#. Otherwise it clears the row's mark when the returned row has no ``OWED`` bit
+   set, unless the row is marked again in the same cycle, and keeps the mark
+   otherwise, so a notice deferred into the row while the owed path worked on
+   it is forwarded in a later turn.
+
+``DEFERRED`` counts every notice taken into the deferral queue. It is 32 bits
+wide and wraps, and a read returns every deferral made at least two cycles
+before its access phase. Recording from the owed path raises no event and is
+not counted again, and a
+notice it records carries ``resend`` 1 on every copy. A row that the owed
+path reads while a deferral into it is still waiting for its origin write is
+read without that field, and the row's mark, set after that write, brings the
+owed path back to it.
 
 Flood busy and commit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3156,6 +3477,8 @@ node:
 * a recorded notice was sent on such a port and is not yet acknowledged there;
 * a recorded notice has a map write not yet done;
 * a lookup slot holds a notice;
+* the deferral queue holds a notice, a row of the owed-row vector is marked,
+  or the owed path works on a row;
 * a declaration of the node waits to be recorded.
 
 The bit is registered, so it rises in the cycle after the first of these
@@ -3164,8 +3487,10 @@ not count, because the neighbour that sent the notice stays busy until they
 arrive. Entries dropped by a commit no longer count.
 
 A forwarded notice keeps its sender busy until the acknowledgment arrives, and
-the receiver records the notice, and is busy, before it sends the
-acknowledgment. While a notice of any epoch is still travelling, at least one
+the receiver records or defers the notice, and is busy, before it sends the
+acknowledgment. A deferred notice keeps the node busy until the owed path has
+recorded it, or passed over it, and cleared its row's mark, and the recorded
+entry keeps it busy until every port has acknowledged it. While a notice of any epoch is still travelling, at least one
 node is therefore busy, and the sender and receiver of a notice are both busy
 for at least L + 6 cycles, L being the PHY latency of the link. The flood of an
 epoch and the far-end declarations it causes are over when ``FLOOD_BUSY`` is 0
@@ -3179,7 +3504,10 @@ The router does not check this rule, and accepts a commit whatever
 ``FLOOD_BUSY`` reads. The commit frees the record's entries that are no longer
 ahead of the new active epoch once their map writes are done, with their queued
 and expected ports, so the bit can fall through the commit itself, and those
-notices are neither sent nor resent again. Such a notice in allocation in the
+notices are neither sent nor resent again. Deferred notices of such an epoch
+still make their map writes, without ``OWED`` when the commit comes before the
+origin write is issued, and the owed path passes over the owed fields of such
+an epoch, so they are cleared and never forwarded. Such a notice in allocation in the
 cycle its entry is freed is withdrawn in that cycle and is granted on no port.
 A notice of the committed epoch that arrives later is only acknowledged and is
 not written to the map, so its flood stops at that node and the node's map
@@ -3191,76 +3519,199 @@ Link map
 
 The link map holds the fault state of the pod as this node has heard it. It
 has one row per node, indexed by the node identifier {z, y, x} like the
-routing table, and one field per torus port of the row.
+routing table, and one 30-bit field per torus port of the row. Each field has
+two parts. The link part says whether the link is down and with which epoch,
+and is merged by every notice that names the port, from either end. The origin
+part describes the one notice whose origin is this row's node and this port,
+and is written only by that notice. Lookups and deferred forwards read the
+origin part, and the table compute unit reads the link part.
 
 .. list-table:: Map field (``agr_map_field_t``), also ``MAP_DATA``
    :header-rows: 1
 
    * - Bits
      - Field
+     - Part
      - Meaning
    * - 7:0
      - ``EPOCH``
-     - epoch number of the notice that took the port down
+     - link
+     - epoch number of the link's fault, the older one when the two ends
+       announce it with different epochs
    * - 8
      - ``ORIGIN``
-     - the notice came from this row's node, naming this port
+     - origin
+     - the origin part holds a notice of this row's node naming this port
    * - 9
      - ``PENDING``
-     - the epoch has not been committed at this node
+     - link
+     - ``EPOCH`` has not been committed at this node
    * - 10
      - ``DOWN``
+     - link
      - the port is down
+   * - 18:11
+     - ``NOTICE_EPOCH``
+     - origin
+     - the epoch carried by that notice
+   * - 20:19
+     - ``FAULT``
+     - origin
+     - its fault kind, coded as in the notice
+   * - 28:21
+     - ``LAST_SEQ``
+     - origin
+     - its last accepted sequence number
+   * - 29
+     - ``OWED``
+     - origin
+     - the notice was deferred and its forward is still owed
 
-When the controller records a new notice it writes two fields: the origin's
-own field (row ``origin``, port ``origin_port``) with ``ORIGIN`` set, and the
-far end's field (the neighbour of ``origin`` across ``origin_port`` with
-wraparound, the opposite port) with ``ORIGIN`` clear, both with the notice's
-epoch. A notice write of epoch E and origin bit O changes a field as follows,
-so the field does not depend on the order in which the node hears notices. The
-two ends of one link can announce it with different epochs, and the field then
-keeps the older epoch and the origin bit of either notice.
+Operations
+^^^^^^^^^^
 
-.. list-table:: Notice write into a field
+The controller drives one operation at a time with a valid and ready
+handshake. An operation accepted in cycle t completes in cycle t + 3, and
+operations complete in the order they were accepted.
+
+.. list-table:: Controller operations (``agr_map_op_t``)
    :header-rows: 1
 
-   * - Field before
-     - Field after
+   * - ``kind``
+     - Operation
+     - Result in the cycle of ``op_done_o``
+   * - 0, ``MapWrite``
+     - merges ``epoch`` into the link part of field (``row``, ``port``).
+       With ``origin`` 1 it also writes that field's origin part as
+       ``ORIGIN`` 1, ``NOTICE_EPOCH`` = ``epoch``, ``FAULT`` = ``fault``,
+       ``LAST_SEQ`` = ``last_seq`` and ``OWED`` = ``owed``
+     - ``op_field_o``, the field before the write
+   * - 1, ``MapLookup``
+     - reads field (``row``, ``port``)
+     - ``op_field_o``, the field
+   * - 2, ``MapRowRead``
+     - reads row ``row``
+     - ``op_row_o``, the row
+   * - 3, ``MapOwedClear``
+     - clears ``OWED`` in the field of every port set in ``clear`` and
+       leaves every other bit of the row
+     - ``op_row_o``, the row as written
+
+When the controller records a new notice it issues two writes: the origin's
+own field (row ``origin``, port ``origin_port``) with ``origin`` 1, and the far
+end's field (the neighbour of ``origin`` across ``origin_port`` with
+wraparound, the opposite port) with ``origin`` 0, both with the notice's
+epoch. A deferred notice issues the same two writes, with ``owed`` 1 on the
+first. A write merges its epoch E into the link part as follows, so the link
+part does not depend on the order in which the node hears notices.
+
+.. list-table:: Notice write into the link part
+   :header-rows: 1
+
+   * - Link part before
+     - Link part after
    * - ``DOWN`` 0
-     - ``DOWN`` 1, ``PENDING`` 1, ``ORIGIN`` O, ``EPOCH`` E
+     - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` E
    * - ``DOWN`` 1, ``PENDING`` 0
      - unchanged
    * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` E, or E ahead of ``EPOCH``
-     - ``ORIGIN`` set when O is 1, otherwise unchanged
+     - unchanged
    * - ``DOWN`` 1, ``PENDING`` 1, ``EPOCH`` ahead of E
-     - ``EPOCH`` E, ``ORIGIN`` set when O is 1, otherwise unchanged
+     - ``EPOCH`` E
 
-After reset a sweep writes zero into every row, one row per cycle from the
+The origin part is written whole by the origin's write, whatever the field
+held before, also when the link part is committed and stays unchanged. A write
+with ``origin`` 0 leaves the origin part as it was. Only one notice at a time
+can have a given origin port, because the port must come up again through a
+retrain before it fails again, and the manager retrains a link only after the
+commit that repairs it.
+
+Every operation sees the map as left by every operation accepted before it,
+register accesses and sweeps included. The map is a one-port RAM that is read
+when an operation is accepted and written two cycles later. An operation
+accepted in the cycle after a write to the same row reads that row before the
+write, so the map replaces the row it read with the row written, and
+back-to-back read-modify-writes of one row never lose a write. In particular
+an ``OWED`` bit written by a deferral survives an owed clear of the same row
+accepted in the next cycle unless its port is in ``clear``, and a write
+accepted in the cycle after an owed clear merges into the row as the clear left
+it. The row returned by the owed clear shows what the clear wrote, and a later
+write is not in it. The controller clears only ports it found owed in an
+earlier row read, so a port in ``clear`` still holds the notice it read.
+
+Sweeps
+^^^^^^
+
+After reset a sweep writes zero into every field, one row per cycle from the
 first cycle after reset, so ``MAP_STATUS.SWEEP`` reads 1 for 4,096 cycles at
 full size. At every accepted commit of epoch e a sweep visits every row of the
 programmed torus, x fastest, then y, then z, and clears ``PENDING`` in every
-field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127). It
-takes two cycles per row, and ``SWEEP`` is already 1 for a register access
-that follows the ``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for
-N rows (66 cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs
-or waits to start. During a sweep the map takes no notice write and no lookup,
-and they wait in the controller, whose record entries stay held meanwhile, so
-no notice is lost. A commit during a commit sweep starts another sweep of the
-newest committed epoch when the first ends.
+field whose epoch is e or older ((e - ``EPOCH``) mod 256 between 0 and 127).
+The origin part, ``OWED`` included, is left as it is, so a deferred notice
+still owed at a commit is forwarded after it and is only acknowledged by
+neighbours that have committed its epoch. The commit sweep takes two cycles
+per row, and ``SWEEP`` is already 1 for a register access that follows the
+``COMMIT`` transfer and stays 1 for at most 2N + 3 cycles for N rows (66
+cycles for the 4x4x2 torus). ``SWEEP`` is 1 while either sweep runs or waits to
+start. During a sweep the map takes no controller operation and no row read of
+the table compute unit. They wait in the controller, whose record entries and
+deferral queue stay held meanwhile, so no notice is lost. A commit during a
+commit sweep starts another sweep of the newest committed epoch when the first
+ends.
 
-A field access from software waits for the controller operations that have
-already started, at most two, and then goes ahead of the others. So a notice
-write to the same field that has started is replaced by a software write, and
-one still waiting merges into the written field by the rule above. ``MAP_DATA`` reads bits 10:0
-with zeros above, and a write takes bits 10:0 and ignores the rest. A read of
-``WINDOW`` shows the pending epoch raised by a ``BEGIN`` when its access phase
-is at least four cycles after that of the ``BEGIN``, and a fault declared
-earlier than that builds on the pending epoch before the raise. Software reads and writes single fields through ``MAP_ADDR`` and
-``MAP_DATA`` whenever no sweep runs, window or not. A write replaces the whole
-field. The manager uses this for links known to be bad when a pod is brought
-up, for a retrained link, and for a node that rejoins after its own reset,
-whose map is otherwise clear. It must finish each such update at every node
-before its next ``BEGIN``.
+Register access
+^^^^^^^^^^^^^^^
+
+Software reads and writes single fields through ``MAP_ADDR`` and ``MAP_DATA``
+whenever no sweep runs and the table compute unit is not busy, window or not.
+``MAP_DATA`` reads all 30 bits with zeros above, and a write takes bits 29:0,
+ignores the rest and replaces the whole field, origin part and ``OWED``
+included. A write that clears ``OWED`` of a deferred notice cancels its
+forward, and one that sets ``OWED`` forwards nothing, because the controller
+marks owed rows only for its own deferrals, so software should write ``OWED``
+as 0 and write a field only while ``FLOOD_BUSY`` is 0. The manager uses these
+writes for links known to be bad when a pod is brought up, for a retrained
+link, and for a node that rejoins after its own reset, whose map is otherwise
+clear. It must finish each such update at every node before its next
+``BEGIN``. A read of ``WINDOW`` shows the pending epoch raised by a ``BEGIN``
+when its access phase is at least four cycles after that of the ``BEGIN``, and
+a fault declared earlier than that builds on the pending epoch before the
+raise.
+
+Operations enter the map one per cycle, except in the cycle in which the RAM is
+written. The reset sweep takes every cycle, then a waiting register access
+goes first, the commit sweep next, and the controller and the table compute
+unit take turns when both wait. A register access therefore waits for the
+controller operations that have already started, at most two, and then goes
+ahead of the others.
+
+.. list-table:: Where operations meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a deferral's origin write, then an owed clear of the same row one
+       cycle later
+     - the clear sees the written field, and the new ``OWED`` bit survives
+       unless its port is in ``clear``
+   * - an owed clear, then a notice write into the same row one cycle later
+     - the write merges into the cleared row, and the clear returns the row
+       without the write
+   * - two notice writes into one row on consecutive cycles
+     - both merge, in the order accepted
+   * - a row read or lookup one cycle after a write to its row
+     - returns the row or field with the write
+   * - a software write and a notice write to the same field
+     - a notice write that has started is replaced by the software write, and
+       one still waiting merges into the written field
+   * - a notice write of a link whose two ends announce it with different
+       epochs
+     - the link part keeps the older epoch, and each end's origin part keeps
+       its own notice
+   * - a commit while owed bits are set
+     - the sweep clears ``PENDING`` and keeps every ``OWED`` bit
+   * - a row read of the table compute unit after a notice write
+     - returns the row with the write
 
 Flood model
 ~~~~~~~~~~~
