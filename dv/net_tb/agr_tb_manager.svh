@@ -311,20 +311,26 @@ class agr_tb_manager;
   endfunction
 
   // Every distinct notice seen on a link goes into the model's map, as each controller writes it
-  // when it records the notice. A notice first seen once its epoch is committed is no longer
-  // recorded by any node, so it is left out.
+  // when it records or defers the notice, with the fault kind and sequence number it carried and
+  // in the order the notices were first seen. A notice first seen once its epoch is committed is
+  // no longer recorded by any node, so it is left out.
   function void take_notices();
     int unsigned active = (active_epoch < 0) ? 0 : register_epoch(active_epoch);
-    foreach (agr_tb_net_monitor::notice_first[key]) begin
+    int unsigned keys[$];
+    foreach (agr_tb_net_monitor::notice_first[key]) if (!notice_applied.exists(key)) keys.push_back(key);
+    keys.sort() with (agr_tb_net_monitor::notice_first[item]);
+    foreach (keys[i]) begin
+      int unsigned key = keys[i];
       int unsigned epoch = key >> 16;
-      if (notice_applied.exists(key)) continue;
+      agr_control_flit_t copy = agr_tb_net_monitor::notice_copy[key];
       notice_applied[key] = 1'b1;
       if (active_epoch >= 0 && !epoch_ahead(epoch, active)) begin
         $display("[%0d] manager: notice of epoch %0d from %03h port %0d seen after its commit",
                  current_cycle, epoch, (key >> 3) & 12'hfff, key & 7);
         continue;
       end
-      void'(agr_model_map_notice(int'(epoch), int'((key >> 3) & 12'hfff), int'(key & 7)));
+      void'(agr_model_map_notice_full(int'(epoch), int'((key >> 3) & 12'hfff), int'(key & 7),
+                                      int'(copy.fault), int'(copy.last_seq)));
     end
   endfunction
 
@@ -597,6 +603,7 @@ class agr_tb_manager;
         wait fork;
       end
     join
+    take_notices();
     active_epoch = epoch;
     commits++;
     commit_cycles.push_back(current_cycle);
@@ -688,6 +695,7 @@ class agr_tb_manager;
 
   // the epoch counts as committed once the last node of a sweep has taken it
   function void close_sweep(int epoch, longint unsigned started);
+    take_notices();
     commit_start.push_back(started);
     active_epoch = epoch;
     commits++;

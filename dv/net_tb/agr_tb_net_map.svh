@@ -3,6 +3,14 @@
   // links cut by these tests, both ends
   bit link_taken[MaxNodes][NumTorusPorts];
 
+  localparam int unsigned MapDataWidth = 30;
+  localparam logic [ApbAddrWidth-1:0] RegDeferredCount = 16'h012C;
+
+  // MAP_DATA of a link written down by software, link part only
+  function automatic logic [31:0] map_link_field(int epoch, bit pending);
+    return (32'h1 << 10) | (32'(pending) << 9) | 32'(epoch & 255);
+  endfunction
+
   // notice keys each test expects, with their epoch
   int unsigned expected_keys[int unsigned];
 
@@ -123,6 +131,7 @@
     int unsigned marked = 0;
     int unsigned signatures[int unsigned];
     longint unsigned started = current_cycle;
+    manager.take_notices();
     for (int unsigned r = 0; r < torus.count; r++)
       for (int p = 0; p < NumTorusPorts; p++)
         marked += agr_model_map_field(int'(torus.coord(r)), p) != 0;
@@ -153,13 +162,13 @@
                   apb.write(RegMapAddr, 32'(row) | (32'(p) << 16));
                   apb.transfer(1'b0, RegMapData, '0, data, error);
                   read_count++;
-                  signature = signature * 33 + data[MapFieldWidth-1:0] + (error << 12);
-                  if (error || data[MapFieldWidth-1:0] !== MapFieldWidth'(expected)) begin
+                  signature = signature * 33 + data + (error << 30);
+                  if (error || data !== 32'(expected)) begin
                     own_wrong++;
                     if (own_wrong <= 3) begin
                       fail_at_cycle($sformatf(
-                                    "node %s %s: map row %03h port %0d reads 0x%03h%s, model 0x%03h",
-                                    torus.label(node), when, row, p, data[MapFieldWidth-1:0],
+                                    "node %s %s: map row %03h port %0d reads 0x%08h%s, model 0x%08h",
+                                    torus.label(node), when, row, p, data,
                                     error ? " with pslverr" : "", expected));
                     end
                   end
@@ -405,7 +414,6 @@
     int unsigned wrong_epoch = 0;
     int unsigned right_epoch = 0;
     longint unsigned sweep_start;
-    agr_map_field_t field;
     int first;
     int epoch;
     manager_delay = 64;
@@ -422,9 +430,9 @@
     // the link known to be bad leaves the tables and is written down in every map
     take_link(known_node, known_port);
     if (cut_count.size() == 0) cut_count = new[torus.count];
-    field = '{down: 1'b1, pending: 1'b0, origin: 1'b0, epoch: agr_epoch_t'(first)};
-    manager.update_map(torus.coord(known_node), known_port, field);
-    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
+    manager.update_map(torus.coord(known_node), known_port, map_link_field(first, 1'b0));
+    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1,
+                       map_link_field(first, 1'b0));
 
     write_next_epoch(epoch);
     check_windows(1'b0, epoch, "after the begins");
@@ -488,7 +496,6 @@
     int unsigned port;
     int unsigned far;
     longint unsigned start;
-    agr_map_field_t field;
     int first;
     int epoch;
     manager_delay = 64;
@@ -539,9 +546,9 @@
     manager.update_map(torus.coord(far), retrained_port ^ 1, '0);
     if (!pick_survivor_link(known_node, known_port)) $fatal(1, "no link to leave out");
     take_link(known_node, known_port);
-    field = '{down: 1'b1, pending: 1'b0, origin: 1'b0, epoch: agr_epoch_t'(epoch)};
-    manager.update_map(torus.coord(known_node), known_port, field);
-    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
+    manager.update_map(torus.coord(known_node), known_port, map_link_field(epoch, 1'b0));
+    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1,
+                       map_link_field(epoch, 1'b0));
     $display("[%0d] bench: map updates at every node took %0d cycles", current_cycle,
              current_cycle - start);
     check_windows(1'b1, epoch + 1, "after the map updates");
@@ -650,4 +657,29 @@
     stop_traffic();
     repeat (1000) @(posedge clock_if.clk);
     release_manager();
+  endtask
+
+  // DEFERRED at every live node, and the nodes whose record filled
+  task automatic report_deferrals();
+    int unsigned nodes = 0;
+    longint unsigned total = 0;
+    fork
+      begin
+        foreach (host[n]) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              logic [31:0] value;
+              host[node].apb.read(RegDeferredCount, value);
+              total += value;
+              if (value != 0) nodes++;
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    $display("MEASURED %s_deferrals=%0d at %0d nodes", test_name, total, nodes);
+    if (nodes < 2) fail_at_cycle($sformatf("only %0d nodes deferred a notice", nodes));
   endtask

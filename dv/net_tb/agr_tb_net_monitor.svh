@@ -35,6 +35,7 @@ class agr_tb_net_monitor;
   static agr_tb_head_step_t head_trace[int unsigned][$];
   static bit record_departures;
   static longint unsigned notice_first[int unsigned];
+  static agr_control_flit_t notice_copy[int unsigned];
   static int unsigned resend_copies;
   static agr_tb_departure_t departures[$];
   static int unsigned reinjections[longint];
@@ -115,7 +116,16 @@ class agr_tb_net_monitor;
     if (control.kind == ControlNotice) begin
       int unsigned key = notice_key(int'(control.epoch), int'(control.origin),
                                     int'(control.origin_port));
-      if (!notice_first.exists(key)) notice_first[key] = flit.cycle;
+      if (!notice_first.exists(key)) begin
+        notice_first[key] = flit.cycle;
+        notice_copy[key] = control;
+      end else if (control.fault != notice_copy[key].fault ||
+                   control.last_seq != notice_copy[key].last_seq) begin
+        fail_at_cycle($sformatf("%s: notice of epoch %0d from %03h port %0d with fault %0d sequence %0d, first copy %0d and %0d",
+                                name, control.epoch, control.origin, control.origin_port,
+                                control.fault, control.last_seq, notice_copy[key].fault,
+                                notice_copy[key].last_seq));
+      end
       resend_copies += control.resend;
       flood.notice(far_index, flit.cycle + latency, int'(control.origin));
     end
