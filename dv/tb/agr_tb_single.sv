@@ -1905,49 +1905,77 @@ module agr_tb_single;
     return count;
   endfunction
 
-  // the record holds 32 notices, a 33rd is neither recorded nor acknowledged, and a commit
-  // frees the entries of its epoch
+  // The record holds 32 notices, and a 33rd is deferred into the map and acknowledged. With no
+  // entry freed before the commit, the commit clears its owed bit and it is never forwarded.
   task automatic test_record_full();
     localparam int unsigned InPort = PortXMinus;
+    localparam logic [ApbAddrWidth-1:0] RegDeferredCount = 16'h012C;
     agr_tb_event_t events[$];
+    agr_control_flit_t last;
+    logic [31:0] value;
+    logic [31:0] expected;
     int unsigned received;
-    int unsigned full;
+    int unsigned deferred;
+    int unsigned refused;
+    int unsigned copies;
     host.apb.write(RegResendTimeout, 32'd0);
     cycles(100);
     host.read_events(events);
     // paced so that every recorded notice is forwarded and acknowledged before the next
     for (int i = 0; i <= Cfg.RecordDepth; i++) begin
-      void'(push_notice(InPort, i, active_epoch + 1));
+      last = push_notice(InPort, i, active_epoch + 1);
       cycles(20);
     end
     cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth)
-      fail($sformatf(
-           "%0d acknowledgments for %0d notices into a record of %0d",
-           count_acks(
-               InPort
-           ),
-           Cfg.RecordDepth + 1,
-           Cfg.RecordDepth
-           ));
+    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d",
+                     count_acks(InPort), Cfg.RecordDepth + 1, Cfg.RecordDepth));
     events.delete();
     host.read_events(events);
     received = 0;
-    full = 0;
+    deferred = 0;
+    refused = 0;
     foreach (events[i]) begin
       if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
       if (events[i].info == 1) received++;
-      if (events[i].info == 3) full++;
+      if (events[i].info == 6) deferred++;
+      if (events[i].info == 3) refused++;
     end
-    if (received != Cfg.RecordDepth || full != 1)
-      fail($sformatf("%0d notices recorded and %0d refused", received, full));
+    if (received != Cfg.RecordDepth || deferred != 1 || refused != 0)
+      fail($sformatf("%0d notices recorded, %0d deferred and %0d refused", received, deferred,
+                     refused));
+    host.apb.read_expect(RegDeferredCount, 32'd1);
 
-    // after the commit a notice of the next epoch finds room
+    // the deferred notice waits in its origin field, owed
+    expected = (32'h1 << 10) | (32'h1 << 9) | (32'h1 << 8) | 32'(last.epoch) |
+        (32'(last.epoch) << 11) | (32'(last.fault) << 19) | (32'(last.last_seq) << 21) |
+        (32'h1 << 29);
+    host.apb.write(RegMapAddr, 32'(last.origin) | (32'(last.origin_port) << 16));
+    host.apb.read_expect(RegMapData, expected);
+    host.apb.read_expect(RegWindow, 32'h2, 32'h2);
+
+    // the commit clears the owed bit, the notice is never forwarded and the flood is over
     commit_next_table(active_epoch + 1);
     host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
+    cycles(200);
+    host.apb.write(RegMapAddr, 32'(last.origin) | (32'(last.origin_port) << 16));
+    host.apb.read_expect(RegMapData, expected & ~((32'h1 << 29) | (32'h1 << 9)));
+    host.apb.read_expect(RegWindow, 32'h0, 32'h2);
+    copies = 0;
+    for (int p = 0; p < NumTorusPorts; p++)
+      foreach (monitor[p].tx_heads[i]) begin
+        agr_control_flit_t control = agr_control_flit_t'(monitor[p].tx_heads[i].data);
+        if (monitor[p].tx_heads[i].vc == VcControl && control.kind == ControlNotice &&
+            control.origin == last.origin && control.origin_port == last.origin_port &&
+            control.epoch == last.epoch)
+          copies++;
+      end
+    if (copies != 0) fail($sformatf("the deferred notice was forwarded %0d times", copies));
+
+    // after the commit a notice of the next epoch finds room
     void'(push_notice(InPort, 0, active_epoch + 1));
     cycles(100);
-    if (count_acks(InPort) != Cfg.RecordDepth + 1)
+    if (count_acks(InPort) != Cfg.RecordDepth + 2)
       fail("notice of the next epoch not acknowledged after the commit");
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
   endtask
@@ -4301,14 +4329,26 @@ module agr_tb_single;
     end
   end
 
+  // a first commit after reset taken with an epoch of 129 or above, once per table source
+  bit first_commit_taken;
+  int unsigned first_commit_epoch;
+  bit first_commit_computed;
+
+  cover_first_commit_high_epoch :
+  cover property (@(posedge clock_if.clk) first_commit_taken && first_commit_epoch >= 129 &&
+                  !first_commit_computed);
+  cover_first_computed_commit_high_epoch :
+  cover property (@(posedge clock_if.clk) first_commit_taken && first_commit_epoch >= 129 &&
+                  first_commit_computed);
+
   // WINDOW four cycles after the access that should have set it
-  task automatic expect_window(bit open, int unsigned pending, string when);
+  task automatic expect_window(bit open, bit pending_valid, int unsigned pending, string when);
     logic [31:0] window;
     cycles(4);
     host.apb.read(RegWindow, window);
-    if (window[0] !== open || window[15:8] !== pending[7:0])
-      fail($sformatf("WINDOW 0x%08h %s, expected open %0d pending epoch %0d", window, when, open,
-                     pending));
+    if (window[0] !== open || window[2] !== pending_valid || window[15:8] !== pending[7:0])
+      fail($sformatf("WINDOW 0x%08h %s, expected open %0d, pending epoch %0d %s", window, when,
+                     open, pending, pending_valid ? "set" : "unset"));
   endtask
 
   // A reset in mid-traffic, then traffic from the neighbours and the host while no table is
@@ -4352,8 +4392,8 @@ module agr_tb_single;
       fail($sformatf("TABLE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d waits",
                      value, error, host.apb.last_wait_states));
     before_first_commit = 1'b1;
-    host.apb.read(RegWindow, value);
-    if (value[0] !== 1'b0) fail($sformatf("WINDOW 0x%08h after reset", value));
+    host.apb.read_expect(RegWindow, 32'h0, 32'h0000_ff07);
+    host.apb.read_expect(RegTableEpoch, 32'h0, 32'h0000_ffff);
 
     void'(agr_model_reset(SizeX, SizeY, SizeZ));
     host.configure(misroute_limit);
@@ -4389,13 +4429,13 @@ module agr_tb_single;
       if (p != PortXMinus && copies != 1)
         fail($sformatf("port %0d sent %0d copies of a notice before the first table", p, copies));
     end
-    expect_window(1'b0, 0, "after a notice with no table");
+    expect_window(1'b0, 1'b0, 0, "after a notice with no table");
 
     // the first table
     if (hardware) begin
       wait_map_sweep(waited, Cfg.TableDepth + 16);
       start_compute(first);
-      expect_window(1'b0, first, $sformatf("after the first start, of epoch %0d", first));
+      expect_window(1'b0, 1'b1, first, $sformatf("after the first start, of epoch %0d", first));
       wait_compute_ready(status, 4 * ComputeBudget);
       check_computed(first, -1);
     end else begin
@@ -4403,10 +4443,10 @@ module agr_tb_single;
       host.tables.begin_table(first, dirs);
       host.apb.read(RegTableStatus, status);
       if (status[17]) fail($sformatf("first begin, of epoch %0d, refused", first));
-      expect_window(1'b0, first, $sformatf("after the first begin, of epoch %0d", first));
+      expect_window(1'b0, 1'b1, first, $sformatf("after the first begin, of epoch %0d", first));
       host.tables.finish_table(first);
     end
-    expect_window(1'b0, first, "with the first table ready");
+    expect_window(1'b0, 1'b1, first, "with the first table ready");
     if (early_departures != 0 || early_ejections != 0)
       fail($sformatf("%0d user flits sent and %0d beats ejected before the first commit",
                      early_departures, early_ejections));
@@ -4421,9 +4461,14 @@ module agr_tb_single;
     end
     before_first_commit = 1'b0;
     commit_cycle = current_cycle;
-    expect_window(1'b0, first, "after the first commit");
+    expect_window(1'b0, 1'b1, first, "after the first commit");
     host.apb.read_expect(RegTableEpoch, 32'(first), 32'h0000_00ff);
     host.apb.read_expect(RegTableStatus, 32'h1 | (32'(first & 3) << 4), 32'h0000_0031);
+    first_commit_epoch = first;
+    first_commit_computed = hardware;
+    first_commit_taken = agr_tb_pkg::failures == 0;
+    cycles(1);
+    first_commit_taken = 1'b0;
     $display("[%0d] first epoch %0d committed, %0d packets held", current_cycle, first,
              held.size());
 
@@ -4432,7 +4477,7 @@ module agr_tb_single;
     foreach (held[i])
       if (!scoreboard.is_finished(held[i]))
         fail($sformatf("packet %0d offered before the first commit was not delivered", held[i]));
-    expect_window(1'b0, first, "after the held traffic");
+    expect_window(1'b0, 1'b1, first, "after the held traffic");
     test_all_ports();
   endtask
 
