@@ -531,14 +531,6 @@ int agr_model_node_commit(int node, int epoch) {
   return 0;
 }
 
-/* a node back from its own reset holds no bank, so its first begin may name any epoch */
-int agr_model_node_reset(int node) {
-  int index = index_of_id(node);
-  if (index == NO_NODE) return -1;
-  memset(&tables[index], 0, sizeof tables[index]);
-  return 0;
-}
-
 int agr_model_node_active(int node) {
   int index = index_of_id(node);
   if (index == NO_NODE) return -2;

@@ -107,7 +107,6 @@ int agr_model_node_begin(int node, int epoch);
 int agr_model_node_finish(int node);
 int agr_model_node_commit(int node, int epoch);
 int agr_model_node_active(int node);
-int agr_model_node_reset(int node);
 
 /* route compute */
 int agr_model_min_ports(int node, int dst, int live);

@@ -66,7 +66,6 @@ import "DPI-C" function int agr_model_node_commit(
   input int epoch
 );
 import "DPI-C" function int agr_model_node_active(input int node);
-import "DPI-C" function int agr_model_node_reset(input int node);
 
 // route compute
 import "DPI-C" function int agr_model_min_ports(

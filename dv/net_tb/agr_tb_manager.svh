@@ -644,7 +644,8 @@ class agr_tb_manager;
     void'(agr_model_node_reset(int'(torus.coord(node))));
     copy_map(node);
 
-    // both ends of every link, the far ends first because they are down
+    // Both ends of every link, the far ends first because they are down. Training completes once
+    // the far ends' retry stores are empty, after their recovery time-out at the latest.
     for (int p = 0; p < NumTorusPorts; p++) begin
       if (!ports[p]) continue;
       far_ports[torus.neighbor(node, p)][p^1] = 1'b1;
@@ -656,10 +657,10 @@ class agr_tb_manager;
           automatic int unsigned far = n;
           if (far_ports[far] == 0) continue;
           fork
-            hosts[far].wait_links_up(far_ports[far], 3000, 1000);
+            hosts[far].wait_links_up(far_ports[far], 8000, 6000);
           join_none
         end
-        hosts[node].wait_links_up(ports, 3000, 1000);
+        hosts[node].wait_links_up(ports, 8000, 6000);
         wait fork;
       end
     join

@@ -71,6 +71,10 @@
     end
     reset[victim].apply();
 
+    // packets that reach the node before its first commit wait there for it, after the
+    // neighbours' recovery time-out, a commit, the rejoin and another commit
+    watchdog.age_limit += 12000;
+
     // the pod's epoch without the node
     repeat (200) @(posedge clock_if.clk);
     poll_logs();
@@ -190,14 +194,15 @@
       begin
         wait (manager.started_count == torus.count - 1);
         cut_link(far, last_port ^ 1, 1'b0, declared);
+        manager.start_gap = 0;
       end
     join
-    manager.start_gap = 0;
     commit_all(epoch);
     check_table_epochs(epoch);
     check_windows(1'b0, epoch, "after the commit");
     check_maps("after the commit");
     void'(check_notice_keys("fault between the starts"));
+    poll_logs();
     $display("MEASURED compute_restart_passes=%0d, %0d restart entries, %0d starts refused (%0d logged)",
              manager.compute_passes, manager.restart_events, manager.compute_refusals,
              manager.refusal_events);
