@@ -107,6 +107,10 @@ class agr_tb_scoreboard extends agr_tb_flit_listener;
     return sent.num() - finished.num();
   endfunction
 
+  function void show_outstanding();
+    foreach (sent[id]) if (!finished.exists(id)) $display("  outstanding: %s", sent[id].describe());
+  endfunction
+
   function int final_check();
     int errors = agr_model_sb_final();
     if (errors != 0)

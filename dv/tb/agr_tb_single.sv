@@ -477,6 +477,7 @@ module agr_tb_single;
           read_node_counter(i, value);
           $display("  node counter %0d = %0d", i, value);
         end
+        scoreboard.show_outstanding();
         $fatal(1, "traffic not delivered after %0d cycles, %0d packets outstanding", limit,
                scoreboard.outstanding());
       end
@@ -4385,6 +4386,12 @@ module agr_tb_single;
     forget_traffic();
     void'(host.source.flush());
     reset.apply();
+
+    // frames finished between the bench's forgetting and the reset are lost as well
+    for (int p = 0; p < NumTorusPorts; p++)
+      for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
 
     // first cycle after reset
     host.apb.transfer(1'b0, RegTableStatus, '0, value, error, '1, 1'b1);
