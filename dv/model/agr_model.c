@@ -86,7 +86,7 @@ static int error_count;
 static int drain_count;
 static struct record_list packet_cuts;
 static struct record_list packet_poisons;
-static unsigned link_map[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS];
+static unsigned short link_map[AGR_MAX_NODES][AGR_NUM_TORUS_PORTS];
 
 static int *queue;
 static int *distance_up;
@@ -977,23 +977,17 @@ static int map_far_end(int node, int port) {
   return (c[2] << 8) | (c[1] << 4) | c[0];
 }
 
-/* one controller write into the link part: a pending field keeps the older epoch, so the result
-   does not depend on the order of the writes */
-static void map_merge(int node, int port, int epoch) {
-  unsigned *field = &link_map[node][port];
+/* one controller write: a pending field keeps the older epoch and the origin bit of every notice,
+   so the result does not depend on the order of the writes */
+static void map_merge(int node, int port, int epoch, int origin) {
+  unsigned short *field = &link_map[node][port];
   if (!(*field & AGR_MAP_DOWN)) {
-    *field = (*field & AGR_MAP_ORIGIN_MASK) | AGR_MAP_DOWN | AGR_MAP_PENDING | (unsigned)(epoch & 0xff);
+    *field = (unsigned short)(AGR_MAP_DOWN | AGR_MAP_PENDING | (origin ? AGR_MAP_ORIGIN : 0) | (epoch & 0xff));
     return;
   }
   if (!(*field & AGR_MAP_PENDING)) return;
-  if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) *field = (*field & ~0xffu) | (unsigned)(epoch & 0xff);
-}
-
-/* the origin part is written whole by the notice whose origin it is */
-static void map_origin(int node, int port, int epoch, int fault, int last_seq) {
-  unsigned *field = &link_map[node][port];
-  *field = (*field & AGR_MAP_LINK_MASK) | AGR_MAP_ORIGIN | ((unsigned)(epoch & 0xff) << 11) |
-           ((unsigned)(fault & 3) << 19) | ((unsigned)(last_seq & 0xff) << 21);
+  if (origin) *field |= AGR_MAP_ORIGIN;
+  if (epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) *field = (unsigned short)((*field & ~0xff) | (epoch & 0xff));
 }
 
 int agr_model_map_clear(void) {
@@ -1001,24 +995,17 @@ int agr_model_map_clear(void) {
   return 0;
 }
 
-int agr_model_map_notice_full(int epoch, int origin, int port, int fault, int last_seq) {
-  if (!map_in_torus(origin) || port < 0 || port >= AGR_NUM_TORUS_PORTS || epoch < 0) return -1;
-  map_merge(origin, port, epoch);
-  map_origin(origin, port, epoch, fault, last_seq);
-  map_merge(map_far_end(origin, port), opposite(port), epoch);
-  if (verbosity >= 2)
-    printf("agr_model: map notice %03x port %d epoch %d fault %d sequence %d\n", origin, port, epoch & 0xff,
-           fault, last_seq);
-  return 0;
-}
-
 int agr_model_map_notice(int epoch, int origin, int port) {
-  return agr_model_map_notice_full(epoch, origin, port, 0, 0);
+  if (!map_in_torus(origin) || port < 0 || port >= AGR_NUM_TORUS_PORTS || epoch < 0) return -1;
+  map_merge(origin, port, epoch, 1);
+  map_merge(map_far_end(origin, port), opposite(port), epoch, 0);
+  if (verbosity >= 2) printf("agr_model: map notice %03x port %d epoch %d\n", origin, port, epoch & 0xff);
+  return 0;
 }
 
 int agr_model_map_write(int node, int port, int field) {
   if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
-  link_map[node][port] = (unsigned)field & AGR_MAP_FIELD_MASK;
+  link_map[node][port] = (unsigned short)(field & AGR_MAP_FIELD_MASK);
   return 0;
 }
 
@@ -1029,9 +1016,9 @@ int agr_model_map_commit(int epoch) {
   for (node = 0; node < AGR_MAX_NODES; node++) {
     if (!map_in_torus(node)) continue;
     for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) {
-      unsigned *field = &link_map[node][port];
+      unsigned short *field = &link_map[node][port];
       if ((*field & AGR_MAP_PENDING) && !epoch_ahead(AGR_MAP_EPOCH(*field), epoch)) {
-        *field &= ~(unsigned)AGR_MAP_PENDING;
+        *field &= (unsigned short)~AGR_MAP_PENDING;
         cleared++;
       }
     }
@@ -1041,13 +1028,13 @@ int agr_model_map_commit(int epoch) {
 
 int agr_model_map_field(int node, int port) {
   if (node < 0 || node >= AGR_MAX_NODES || port < 0 || port >= AGR_NUM_TORUS_PORTS) return -1;
-  return (int)link_map[node][port];
+  return link_map[node][port];
 }
 
 /* tables from the link map */
 
 /* a field is down for epoch e unless it is pending with an epoch ahead of e */
-static int map_down_for(unsigned field, int epoch) {
+static int map_down_for(int field, int epoch) {
   if (!(field & AGR_MAP_DOWN)) return 0;
   return !(field & AGR_MAP_PENDING) || !epoch_ahead(AGR_MAP_EPOCH(field), epoch);
 }

@@ -52,19 +52,12 @@ extern "C" {
 #define AGR_ESC_ACTION(r) (((r) >> 6) & 3)
 #define AGR_ESC_REASON(r) (((r) >> 8) & 15)
 
-/* agr_map_field_t, the link part (down, pending, epoch) and the origin part (origin, the notice's
-   own epoch, fault kind, last sequence number, owed) */
-#define AGR_MAP_DOWN (1u << 10)
-#define AGR_MAP_PENDING (1u << 9)
-#define AGR_MAP_ORIGIN (1u << 8)
+/* agr_map_field_t */
+#define AGR_MAP_DOWN (1 << 10)
+#define AGR_MAP_PENDING (1 << 9)
+#define AGR_MAP_ORIGIN (1 << 8)
 #define AGR_MAP_EPOCH(f) ((f) & 0xff)
-#define AGR_MAP_NOTICE_EPOCH(f) (((f) >> 11) & 0xff)
-#define AGR_MAP_FAULT(f) (((f) >> 19) & 3)
-#define AGR_MAP_LAST_SEQ(f) (((f) >> 21) & 0xff)
-#define AGR_MAP_OWED (1u << 29)
-#define AGR_MAP_LINK_MASK 0x6ffu
-#define AGR_MAP_ORIGIN_MASK 0x3ffff900u
-#define AGR_MAP_FIELD_MASK 0x3fffffffu
+#define AGR_MAP_FIELD_MASK 0x7ff
 
 #define AGR_REASON_NONE 0
 #define AGR_REASON_DRAIN_FLAG 1
@@ -143,7 +136,6 @@ int agr_model_sb_drain_header(int node, int src, int dst);
    commit sweep, which returns the fields it cleared */
 int agr_model_map_clear(void);
 int agr_model_map_notice(int epoch, int origin, int port);
-int agr_model_map_notice_full(int epoch, int origin, int port, int fault, int last_seq);
 int agr_model_map_write(int node, int port, int field);
 int agr_model_map_commit(int epoch);
 int agr_model_map_field(int node, int port);

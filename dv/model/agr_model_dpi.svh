@@ -175,13 +175,6 @@ import "DPI-C" function int agr_model_map_notice(
   input int origin,
   input int port
 );
-import "DPI-C" function int agr_model_map_notice_full(
-  input int epoch,
-  input int origin,
-  input int port,
-  input int fault,
-  input int last_seq
-);
 import "DPI-C" function int agr_model_map_write(
   input int node,
   input int port,

@@ -535,19 +535,16 @@ static void test_packet_cuts(void) {
   agr_model_verbose(1);
 }
 
-#define MAP_FIELD(down, pending, epoch) (((down) ? AGR_MAP_DOWN : 0) | ((pending) ? AGR_MAP_PENDING : 0) | ((epoch) & 0xff))
-#define MAP_NOTICE(epoch, fault, last_seq) \
-  (AGR_MAP_ORIGIN | (((epoch) & 0xff) << 11) | (((fault) & 3) << 19) | (((last_seq) & 0xff) << 21))
+#define MAP_FIELD(down, pending, origin, epoch) \
+  (((down) ? AGR_MAP_DOWN : 0) | ((pending) ? AGR_MAP_PENDING : 0) | ((origin) ? AGR_MAP_ORIGIN : 0) | ((epoch) & 0xff))
 
-/* notices of one fault set applied in every order of a small set give one link part in every
-   field, and set the origin bit of every origin field */
+/* notices of one fault set applied in every order of a small set give one map */
 static int map_signature(void) {
-  int hash = 0;
   int node;
   int port;
-  for (node = 0; node < 4096; node++)
-    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++)
-      hash = hash * 31 + (agr_model_map_field(node, port) & (AGR_MAP_LINK_MASK | AGR_MAP_ORIGIN));
+  int hash = 0;
+  for (node = 0; node < 0x200; node++)
+    for (port = 0; port < AGR_NUM_TORUS_PORTS; port++) hash = hash * 31 + agr_model_map_field(node, port);
   return hash;
 }
 
@@ -565,57 +562,50 @@ static void test_link_map(void) {
 
   /* far ends, with wraparound and across a ring of two */
   agr_model_map_notice(7, 0x000, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(7, 0, 0), "map origin row");
-  check_equal(agr_model_map_field(0x003, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 7), "map far end across x wrap");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map origin row");
+  check_equal(agr_model_map_field(0x003, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 0, 7), "map far end across x wrap");
   agr_model_map_notice(7, 0x133, AGR_PORT_ZPLUS);
-  check_equal(agr_model_map_field(0x033, AGR_PORT_ZMINUS), MAP_FIELD(1, 1, 7), "map far end across z ring of two");
+  check_equal(agr_model_map_field(0x033, AGR_PORT_ZMINUS), MAP_FIELD(1, 1, 0, 7), "map far end across z ring of two");
   check_equal(agr_model_map_field(0x033, AGR_PORT_ZPLUS), 0, "map other z link untouched");
   check(agr_model_map_notice(7, 0x004, AGR_PORT_XPLUS) < 0, "map notice off the torus refused");
-  agr_model_map_notice_full(7, 0x011, AGR_PORT_YPLUS, 2, 0xa5);
-  check_equal(agr_model_map_field(0x011, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(7, 2, 0xa5),
-              "map origin part with fault kind and sequence number");
-  check_equal(agr_model_map_field(0x021, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 7), "map far end without origin part");
 
-  /* link part merged, origin part written whole by its own notice */
+  /* merge rule */
   agr_model_map_clear();
   agr_model_map_notice(7, 0x000, AGR_PORT_XPLUS);
   agr_model_map_notice(7, 0x001, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(7, 0, 0), "map same epoch origin");
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(7, 0, 0), "map both ends origin");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map same epoch sets origin");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map both ends origin");
   agr_model_map_notice(8, 0x001, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(8, 0, 0),
-              "map newer epoch keeps the older link epoch");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 7), "map newer epoch keeps the older");
   agr_model_map_notice(8, 0x021, AGR_PORT_XPLUS);
   agr_model_map_notice(9, 0x022, AGR_PORT_XMINUS);
-  check_equal(agr_model_map_field(0x021, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 8) | MAP_NOTICE(8, 0, 0), "map older end's origin");
-  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 8) | MAP_NOTICE(9, 0, 0), "map newer end's origin");
+  check_equal(agr_model_map_field(0x021, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 8), "map newer epoch sets origin");
   agr_model_map_notice(6, 0x010, AGR_PORT_YPLUS);
   agr_model_map_notice(5, 0x020, AGR_PORT_YMINUS);
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 5) | MAP_NOTICE(6, 0, 0), "map older epoch, newer origin");
-  check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 5) | MAP_NOTICE(5, 0, 0), "map older epoch origin");
-  agr_model_map_write(0x030, AGR_PORT_YPLUS, MAP_FIELD(1, 0, 2));
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 1, 1, 5), "map older epoch keeps origin");
+  check_equal(agr_model_map_field(0x020, AGR_PORT_YMINUS), MAP_FIELD(1, 1, 1, 5), "map older epoch origin");
+  agr_model_map_write(0x030, AGR_PORT_YPLUS, MAP_FIELD(1, 0, 0, 2));
   agr_model_map_notice(1, 0x030, AGR_PORT_YPLUS);
-  check_equal(agr_model_map_field(0x030, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 2) | MAP_NOTICE(1, 0, 0),
-              "map committed link part kept, origin part written");
+  check_equal(agr_model_map_field(0x030, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 0, 2), "map committed down kept");
 
   /* epochs compared modulo 256 */
   agr_model_map_notice(2, 0x100, AGR_PORT_XPLUS);
   agr_model_map_notice(254, 0x100, AGR_PORT_XPLUS);
-  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 254) | MAP_NOTICE(254, 0, 0), "map older across wrap");
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 254), "map older across wrap");
 
-  /* commit sweep: pending cleared at the committed epoch and older, kept when ahead, origin part kept */
+  /* commit sweep: pending cleared at the committed epoch and older, kept when ahead */
   check_equal(agr_model_map_commit(5), 5, "map sweep of epoch 5 clears five fields");
-  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 8) | MAP_NOTICE(9, 0, 0), "map sweep keeps epoch 8");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 7) | MAP_NOTICE(7, 0, 0), "map sweep keeps a newer epoch");
-  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 5) | MAP_NOTICE(6, 0, 0), "map sweep clears its epoch");
-  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 254) | MAP_NOTICE(254, 0, 0), "map sweep clears across wrap");
+  check_equal(agr_model_map_field(0x022, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 8), "map sweep keeps epoch 8");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 7), "map sweep keeps a newer epoch");
+  check_equal(agr_model_map_field(0x010, AGR_PORT_YPLUS), MAP_FIELD(1, 0, 1, 5), "map sweep clears its epoch");
+  check_equal(agr_model_map_field(0x100, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 254), "map sweep clears across wrap");
   check_equal(agr_model_map_commit(7), 2, "map sweep of epoch 7 clears two fields");
   check_equal(agr_model_map_commit(8), 2, "map sweep of epoch 8 clears two fields");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 7) | MAP_NOTICE(7, 0, 0), "map sweep of 7");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 0, 1, 7), "map sweep of 7");
   agr_model_map_write(0x000, AGR_PORT_XPLUS, 0);
   check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), 0, "map software write replaces");
 
-  /* every order of four notices gives the same link parts */
+  /* every order of four notices gives the same map */
   for (a = 0; a < 4; a++)
     for (b = 0; b < 4; b++)
       for (c = 0; c < 4; c++)
@@ -638,11 +628,9 @@ static void test_link_map(void) {
     if (a == 0) first = signature;
     same &= signature == first;
   }
-  check(count == 24 && same, "map link parts independent of notice order");
-  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS) & (AGR_MAP_LINK_MASK | AGR_MAP_ORIGIN), MAP_FIELD(1, 1, 4) | AGR_MAP_ORIGIN,
-              "map order result origin row");
-  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS) & (AGR_MAP_LINK_MASK | AGR_MAP_ORIGIN), MAP_FIELD(1, 1, 4) | AGR_MAP_ORIGIN,
-              "map order result far row");
+  check(count == 24 && same, "map independent of notice order");
+  check_equal(agr_model_map_field(0x000, AGR_PORT_XPLUS), MAP_FIELD(1, 1, 1, 4), "map order result origin row");
+  check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), MAP_FIELD(1, 1, 1, 4), "map order result far row");
   agr_model_reset(4, 4, 2);
   check_equal(agr_model_map_field(0x001, AGR_PORT_XMINUS), 0, "map cleared by reset");
 

@@ -329,8 +329,8 @@ class agr_tb_manager;
                  current_cycle, epoch, (key >> 3) & 12'hfff, key & 7);
         continue;
       end
-      void'(agr_model_map_notice_full(int'(epoch), int'((key >> 3) & 12'hfff), int'(key & 7),
-                                      int'(copy.fault), int'(copy.last_seq)));
+      void'(agr_model_map_notice_fields(int'(epoch), int'((key >> 3) & 12'hfff), int'(key & 7),
+                                        int'(copy.fault), int'(copy.last_seq), 0));
     end
   endfunction
 
