@@ -344,6 +344,7 @@ package agr_pkg;
     logic          open;
     agr_protocol_e protocol;
     agr_epoch_t    pending;
+    logic          pending_valid;
   } agr_window_t;
 
   // event log
@@ -549,6 +550,7 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegMapAddr = 16'h0120;
   localparam logic [ApbAddrWidth-1:0] RegMapData = 16'h0124;
   localparam logic [ApbAddrWidth-1:0] RegMapStatus = 16'h0128;
+  localparam logic [ApbAddrWidth-1:0] RegDeferred = 16'h012C;
   localparam logic [ApbAddrWidth-1:0] RegTableSource = 16'h0140;
   localparam logic [ApbAddrWidth-1:0] RegComputeStart = 16'h0144;
   localparam logic [ApbAddrWidth-1:0] RegComputeStatus = 16'h0148;

@@ -8,7 +8,8 @@ module agr_reconfig
     parameter type flit_t = agr_flit_t,
     parameter type map_op_t = agr_map_op_t,
     parameter type map_field_t = agr_map_field_t,
-    localparam int unsigned LostWidth = 5
+    localparam int unsigned LostWidth = 5,
+    localparam int unsigned CounterWidth = Cfg.CounterWidth
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -17,6 +18,7 @@ module agr_reconfig
     input  agr_csr_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  agr_epoch_t                                         active_epoch_i,
+    input  logic                                               active_valid_i,
     input  logic                                               raise_valid_i,
     input  agr_epoch_t                                         raise_epoch_i,
     // links
@@ -42,17 +44,21 @@ module agr_reconfig
     output map_op_t                                            map_op_o,
     input  logic                                               map_op_done_i,
     input  map_field_t                                         map_op_field_i,
+    input  map_field_t       [NumTorusPorts-1:0]               map_op_row_i,
     // window, events
     output agr_window_t                                        window_o,
     output logic                                               flood_busy_o,
     output agr_event_t                                         event_o,
     input  logic                                               event_ready_i,
-    output logic             [    LostWidth-1:0]               event_lost_o
+    output logic             [    LostWidth-1:0]               event_lost_o,
+    output logic             [ CounterWidth-1:0]               deferred_o
 );
 
-  localparam int unsigned NumNew = NumTorusPorts + 2;
+  localparam int unsigned NumNew = NumTorusPorts + 3;
   localparam int unsigned LookupSlot = NumTorusPorts;
   localparam int unsigned DeclareSlot = NumTorusPorts + 1;
+  localparam int unsigned OwedSlot = NumTorusPorts + 2;
+  localparam int unsigned NumDefer = NumTorusPorts + 1;
   localparam int unsigned CountWidth = $clog2(Cfg.RecordDepth + 1);
 
   // helpers, each reads only some bits of its argument
@@ -72,38 +78,24 @@ module agr_reconfig
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // epochs
+  // epochs, none active before the first commit
   agr_epoch_t active;
+  logic active_valid;
   logic window_open;
   logic window_was_open;
   agr_protocol_e protocol;
   agr_epoch_t report;
+  logic report_valid;
   agr_epoch_t pending_lead;
 
   assign active = active_epoch_i;
+  assign active_valid = active_valid_i;
 
   // neighbour on every port, with the torus wraparound
   agr_node_t [NumTorusPorts-1:0] neighbour;
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_neighbour
-    localparam int unsigned Dim = p / 2;
-    logic [CoordWidth-1:0] coord;
-    logic [CoordWidth-1:0] last;
-    logic [CoordWidth-1:0] next;
-
-    assign coord = cfg_i.node[CoordWidth*Dim+:CoordWidth];
-    assign last  = cfg_i.dim_last[CoordWidth*Dim+:CoordWidth];
-
-    if (p % 2 == 0) begin : g_plus
-      assign next = (coord == last) ? '0 : coord + CoordWidth'(1);
-    end else begin : g_minus
-      assign next = (coord == '0) ? last : coord - CoordWidth'(1);
-    end
-
-    always_comb begin
-      neighbour[p] = cfg_i.node;
-      neighbour[p][CoordWidth*Dim+:CoordWidth] = next;
-    end
+    assign neighbour[p] = torus_neighbour(cfg_i.node, PortWidth'(p), cfg_i.dim_last);
   end
 
   // arrivals
@@ -115,6 +107,8 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] arrival_hit;
   logic [NumTorusPorts-1:0] arrival_twin;
   logic [NumTorusPorts-1:0] arrival_resend;
+  logic [NumTorusPorts-1:0] arrival_first;
+  logic deferring;
   logic [NumTorusPorts-1:0] arrival_lookup;
   logic [NumTorusPorts-1:0] arrival_slot;
   logic [NumTorusPorts-1:0] arrival_refused;
@@ -131,15 +125,18 @@ module agr_reconfig
       arrival[p] = notice_of(arrival_flit[p]);
       arrival_notice[p] = control_valid_i[p] && arrival_flit[p].kind == ControlNotice;
       arrival_ack[p] = control_valid_i[p] && arrival_flit[p].kind == ControlAck;
-      arrival_ahead[p] = epoch_ahead(arrival[p].epoch, active);
+      arrival_ahead[p] = !active_valid || epoch_ahead(arrival[p].epoch, active);
       arrival_resend[p] = arrival_flit[p].resend;
+      // while the node defers every copy that misses is looked up
+      arrival_first[p] = !arrival_resend[p] && !deferring;
     end
-    // a first copy seen on a lower port, or on any other port for a resend, makes a copy seen
+    // a first copy seen on a lower port, or on any other port for a looked-up copy, makes a
+    // copy seen
     for (int p = 0; p < NumTorusPorts; p++) begin
       arrival_twin[p] = 1'b0;
       for (int q = 0; q < NumTorusPorts; q++) begin
-        if (q != p && (q < p || arrival_resend[p])) begin
-          arrival_twin[p] |= arrival_notice[q] && !arrival_resend[q] &&
+        if (q != p && (q < p || !arrival_first[p])) begin
+          arrival_twin[p] |= arrival_notice[q] && arrival_first[q] &&
               same_key(arrival[q], arrival[p]);
         end
       end
@@ -147,11 +144,11 @@ module agr_reconfig
   end
 
   assign arrival_new = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
-      ~arrival_resend;
+      arrival_first;
   assign arrival_seen = arrival_notice & arrival_ahead & (arrival_hit | arrival_twin);
   assign arrival_old = arrival_notice & ~arrival_ahead;
   assign arrival_lookup = arrival_notice & arrival_ahead & ~arrival_hit & ~arrival_twin &
-      arrival_resend;
+      ~arrival_first;
 
   // declarations
   logic [NumTorusPorts-1:0] closed_q, closed_d;
@@ -241,11 +238,20 @@ module agr_reconfig
   agr_notice_t declare_notice;
   logic [NumTorusPorts-1:0] declare_ports;
   logic [NumNew-1:0] alloc_ok;
+  logic [NumNew-1:0] taken;
   logic declare_held;
   logic declare_done;
   logic full_logged_q;
 
-  assign declare_ready = waiting_q | settle_q | declare_link;
+  // Before the first commit the node has no epoch to give its own notice, so the notice waits
+  // for the far end's, which the far end's recovery needs, or for the first commit.
+  logic [NumTorusPorts-1:0] declare_due;
+  logic [NumTorusPorts-1:0] declare_hold;
+  logic [NumTorusPorts-1:0] held_q;
+
+  assign declare_due   = waiting_q | settle_q | declare_link | held_q;
+  assign declare_hold  = active_valid ? '0 : ~(fixed_q & ~declare_link);
+  assign declare_ready = declare_due & ~declare_hold;
   assign declare_pick  = declare_ready & (~declare_ready + NumTorusPorts'(1));
   assign declare_valid = |declare_ready;
 
@@ -294,6 +300,7 @@ module agr_reconfig
       declare_far_q <= '0;
       settle_q <= '0;
       waiting_q <= '0;
+      held_q <= '0;
       far_done_q <= '0;
       far_pending_q <= '0;
       up_q <= '0;
@@ -304,6 +311,7 @@ module agr_reconfig
       declare_far_q <= declare_far;
       settle_q <= link_declare_q;
       waiting_q <= waiting_d;
+      held_q <= declare_due & declare_hold & closed_d;
       far_done_q <= (far_done_q | far_notice_o) & closed_d;
       far_pending_q <= (far_pending_q | far_capture) & ~far_notice_o & closed_d;
       for (int p = 0; p < NumTorusPorts; p++) begin
@@ -322,6 +330,9 @@ module agr_reconfig
       if (declare_now[p]) begin
         fault_q[p] <= declare_link[p] ? link_status_i[p].cause : FaultSoftware;
         fixed_q[p] <= declare_far[p];
+        fixed_epoch_q[p] <= far_notice[p].epoch;
+      end else if (held_q[p] && far_new[p]) begin
+        fixed_q[p] <= 1'b1;
         fixed_epoch_q[p] <= far_notice[p].epoch;
       end
       if (far_capture[p]) begin
@@ -353,6 +364,13 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] avail_q;
   logic [NumTorusPorts-1:0] ack_seen;
   logic [NumNew-1:0] lookup_hit;
+  logic [NumNew-1:0] record_hit;
+  logic [NumNew-1:0] queue_hit;
+  logic [NumNew-1:0] alloc_owed;
+  logic [CountWidth-1:0] record_free;
+  logic owed_valid;
+
+  agr_notice_t owed_notice;
   logic record_valid;
   agr_notice_t record_notice;
   logic [NumTorusPorts-1:0] record_ports;
@@ -405,22 +423,38 @@ module agr_reconfig
     alloc_valid[DeclareSlot]  = declare_valid && !declare_held;
     alloc_notice[DeclareSlot] = declare_notice;
     alloc_ports[DeclareSlot]  = declare_ports;
+    alloc_valid[OwedSlot]     = owed_valid && !lookup_hit[OwedSlot];
+    alloc_notice[OwedSlot]    = owed_notice;
+    alloc_ports[OwedSlot]     = live_ports_i & ~closed_early;
+    alloc_owed                = NumNew'(1) << OwedSlot;
   end
+
+  assign lookup_hit = record_hit | queue_hit;
 
   assign arrival_hit = lookup_hit[NumTorusPorts-1:0];
   assign declare_held = lookup_hit[DeclareSlot];
-  assign arrival_recorded = alloc_ok[NumTorusPorts-1:0];
+  assign arrival_recorded = taken[NumTorusPorts-1:0];
   assign arrival_full = arrival_new & ~arrival_recorded;
   assign arrival_accepted = arrival_notice & arrival_ahead & ~arrival_full & ~arrival_lookup;
-  assign heard_recorded = {alloc_ok[LookupSlot], arrival_recorded};
-  assign decide_accepted = decide_valid && epoch_ahead(
+  assign heard_recorded = {taken[LookupSlot], arrival_recorded};
+  assign decide_accepted = decide_valid && (!active_valid || epoch_ahead(
       decide_key.epoch, active
-  ) && !(decide_new && !alloc_ok[LookupSlot]);
+  )) && !(decide_new && !taken[LookupSlot]);
 
   // resends that missed the record go to their port's lookup slot, or are refused when it is
   // occupied
   logic [NumTorusPorts-1:0] slot_busy;
   logic map_busy;
+  logic defer_write_valid;
+  map_op_t defer_write_op;
+  logic defer_write_issue;
+  logic defer_write_done;
+  logic owed_op_valid;
+  map_op_t owed_op;
+  logic owed_op_issue;
+  logic owed_op_done;
+  logic [NumDefer-1:0] deferred;
+  logic defer_busy;
 
   assign arrival_slot = arrival_lookup & ~slot_busy & ~declare_drop;
   assign arrival_refused = arrival_lookup & slot_busy;
@@ -433,6 +467,7 @@ module agr_reconfig
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .active_i       (active),
+      .active_valid_i (active_valid),
       .dim_last_i     (cfg_i.dim_last),
       .entry_written_i(entry_written),
       .entry_notice_i (entry_notice),
@@ -449,12 +484,63 @@ module agr_reconfig
       .decide_port_o  (decide_port),
       .decide_new_o   (decide_new),
       .decide_seen_o  (decide_seen),
+      .defer_valid_i  (defer_write_valid),
+      .defer_op_i     (defer_write_op),
+      .defer_issue_o  (defer_write_issue),
+      .defer_done_o   (defer_write_done),
+      .owed_valid_i   (owed_op_valid),
+      .owed_op_i      (owed_op),
+      .owed_issue_o   (owed_op_issue),
+      .owed_done_o    (owed_op_done),
       .map_op_valid_o (map_op_valid_o),
       .map_op_ready_i (map_op_ready_i),
       .map_op_o       (map_op_o),
       .map_op_done_i  (map_op_done_i),
       .map_op_field_i (map_op_field_i),
       .busy_o         (map_busy)
+  );
+
+  // deferral of new notices the record cannot take, and their forward from the map
+  agr_notice_t [NumNew-1:0] lookup_key;
+
+  assign lookup_key = {owed_notice, declare_notice, decide_key, arrival};
+  assign taken = alloc_ok | NumNew'(deferred);
+
+  agr_reconfig_defer #(
+      .Cfg        (Cfg),
+      .map_op_t   (map_op_t),
+      .map_field_t(map_field_t),
+      .NumCand    (NumDefer),
+      .NumLookup  (NumNew)
+  ) u_defer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active),
+      .dim_last_i     (cfg_i.dim_last),
+      .cand_valid_i   (alloc_valid[NumDefer-1:0]),
+      .cand_recorded_i(alloc_ok[NumDefer-1:0]),
+      .cand_notice_i  (alloc_notice[NumDefer-1:0]),
+      .record_free_i  (record_free),
+      .push_o         (deferred),
+      .lookup_i       (lookup_key),
+      .lookup_hit_o   (queue_hit),
+      .new_valid_i    (alloc_valid[OwedSlot-1:0]),
+      .write_valid_o  (defer_write_valid),
+      .write_op_o     (defer_write_op),
+      .write_issue_i  (defer_write_issue),
+      .write_done_i   (defer_write_done),
+      .owed_op_valid_o(owed_op_valid),
+      .owed_op_o      (owed_op),
+      .owed_op_issue_i(owed_op_issue),
+      .owed_op_done_i (owed_op_done),
+      .owed_row_i     (map_op_row_i),
+      .owed_valid_o   (owed_valid),
+      .owed_notice_o  (owed_notice),
+      .owed_hit_i     (lookup_hit[OwedSlot]),
+      .owed_recorded_i(alloc_ok[OwedSlot]),
+      .deferring_o    (deferring),
+      .busy_o         (defer_busy),
+      .count_o        (deferred_o)
   );
 
   agr_reconfig_record #(
@@ -464,14 +550,17 @@ module agr_reconfig
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active),
-      .lookup_i        ({declare_notice, decide_key, arrival}),
-      .lookup_hit_o    (lookup_hit),
+      .active_valid_i  (active_valid),
+      .lookup_i        (lookup_key),
+      .lookup_hit_o    (record_hit),
       .ack_valid_i     (ack_seen),
       .ack_i           (arrival),
       .alloc_valid_i   (alloc_valid),
       .alloc_notice_i  (alloc_notice),
       .alloc_queued_i  (alloc_ports),
+      .alloc_owed_i    (alloc_owed),
       .alloc_ok_o      (alloc_ok),
+      .free_o          (record_free),
       .alloc_taken_i   (alloc_taken),
       .ready_ports_i   (ready_ports),
       .select_valid_o  (record_valid),
@@ -500,7 +589,7 @@ module agr_reconfig
   logic [NumTorusPorts-1:0] sent_ports;
 
   assign ack_owed = arrival_notice & ~arrival_full & ~arrival_lookup & ~closed_early;
-  assign late_ack_owed = (decide_seen || alloc_ok[LookupSlot]) ?
+  assign late_ack_owed = (decide_seen || taken[LookupSlot]) ?
       (NumTorusPorts'(1) << decide_port) & ~closed_early : '0;
 
   agr_reconfig_send #(
@@ -513,6 +602,7 @@ module agr_reconfig
       .rst_ni           (rst_ni),
       .resend_timeout_i (cfg_i.resend_timeout),
       .active_i         (active),
+      .active_valid_i   (active_valid),
       .live_ports_i     (live_ports_i),
       .ready_ports_i    (ready_ports),
       .send_ports_i     (send_ports),
@@ -537,7 +627,7 @@ module agr_reconfig
       .done_sent_o      (done_sent),
       .done_return_o    (done_return),
       .busy_ports_o     (busy_ports),
-      .new_valid_i      (alloc_ok),
+      .new_valid_i      (alloc_ok & ~alloc_owed),
       .new_notice_i     (alloc_notice),
       .new_ports_i      (alloc_ports),
       .new_taken_o      (alloc_taken),
@@ -556,7 +646,7 @@ module agr_reconfig
       flood_busy_q <= 1'b0;
     end else begin
       flood_busy_q <= |((queued_ports | expected_ports | busy_ports) & live_ports_i & ~closed_q) ||
-          |(link_declare_q | settle_q | waiting_q) || map_busy;
+          |(link_declare_q | settle_q | waiting_q) || map_busy || defer_busy;
     end
   end
 
@@ -577,19 +667,26 @@ module agr_reconfig
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .active_i         (active),
+      .active_valid_i   (active_valid),
       .protocol_i       (cfg_i.protocol),
       .raise_valid_i    (raise_valid_i),
       .raise_epoch_i    (raise_epoch_i),
-      .new_valid_i      (alloc_ok),
+      .new_valid_i      (taken),
       .new_epoch_i      (new_epoch),
       .window_open_o    (window_open),
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),
       .report_o         (report),
+      .report_valid_o   (report_valid),
       .report_lead_o    (pending_lead)
   );
 
-  assign window_o = '{open: window_open, protocol: protocol, pending: report};
+  assign window_o = '{
+          open: window_open,
+          protocol: protocol,
+          pending: report,
+          pending_valid: report_valid
+      };
 
   // events, several per cycle into a short queue
   agr_reconfig_events u_events (
@@ -603,10 +700,12 @@ module agr_reconfig
       .arrival_i         (arrival),
       .arrival_new_i     (arrival_new),
       .arrival_full_i    (arrival_full),
+      .arrival_deferred_i(deferred[NumTorusPorts-1:0]),
       .arrival_refused_i (arrival_refused),
       .resend_ports_i    (resend_ports),
       .lookup_new_i      (decide_new),
       .lookup_recorded_i (alloc_ok[LookupSlot]),
+      .lookup_deferred_i (deferred[LookupSlot]),
       .lookup_port_i     (decide_port),
       .lookup_notice_i   (decide_key),
       .declare_valid_i   (declare_valid),
@@ -653,6 +752,20 @@ module agr_reconfig
 
   assert property ((link_declare_o & ~closed_q) == '0)
   else $error("agr_reconfig: link declared without closing its port");
+
+  // before the first commit
+  assert property (window_o.open |-> active_valid)
+  else $error("agr_reconfig: window open before the first commit");
+
+  assert property (alloc_valid[DeclareSlot] && !active_valid |->
+                   |(declare_pick & fixed_q & ~declare_link))
+  else $error("agr_reconfig: own notice with an epoch of its own before the first commit");
+
+  assert property ((held_q & ~closed_q) == '0)
+  else $error("agr_reconfig: declaration waits on a port that is open");
+
+  assert property (!active_valid |-> arrival_old == '0)
+  else $error("agr_reconfig: notice taken as old before the first commit");
 
   for (genvar p = 0; p < NumTorusPorts; p++) begin : g_arrival_checks
     // every control flit is taken in its cycle as exactly one kind
@@ -720,6 +833,10 @@ module agr_reconfig
   cover property (alloc_ok[LookupSlot]);
   cover_lookup_refused :
   cover property (|arrival_refused);
+  cover_held_declare_far :
+  cover property (|(held_q & far_new));
+  cover_held_declare_commit :
+  cover property (|held_q && active_valid);
   cover_full_record_freed :
   cover property (record_used == CountWidth'(Cfg.RecordDepth) &&
                   |(u_record.retire & ~u_record.behind & ~u_record.stale_q));
