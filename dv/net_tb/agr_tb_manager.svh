@@ -145,16 +145,16 @@ class agr_tb_manager;
         end
       end
       EventNotice, EventWindowOpen: begin
-        if (entry.source == EventSrcCompute) begin
-          restart_events++;
-          return;
-        end
         // notice epochs are within a few of the active one, so the count is rebuilt from it
         int base = (active_epoch < 0) ? 0 : active_epoch;
         int epoch = base - (base % 256) + int'(entry.epoch);
         if (epoch < base - 128) epoch += 256;
-        if (epoch > noticed_epoch) noticed_epoch = epoch;
-        if (epoch > active_epoch) note_fault();
+        if (entry.source == EventSrcCompute) begin
+          restart_events++;
+        end else begin
+          if (epoch > noticed_epoch) noticed_epoch = epoch;
+          if (epoch > active_epoch) note_fault();
+        end
       end
       EventBeginRefused: if (entry.source == EventSrcCompute) refusal_events++;
       EventCut: void'(cuts.try_put(entry));
