@@ -566,7 +566,7 @@
   endtask
 
   // At least 40 links fail in one cycle, each node keeping three live links and the pod staying
-  // connected. Their 80 notices take one epoch and fill the records of many nodes, which defer
+  // connected. Their 80 notices take two epochs and fill the records of many nodes, which defer
   // what they cannot record. The floods must end, the maps and the next tables must equal the
   // model's, and every packet must be delivered once.
   task automatic test_storm();
@@ -577,6 +577,7 @@
     int unsigned port;
     longint unsigned struck;
     longint unsigned last_first_copy = 0;
+    logic [NumTorusPorts-1:0] cut_ports_of[];
     int unsigned draws = 0;
     int first;
     int epoch;
@@ -592,6 +593,7 @@
     start_traffic();
     repeat (300) @(posedge clock_if.clk);
     first = manager.active_epoch;
+    cut_ports_of = new[torus.count];
 
     // a draw that gets stuck before the count is taken back and drawn again
     while (cut_nodes.size() < links) begin
@@ -608,9 +610,20 @@
         cut_ports.push_back(port);
       end
     end
+    // A node declares one port per cycle, lowest first, so its first declaration takes the next
+    // epoch and the others the one after, which is then two ahead and takes the rest.
     foreach (cut_nodes[i]) begin
-      expect_notice(first + 1, cut_nodes[i], cut_ports[i]);
-      expect_notice(first + 1, torus.neighbor(cut_nodes[i], cut_ports[i]), cut_ports[i] ^ 1);
+      int unsigned far = torus.neighbor(cut_nodes[i], cut_ports[i]);
+      cut_ports_of[cut_nodes[i]][cut_ports[i]] = 1'b1;
+      cut_ports_of[far][cut_ports[i]^1] = 1'b1;
+    end
+    foreach (cut_ports_of[n]) begin
+      int epoch_of_port = first + 1;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (!cut_ports_of[n][p]) continue;
+        expect_notice(epoch_of_port, n, p);
+        epoch_of_port = first + 2;
+      end
     end
 
     @(posedge clock_if.clk);
@@ -621,8 +634,8 @@
       channel[far][cut_ports[i]^1].cut_cycle = current_cycle;
     end
     struck = current_cycle + 1;
-    $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected in epoch %0d",
-             current_cycle, links, draws, expected_keys.num(), first + 1);
+    $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected, %0d in epoch %0d",
+             current_cycle, links, draws, expected_keys.num(), keys_of_epoch(first + 1), first + 1);
 
     // drained packets wait for the commit, which comes after the floods and a table write
     watchdog.age_limit += 10000;
@@ -644,14 +657,18 @@
       $error("TEST FAILED %s with %0d failures, the floods are not over", test_name, failures);
       $finish;
     end
-    check_windows(1'b1, first + 1, "after the floods");
-    check_maps("before the commit", 1'b1);
+    check_windows(1'b1, first + 2, "after the floods");
+    check_maps("before the commits", 1'b1);
 
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_windows(1'b0, epoch, "after the commit");
-    check_maps("after the commit");
+    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(first + 2);
+    check_windows(1'b0, first + 2, "after the commits");
+    check_maps("after the commits");
 
     repeat (300) @(posedge clock_if.clk);
     stop_traffic();

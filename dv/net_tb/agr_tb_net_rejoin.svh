@@ -25,7 +25,7 @@
 
   // Node R is reset in mid-run once the pod's epoch is past 128, so that a first epoch of its own
   // counted from reset would look ahead of the pod's. Its neighbours see its links leave the up
-  // state and announce them, and the pod commits an epoch without R. The manager then rejoins R,
+  // state and announce them, and the pod commits the epochs without R. The manager then rejoins R,
   // and one of its retrained links fails towards a neighbour before R's first commit, so R
   // announces it only by the far-end rule with the neighbour's epoch. R's first table comes with
   // the pod's next epoch, and every packet not lost in R's reset is delivered once.
@@ -37,6 +37,7 @@
     logic [31:0] value;
     longint unsigned declared;
     int pod;
+    int newest;
     int epoch;
     void'($value$plusargs("victim=%d", victim));
     void'($value$plusargs("cut_port=%d", cut_port));
@@ -64,10 +65,20 @@
     fork
       unwatch_reset_node(victim);
     join_none
+    // A neighbour with two ports towards the node (a ring of two) declares them one per cycle,
+    // lowest port first, so the second takes the next epoch.
+    newest = pod + 1;
     for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned far;
+      int epoch_of_port = pod + 1;
       if (!ports[p]) continue;
+      far = torus.neighbor(victim, p);
+      for (int q = 0; q < NumTorusPorts; q++)
+        if (ports[q] && q != p && torus.neighbor(victim, q) == far && (q ^ 1) < (p ^ 1))
+          epoch_of_port++;
       take_link(victim, p);
-      expect_notice(pod + 1, torus.neighbor(victim, p), p ^ 1);
+      expect_notice(epoch_of_port, far, p ^ 1);
+      if (epoch_of_port > newest) newest = epoch_of_port;
     end
     reset[victim].apply();
 
@@ -80,9 +91,11 @@
     poll_logs();
     manager.wait_flood_over();
     void'(check_notice_keys("node reset"));
-    check_windows(1'b1, pod + 1, "after the reset");
-    write_next_epoch(epoch);
-    commit_all(epoch);
+    check_windows(1'b1, newest, "after the reset");
+    while (manager.active_epoch < newest) begin
+      write_next_epoch(epoch);
+      commit_all(epoch);
+    end
     check_table_epochs(epoch);
 
     // no window and no table at the reset node, whatever it heard
