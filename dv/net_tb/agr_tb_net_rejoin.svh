@@ -19,6 +19,7 @@
     host[node].configure(misroute_limit);
     host[node].apb.write(RegProtocol, 32'(protocol));
     host[node].apb.write(RegBlockedTimeout, 32'(blocked_timeout));
+    host[node].apb.write(RegRecoveryTimeout, 32'd1024);
     host[node].apb.write(RegIrqEnable, agr_tb_manager::IrqMask);
     if (hardware_source) host[node].apb.write(RegTableSource, 32'h1);
   endtask
@@ -48,6 +49,10 @@
     if (victim >= torus.count || !torus.port_used(cut_port)) $fatal(1, "no node %0d or port %0d", victim, cut_port);
     take_manager();
     record_hops();
+
+    // the neighbours' stored packets to the reset node are discarded at the recovery time-out,
+    // which retraining waits for, so it is shortened from 4,096 cycles
+    foreach (host[n]) host[n].apb.write(RegRecoveryTimeout, 32'd1024);
     start_traffic();
     repeat (400) @(posedge clock_if.clk);
     pod = manager.active_epoch;
@@ -150,9 +155,9 @@
     // traffic to and from the node
     traffic[victim].enabled = 1'b1;
     foreach (traffic[n]) traffic[n].set_destinations(torus, failed);
-    repeat (1500) @(posedge clock_if.clk);
+    repeat (800) @(posedge clock_if.clk);
     stop_traffic();
-    repeat (500) @(posedge clock_if.clk);
+    repeat (300) @(posedge clock_if.clk);
     release_manager();
     foreach (lost_with_reset[i]) begin
       if (!scoreboard.is_finished(lost_with_reset[i]))
