@@ -201,6 +201,23 @@ reaches the map afterwards. The protocol-window tests (``throttle``,
 the next epoch, because the table of that epoch is begun before the fault and
 a software declaration would now take the epoch after it.
 
+``agr_tb_single first_epoch`` resets the router while packets of the
+neighbours and the host are inside it and reads ``TABLE_STATUS`` in the first
+cycle after reset (one wait state, no active table). Before any table exists
+it offers 24 packets from the neighbours and 6 from the host, and a notice of
+a distant link, which must be forwarded on the five other ports with no window
+opened and no pending epoch set. The first table takes ``+first_epoch`` (127,
+128, 129 and 255 in the regression) over APB, or from the compute unit with
+``+source=hardware``. ``WINDOW`` must show the pending epoch after the first
+begin or start with no window open, and before the commit no user flit may
+leave on a torus port, no beat may be ejected and no first beat may be taken
+at injection. After the commit no window opens, every held packet is
+delivered once, and the traffic of ``all_ports`` follows. ``record_full`` sends
+33 notices to a record of 32 entries that no neighbour acknowledges. The 33rd
+is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and acknowledged, its origin
+field holds it with ``OWED`` set, and the commit clears ``OWED`` and
+``PENDING`` without the notice ever being forwarded.
+
 Network bench
 -------------
 
@@ -277,14 +294,18 @@ With ``+source=hardware`` the manager uses the table compute unit instead
 from its seed on a generator of its own, so its other draws do not change).
 It sets ``TABLE_SOURCE`` at every node after reset and builds epoch 0 the same
 way. For each epoch e it waits for a round of ``WINDOW`` reads with
-``FLOOD_BUSY`` clear everywhere, gives the model's link map every distinct
-notice seen on the links whose epoch is ahead of the last commit, and builds
-the model's tables, signature and node count of e from that map. It writes
-``COMPUTE_START`` at every live node, checks the start's refusal against the
-model's, and polls ``COMPUTE_STATUS`` every 16 cycles until ``READY``. After
-one more ``WINDOW`` round it reads ``COMPUTE_STATUS`` again and waits again
-for any node that restarted, up to eight rounds. Every node's
-``COMPUTE_SIGNATURE`` must equal the model's and every other node's,
+``FLOOD_BUSY`` clear everywhere, writes ``COMPUTE_START`` at every live node,
+checks the start's refusal against the model's, and polls ``COMPUTE_STATUS``
+every 16 cycles until ``READY``. One more round then reads ``WINDOW`` and
+``COMPUTE_STATUS`` at every node. When it finds a flood under way or a unit
+no longer ready, the manager waits for the floods again and starts every node
+again, up to eight passes. A start refused while the unit still computes e
+after a restart is counted and waited out like an accepted one, and any other
+refusal must be the model's. The model's link map then takes every distinct
+notice seen on the links whose epoch is ahead of the last commit, with the
+fault kind and sequence number it carried, in the order the notices were first
+seen, and the model's tables, signature and node count of e are built from
+that map. Every node's ``COMPUTE_SIGNATURE`` must equal the model's and every other node's,
 ``COMPUTE_NODES`` the model's, and ``COMPUTE_CYCLES`` at most 16 N + 512.
 Every pair of the torus is read back from the ready bank and compared with the
 model, drain flags and parity included, with ``TABLE_DIRS`` and
@@ -466,6 +487,53 @@ Test                       Checks
                            third link is written down in every map. The maps
                            must equal the model's in the window and after the
                            next commit
+``rejoin``                 the pod is brought up with a first epoch of 129
+                           (``+first_epoch``) and node 111 (``+victim``) is
+                           reset under load. Its neighbours see its links
+                           leave the up state and announce them, the
+                           neighbour across the ring of two with the next
+                           epoch for its second port, and the pod commits
+                           both epochs without 111, which must read no window
+                           and no active table. The manager then writes
+                           111's registers, copies the pod's map into it,
+                           retrains both ends of its links and clears their
+                           fields at every node. Link 111 port 2
+                           (``+cut_port``) is cut from 111 towards its
+                           neighbour before 111's first commit, so only the
+                           neighbour declares and 111 announces by the
+                           far-end rule with the neighbour's epoch. The keys
+                           seen must be exactly the expected ones, 111 must
+                           read no window before its first commit, and its
+                           first table is the pod's next epoch. The maps of
+                           every node must then equal the model's, all 30
+                           bits, and every packet not lost in the reset is
+                           delivered once, with traffic to and from 111
+``storm``                  40 links (``+links``) fail in one cycle, each node
+                           keeping three live links and the pod connected.
+                           Each node's first declaration takes the next epoch
+                           and its others the one after, so 80 notices of two
+                           epochs flood the pod and fill the records of many
+                           nodes. The keys seen must be exactly the expected
+                           ones, ``DEFERRED`` must be above zero at two nodes
+                           or more, a round of ``WINDOW`` reads must find the
+                           floods over within 10,000 cycles, and the maps
+                           must equal the model's before each commit and after
+                           the last. ``MEASURED storm_flood_over`` gives the
+                           cycles from the cut to that round, per table
+                           source
+``compute_restart``        hardware source only. A link known to be bad is
+                           written into every map and the manager starts the
+                           next epoch e with no window open, node by node 8
+                           cycles apart (``+gap``). Before the last node's
+                           start its link towards X+ loses signal, so its
+                           notice takes e and restarts the computations
+                           already started, and the far end follows with e
+                           by the far-end rule. The manager's round after the
+                           starts finds restarted units and starts every node
+                           again, and units still busy must refuse. At least
+                           one restart and one refused start must be seen,
+                           each refusal logged, and the signatures, tables
+                           and maps must equal the model's
 =========================  ==================================================
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that

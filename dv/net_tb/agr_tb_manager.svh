@@ -491,6 +491,8 @@ class agr_tb_manager;
     longint unsigned started;
     do begin
       wait_flood_over();
+      take_notices();
+      void'(agr_model_build_map(int'(number), 0));
       started = current_cycle;
       start_everywhere(number);
       round_owed = 1'b1;
@@ -521,7 +523,7 @@ class agr_tb_manager;
     end
     round_owed = 1'b0;
 
-    // the model's map takes every notice seen until the last round
+    // again with every notice seen until the last round
     take_notices();
     void'(agr_model_build_map(int'(number), 0));
     signature = agr_model_map_signature(int'(number));
