@@ -525,15 +525,17 @@ Test                       Checks
                            written into every map and the manager starts the
                            next epoch e with no window open, node by node 8
                            cycles apart (``+gap``). Before the last node's
-                           start its link towards X+ loses signal, so its
+                           start it loses signal from its X+ neighbour, so its
                            notice takes e and restarts the computations
-                           already started, and the far end follows with e
-                           by the far-end rule. The manager's round after the
-                           starts finds restarted units and starts every node
-                           again, and units still busy must refuse. At least
+                           already started, while the neighbour, which has
+                           begun e, sees the link leave the up state and
+                           announces e + 1. A unit that the manager sees
+                           restarted while it waits for ``READY`` is started
+                           again and must refuse while it computes. At least
                            one restart and one refused start must be seen,
-                           each refusal logged, and the signatures, tables
-                           and maps must equal the model's
+                           each refusal logged, e and e + 1 are committed,
+                           and the signatures, tables and maps must equal the
+                           model's
 =========================  ==================================================
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that

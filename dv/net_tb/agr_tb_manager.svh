@@ -48,6 +48,10 @@ class agr_tb_manager;
   int unsigned restart_events;
   int unsigned refusal_events;
 
+  // a unit seen restarted while the manager waits for it is started again at once, which it
+  // must refuse while it still computes
+  bit start_again_on_restart;
+
   // a BEGIN since the last round of WINDOW reads, and map updates not yet done at every node
   bit round_owed;
   int unsigned map_updates;
@@ -384,9 +388,15 @@ class agr_tb_manager;
   // READY with BUSY clear, polled while the unit computes
   task wait_compute_ready(int unsigned node, int unsigned epoch, longint unsigned started);
     logic [31:0] status;
+    int unsigned restarts_seen = 0;
     forever begin
       hosts[node].apb.read(RegComputeStatus, status);
       if (status[1] && !status[0]) break;
+      if (start_again_on_restart && status[0] && int'(status[31:16]) > restarts_seen) begin
+        restarts_seen = status[31:16];
+        start_compute(node, epoch);
+        continue;
+      end
       if (current_cycle - started > compute_limit) begin
         fail_at_cycle($sformatf("manager: node %s status 0x%08h, epoch %0d not ready after %0d cycles",
                                 torus.label(node), status, epoch, compute_limit));

@@ -167,10 +167,11 @@
              torus.label(victim));
   endtask
 
-  // The manager brings a link known to be bad into the next epoch with no window open, starting
-  // the nodes one at a time. The last node's link fails before its start, so its notice takes that
-  // epoch and restarts the nodes already started. The manager's round after the starts finds
-  // units restarted and starts every node again, and units still busy refuse.
+  // The manager brings a link known to be bad into the next epoch e with no window open, starting
+  // the nodes one at a time. The last node loses signal from its X+ neighbour before its start, so
+  // its notice takes e and restarts the nodes already started, while the neighbour, which has
+  // begun e, sees the link leave the up state and announces e + 1. A unit that the manager sees
+  // restarted while it waits is started again and must refuse while it computes.
   task automatic test_compute_restart();
     int unsigned known_node = 0;
     int unsigned known_port = PortYPlus;
@@ -206,7 +207,8 @@
     manager.start_gap = gap;
     take_link(last, last_port);
     expect_notice(first + 1, last, last_port);
-    expect_notice(first + 1, far, last_port ^ 1);
+    expect_notice(first + 2, far, last_port ^ 1);
+    manager.start_again_on_restart = 1'b1;
     fork
       write_next_epoch(epoch);
       begin
@@ -215,10 +217,17 @@
         manager.start_gap = 0;
       end
     join
+    manager.start_again_on_restart = 1'b0;
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_windows(1'b0, epoch, "after the commit");
-    check_maps("after the commit");
+    check_windows(1'b1, epoch + 1, "after the first commit");
+
+    // the far end had begun e, so it saw the link leave the up state and announced e + 1
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(epoch);
+    check_windows(1'b0, epoch, "after the commits");
+    check_maps("after the commits");
     void'(check_notice_keys("fault between the starts"));
     poll_logs();
     $display("MEASURED compute_restart_passes=%0d, %0d restart entries, %0d starts refused (%0d logged)",
