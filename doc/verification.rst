@@ -282,9 +282,10 @@ its first commit, also when it commits node by node, and it finishes every map
 update at every node before its next ``BEGIN``, waiting for
 ``MAP_STATUS.SWEEP`` to clear before each ``MAP_DATA`` access. The C model
 keeps a link map of its own with the notice-write rule of the specification,
-register writes of whole fields and the commit sweep, with its own self-test.
-Epochs are committed in order up
-to the newest one named by a notice, and every node has committed one epoch
+register writes of whole fields, the owed clear and the commit sweep, with its
+own self-test. The bench compares the link part and the origin bit of each
+field with it. Epochs are committed in order up to the newest one named by a
+notice, and every node has committed one epoch
 before the next is written. Drain flags and parity read back from the table
 must equal the model's bit for bit. At the end the ``DRAINED`` counters of all
 nodes must equal the ``DRAIN`` entries of the logs and the model's count.
@@ -833,16 +834,17 @@ keeps the record of keys, the active and pending epochs, the window and its
 latched protocol, the acknowledgments owed and the notices queued per port, and
 the last send of every notice per port, and it checks every control flit the
 router sends against them. It also keeps a link map with the merge rule, the
-commit sweep of the programmed torus and register writes, frees an entry once
-no live port has it queued or expected, looks up in its map the resends that
-miss, and checks the resend bit of every control flit. It takes map writes as
-done at once, so every test starts after the first commit sweep and
-``FLOOD_BUSY`` is checked only while no sweep runs. Acknowledgments beyond the
-fourth owed on a port may or may not be sent by its count, and only
-``resend_freed`` checks the drop exactly. Most tests also compare the window with the
-``WINDOW`` register and with the controller's ``window`` output, and every
-test ends by checking that nothing owed or queued on a live port was left
-unsent.
+commit sweep of the programmed torus and register writes, and compares the link
+part and the origin bit of each field with the router's (the whole field after
+register writes). It frees an entry once no live port has it queued or
+expected, looks up in its map the resends that miss, and checks the resend bit
+of every control flit. It takes map writes as done at once, so every test
+starts after the first commit sweep and ``FLOOD_BUSY`` is checked only while no
+sweep runs. Acknowledgments beyond the fourth owed on a port may or may not be
+sent by its count, and only ``resend_freed`` checks the drop exactly. Most
+tests also compare the window with the ``WINDOW`` register and with the
+controller's ``window`` output, and every test ends by checking that nothing
+owed or queued on a live port was left unsent.
 
 =============  ================================================================
 Test           Case
@@ -1094,17 +1096,37 @@ in the controller's generate block for the neighbours of its own node. That
 block now calls the package function ``torus_neighbour``, so the row's line is
 gone and the row left the table. No replacement has been drawn for it.
 
-The table compute unit's four rows were drawn with ``draw.sh table``: one
-control and one data line of the traversal engine and its queue (round 1,
-caught by ``agr_tb_traverse random``), and one of each in the control
-(round 2, caught by ``agr_tb_compute small``). Row 38 raised a loop bound of
-the queue's tail buffer one past its last entry, which writes nothing, so it
-is equivalent and left the table. Its replacement from round 3 weakened the
-room the engine reserves in the tail buffer before it issues a state, and
-survived every engine and unit test, the 16x16x16 runs included, because the
-tail buffer never comes close to full. That row was dropped as well and the
-README lists the weakness. Round 4 gave row 41, a forwarding flag of the
-engine set at all times, which ``agr_tb_traverse random`` catches.
+The table compute unit's rows were drawn with ``draw.sh table``, one control
+and one data line a round. Rounds 1, 3 and 4 drew from the traversal engine and
+its queue with ``agr_tb_traverse random`` as the test, and round 2 from the
+control with ``agr_tb_compute small``. Only the data lines of rounds 3 and 4
+were kept. Row 37 (round 1), rows 39 and 40 (round 2) and row 41 (round 4, a
+forwarding flag of the engine set at all times) are caught by their tests.
+
+Row 42 (round 1) raises the bound of the loop that writes the queue's tail
+buffer one past its last entry. The extra pass can only write an entry that
+does not exist, so no test can catch it. Its test column names the module
+``agr_table_queue`` instead, and ``run.sh`` reads the queue and its mutant at
+their default size (a tail of 32 states and six pushes) from the router's file
+list, flattens both, pairs their registers by name and proves every pair equal
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``). The check takes about
+a minute and a half and is reported as proved equal, which is neither a kill
+nor a waiver. The references that the synthesis tool writes for the equivalence
+check from the unit and from its mutant are also identical.
+
+Row 43 (round 3) weakens the room that the engine reserves in the tail buffer
+before it issues a state. The reserve is six pushes for each state in flight,
+and the mutant reserves twelve fewer whenever the second pipeline stage holds a
+state, or none when the first stage is empty. With the router's tail of 32 states the
+reserve never decides an issue in any engine or unit test, the 16x16x16 runs
+included, so the row survived ``agr_tb_traverse random``. The tail depth is
+now a parameter of the engine (``QueueTailDepth``, 32 in the router), and
+``agr_tb_traverse_tail`` runs the same bench with a tail of eight states, which
+is less than the 18 pushes of three states in flight, so the reserve holds back
+most issues. Under the mutant the engine pushes into a full tail late in
+``agr_tb_traverse_tail random 1``, a line of the regression, and the queue's
+assertion on tail room fails the run. The results of that run still matched the model, so the row is
+caught by the assertion and not by the comparison.
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1126,8 +1148,8 @@ Reconfiguration controller  4      drawn, two caught, one waived (row
                                    one left after its line was removed
 Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
-Table compute unit          4      drawn, all caught (two rows replaced, see
-                                   above)
+Table compute unit          6      drawn, five caught, one proved equal
+                                   (two control lines not kept, see above)
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -1244,10 +1266,14 @@ six torus ports and 8-bit sequence numbers).
      - bounded, 20 cycles, abc bmc3
    * - ``agr_record``
      - ``agr_reconfig`` with ``agr_reconfig_record``,
-       ``agr_reconfig_send`` and ``agr_reconfig_events``, 4 record entries,
-       6 torus ports
-     - A key (epoch, origin, origin port) is held at most once over the held
-       and staged entries. The record never holds more than its entries, and
+       ``agr_reconfig_send``, ``agr_reconfig_events`` and
+       ``agr_reconfig_defer``, 4 record entries, 4 deferral places, 16 map
+       rows, 6 torus ports
+     - A key (epoch, origin, origin port) is held at most once over the held,
+       staged and deferred notices, and a notice is deferred only when the
+       record is full. The deferral queue is a ring from its head, its writes
+       in flight are its next halves in order, and the owed path's operation
+       in flight matches its state. The record never holds more than its entries, and
        a staged notice goes to exactly one free entry. Every arriving control
        flit is taken in its cycle: a new notice is recorded unless the
        record is full (held and staged entries, entries dropped a cycle
@@ -1286,16 +1312,38 @@ six torus ports and 8-bit sequence numbers).
        The environment gives a done pulse only for an operation taken, and a
        lookup of the node's own notice finds the origin bit and its epoch.
      - k-induction, unbounded, smtbmc bitwuzla, depth 1
+   * - ``agr_defer``
+     - ``agr_reconfig_defer``, 2 new notices a cycle, 2 record entries, 4
+       deferral places, 4 map rows, a map model in the harness that takes the
+       unit's operations, 2 at a time, and completes them in order
+     - No deferred notice is lost: a watched notice stays in the deferral
+       queue, in an owed field of the map or in the owed path until the owed
+       path records it or finds it in the record, and the unit's busy output,
+       part of ``FLOOD_BUSY``, is set all that time. The owed-row vector
+       marks exactly the rows with an owed field, besides the row the owed
+       path works on. The queue takes no notice it has no place for, never
+       writes over a held notice, and refuses one only when it is full. The
+       environment keeps the active epoch at 0 with notices of epochs 1 to 3,
+       so the drop of a notice that falls behind is left to the simulation,
+       and defers no notice into an origin field that already holds an owed
+       notice.
+     - k-induction, unbounded, smtbmc yices, depth 2
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
-       taken, a lookup returns the reference field, a notice write follows
-       the merge rule, a register write replaces the field, the reset sweep
+       taken, a lookup and a row read return the reference field and row, a
+       notice write follows the merge rule of the link part, writes the
+       origin part only with ``origin`` set and returns the field before it,
+       an owed clear clears exactly the ``OWED`` bits of its ports and returns
+       the row written, a register write replaces the field, the reset sweep
        clears every row and a commit sweep clears the pending bits of the
        committed epoch and older in every row of the programmed torus, and no
-       operation is taken during a sweep.
-     - bounded, 12 cycles, abc bmc3 (depth 16 did not finish), covering the
-       reset sweep, one commit sweep and a lookup after it
+       operation is taken during a sweep. Operations of every kind may follow
+       each other on one row in consecutive cycles.
+     - bounded, 12 cycles, smtbmc bitwuzla (once the field had its origin
+       part, abc bmc3 did not finish step 11 and smtbmc yices step 10 within
+       six minutes), covering the reset sweep, one commit sweep and a lookup
+       after it
 
 Environment
 ~~~~~~~~~~~~~~~~~~

@@ -1922,7 +1922,7 @@ module agr_tb_single;
     host.apb.write(RegResendTimeout, 32'd0);
     cycles(100);
     host.read_events(events);
-    // paced so that every recorded notice is forwarded and acknowledged before the next
+    // paced so that every recorded notice is forwarded before the next
     for (int i = 0; i <= Cfg.RecordDepth; i++) begin
       last = push_notice(InPort, i, active_epoch + 1);
       cycles(20);
