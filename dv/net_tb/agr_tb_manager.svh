@@ -653,6 +653,7 @@ class agr_tb_manager;
   task rejoin(int unsigned node, logic [NumTorusPorts-1:0] ports);
     logic [NumTorusPorts-1:0] far_ports[];
     far_ports = new[torus.count];
+    foreach (far_ports[n]) far_ports[n] = '0;
     void'(agr_model_node_reset(int'(torus.coord(node))));
     copy_map(node);
 

@@ -594,6 +594,7 @@
     repeat (300) @(posedge clock_if.clk);
     first = manager.active_epoch;
     cut_ports_of = new[torus.count];
+    foreach (cut_ports_of[n]) cut_ports_of[n] = '0;
 
     // a draw that gets stuck before the count is taken back and drawn again
     while (cut_nodes.size() < links) begin
