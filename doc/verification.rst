@@ -1203,6 +1203,16 @@ most issues. Under the mutant the engine pushes into a full tail late in
 assertion on tail room fails the run. The results of that run still matched the model, so the row is
 caught by the assertion and not by the comparison.
 
+The deferral unit's rows were drawn with ``draw.sh defer 1 1``, one control
+and one data line of ``agr_reconfig_defer``, both for ``agr_tb_single
+record_full``, and both survived it. Row 44 sets the reset value of the owed
+path's fields still to take to all ones. The owed path loads them from its row
+read before it reads them, so the fault looks equivalent, and the row stays
+listed as surviving. Row 45 sets the default of a deferral write to all ones,
+so the far end's write also writes that field's origin part with ``OWED`` 1.
+``record_full`` reads no map field, and no test yet reads the far end's field
+after a deferral.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -1225,6 +1235,7 @@ Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
+Deferral unit               2      drawn, both survive (see above)
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -1344,13 +1355,12 @@ six torus ports and 8-bit sequence numbers).
    * - ``agr_record``
      - ``agr_reconfig`` with ``agr_reconfig_record``,
        ``agr_reconfig_send``, ``agr_reconfig_events`` and
-       ``agr_reconfig_defer``, 4 record entries, 4 deferral places, 16 map
-       rows, 6 torus ports
+       ``agr_reconfig_defer``, 4 record entries, 16 map rows, 6 torus ports.
+       The environment offers no new notice to a full record, so the
+       deferral unit stays empty (with it the induction did not finish in 30
+       minutes, and ``agr_defer`` proves the unit on its own)
      - A key (epoch, origin, origin port) is held at most once over the held,
-       staged and deferred notices, and a notice is deferred only when the
-       record is full. The deferral queue is a ring from its head, its writes
-       in flight are its next halves in order, and the owed path's operation
-       in flight matches its state. The record never holds more than its entries, and
+       staged and deferred notices. The record never holds more than its entries, and
        a staged notice goes to exactly one free entry. Every arriving control
        flit is taken in its cycle: a new notice is recorded unless the
        record is full (held and staged entries, entries dropped a cycle
