@@ -110,8 +110,8 @@ type
     -- deferral queue, kept as a set because its writes may go in any order
     deferred: array [notice_t] of boolean;
 
-    -- owed rows and the owed clear between its row read and its write; clear_bits holds the
-    -- owed bits recorded from the row, or with a stale clear the owed bits to write back
+    -- owed rows and the owed clear between its row read and its write, where clear_bits holds
+    -- the owed bits recorded from the row, or with a stale clear the owed bits to write back
     owed_row: array [node_t] of boolean;
     clearing: boolean;
     clear_row: node_t;
@@ -331,9 +331,9 @@ begin
   endif;
 end;
 
--- The router frees no entry in the two cycles after a declaration, while the declared link can
--- still deliver. Without time, the model holds every entry until the declared port's buffer is
--- empty.
+-- the router frees no entry in the two cycles after a declaration, while the declared link can
+-- still deliver, and the model, without time, holds every entry until the declared port's
+-- buffer is empty
 function delivering(n: node_t): boolean;
 begin
   return exists p: port_t do router[n].declared[p] & inbox[n][p].count > 0 endexists;
@@ -703,8 +703,7 @@ ruleset n: node_t; p: port_t do
   end;
 endruleset;
 
--- the lookup result is checked against the record and the deferral queue again in the cycle it
--- returns
+-- the lookup result is checked against the record again in the cycle it returns
 ruleset n: node_t; p: port_t do
   rule "lookup done"
     router[n].lookup[p] != 0 & router[n].lookup_result[p] != UNREAD
