@@ -3270,22 +3270,30 @@ The flood and acknowledgment protocol was model-checked with rumur
 on a ring with two torus ports each, and on two routers joined by two links as
 in a dimension of size 2. Every input has a channel-0 buffer of two slots. A
 link fault cuts one or both directions and can lose the last message on the
-wire, time-outs are untimed, and each port resends at most twice. Each router
-keeps a record whose entries are freed on acknowledgment once their map writes
-are done, a link map with the merge rule of `Link map`_, the resend bit, one
-lookup slot per port, and an owed acknowledgment that can be lost as if its
-queue were full. A manager starts an epoch once every node's ``FLOOD_BUSY`` is
-clear, raises the pending epoch at every node, reads every node again, and
-commits node by node, and it can start an epoch that no notice names. Epoch
-numbers are compared modulo 256. The model checks that every notice reaches
-both ends of every live link and that their maps agree once the flood is over,
-that no entry is freed before its map writes are done, that a first copy never
-misses the record at a node that recorded and freed it, that a looked-up resend
-is found exactly when the node recorded it, that no commit comes before the
-flood of its epoch reached the node, that no fault is announced with an epoch
-a node has committed, that no state is stuck with work left, and that the end
-of the flood stays reachable. Its scopes, their sizes and what they leave out
-are listed in ``doc/verification.rst``.
+wire, and time-outs are untimed. Each router keeps a record whose entries are
+freed on acknowledgment once their map writes are done, a deferral queue in
+front of the map, owed-row marks, a link map whose fields have the link part
+and the origin part of `Link map`_, the resend bit, one lookup slot per port,
+and an owed acknowledgment that can be lost as if its queue were full. A full
+record defers a new notice and a full deferral queue refuses it. The owed path
+records the owed fields of the lowest marked row and clears their owed bits in
+a later step. While a deferral is queued or a row is owed every record miss is
+looked up, and a lookup reads the map only once the deferral queue is empty. A
+manager starts an epoch once every node's ``FLOOD_BUSY`` is clear, raises the
+pending epoch at every node, reads every node again, and commits node by node,
+and it can start an epoch that no notice names. Epoch numbers are compared
+modulo 256.
+
+The model checks that every notice reaches both ends of every live link and
+that their maps agree once the flood is over, that no entry is freed before its
+map writes are done, that no node takes a notice as new twice, that a
+looked-up notice is found exactly when the node took it, that a deferred notice
+is recorded again by the owed path with its own epoch before the node's
+``FLOOD_BUSY`` clears, that no commit comes before the flood of its epoch
+reached the node, that no fault is announced with an epoch a node has
+committed, that no state is stuck with work left, and that the end of the flood
+stays reachable. Its scopes, their sizes and what they leave out are listed in
+``doc/verification.rst``.
 
 .. list-table:: Findings of the flood model
    :header-rows: 1
@@ -3332,9 +3340,9 @@ are listed in ``doc/verification.rst``.
        one took the origin's field and cleared its origin bit, and a resend of
        the origin's notice after its entry was freed was found unseen and
        flooded again
-     - the origin bit is kept when an older epoch takes a field, and a
-       looked-up resend is seen when the origin bit is set and the field's
-       epoch is the notice's or older (``agr_tb_ctrl origin_kept``)
+     - an older epoch taking the link part of a field leaves its origin part
+       alone, and a looked-up resend is seen when the origin part has the
+       origin bit and the notice's epoch (``agr_tb_ctrl origin_kept``)
    * - entries freed before their map writes let a resend's lookup run ahead
        of the write and find the notice unseen
      - an entry is freed only after both map writes are done
@@ -3344,10 +3352,38 @@ are listed in ``doc/verification.rst``.
      - a ``BEGIN`` raises the pending epoch (``agr_tb_ctrl begin_raise``,
        ``agr_tb_net begin_no_window``)
    * - two neighbours with full records, each holding notices queued towards
-       the other that the other does not hold, refuse each other's notices and
-       resends for ever, so the flood never ends
-     - none yet. It needs at least 64 distinct notices in flight between two
-       neighbours at full size, and it is a known issue
+       the other that the other does not hold, refused each other's notices and
+       resends for ever, so the flood never ended
+     - a full record defers a new notice through the map, and only a full
+       deferral queue refuses one (scope ``record_full_cycle``)
+   * - a neighbour's first copy of a notice that the node had deferred missed
+       the record and was taken as new, so the notice was flooded twice
+     - every record miss is looked up while a deferral is queued or a row is
+       owed (scope ``first_copy_unchecked``)
+   * - a lookup that read the map before a deferral write of its notice took
+       the notice as new
+     - the map serves every queued deferral write before a lookup (scope
+       ``lookup_before_deferral_write``)
+   * - an owed forward sent with the resend bit clear reached the neighbour
+       the deferred notice came from, which had freed its entry and took it as
+       new
+     - the owed path sends with the resend bit set, to every live port
+       (scope ``owed_forward_first_copy``)
+   * - the owed clear wrote back the row it had read over a deferral into the
+       same row, so an owed bit and the row's mark were lost and ``FLOOD_BUSY``
+       cleared with the deferred notice never forwarded
+     - the owed clear is a read-modify-write of the row as it stands that
+       clears only the owed bits recorded, and the mark only when the written
+       row holds none (scope ``stale_owed_clear``)
+   * - the far end's write of a link overwrote the origin's epoch and owed bit
+       in the field, so a deferred notice was never forwarded
+     - only the notice whose origin a field names writes its origin part
+       (scope ``far_end_origin_write``)
+   * - an entry that the owed path recorded when every port of the node was
+       declared had no port to wait on and was never freed, so a full record
+       held it and a waiting declaration was never recorded
+     - such an entry is freed at once, as any entry with no queued or expected
+       port
 
 Link replay model
 ~~~~~~~~~~~~~~~~~

@@ -655,7 +655,7 @@ tests named below) or a rule in the reconfiguration chapter of the interface
 specification.
 
 Flood model
-~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~
 
 The flood model (``dv/murphi/agr_flood.m``) holds routers on a ring of four
 nodes with two torus ports each, or two nodes joined by two links as in a
@@ -663,93 +663,170 @@ dimension of size 2, with a channel-0 buffer of two slots per input. Notices
 are keyed by epoch, origin node and origin port. Every router keeps its active
 and pending epochs, the merge of a fault that would put the pending epoch three
 ahead, the far-end rule, a record of notices whose entries are freed once no
-port has them queued or expected and their map writes are done, a link map
-with the merge rule of the specification, the resend bit, and one lookup slot
-per port. An entry's two map writes are one step that can lag behind every
-other step. A record can be full, so that a notice is refused and resent, and
-an owed acknowledgment can be lost, as if its queue were full, up to a budget
-per scope. The manager starts an epoch once every node's flood-busy bit is
-clear, raises the pending epoch at every node, reads every node again and
-commits node by node, and in some scopes it also starts an epoch that no
-notice names. Epoch numbers are compared modulo 256.
+port has them queued or expected and their map writes are done, a deferral
+queue, the owed-row marks, a link map, the resend bit and one lookup slot per
+port. A map field has a link part (down, pending and the older epoch) and an
+origin part (origin bit, the notice's own epoch and the owed bit), and the
+origin part is written only by the notice whose origin it names. An owed
+acknowledgment can be lost, as if its queue were full, up to a budget per
+scope. The manager starts an epoch once every node's flood-busy bit is clear,
+raises the pending epoch at every node, reads every node again and commits node
+by node, and in some scopes it also starts an epoch that no notice names. Epoch
+numbers are compared modulo 256.
 
-The model has no time, so a control flit can stay in the channel-0 buffer of a
-port after that port is declared, which the router never allows for more than
-the two cycles in which a declared link still delivers. The router holds every
-record entry in those cycles. The model stands for that hold by looking up in
-the map a copy that misses the record on a declared port, and the scope
-``declared_port_copy`` keeps the rule without it as one that must fail.
+A new notice is recorded when the record has a free entry. Otherwise it is
+deferred when the deferral queue has room, and refused when it has none. A
+deferred notice is acknowledged, raises the pending epoch and applies the
+far-end rule at once, and its map write sets the owed bit in its origin part
+and marks its origin's row. While a deferral is queued, a row is marked or an
+owed clear is pending, every record miss is looked up, first copies included,
+and the flood-busy bit is set. Each of these is a step of its own that can lag
+behind every other step:
+
+* the two map writes of a recorded entry;
+* the write of one queued deferral, taken from the queue in any order;
+* the read of a lookup, taken only when the deferral queue is empty;
+* the decision of a lookup against the record;
+* the owed path's read of the lowest marked row, which records each owed field
+  it finds while an entry is free, for every live port and with the resend bit
+  set;
+* the owed clear, which clears the recorded owed bits in the row as it then
+  stands, and the row's mark when the row holds no owed bit after it.
+
+The model has no time, so two timing rules of the router are given as an order
+of steps. The router frees no entry in the two cycles after a declaration,
+while the declared link can still deliver, and the model holds every entry of
+a node while the buffer of a declared port is not empty. Map operations
+complete in order and a lookup decides in the cycle after its read returns, so
+in the model no map write of a notice completes while a lookup of that notice
+has read the map without finding it and has not decided.
 
 The model checks that every notice reaches both ends of every live link and
 that their maps agree when the flood is over (pending bits compared where both
 ends have the same active epoch), that no entry is freed before its map writes
-are done and that the map then holds the fault, that a first copy never misses
-the record at a node that recorded and freed it, that a looked-up resend is
-found exactly when the node recorded it, that no node records a notice three
-times, that no node commits an epoch while a notice of it or older can still
-reach it, that no fault is announced with an epoch a node has committed, that
-active epochs of two nodes are at most one apart and a pending epoch at most
-three ahead of its own active epoch, that no state with work left is stuck,
-and that the end of the flood stays reachable once the last fault has
-happened. ``dv/murphi/run_flood.sh`` runs the scopes below, each stopped after
-five minutes, on every hardware thread unless ``THREADS`` is set, and fails
+are done and that the map then holds the fault, that no node takes a notice as
+new twice, that a looked-up notice is found only at a node that took it, that
+every deferred notice is recorded again by the owed path, from a field holding
+its own epoch, before the node's flood-busy bit clears, that no node commits an
+epoch while a notice of it or older can still reach it or is still owed there,
+that no fault is announced with an epoch a node has committed, that active
+epochs of two nodes are at most one apart and a pending epoch at most three
+ahead of its own active epoch, that no state with work left is stuck, and that
+the end of the flood stays reachable once the last fault has happened.
+``dv/murphi/run_flood.sh`` runs the scopes below, each stopped after five
+minutes. The passing scopes run on every hardware thread unless ``THREADS`` is
+set. The known-bad scopes run on one thread, so that the search is breadth
+first and finds the shortest counterexample on any machine. The script fails
 unless every scope gives its expected result.
 
-=======================  ==========================================================  =========  =====  ======================
-Scope                    Faults and rules                                            States     Time   Result
-=======================  ==========================================================  =========  =====  ======================
-one_fault                ring of four, one fault of every kind, one-way cuts and     791,971    137 s  pass
-                         wire loss
-two_nodes                pair, two faults of every kind including one outside the    1,222,066  122 s  pass
-                         pair, one-way cuts and wire loss
-record_full              pair, a record of 2 entries, two faults including one       1,820,213  149 s  pass
-                         outside
-lost_acknowledgment      pair, two link faults, one acknowledgment lost              43,524     3 s    pass
-start_without_window     pair, an epoch started with no window, then a fault,        17,049     1 s    pass
-                         epochs up to 3
-record_full_cycle        pair, a record of 1 entry, two faults including one         145,919    105 s  known failure
-                         outside
-declared_port_copy       pair, a copy on a declared port taken as a first copy       5,794      0 s    fails as it must
-origin_lost_in_merge     as two_nodes with one lost acknowledgment, the origin bit   26,764     1 s    fails as it must
-                         dropped when an older epoch takes a field
-start_without_raise      as start_without_window without the raise                   1,533      0 s    fails as it must
-free_before_map_write    pair, one fault, one lost acknowledgment, entries freed     1,255      0 s    fails as it must
-                         before their map writes
-commit_sweep_two_bit     pair, three faults, 2-bit epoch compare                     75,342     2 s    fails as it must
-=======================  ==========================================================  =========  =====  ======================
+============================  ==========================================================  =========  =====  ================
+Scope                         Faults and rules                                            States     Time   Result
+============================  ==========================================================  =========  =====  ================
+one_fault                     ring of four, one fault of every kind, one-way cuts and     791,971    164 s  pass
+                              wire loss
+two_nodes                     pair, two faults of every kind including one outside the    1,189,306  166 s  pass
+                              pair, one-way cuts and wire loss
+record_full                   pair, a record of 2 entries, two faults including one       2,316,237  194 s  pass
+                              outside
+record_full_cycle             pair, a record of 1 entry, two faults including one         351,257    38 s   pass
+                              outside, so both records fill and notices are deferred
+lost_acknowledgment           pair, two link faults, one acknowledgment lost              50,308     13 s   pass
+start_without_window          pair, an epoch started with no window, then a fault,        17,049     6 s    pass
+                              epochs up to 3
+declared_port_copy            pair, entries freed while a declared port can still         13,092     1 s    fails as it must
+                              deliver
+origin_lost_in_merge          pair, two faults, one lost acknowledgment, the origin part  1,105,381  157 s  fails as it must
+                              cleared when an older epoch takes the link part
+start_without_raise           as start_without_window without the raise                   723        0 s    fails as it must
+free_before_map_write         pair, one fault, one lost acknowledgment, entries freed     727        0 s    fails as it must
+                              before their map writes
+commit_sweep_two_bit          pair, three faults, 2-bit epoch compare                     2,342,293  221 s  fails as it must
+first_copy_unchecked          first copies not looked up while a deferral is outstanding  4,205      0 s    fails as it must
+stale_owed_clear              the owed clear writes back the owed bits of the row it      174,151    13 s   fails as it must
+                              read
+far_end_origin_write          the far end's write overwrites the origin part's epoch and  25,562     2 s    fails as it must
+                              owed bit
+lookup_before_deferral_write  a lookup reads the map ahead of queued deferral writes      12,648     1 s    fails as it must
+owed_forward_first_copy       owed forwards sent with the resend bit clear                81,066     8 s    fails as it must
+============================  ==========================================================  =========  =====  ================
 
-The figures are from runs on this tree with three threads. At a load average
-near 40 ``one_fault`` and ``two_nodes`` reached the five-minute limit, and they
-were run again alone, with two threads, for the figures above. ``record_full_cycle`` is the known issue of two full records that wait
-on each other. With a record of one entry, node 0 floods a fault outside the
-pair, the link from node 1's port 0 to node 0's port 1 is cut, both ends
-announce it, and each node holds only its own notice, queued on the remaining
-link, and refuses the other's for ever.
+The figures are from ``make model`` with three threads (``THREADS=3``) on the
+shared machine at load averages between 14 and 50, the known-bad scopes on one
+thread. In that run ``one_fault`` and ``record_full`` reached the five-minute
+limit, so ``make model`` failed. Both were run again on their own from the same
+model, at a load average near 14, for the figures above. ``one_fault`` had
+finished its search and was proving liveness when it was stopped, and passed
+once more in 241 s at a load average near 40. ``record_full`` was stopped
+twice more, at load averages near 35 and 45, and passed in 223 s at a load
+average near 35. Cut down to one link fault (``LATER_LINK`` 0), it passes with
+1,319,642 states in 207 s at a load average near 35. Both scopes are therefore
+under five minutes only on a machine that is not loaded much beyond its eight
+threads.
+
+In every known-bad scope but the first five the record holds one entry, as in
+``record_full_cycle``. Their counterexamples are these:
+
+* ``first_copy_unchecked`` (design review case 22). Both nodes record a fault
+  outside the pair and so fill their records. Node 1 defers node 0's notice,
+  which arrived on port 1, and takes the copy from port 0 as new again.
+* ``stale_owed_clear`` (case 23). Both ends of the cut link record their own
+  notice. Node 1 defers node 0's notice into row 0 and the owed path reads the
+  row and records it. Before the owed clear, node 0's notice of a fault outside
+  the pair, of the next epoch, is deferred into row 0 as well. The clear writes
+  back the row as it was read, so the new owed bit and the row's mark are lost
+  and node 1's flood-busy bit clears with that notice never forwarded.
+* ``far_end_origin_write`` (case 24). Node 1 defers node 0's notice of the cut
+  link, and then writes its own notice of the same link, whose far-end write
+  clears the owed bit in node 0's field. The owed path finds no owed bit and
+  clears the mark, and the deferred notice is never forwarded.
+* ``lookup_before_deferral_write``. Node 1 defers node 0's notice of a fault
+  outside the pair. The copy from the other link is looked up before the
+  deferral is written, is found unseen and is taken as new again.
+* ``owed_forward_first_copy``. Node 0 defers node 1's notice of the cut link,
+  which node 1 then frees on the acknowledgment. The owed path sends it with
+  the resend bit clear, and node 1 takes its own notice as a first copy that
+  misses the record.
 
 The findings and the rules taken are in the interface specification. Each
 counterexample of a finding has a directed test: ``agr_tb_ctrl declared_copy``
 for a copy on a declared port, ``agr_tb_ctrl origin_kept`` for the origin bit,
 ``agr_tb_ctrl resend_freed`` for a resend after the entry was freed, and
 ``agr_tb_ctrl begin_raise`` with ``agr_tb_net begin_no_window`` for a fault
-after a start. The full-record cycle has none, because it needs 64 notices in
-flight between two neighbours.
+after a start. The deferral cases have the controller tests that the design
+review lists for cases 22 to 24.
 
 With a 2-bit epoch compare node 0 commits epoch 1 and announces epoch 3 while
 node 1, still at epoch 0, reads 3 as one behind. This is the epoch alias of the
 design review, whose directed test is ``agr_tb_ctrl epoch_alias``.
 
 The model leaves out retraining and register writes of the map (so no field is
-stale), the reset sweep, the time a commit sweep takes, the order of map
-operations (a lookup reads at once), the same-cycle arrival rules and the
-lower-port tie, time-out values and the flood-time target, the event log's
-info codes, the multicast through input 7, the notice fields other than the
-key, ``far_notice`` and ``last_seq``, and the table computation. The four-node
-ring with two faults, the ring with a lost acknowledgment or a start without a
+stale), the reset sweep, the time a commit sweep takes, the same-cycle arrival
+rules and the lower-port tie, time-out values and the flood-time target, the
+event log's info codes and the deferral counters, the multicast through input
+7, the notice fields other than the key, ``far_notice`` and ``last_seq``, the
+kind and sequence number of the origin part, the owed-row vector's priority
+encoder (the lowest marked row is found at once), and the table computation.
+Because arrivals are single steps and a record miss is looked up while a
+deferral is queued, the deferral queue of the pair scopes never holds more than
+one notice, and a queue of two entries gives the same states as one of one
+entry. A full queue and the refusal it causes are therefore not reached, and
+six notices arriving together at a full record are left to the controller
+bench. The stale clear of ``stale_owed_clear`` writes back only the owed bits
+of the row it read, not the whole row. The four-node ring with two faults or
+with a full record, the ring with a lost acknowledgment or a start without a
 window, and the scopes without acknowledgments of the earlier model exceed five
 minutes or no longer describe the design, and are not run. Two rules of the
 earlier model (notices held in channel 0 until every port could take them, and
 keys of the epoch alone) are no longer in the model, so their findings in the
 specification cannot be reproduced by it.
+
+A lookup decides against the record alone, as the architecture gives it. A
+resend that is looked up while the first copy of the same notice arrives on
+another port and is deferred is then taken as new twice. The passing scopes do
+not reach this order, and it was reached only with an earlier form of the
+model that looked up a copy on a declared port. It is a directed controller
+test, and the rule proposed for it (the decision also compares the key with the
+deferral queue) is not in the model.
 
 Controller bench
 ----------------
