@@ -2060,16 +2060,6 @@ module agr_tb_ctrl;
                      count_sent(p, ControlNotice, key)));
   endtask
 
-  function automatic int unsigned count_info(const ref ctrl_event_t events[$], input int unsigned info,
-                                             input agr_epoch_t epoch);
-    int unsigned count = 0;
-    foreach (events[i])
-    if (events[i].source == EventSrcControl && events[i].kind == EventNotice &&
-        events[i].info == info && events[i].epoch == epoch)
-      count++;
-    return count;
-  endfunction
-
   // a row of nodes two hops away in x that no fill notice names on its y and z ports
   function automatic agr_node_t defer_row(int unsigned index);
     return '{z: CoordWidth'(index / 4 % 4), y: CoordWidth'(index % 4),

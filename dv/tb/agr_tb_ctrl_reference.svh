@@ -113,10 +113,8 @@ class agr_tb_ctrl_reference;
   int unsigned refused;
   int unsigned refused_slot;
   int unsigned looked_up_seen;
-  int unsigned looked_up_first;
   int unsigned deferred;
   int unsigned owed_recorded;
-  int unsigned owed_passed;
   int unsigned far_declares[$];
   // set by a test for a resend that it makes meet an occupied lookup slot
   bit slot_taken[NumTorusPorts];
@@ -228,11 +226,6 @@ class agr_tb_ctrl_reference;
     end
   endfunction
 
-  function void flush_deferrals();
-    deferral_queue.delete();
-    deferral_cycle.delete();
-  endfunction
-
   function bit in_deferral_queue(agr_tb_key_t key);
     foreach (deferral_queue[i]) if (deferral_queue[i] == key) return 1'b1;
     return 1'b0;
@@ -322,11 +315,9 @@ class agr_tb_ctrl_reference;
         if (!turn_ports[p] || turn_taken[p]) continue;
         field = map_field(NodeWidth'(turn_row), p);
         key = {field.notice_epoch, NodeWidth'(turn_row), PortWidth'(p)};
-        // a deferred notice is out of the deferral queue before its row is read, so only the
-        // record can hold it here
-        if (!agr_tb_is_ahead(field.notice_epoch, active) || recorded(key)) begin
-          owed_passed++;
-        end else begin
+        // an owed notice still in the deferral queue waits for its map writes, which this
+        // reference takes as done at once, so only the record can hold it here
+        if (agr_tb_is_ahead(field.notice_epoch, active) && !recorded(key)) begin
           if (record.size() >= record_depth) return;
           flit = '0;
           flit.kind = ControlNotice;
@@ -469,7 +460,6 @@ class agr_tb_ctrl_reference;
       field = map_field(flit.origin, flit.origin_port);
       if (field.origin && field.notice_epoch == flit.epoch) begin
         looked_up_seen++;
-        if (!flit.resend) looked_up_first++;
         owe(port, key);
         return;
       end
