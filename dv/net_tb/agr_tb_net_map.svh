@@ -576,7 +576,6 @@
     int unsigned node;
     int unsigned port;
     longint unsigned struck;
-    longint unsigned last_first_copy = 0;
     logic [NumTorusPorts-1:0] cut_ports_of[];
     int unsigned draws = 0;
     int first;
@@ -644,12 +643,9 @@
     repeat (100) @(posedge clock_if.clk);
     poll_logs();
     manager.wait_flood_over();
-    foreach (agr_tb_net_monitor::notice_first[key])
-      if (expected_keys.exists(key) && agr_tb_net_monitor::notice_first[key] > last_first_copy)
-        last_first_copy = agr_tb_net_monitor::notice_first[key];
     if (failures == 0) begin
-      $display("MEASURED storm_flood_over_%s=%0d cycles, last first copy sent after %0d, %0d links",
-               source_label, current_cycle - struck, last_first_copy - struck, links);
+      $display("MEASURED storm_flood_over_%s=%0d cycles after %0d links failed", source_label,
+               current_cycle - struck, links);
     end
     void'(check_notice_keys("storm"));
     poll_logs();
