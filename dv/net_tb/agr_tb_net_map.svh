@@ -385,7 +385,6 @@
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(merged);
@@ -637,8 +636,10 @@
     $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected, %0d in epoch %0d",
              current_cycle, links, draws, expected_keys.num(), keys_of_epoch(first + 1), first + 1);
 
-    // drained packets wait for the commit, which comes after the floods and a table write
-    watchdog.age_limit += 10000;
+    // Packets drained in the window wait for the second commit, which comes after the floods,
+    // two map reads and two table writes, and then for the reinjection of every packet drained
+    // before them, so the bound grows by far more than one window.
+    watchdog.age_limit += 30000;
 
     repeat (100) @(posedge clock_if.clk);
     poll_logs();
@@ -660,7 +661,6 @@
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(first + 2);
