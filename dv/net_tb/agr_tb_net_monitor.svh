@@ -15,7 +15,7 @@ typedef struct {
 // transmit side of one link direction, whose receive side sees the same word latency cycles later
 class agr_tb_net_monitor;
 
-  localparam int unsigned HistoryDepth = 4;
+  localparam int unsigned HistoryDepth = 32;
 
   virtual agr_tb_phy_if vif;
   string name;
