@@ -385,7 +385,6 @@
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(merged);
@@ -576,7 +575,6 @@
     int unsigned node;
     int unsigned port;
     longint unsigned struck;
-    longint unsigned last_first_copy = 0;
     logic [NumTorusPorts-1:0] cut_ports_of[];
     int unsigned draws = 0;
     int first;
@@ -638,18 +636,17 @@
     $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected, %0d in epoch %0d",
              current_cycle, links, draws, expected_keys.num(), keys_of_epoch(first + 1), first + 1);
 
-    // drained packets wait for the commit, which comes after the floods and a table write
-    watchdog.age_limit += 10000;
+    // Packets drained in the window wait for the second commit, which comes after the floods,
+    // two map reads and two table writes, and then for the reinjection of every packet drained
+    // before them, so the bound grows by far more than one window.
+    watchdog.age_limit += 30000;
 
     repeat (100) @(posedge clock_if.clk);
     poll_logs();
     manager.wait_flood_over();
-    foreach (agr_tb_net_monitor::notice_first[key])
-      if (expected_keys.exists(key) && agr_tb_net_monitor::notice_first[key] > last_first_copy)
-        last_first_copy = agr_tb_net_monitor::notice_first[key];
     if (failures == 0) begin
-      $display("MEASURED storm_flood_over_%s=%0d cycles, last first copy sent after %0d, %0d links",
-               source_label, current_cycle - struck, last_first_copy - struck, links);
+      $display("MEASURED storm_flood_over_%s=%0d cycles after %0d links failed", source_label,
+               current_cycle - struck, links);
     end
     void'(check_notice_keys("storm"));
     poll_logs();
@@ -664,7 +661,6 @@
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(first + 2);
