@@ -3,6 +3,14 @@
   // links cut by these tests, both ends
   bit link_taken[MaxNodes][NumTorusPorts];
 
+  localparam int unsigned MapDataWidth = 30;
+  localparam logic [ApbAddrWidth-1:0] RegDeferredCount = 16'h012C;
+
+  // MAP_DATA of a link written down by software, link part only
+  function automatic logic [31:0] map_link_field(int epoch, bit pending);
+    return (32'h1 << 10) | (32'(pending) << 9) | 32'(epoch & 255);
+  endfunction
+
   // notice keys each test expects, with their epoch
   int unsigned expected_keys[int unsigned];
 
@@ -49,9 +57,10 @@
     return reached == live;
   endfunction
 
-  // a link between live nodes, not taken, whose ends keep four live links and whose loss keeps
-  // the live nodes connected
-  function automatic bit pick_survivor_link(output int unsigned node, output int unsigned port);
+  // a link between live nodes, not taken, whose ends keep 6 - max_cuts live links and whose loss
+  // keeps the live nodes connected
+  function automatic bit pick_survivor_link(output int unsigned node, output int unsigned port,
+                                            input int unsigned max_cuts = 2);
     if (cut_count.size() == 0) cut_count = new[torus.count];
     for (int attempt = 0; attempt < 2000; attempt++) begin
       int unsigned far;
@@ -59,7 +68,7 @@
       port = random.range(0, NumTorusPorts - 1);
       if (!torus.port_used(port) || failed[node] || link_taken[node][port]) continue;
       far = torus.neighbor(node, port);
-      if (failed[far] || cut_count[node] >= 2 || cut_count[far] >= 2) continue;
+      if (failed[far] || cut_count[node] >= max_cuts || cut_count[far] >= max_cuts) continue;
       link_taken[node][port] = 1'b1;
       link_taken[far][port^1] = 1'b1;
       if (!survivors_connected()) begin
@@ -84,13 +93,13 @@
   endtask
 
   // WINDOW read at every live node in one round
-  task automatic check_windows(bit open, int pending, string when);
+  task automatic check_windows(bit open, int pending, string when, int skip = -1);
     int unsigned wrong = 0;
     fork
       begin
         foreach (host[n]) begin
           automatic int unsigned node = n;
-          if (failed[node]) continue;
+          if (failed[node] || node == skip) continue;
           fork
             begin
               logic [31:0] window;
@@ -122,6 +131,7 @@
     int unsigned marked = 0;
     int unsigned signatures[int unsigned];
     longint unsigned started = current_cycle;
+    manager.take_notices();
     for (int unsigned r = 0; r < torus.count; r++)
       for (int p = 0; p < NumTorusPorts; p++)
         marked += agr_model_map_field(int'(torus.coord(r)), p) != 0;
@@ -147,22 +157,19 @@
                 for (int unsigned p = 0; p < NumTorusPorts; p++) begin
                   logic [31:0] data;
                   bit error;
-                  agr_map_field_t checked;
                   int expected = agr_model_map_field(int'(row), int'(p));
                   if (!torus.port_used(p) || (marked_only && expected == 0)) continue;
                   apb.write(RegMapAddr, 32'(row) | (32'(p) << 16));
                   apb.transfer(1'b0, RegMapData, '0, data, error);
                   read_count++;
-                  checked = agr_tb_map_checked(data[MapFieldWidth-1:0]);
-                  signature = signature * 33 + checked + (error << 12);
-                  if (error || checked !== agr_tb_map_checked(MapFieldWidth'(expected))) begin
+                  signature = signature * 33 + data + (error << 30);
+                  if (error || data !== 32'(expected)) begin
                     own_wrong++;
                     if (own_wrong <= 3) begin
                       fail_at_cycle($sformatf(
-                                    "node %s %s: map row %03h port %0d reads 0x%03h%s, model 0x%03h",
-                                    torus.label(node), when, row, p, checked,
-                                    error ? " with pslverr" : "",
-                                    agr_tb_map_checked(MapFieldWidth'(expected))));
+                                    "node %s %s: map row %03h port %0d reads 0x%08h%s, model 0x%08h",
+                                    torus.label(node), when, row, p, data,
+                                    error ? " with pslverr" : "", expected));
                     end
                   end
                 end
@@ -378,7 +385,6 @@
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(epoch);
-    check_maps($sformatf("after the commit of epoch %0d", epoch), 1'b1);
     write_next_epoch(epoch);
     commit_all(epoch);
     check_table_epochs(merged);
@@ -407,7 +413,6 @@
     int unsigned wrong_epoch = 0;
     int unsigned right_epoch = 0;
     longint unsigned sweep_start;
-    agr_map_field_t field;
     int first;
     int epoch;
     manager_delay = 64;
@@ -424,9 +429,9 @@
     // the link known to be bad leaves the tables and is written down in every map
     take_link(known_node, known_port);
     if (cut_count.size() == 0) cut_count = new[torus.count];
-    field = agr_tb_map_field(1'b1, 1'b0, 1'b0, agr_epoch_t'(first));
-    manager.update_map(torus.coord(known_node), known_port, field);
-    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
+    manager.update_map(torus.coord(known_node), known_port, map_link_field(first, 1'b0));
+    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1,
+                       map_link_field(first, 1'b0));
 
     write_next_epoch(epoch);
     check_windows(1'b0, epoch, "after the begins");
@@ -490,7 +495,6 @@
     int unsigned port;
     int unsigned far;
     longint unsigned start;
-    agr_map_field_t field;
     int first;
     int epoch;
     manager_delay = 64;
@@ -541,9 +545,9 @@
     manager.update_map(torus.coord(far), retrained_port ^ 1, '0);
     if (!pick_survivor_link(known_node, known_port)) $fatal(1, "no link to leave out");
     take_link(known_node, known_port);
-    field = agr_tb_map_field(1'b1, 1'b0, 1'b0, agr_epoch_t'(epoch));
-    manager.update_map(torus.coord(known_node), known_port, field);
-    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1, field);
+    manager.update_map(torus.coord(known_node), known_port, map_link_field(epoch, 1'b0));
+    manager.update_map(torus.coord(torus.neighbor(known_node, known_port)), known_port ^ 1,
+                       map_link_field(epoch, 1'b0));
     $display("[%0d] bench: map updates at every node took %0d cycles", current_cycle,
              current_cycle - start);
     check_windows(1'b1, epoch + 1, "after the map updates");
@@ -558,4 +562,138 @@
     check_maps("after the commit");
     void'(check_notice_keys("two faults"));
     release_manager();
+  endtask
+
+  // At least 40 links fail in one cycle, each node keeping three live links and the pod staying
+  // connected. Their 80 notices take two epochs and fill the records of many nodes, which defer
+  // what they cannot record. The floods must end, the maps and the next tables must equal the
+  // model's, and every packet must be delivered once.
+  task automatic test_storm();
+    int unsigned links = 40;
+    int unsigned cut_nodes[$];
+    int unsigned cut_ports[$];
+    int unsigned node;
+    int unsigned port;
+    longint unsigned struck;
+    logic [NumTorusPorts-1:0] cut_ports_of[];
+    int unsigned draws = 0;
+    int first;
+    int epoch;
+    string source_label = hardware_source ? "hardware" : "software";
+    void'($value$plusargs("links=%d", links));
+    manager_delay = 64;
+    bring_up();
+    if (!$test$plusargs("cycle_limit=")) watchdog.cycle_limit = 60000;
+    if (torus_name != "4x4x2") $fatal(1, "the storm test needs the 4x4x2 torus");
+    take_manager();
+    manager.flood_limit = 10000;
+    record_hops();
+    start_traffic();
+    repeat (300) @(posedge clock_if.clk);
+    first = manager.active_epoch;
+    cut_ports_of = new[torus.count];
+    foreach (cut_ports_of[n]) cut_ports_of[n] = '0;
+
+    // a draw that gets stuck before the count is taken back and drawn again
+    while (cut_nodes.size() < links) begin
+      if (draws++ == 50) $fatal(1, "no set of %0d links found", links);
+      foreach (cut_nodes[i]) begin
+        link_taken[cut_nodes[i]][cut_ports[i]] = 1'b0;
+        link_taken[torus.neighbor(cut_nodes[i], cut_ports[i])][cut_ports[i]^1] = 1'b0;
+      end
+      cut_nodes.delete();
+      cut_ports.delete();
+      cut_count = new[torus.count];
+      while (cut_nodes.size() < links && pick_survivor_link(node, port, 3)) begin
+        cut_nodes.push_back(node);
+        cut_ports.push_back(port);
+      end
+    end
+    // A node declares one port per cycle, lowest first, so its first declaration takes the next
+    // epoch and the others the one after, which is then two ahead and takes the rest.
+    foreach (cut_nodes[i]) begin
+      int unsigned far = torus.neighbor(cut_nodes[i], cut_ports[i]);
+      cut_ports_of[cut_nodes[i]][cut_ports[i]] = 1'b1;
+      cut_ports_of[far][cut_ports[i]^1] = 1'b1;
+    end
+    foreach (cut_ports_of[n]) begin
+      int epoch_of_port = first + 1;
+      for (int p = 0; p < NumTorusPorts; p++) begin
+        if (!cut_ports_of[n][p]) continue;
+        expect_notice(epoch_of_port, n, p);
+        epoch_of_port = first + 2;
+      end
+    end
+
+    @(posedge clock_if.clk);
+    foreach (cut_nodes[i]) begin
+      int unsigned far = torus.neighbor(cut_nodes[i], cut_ports[i]);
+      take_link(cut_nodes[i], cut_ports[i]);
+      channel[cut_nodes[i]][cut_ports[i]].cut_cycle = current_cycle;
+      channel[far][cut_ports[i]^1].cut_cycle = current_cycle;
+    end
+    struck = current_cycle + 1;
+    $display("[%0d] bench: %0d links fail at once in draw %0d, %0d notices expected, %0d in epoch %0d",
+             current_cycle, links, draws, expected_keys.num(), keys_of_epoch(first + 1), first + 1);
+
+    // Packets drained in the window wait for the second commit, which comes after the floods,
+    // two map reads and two table writes, and then for the reinjection of every packet drained
+    // before them, so the bound grows by far more than one window.
+    watchdog.age_limit += 30000;
+
+    repeat (100) @(posedge clock_if.clk);
+    poll_logs();
+    manager.wait_flood_over();
+    if (failures == 0) begin
+      $display("MEASURED storm_flood_over_%s=%0d cycles after %0d links failed", source_label,
+               current_cycle - struck, links);
+    end
+    void'(check_notice_keys("storm"));
+    poll_logs();
+    report_deferrals();
+    if (failures != 0) begin
+      $error("TEST FAILED %s with %0d failures, the floods are not over", test_name, failures);
+      $finish;
+    end
+    check_windows(1'b1, first + 2, "after the floods");
+    check_maps("before the commits", 1'b1);
+
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(epoch);
+    write_next_epoch(epoch);
+    commit_all(epoch);
+    check_table_epochs(first + 2);
+    check_windows(1'b0, first + 2, "after the commits");
+    check_maps("after the commits");
+
+    repeat (300) @(posedge clock_if.clk);
+    stop_traffic();
+    repeat (1000) @(posedge clock_if.clk);
+    release_manager();
+  endtask
+
+  // DEFERRED at every live node, and the nodes whose record filled
+  task automatic report_deferrals();
+    int unsigned nodes = 0;
+    longint unsigned total = 0;
+    fork
+      begin
+        foreach (host[n]) begin
+          automatic int unsigned node = n;
+          if (failed[node]) continue;
+          fork
+            begin
+              logic [31:0] value;
+              host[node].apb.read(RegDeferredCount, value);
+              total += value;
+              if (value != 0) nodes++;
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    $display("MEASURED %s_deferrals=%0d at %0d nodes", test_name, total, nodes);
+    if (nodes < 2) fail_at_cycle($sformatf("only %0d nodes deferred a notice", nodes));
   endtask

@@ -477,6 +477,7 @@ module agr_tb_single;
           read_node_counter(i, value);
           $display("  node counter %0d = %0d", i, value);
         end
+        scoreboard.show_outstanding();
         $fatal(1, "traffic not delivered after %0d cycles, %0d packets outstanding", limit,
                scoreboard.outstanding());
       end
@@ -1905,62 +1906,76 @@ module agr_tb_single;
     return count;
   endfunction
 
-  // the record holds 32 notices, a 33rd is deferred and acknowledged, a commit drops it and
-  // frees the entries of its epoch
+  // The record holds 32 notices, and a 33rd is deferred into the map and acknowledged. With no
+  // entry freed before the commit, the commit clears its owed bit and it is never forwarded.
   task automatic test_record_full();
     localparam int unsigned InPort = PortXMinus;
+    localparam logic [ApbAddrWidth-1:0] RegDeferredCount = 16'h012C;
     agr_tb_event_t events[$];
+    agr_control_flit_t last;
+    logic [31:0] value;
+    logic [31:0] expected;
     int unsigned received;
     int unsigned deferred;
-    int unsigned full;
-    int unsigned waited;
-    logic [31:0] window;
+    int unsigned refused;
+    int unsigned copies;
     host.apb.write(RegResendTimeout, 32'd0);
     cycles(100);
     host.read_events(events);
     // paced so that every recorded notice is forwarded before the next
     for (int i = 0; i <= Cfg.RecordDepth; i++) begin
-      void'(push_notice(InPort, i, active_epoch + 1));
+      last = push_notice(InPort, i, active_epoch + 1);
       cycles(20);
     end
     cycles(100);
     if (count_acks(InPort) != Cfg.RecordDepth + 1)
-      fail($sformatf(
-           "%0d acknowledgments for %0d notices into a record of %0d",
-           count_acks(
-               InPort
-           ),
-           Cfg.RecordDepth + 1,
-           Cfg.RecordDepth
-           ));
+      fail($sformatf("%0d acknowledgments for %0d notices into a record of %0d",
+                     count_acks(InPort), Cfg.RecordDepth + 1, Cfg.RecordDepth));
     events.delete();
     host.read_events(events);
     received = 0;
     deferred = 0;
-    full = 0;
+    refused = 0;
     foreach (events[i]) begin
       if (events[i].source != EventSrcControl || events[i].kind != EventNotice) continue;
       if (events[i].info == 1) received++;
       if (events[i].info == 6) deferred++;
-      if (events[i].info == 3) full++;
+      if (events[i].info == 3) refused++;
     end
-    if (received != Cfg.RecordDepth || deferred != 1 || full != 0)
+    if (received != Cfg.RecordDepth || deferred != 1 || refused != 0)
       fail($sformatf("%0d notices recorded, %0d deferred and %0d refused", received, deferred,
-                     full));
-    host.apb.read_expect(RegDeferred, 32'd1, '1);
+                     refused));
+    host.apb.read_expect(RegDeferredCount, 32'd1);
 
-    // After the commit a notice of the next epoch finds room. The deferred notice keeps the
-    // node deferring until the owed path has dropped it, so the new notice is looked up after
-    // the commit's sweep of the map.
+    // the deferred notice waits in its origin field, owed
+    expected = (32'h1 << 10) | (32'h1 << 9) | (32'h1 << 8) | 32'(last.epoch) |
+        (32'(last.epoch) << 11) | (32'(last.fault) << 19) | (32'(last.last_seq) << 21) |
+        (32'h1 << 29);
+    host.apb.write(RegMapAddr, 32'(last.origin) | (32'(last.origin_port) << 16));
+    host.apb.read_expect(RegMapData, expected);
+    host.apb.read_expect(RegWindow, 32'h2, 32'h2);
+
+    // the commit clears the owed bit, the notice is never forwarded and the flood is over
     commit_next_table(active_epoch + 1);
     host.apb.read_expect(RegWindow, 32'(active_epoch) << 8, 32'h0000_ff01);
+    cycles(200);
+    host.apb.write(RegMapAddr, 32'(last.origin) | (32'(last.origin_port) << 16));
+    host.apb.read_expect(RegMapData, expected & ~((32'h1 << 29) | (32'h1 << 9)));
+    host.apb.read_expect(RegWindow, 32'h0, 32'h2);
+    copies = 0;
+    for (int p = 0; p < NumTorusPorts; p++)
+      foreach (monitor[p].tx_heads[i]) begin
+        agr_control_flit_t control = agr_control_flit_t'(monitor[p].tx_heads[i].data);
+        if (monitor[p].tx_heads[i].vc == VcControl && control.kind == ControlNotice &&
+            control.origin == last.origin && control.origin_port == last.origin_port &&
+            control.epoch == last.epoch)
+          copies++;
+      end
+    if (copies != 0) fail($sformatf("the deferred notice was forwarded %0d times", copies));
+
+    // after the commit a notice of the next epoch finds room
     void'(push_notice(InPort, 0, active_epoch + 1));
-    waited = 0;
-    do begin
-      cycles(20);
-      host.apb.read(RegWindow, window);
-      if (++waited > 50) break;
-    end while (window[1]);
+    cycles(100);
     if (count_acks(InPort) != Cfg.RecordDepth + 2)
       fail("notice of the next epoch not acknowledged after the commit");
     host.apb.read_expect(RegWindow, (32'(active_epoch + 1) << 8) | 32'h1, 32'h0000_ff01);
@@ -4291,6 +4306,188 @@ module agr_tb_single;
     set_table_source(1'b0);
   endtask
 
+  // user flits that leave the router, and frames and flits it takes, before its first commit
+  bit before_first_commit;
+  int unsigned early_departures;
+  int unsigned early_ejections;
+  int unsigned early_frames;
+
+  for (genvar p = 0; p < NumTorusPorts; p++) begin : g_early
+    always @(posedge clock_if.clk) begin
+      if (before_first_commit && node.g_port[p].phy_if.tx.word.valid === 1'b1 &&
+          node.g_port[p].phy_if.tx.word.ctrl.is_data === 1'b1 &&
+          node.g_port[p].phy_if.tx.word.ctrl.vc != VcControl)
+        early_departures++;
+    end
+  end
+
+  always @(posedge clock_if.clk) begin
+    if (before_first_commit) begin
+      if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1)
+        early_ejections++;
+      if (node.inject_if.req.tvalid === 1'b1 && node.inject_if.rsp.tready === 1'b1)
+        early_frames++;
+    end
+  end
+
+  // a first commit after reset taken with an epoch of 129 or above, once per table source
+  bit first_commit_taken;
+  int unsigned first_commit_epoch;
+  bit first_commit_computed;
+
+  cover_first_commit_high_epoch :
+  cover property (@(posedge clock_if.clk) first_commit_taken && first_commit_epoch >= 129 &&
+                  !first_commit_computed);
+  cover_first_computed_commit_high_epoch :
+  cover property (@(posedge clock_if.clk) first_commit_taken && first_commit_epoch >= 129 &&
+                  first_commit_computed);
+
+  // WINDOW four cycles after the access that should have set it
+  task automatic expect_window(bit open, bit pending_valid, int unsigned pending, string when);
+    logic [31:0] window;
+    cycles(4);
+    host.apb.read(RegWindow, window);
+    if (window[0] !== open || window[2] !== pending_valid || window[15:8] !== pending[7:0])
+      fail($sformatf("WINDOW 0x%08h %s, expected open %0d, pending epoch %0d %s", window, when,
+                     open, pending, pending_valid ? "set" : "unset"));
+  endtask
+
+  // A reset in mid-traffic, then traffic from the neighbours and the host while no table is
+  // committed. The first table after reset takes +first_epoch in the software source or, with
+  // +source=hardware, from the compute unit. No window opens at its begin or its commit, nothing
+  // leaves the router before the commit, and everything held is delivered once after it.
+  task automatic test_first_epoch();
+    int unsigned first;
+    int unsigned waited;
+    bit hardware;
+    string source_name;
+    logic [31:0] value;
+    logic [31:0] status;
+    bit error;
+    bit accepted;
+    agr_control_flit_t notice;
+    logic [NumTorusPorts-1:0] dirs;
+    int unsigned held[$];
+    if (!$value$plusargs("first_epoch=%d", first)) first = random.range(0, 255);
+    first = first % 256;
+    hardware = $value$plusargs("source=%s", source_name) && source_name == "hardware";
+    host.apb.write(RegResendTimeout, 32'd0);
+    watchdog.age_limit = 20_000;
+
+    // traffic in flight through and into the router when it is reset
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].abandon_on_reset = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      int unsigned dst = random.chance(1, 5) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+      void'(neighbour_packet(random.range(0, NumTorusPorts - 1), dst,
+                             random.range(VcAdaptive0, VcAdaptive2)));
+      if (i % 4 == 0) void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+    end
+    cycles(random.range(20, 120));
+    forget_traffic();
+    void'(host.source.flush());
+    reset.apply();
+
+    // frames finished between the bench's forgetting and the reset are lost as well
+    for (int p = 0; p < NumTorusPorts; p++)
+      for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
+
+    // first cycle after reset
+    host.apb.transfer(1'b0, RegTableStatus, '0, value, error, '1, 1'b1);
+    if (error || value[0] !== 1'b0 || host.apb.last_wait_states != 1)
+      fail($sformatf("TABLE_STATUS read in the first cycle after reset: 0x%08h, pslverr %0d, %0d waits",
+                     value, error, host.apb.last_wait_states));
+    before_first_commit = 1'b1;
+    host.apb.read_expect(RegWindow, 32'h0, 32'h0000_ff07);
+    host.apb.read_expect(RegTableEpoch, 32'h0, 32'h0000_ffff);
+
+    void'(agr_model_reset(SizeX, SizeY, SizeZ));
+    host.configure(misroute_limit);
+    host.apb.write(RegHeartbeat, 32'd32);
+    host.apb.write(RegResendTimeout, 32'd0);
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    wait_links_up();
+    if (hardware) set_table_source(1'b1);
+
+    // packets offered while the router has no table
+    active_epoch = first;
+    for (int i = 0; i < 24; i++) begin
+      int unsigned dst = random.chance(1, 4) ? here_id : neighbour(random.range(0, NumTorusPorts - 1));
+      agr_tb_packet packet = neighbour_packet(random.range(0, NumTorusPorts - 1), dst,
+                                              random.range(VcAdaptive0, VcAdaptive2));
+      held.push_back(packet.id);
+    end
+    for (int i = 0; i < 6; i++) begin
+      agr_tb_packet packet = host_packet(neighbour(i));
+      held.push_back(packet.id);
+    end
+    cycles(300);
+
+    // a distant notice is forwarded and opens no window
+    notice = push_notice(PortXMinus, 16 * PortYPlus + 7, first);
+    void'(agr_model_map_notice(int'(first), int'(notice.origin), int'(notice.origin_port)));
+    cycles(60);
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      int unsigned copies = 0;
+      foreach (monitor[p].tx_heads[i])
+        if (monitor[p].tx_heads[i].vc == VcControl && monitor[p].tx_heads[i].data == notice)
+          copies++;
+      if (p != PortXMinus && copies != 1)
+        fail($sformatf("port %0d sent %0d copies of a notice before the first table", p, copies));
+    end
+    expect_window(1'b0, 1'b0, 0, "after a notice with no table");
+
+    // the first table
+    if (hardware) begin
+      wait_map_sweep(waited, Cfg.TableDepth + 16);
+      start_compute(first);
+      expect_window(1'b0, 1'b1, first, $sformatf("after the first start, of epoch %0d", first));
+      wait_compute_ready(status, 4 * ComputeBudget);
+      check_computed(first, -1);
+    end else begin
+      void'(agr_model_build(int'(first)));
+      host.tables.begin_table(first, dirs);
+      host.apb.read(RegTableStatus, status);
+      if (status[17]) fail($sformatf("first begin, of epoch %0d, refused", first));
+      expect_window(1'b0, 1'b1, first, $sformatf("after the first begin, of epoch %0d", first));
+      host.tables.finish_table(first);
+    end
+    expect_window(1'b0, 1'b1, first, "with the first table ready");
+    if (early_departures != 0 || early_ejections != 0)
+      fail($sformatf("%0d user flits sent and %0d beats ejected before the first commit",
+                     early_departures, early_ejections));
+    if (early_frames != 0)
+      fail($sformatf("%0d beats injected before the first commit", early_frames));
+
+    if (hardware) begin
+      commit_computed(first);
+    end else begin
+      host.tables.commit(first, accepted);
+      if (!accepted) fail($sformatf("first commit, of epoch %0d, refused", first));
+    end
+    before_first_commit = 1'b0;
+    commit_cycle = current_cycle;
+    expect_window(1'b0, 1'b1, first, "after the first commit");
+    host.apb.read_expect(RegTableEpoch, 32'(first), 32'h0000_00ff);
+    host.apb.read_expect(RegTableStatus, 32'h1 | (32'(first & 3) << 4), 32'h0000_0031);
+    first_commit_epoch = first;
+    first_commit_computed = hardware;
+    first_commit_taken = agr_tb_pkg::failures == 0;
+    cycles(1);
+    first_commit_taken = 1'b0;
+    $display("[%0d] first epoch %0d committed, %0d packets held", current_cycle, first,
+             held.size());
+
+    // held traffic, then traffic on every port
+    wait_delivered();
+    foreach (held[i])
+      if (!scoreboard.is_finished(held[i]))
+        fail($sformatf("packet %0d offered before the first commit was not delivered", held[i]));
+    expect_window(1'b0, 1'b1, first, "after the held traffic");
+    test_all_ports();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -4344,6 +4541,7 @@ module agr_tb_single;
       "compute_restart": test_compute_restart();
       "compute_reset": test_compute_reset();
       "source_window": test_source_window();
+      "first_epoch": test_first_epoch();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask

@@ -259,6 +259,7 @@ package agr_pkg;
     logic                 active_bank;
     agr_bank_info_t [1:0] bank;
     logic                 swap;
+    logic                 committed;
   } agr_table_state_t;
 
   typedef struct packed {
@@ -344,6 +345,7 @@ package agr_pkg;
     logic          open;
     agr_protocol_e protocol;
     agr_epoch_t    pending;
+    logic          pending_valid;
   } agr_window_t;
 
   // event log

@@ -10,6 +10,7 @@ module agr_table_mgr
     output agr_table_state_t                           state_o,
     output agr_table_state_t [NumTableCopies-1:0]      copy_state_o,
     output agr_epoch_t                                 active_epoch_o,
+    output logic                                       active_valid_o,
     input  agr_table_write_t                           write_i,
     input  logic                                       begin_i,
     input  agr_epoch_t                                 begin_epoch_i,
@@ -148,6 +149,7 @@ module agr_table_mgr
       state_d.bank[shadow_bank].state = BankActive;
       state_d.bank[active_bank].state = BankIdle;
       state_d.swap = 1'b1;
+      state_d.committed = 1'b1;
     end
   end
 
@@ -177,8 +179,10 @@ module agr_table_mgr
     end
   end
 
+  // the first commit is kept as its own bit, so the inputs and the controller read no bank decode
   assign copy_state_o   = copy_state_q;
   assign active_epoch_o = active_epoch_q;
+  assign active_valid_o = state_q.committed;
 
   // drain flag and parity of a new pair
   function automatic logic turns_up(logic [PortWidth-1:0] port, logic [NumTorusPorts-1:0] old_dirs,
@@ -446,6 +450,14 @@ module agr_table_mgr
   end
 
   assert property (active_epoch_q == state_q.bank[state_q.active_bank].epoch);
+
+  // no epoch is compared before the first commit, and the first one stays
+  a_active_valid :
+  assert property (state_q.committed == active_valid);
+  a_first_begin_any_epoch :
+  assert property (begin_valid && !active_valid |-> begin_accept);
+  a_active_valid_kept :
+  assert property (state_q.committed |=> state_q.committed);
 
   cover_begin_refused :
   cover property (begin_i && active_valid && !begin_accept);

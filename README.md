@@ -79,10 +79,14 @@ that were not run are listed under known issues.
   the notices of one epoch, and a resend that misses the record is looked up
   in the link map. A table begin raises the pending epoch without opening a
   window, so a later fault never takes an epoch another node has committed.
-- Link map: the fault state of the pod, one row per node with a down, pending
-  and origin bit and the 8-bit epoch per port, written by the controller for
-  every notice, swept after reset and at every commit, and read and written
-  over APB.
+- Link map: the fault state of the pod, one row per node with a 30-bit field
+  per port. Its link part (down, pending, 8-bit epoch) is merged by every
+  notice naming the port, and its origin part (origin bit, the notice's own
+  epoch, fault kind, sequence number and forward-owed bit) is written by the
+  origin's notice. The controller writes, looks up, reads whole rows and
+  clears owed bits, with forwarding between back-to-back operations on one
+  row, and the map is swept after reset and at every commit and read and
+  written over APB.
 - Table manager: seven copies of two 4,096-entry banks, shadow-bank writes
   over APB or from the table compute unit, hardware drain flags and an atomic
   commit.
@@ -124,13 +128,15 @@ make model        # rumur models of the link replay and the flood (outside CI)
 make synth        # full-size synthesis at the ASAP7 slow corner (outside CI)
 make gatesim      # tests of the netlist of make synth from unknown register values (outside CI)
 make pnr          # layout and equivalence check of every unit (outside CI), UNIT=... for one
-make regress-net  # random network test on SEEDS seeds from FIRST_SEED (outside CI)
+make regress-net  # random network test on SEEDS seeds from FIRST_SEED and the seeds of
+                  # dv/tests/cases/regress_net.list (outside CI)
 ```
 
 CI runs `.ci/run`, which installs its packages and runs `make lint`,
 `make elab`, `make test`, `make mutants`, `make coverage` and `make formal`.
 The tools that run each step, and their versions, are listed in
-`tools/README.rst`. `make model` also needs the distribution's `rumur`
+`tools/README.rst`. `make test` gives the wall and processor time of each
+line and sums them per bench in `build/test/times.txt`. `make model` also needs the distribution's `rumur`
 package, and `make synth`, `make gatesim` and `make pnr` take the ASAP7
 platform of OpenROAD-flow-scripts from `FLOW_HOME` (`/opt/orfs/flow` unless
 set).
@@ -146,7 +152,7 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 (hardware source), 2 and 116 pass in `make test`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`, seeds 2 and 116 passed there before they moved to `make regress-net`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -209,9 +215,7 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-One test is marked `known`, and no proof is listed in `dv/formal/known.txt`.
-
-- `agr_tb_single compute_reset 3 +first_epoch=200`: when the first epoch committed after reset is 129 to 255, the commit opens a window with pending epoch 0, because the controller's pending epoch leaves reset at 0 and is then ahead of the active epoch modulo 256, and the node drains its traffic. It happens in both table sources. The first table after reset must name an epoch of 0 to 128 until this is fixed, which also limits a node that rejoins a pod whose epoch has passed 128.
+No test is marked `known`, and no proof is listed in `dv/formal/known.txt`.
 
 Other weaknesses found by tests, review and the benches:
 
@@ -221,12 +225,11 @@ Other weaknesses found by tests, review and the benches:
 - A new notice writes two map fields, so it restarts a computation twice and logs two restart events. A restart in the cycle of a refused start is counted but only the refusal is logged.
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
-- A mutant that weakened the room the engine reserves in its queue's tail buffer before issuing a state survived every test, including the 16x16x16 runs, because the tail never comes close to full. It was replaced by the next draw (see `doc/verification.rst`), and no test shows that the reserve is needed.
+- A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
 - No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
-- The compute unit's modules start from unknown values in the simulator, because the random two-state start of the benches names other modules only.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
 - The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
-- After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's own generate block for this node's neighbours still computes them separately.
+- After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's generate block for this node's neighbours later took the same function, after which lint, elaboration and the controller's `forward`, `map_notices` and `far_end` tests were run again and pass, and mutant row 25, whose line was in that block, left the table.
 
 - A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
@@ -254,4 +257,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They build and run in Verilator, but are left out of `make coverage`, which they would make far longer.
-- `make test` runs the network benches three at a time, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. Three network tests in the hardware source (link_fault 7 static, link_fault 8 throttle and flood 2) were added to the list after that run and passed when run alone. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release, and it was not shortened. It was not timed on two cores.
+- `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs up to 5 GB (6.8 GB in the hardware source). `.ci/run` passed in one piece in a clean clone with an empty `HOME` on eight cores in 3,906 s (261 tests with one known failure, 34 mutants caught and 2 waived, 71 of 71 cover points, 17 of 17 proofs), with layout and gate-level runs sharing the machine for part of it. Three network tests in the hardware source (link_fault 7 static, link_fault 8 throttle and flood 2) were added to the list after that run and passed when run alone. That is about twice the half hour that CI is meant to take, mostly because of the network tests and unit benches added in this release. The order and number of the runs in `make test`, `make coverage` and `make formal` were changed after that run to shorten it, and the whole of `.ci/run` has not been timed since, on eight cores or on two.
