@@ -226,6 +226,7 @@ Other weaknesses found by tests, review and the benches:
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
+- Mutant 46, which subtracts the lead from the active epoch in the controller's pending-epoch report, survives its test `agr_tb_single compute_reset 3 +first_epoch=200`, because the pending epoch there is never ahead of the active one when it is read. Only a test that reads `WINDOW` while a window or a raised epoch is ahead can catch it.
 - No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
 - The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
