@@ -564,8 +564,14 @@ network bench at a time, on a shared machine whose load average stayed between
        deferrals at all 32 nodes, 7,543 resent copies, maps equal to the
        model's before and after both commits. The watchdog then found a packet
        older than its bound of 13,064 cycles, 1,900 cycles after the second
-       commit, and the bound was raised by 20,000 cycles
-     - 1,463 s, 6.2 GB
+       commit. With the bound raised to 33,064 cycles the same checks pass
+       and packet 757 (110 to 012, sent near cycle 1,688) is still not
+       delivered at cycle 34,752, 21,000 cycles after the last commit. The
+       cause is not found, and the line is marked ``known``
+     - 1,463 s and 644 s, 6.2 GB and 8.3 GB
+   * - ``agr_tb_net storm 2 +source=hardware``
+     - not run
+     - 
    * - ``agr_tb_net rejoin 1``
      - every check up to the traffic after the rejoin passed (keys, windows,
        no window at 111 before its first commit, maps of all 30 bits equal at
