@@ -570,8 +570,8 @@ network bench at a time, on a shared machine whose load average stayed between
        cause is not found, and the line is marked ``known``
      - 1,463 s and 644 s, 6.2 GB and 8.3 GB
    * - ``agr_tb_net storm 2 +source=hardware``
-     - not run
-     - 
+     - not run, for lack of time
+     - none
    * - ``agr_tb_net rejoin 1``
      - every check up to the traffic after the rejoin passed (keys, windows,
        no window at 111 before its first commit, maps of all 30 bits equal at
