@@ -573,11 +573,14 @@ network bench at a time, on a shared machine whose load average stayed between
      - not run, for lack of time
      - none
    * - ``agr_tb_net rejoin 1``
-     - every check up to the traffic after the rejoin passed (keys, windows,
-       no window at 111 before its first commit, maps of all 30 bits equal at
-       every node) when the run reached the 900 s limit of
-       ``TEST_TIMEOUT``, after which the run was shortened
-     - over 900 s, 7.0 GB
+     - the first run reached the 900 s limit of ``TEST_TIMEOUT`` and the test
+       was shortened. In the next two every check passes (keys, windows, no
+       window at 111 before its first commit, maps of all 30 bits equal at
+       every node) and 9,114 of 9,120 packets are delivered, the other 6 lost
+       in the reset, but three recovery discards of the neighbours of 111 (110
+       port 0 and 101 port 2) match no head that the monitors saw on those
+       links. The cause is not found, and the line is marked ``known``
+     - 218 s and 195 s, 7.2 GB
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
 reached 001 with epoch 0 in the down phase. Node 001 reported the commit in
