@@ -221,7 +221,7 @@ Other weaknesses found by tests, review and the benches:
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A mutant that weakened the room the engine reserves in its queue's tail buffer before issuing a state survived every test, including the 16x16x16 runs, because the tail never comes close to full. It was replaced by the next draw (see `doc/verification.rst`), and no test shows that the reserve is needed.
 - A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
-- Mutant 42, which subtracts the lead from the active epoch in the controller's pending-epoch report, survives its test `agr_tb_single compute_reset 3 +first_epoch=200`, because the pending epoch there is never ahead of the active one when it is read. Only a test that reads `WINDOW` while a window or a raised epoch is ahead can catch it.
+- Mutant 42, which subtracts the lead from the active epoch in the controller's pending-epoch report, survives its test `agr_tb_single compute_reset 3 +first_epoch=200`, because the pending epoch there is never ahead of the active one when it is read. `agr_tb_ctrl begin_raise 1`, which reads `WINDOW` after a raise, kills it when run against the same mutant.
 - No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
 - The compute unit's modules start from unknown values in the simulator, because the random two-state start of the benches names other modules only.
 - A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
