@@ -485,3 +485,103 @@ first, and the table compute unit that completes F2 to F4 after them.
        ``agr_tb_net node_fault`` with ``+victim=0`` fails node 0 in the
        hardware source with every table checked against the model. Cover
        points ``cover_root_moved`` and ``cover_unreached_source``.
+
+Review of deferred forwarding, the first epoch and protocol selection
+---------------------------------------------------------------------
+
+After release 1.1 the plan gained three changes, which one reader with only
+the requirements and the plan reviewed before they were built: a notice that
+finds the record full is deferred through the link map instead of refused,
+no epoch is active or pending after reset until the first table is begun and
+committed, and each node can choose its own reconfiguration protocol. The
+reader worked the mixed-protocol argument and the two-cycle switch through
+ud-sel beside static and fa-sel, a node fault and a second fault that raises
+the severity, and found them sound. The cases below were checked and the plan
+was changed. G1 to G4 are built in release 1.1.1. The protocol selector of G5
+is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - Node C's record is full and it defers notice N from X1 and
+       acknowledges it. X2 gets N around C and sends C its first copy with
+       the resend bit clear, which misses the record, so C takes N as new
+       and sends first copies. X1 has freed N and takes it as new too, and N
+       floods the pod a second time.
+     - high
+     - While the deferral queue or the owed-row vector is not empty, every
+       record miss is looked up in the map, resend bit or not, and deferral
+       writes go ahead of lookups. First copies are not looked up otherwise.
+     - ``agr_tb_ctrl defer_two_ports`` and ``defer_lookup_order``, the flood
+       model's ``record_full`` scope, whose copy without the lookup
+       (``first_copy_unchecked``) must fail in ``make model``. Cover point ``cover_first_copy_looked_up``.
+   * - G2
+     - A node two hops from C fails and three or four new notices reach C's
+       full record in one cycle. A deferred notice had no entry to hold it
+       until its map writes, so it could be lost after it was acknowledged.
+       The owed path could also write back a stale row over a deferral into
+       the same row, losing an owed bit while flood-busy cleared.
+     - high
+     - A deferral queue of four entries holds deferred notices until their
+       map writes, a notice is acknowledged once queued and refused when the
+       queue is full, and the queue drains by map writes alone. The owed path
+       clears only the owed bits it recorded, by the map's read-modify-write
+       with forwarding, and a row's mark only when the written row holds none.
+     - ``agr_tb_ctrl defer_queue_full``, ``defer_owed_row`` and
+       ``defer_two_full`` (the two full records that refused each other for
+       ever in release 1.1), the proof ``agr_defer`` in ``make formal``, and
+       the flood model's ``record_full_cycle`` scope, with ``stale_owed_clear``
+       as its known-bad copy. Cover points
+       ``cover_deferral``, ``cover_deferral_queue_full``,
+       ``cover_owed_recorded`` and ``cover_deferral_beside_owed_clear``.
+   * - G3
+     - Link A.p to B.q fails and both ends announce it. Both notices wrote
+       both map fields, each holding one epoch, origin bit, kind and sequence
+       number, so the far-end write of the second notice overwrote the
+       first's kind, sequence number and owed bit, and with epochs e and
+       e + 1 a deferred forward went out with the wrong epoch.
+     - high
+     - Each map field has a link part (down, pending, the older epoch) and an
+       origin part (origin bit, the notice's own epoch, kind, sequence number,
+       owed bit) that only the notice whose origin it is writes. Lookups and
+       deferred forwards read the origin part.
+     - ``agr_tb_ctrl defer_two_epochs`` and ``defer_far_end``, the link map
+       proof ``agr_link_map`` in ``make formal``, the flood model's
+       ``far_end_origin_write`` copy, which must fail, and the compare of all
+       30 bits of every map field in the network tests.
+   * - G4
+     - Node R resets in a pod at epoch 200 and a retrained link fails before
+       R's first table. R announced the fault with its reset pending epoch
+       plus one, which its neighbours took as ahead of 200, so windows opened
+       across the pod that no commit closed. User packets could also reach R
+       before it had a table.
+     - high
+     - The first begin after reset sets the pending epoch and its commit the
+       active one, with any number. Until its first commit a node injects
+       nothing, routes no user flit from its torus inputs, announces no fault
+       with an epoch of its own, and records, forwards and maps notices
+       without opening a window.
+     - ``agr_tb_single compute_reset 3 +first_epoch=200`` and
+       ``first_epoch`` with first epochs 127, 128, 129 and 255 in both table
+       sources, and ``agr_tb_net rejoin``. Cover points
+       ``cover_first_commit_high_epoch`` and
+       ``cover_first_computed_commit_high_epoch``.
+   * - G5
+     - The load count was taken at the crossbar, two or more cycles before
+       the transmit interface and before ejection backpressure and replays,
+       so a count on a threshold gave the design one class and the testbench
+       another.
+     - medium
+     - Load is counted at the interfaces: first transmissions of user flits
+       on the six PHY transmit interfaces and beats accepted on the
+       AXI4-Stream output, with the interval boundaries there.
+     - Not built yet. The protocol selector and its single-router test of the
+       load count against the bench's own count come with automatic protocol
+       selection.
