@@ -570,7 +570,8 @@ is not built yet.
        without opening a window.
      - ``agr_tb_single compute_reset 3 +first_epoch=200`` and
        ``first_epoch`` with first epochs 127, 128, 129 and 255 in both table
-       sources, and ``agr_tb_net rejoin``. Cover points
+       sources, and ``agr_tb_net rejoin``, which still fails for a reason not yet
+       found (see the README's known issues). Cover points
        ``cover_first_commit_high_epoch`` and
        ``cover_first_computed_commit_high_epoch``.
    * - G5
