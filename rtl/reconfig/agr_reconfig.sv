@@ -685,7 +685,7 @@ module agr_reconfig
 
   always_comb begin
     for (int k = 0; k < OwedSlot; k++) begin
-      new_ahead[k] = new_valid_q[k] && epoch_ahead(new_epoch_q[k], active);
+      new_ahead[k] = new_valid_q[k] && (!active_valid || epoch_ahead(new_epoch_q[k], active));
     end
   end
 
