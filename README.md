@@ -9,15 +9,21 @@ reconfigures around link and node faults without stopping traffic, with the
 reconfiguration protocol (static, ud-sel, ud-sel/throttle or ud-sel/fa-sel)
 chosen at run time.
 
-This is release 1.1, which adds the link map and table computation in
-hardware to release 1.0: every node can build its own up*/down* tables from
-the pod's fault state, so the manager of the fabric only starts and commits
-them. It contains the RTL of every unit below, the C reference model, the
-unit, single-router, pair, controller, network and gate-level benches, the
-proofs and model-checking models, the mutant table, the layout flow and the
-register header. Every figure below names the make target that measured it on
-this release. The router has not been laid out whole, and the other steps
-that were not run are listed under known issues.
+This tree follows release 1.1, which added the link map and table computation
+in hardware to release 1.0. It removes the two faults that release 1.1 shipped
+with: a new notice that finds the controller's record full is now deferred
+through the link map and forwarded later, so two full records can no longer
+refuse each other for ever, and no epoch is active or pending after reset
+until the first table is begun and committed, so a first epoch of 129 to 255
+no longer opens a window that no commit closes. It is not yet release 1.1.1,
+because the items listed at the start of the known issues have not landed, and
+its `VERSION` register still reads 1.1.0 although `WINDOW`, `MAP_DATA` and
+`DEFERRED` changed. It contains the RTL of every unit below, the C reference
+model, the unit, single-router, pair, controller, network and gate-level
+benches, the proofs and model-checking models, the mutant table, the layout
+flow and the register header. Every figure below names the make target that
+measured it. The router has not been laid out whole, and the other steps that
+were not run are listed under known issues.
 
 ```
             PHY X+ X- Y+ Y- Z+ Z-                            APB4   irq
@@ -77,8 +83,14 @@ that were not run are listed under known issues.
   flood-busy bit that tells software when this node's flood is over. Record
   entries are freed once every port has acknowledged, so no limit is set on
   the notices of one epoch, and a resend that misses the record is looked up
-  in the link map. A table begin raises the pending epoch without opening a
-  window, so a later fault never takes an epoch another node has committed.
+  in the link map. A new notice that finds the record full waits in a
+  four-entry deferral queue for its map writes, which mark it owed, and an
+  owed path forwards it as entries free, taking the lowest owed row from a
+  pipelined two-level priority encoder over a 4,096-bit vector. A table begin
+  raises the pending epoch without opening a window, so a later fault never
+  takes an epoch another node has committed. After reset no epoch is active
+  or pending, and until its first commit a node injects nothing, holds the
+  user flits it receives unrouted and opens no window.
 - Link map: the fault state of the pod, one row per node with a 30-bit field
   per port. Its link part (down, pending, 8-bit epoch) is merged by every
   notice naming the port, and its origin part (origin bit, the notice's own
