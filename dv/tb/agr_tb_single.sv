@@ -5,6 +5,22 @@ module agr_tb_single;
   import agr_link_bfm_pkg::*;
 
   localparam agr_cfg_t Cfg = AgrDefaultCfg;
+
+  // a field with the link part and origin bit given and the rest of the origin part zero
+  function automatic agr_map_field_t agr_tb_map_field(bit down, bit pending, bit origin,
+                                                      agr_epoch_t epoch);
+    agr_map_field_t field = '0;
+    field.down = down;
+    field.pending = pending;
+    field.origin = origin;
+    field.epoch = epoch;
+    return field;
+  endfunction
+
+  // the bits these map checks compare: the link part and the origin bit
+  function automatic agr_map_field_t agr_tb_map_checked(agr_map_field_t field);
+    return agr_tb_map_field(field.down, field.pending, field.origin, field.epoch);
+  endfunction
   localparam int unsigned Latency = 3;
   localparam int unsigned SizeX = 4;
   localparam int unsigned SizeY = 4;
