@@ -499,14 +499,15 @@ Test                       Checks
 ``rejoin``                 the pod is brought up with a first epoch of 129
                            (``+first_epoch``) and node 111 (``+victim``) is
                            reset under load. Its neighbours see its links
-                           leave the up state and announce them, the
-                           neighbour across the ring of two with the next
-                           epoch for its second port, and the pod commits
-                           both epochs without 111, which must read no window
-                           and no active table. The manager then writes
-                           111's registers, copies the pod's map into it,
-                           retrains both ends of its links and clears their
-                           fields at every node. Link 111 port 2
+                           leave the up state and announce them with the
+                           next epoch, the neighbour across the ring of two
+                           also for its second port, whose declaration is
+                           recorded before the first has raised the pending
+                           epoch. The pod commits that epoch without 111,
+                           which must read no window and no active table.
+                           The manager then writes 111's registers, copies
+                           the pod's map into it, retrains both ends of its
+                           links and clears their fields at every node. Link 111 port 2
                            (``+cut_port``) is cut from 111 towards its
                            neighbour before 111's first commit, so only the
                            neighbour declares and 111 announces by the
@@ -519,11 +520,11 @@ Test                       Checks
                            delivered once, with traffic to and from 111
 ``storm``                  40 links (``+links``) fail in one cycle, each node
                            keeping three live links and the pod connected.
-                           Each node's first declaration takes the next epoch
-                           and its others the one after, so 80 notices of two
-                           epochs flood the pod and fill the records of many
-                           nodes. The keys seen must be exactly the expected
-                           ones, ``DEFERRED`` must be above zero at two nodes
+                           Each node's first two declarations take the next
+                           epoch and its third the one after, so 80 notices
+                           of two epochs flood the pod and fill the records
+                           of many nodes. The keys seen must be exactly the
+                           expected ones, ``DEFERRED`` must be above zero at two nodes
                            or more, a round of ``WINDOW`` reads must find the
                            floods over within 10,000 cycles, and the maps
                            must equal the model's before each commit and after
@@ -567,28 +568,39 @@ network bench at a time, on a shared machine whose load average stayed between
        of starts for e and e + 1, worst ``COMPUTE_CYCLES`` 179
      - 278 s, 6.2 GB
    * - ``agr_tb_net storm 1``
-     - floods over 5,188 cycles after 40 links failed
-       (``MEASURED storm_flood_over_software``), 80 keys as expected, 522
-       deferrals at all 32 nodes, 7,543 resent copies, maps equal to the
-       model's before and after both commits. The watchdog then found a packet
-       older than its bound of 13,064 cycles, 1,900 cycles after the second
-       commit. With the bound raised to 33,064 cycles the same checks pass
-       and packet 757 (110 to 012, sent near cycle 1,688) is still not
-       delivered at cycle 34,752, 21,000 cycles after the last commit. The
-       cause is not found, and the line is marked ``known``
+     - floods over 5,534 cycles after 40 links failed, 80 keys as expected
+       once a node's second declaration is expected with its first one's
+       epoch, and maps equal to the model's before and after both commits.
+       The watchdog then finds packet 757 (110 to 012) undelivered at cycle
+       34,752. From cycle 16,000, with traffic stopped, about 4,800 flits
+       stay in the network, every head routed to escape. Packet 757, drained
+       once and reinjected at 013 after the second commit, sits behind 37
+       flits at 013 input 0, waiting for channel 1 of 013 output 0. That
+       channel feeds 010 input 1, whose escape head does not move for 2,000
+       cycles while 010 output 3 keeps granting channel 1 to other inputs.
+       A trial in which escape heads in their turn kept an output order of
+       their own, apart from the entries', still left packet 358 (033 to 112)
+       undelivered at cycle 34,496, so the cause is not settled and the line
+       is marked ``known``
      - 1,463 s and 644 s, 6.2 GB and 8.3 GB
    * - ``agr_tb_net storm 2 +source=hardware``
      - not run, for lack of time
      - none
    * - ``agr_tb_net rejoin 1``
-     - the first run reached the 900 s limit of ``TEST_TIMEOUT`` and the test
-       was shortened. In the next two every check passes (keys, windows, no
-       window at 111 before its first commit, maps of all 30 bits equal at
-       every node) and 9,114 of 9,120 packets are delivered, the other 6 lost
-       in the reset, but three recovery discards of the neighbours of 111 (110
-       port 0 and 101 port 2) match no head that the monitors saw on those
-       links. The cause is not found, and the line is marked ``known``
-     - 218 s and 195 s, 7.2 GB
+     - fails. Both ports of 011 towards 111 are announced with epoch 130, so
+       the pod commits one epoch without 111, and every check passes, with
+       8,011 of 8,017 packets delivered and the other 6 lost in the reset.
+       Three recovery discards at the neighbours of 111 (packets 467 and 476
+       at 110 port 0, 481 at 101 port 2) are among the 6 lost, sent just
+       before the reset and discarded at the recovery time-out as the design
+       allows. The bench matches discards only at the end of the test, when up
+       to 69 later heads on the retrained links have pushed them out of the
+       monitors' 32-head history, so it reports them as unknown packets. A
+       monitor that keeps the heads sent before each link-down apart passed
+       this test, ``node_fault 1`` and ``link_fault 4`` in a side run, was not
+       run against the other network lines and is not in this tree, and the
+       line stays marked ``known``
+     - 307 s with that monitor
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
 reached 001 with epoch 0 in the down phase. Node 001 reported the commit in
