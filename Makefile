@@ -76,7 +76,7 @@ formal:
 	   { print (($$0 in rank) ? rank[$$0] : count + 1), $$0 }' | sort -n -s -k1,1 | cut -d' ' -f2 | \
 	  xargs -n 1 -P $(FORMAL_JOBS) sh -c '\
 	  name=$$(basename $$0 .sby); start=$$(date +%s); \
-	  (cd dv/formal && timeout 600 sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
+	  (cd dv/formal && timeout 1200 sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
 	    > $(BUILD)/formal/$$name.log 2>&1; \
 	  result=$$(grep -o "DONE ([A-Z]*" $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
 	  echo "$$name: $${result:-ERROR} ($$(( $$(date +%s) - start )) s)" | tee $(BUILD)/formal/$$name.result'

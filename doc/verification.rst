@@ -1378,7 +1378,7 @@ Formal proofs
 size, and fails unless every job ends in PASS. Half as many jobs as there
 are cores run at a time (``FORMAL_JOBS``), because an unbounded job runs its
 base case and induction side by side, and the seven longest jobs start first
-(``FORMAL_FIRST``). Each job is stopped after 600 s, and a job that is stopped or
+(``FORMAL_FIRST``). Each job is stopped after 1,200 s, and a job that is stopped or
 ends undecided counts as failed. Each job prints its result and wall time, and
 leaves its log in ``build/formal``.
 
@@ -1688,10 +1688,12 @@ agr_table_queue            PASS         44
 agr_table_traverse         PASS         44
 =========================  ===========  ========
 
-Each job ends at 600 s, which counts as a failure. Under a load average of
-50 to 90 on the same machine, the record, drain order and input buffer order
-jobs reached that limit, and passed in 81 to 112 s when run again, so a run on
-an overloaded machine can fail on time alone.
+Each job ends at 1,200 s, which counts as a failure. The limit was 600 s
+until the record proofs took the deferral unit's invariants and the link map
+proof its wider field. Under a load average near 40, with a CI run and layout
+beside it, the record and switch jobs reached 600 s, and alone they took 117 s
+and about 130 s, so a run on an overloaded machine can still fail on time
+alone.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~

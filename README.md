@@ -164,8 +164,8 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`, seeds 2 and 116 passed there before they moved to `make regress-net`, and seeds 101 to 140 pass in `make regress-net` (40 of 40, 18 in the hardware source, 4 of those with a node fault) | `make test` (agr_tb_net random), `make regress-net` |
-| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free) |
+| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`. Seeds 2 and 116 moved to `make regress-net`, and seeds 101 to 140 passed there on release 1.1 (40 of 40, 18 in the hardware source). `make regress-net` was not run on this tree | `make test` (agr_tb_net random), `make regress-net` |
+| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 522 deferrals at full records and the floods end 5,188 to 5,534 cycles after the failure, but that test then fails on an undelivered packet (known issues) | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
@@ -179,7 +179,7 @@ set).
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more, the table compute unit at 100% of lines and 99.1% of branches and the link map at 100% and 98.3% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71, among them a restart, a refused start, a moved root and the 16x16x16 run of the table compute unit | `make coverage` |
 | Formal proofs | every proof passes | 17 of 17 jobs pass, the drain jobs bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job unbounded | `make formal` |
-| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The reworked flood model's five passing scopes up to 1,820,213 states in 149 s, five known-bad rules fail as they must, and `record_full_cycle` fails on the known full-record cycle. `one_fault` and `two_nodes` reached the five-minute limit at a load average near 40 and passed in 137 s and 122 s when run again alone | `make model` |
+| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The flood model with deferral: six passing scopes up to 2,316,237 states (`record_full`, 194 s), `record_full_cycle`, the hang of release 1.1, now passes (351,257 states, 38 s), and ten known-bad rules, five of them for deferral, fail as they must. `one_fault` and `record_full` reached the five-minute limit inside one `make model` on a machine at a load average of 35 to 100, and passed when run again alone (164 s and 194 s) | scopes of `make model` (`dv/murphi/run_flood.sh`) |
 | Mutants | every fault caught, at most two waived | 34 of 36 caught, 2 waived as equivalent to the design (rows 32 and 33). The table compute unit's four rows are among those caught | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
@@ -197,14 +197,16 @@ The router is about 580,000 cells, so it is laid out unit by unit from one
 configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>`. The table
-compute unit, the link map, the table manager and the CSR block were laid
-out on this release. The table manager missed hold at BC by 1.6 ps with the
-usual 20 ps margin and meets it with 50, as the drain unit does
-(`syn/config.mk`). The controller was laid out on the link map tree, and the
-other units on earlier trees whose RTL of those units differs from this one
-only in white space (`doc/verification.rst` says which run measured each
-row). The method and the port budgets are in `doc/verification.rst`.
+micrometres, and every row is measured by `make pnr UNIT=<unit>`. The link map
+and the controller were laid out again on this tree: the link map on its final
+RTL, and the controller on a tree whose controller differs from the final one
+only in the mask of the notices that reach its epoch unit. The controller is
+now about 81,000 cells and the link map has ten 2048x39 macros for its 30-bit
+fields, and both were laid out whole. The table compute unit, the table manager
+and the CSR block were laid out on release 1.1, the table manager with a 50 ps
+hold margin as the drain unit has (`syn/config.mk`), and the other units on
+earlier trees. The table manager, the input unit, the injection unit and the
+CSR block changed on this tree and were not laid out again. The method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -213,9 +215,9 @@ row). The method and the port budgets are in `doc/verification.rst`.
 | agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
 | agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 53,585 | 63,861 | 7,972 | 0 | 326.9 | 30.5 | 903.2 | 19.6 | 0 | 0 | pass |
+| agr_reconfig | 81,225 | 97,568 | 12,687 | 0 | 251.4 | 35.7 | 867.5 | 19.4 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
-| agr_link_map | 1,580 | 2,459 | 13,862 | 4 | 942.6 | 37.5 | 1164.5 | 19.9 | 0 | 0 | pass |
+| agr_link_map | 3,397 | 5,804 | 34,570 | 10 | 958.8 | 46.5 | 1155.0 | 8.0 | 0 | 0 | pass |
 | agr_table_mgr | 1,466 | 5,425 | 47,923 | 14 | 502.5 | 40.6 | 1107.3 | 2.7 | 0 | 0 | pass |
 | agr_csr | 16,009 | 26,444 | 3,975 | 2 | 615.8 | 44.0 | 1010.3 | 18.0 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
@@ -227,7 +229,18 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-No test is marked `known`, and no proof is listed in `dv/formal/known.txt`.
+Three network tests are marked `known`, and no proof is listed in
+`dv/formal/known.txt`. These items of the work after release 1.1 have not
+landed, so this tree is not release 1.1.1:
+
+- `agr_tb_net storm 1` (40 links failing at once, software table source) fails. Its floods end 5,188 to 5,534 cycles after the failure with 522 deferrals at all 32 nodes, every notice is seen with the expected key, and the maps equal the model's before and after both commits, but packet 757 is still undelivered 21,000 cycles after the last commit. With traffic stopped about 4,800 flits stay in the network, every head on the escape channel, and the escape head at node 010 input 1 is not granted output 3 for 2,000 cycles while that output keeps sending channel 1 packets of other inputs. This is a hang, possibly of the switch allocator's order among escape heads and escape entries, whose cause is not settled. A trial with a separate output order for escape heads did not clear it.
+- `agr_tb_net storm 2 +source=hardware` has not been run to its end.
+- `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
+- Mutant row 44 (the reset value of the deferral unit's fields still to take) survives its test and is not proved equivalent.
+- `make regress-net` was not run on this tree, so the 40 random seeds of the network regression are from release 1.1.
+- `make model` was not run whole on the final model. Its scopes were run one or two at a time (see Measured results), and `one_fault` and `record_full` reach the five-minute limit when the machine is loaded.
+- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the last item below).
+- Only the link map and the controller were laid out again. The table manager, the input unit, the injection unit and the CSR block also changed (first-commit bit, held heads, `DEFERRED`) and were not laid out again.
 
 Other weaknesses found by tests, review and the benches:
 
@@ -238,9 +251,6 @@ Other weaknesses found by tests, review and the benches:
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
-- No network test restarts a computation or refuses a start, so the manager model's wait-again path has not run. Restarts and refusals are tested in the unit benches and at one router.
-- A network test in the hardware source peaks at 6.8 GB, above the 5 GB that `make test`'s three-at-a-time limit assumes.
-- The scan order of the programmed torus (x fastest) is written twice, as a function in the compute unit and inline in the link map's commit sweep.
 - After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's generate block for this node's neighbours later took the same function, after which lint, elaboration and the controller's `forward`, `map_notices` and `far_end` tests were run again and pass, and mutant row 25, whose line was in that block, left the table.
 
 - A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
