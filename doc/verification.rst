@@ -1339,11 +1339,20 @@ The deferral unit's rows were drawn with ``draw.sh defer 1 1``, one control
 and one data line of ``agr_reconfig_defer``, both for ``agr_tb_single
 record_full``, and both survived it. Row 44 sets the reset value of the owed
 path's fields still to take to all ones. The owed path loads them from its row
-read before it reads them, so the fault looks equivalent, and the row stays
-listed as surviving. Row 45 sets the default of a deferral write to all ones,
-so the far end's write also writes that field's origin part with ``OWED`` 1.
-``record_full`` reads no map field, and no test yet reads the far end's field
-after a deferral.
+read before it reads them, so the fault looks equivalent, but no proof of that
+was made, and the row stays listed as surviving (``agr_tb_ctrl defer_reset``
+and ``defer_owed_row`` do not catch it either). Row 45 sets the default of a
+deferral write to all ones, so the far end's write also writes that field's
+origin part with ``OWED`` 1. ``record_full`` reads no map field, and the row's
+test became ``agr_tb_ctrl defer_two_epochs``, which compares the map with its
+reference after deferrals and catches it.
+
+The first epoch after reset added row 46, drawn with ``draw.sh reconfig``, in
+which the controller's pending-epoch report subtracts the lead from the active
+epoch. It survived ``agr_tb_single compute_reset 3 +first_epoch=200``, whose
+``WINDOW`` reads never see a pending epoch ahead of the active one, and its test
+became ``agr_tb_ctrl begin_raise``, which reads ``WINDOW`` after a raise and
+catches it (``window`` and ``merge`` catch it as well).
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1360,14 +1369,15 @@ Injection                   2      drawn, all caught
 Ejection and drain          3      drawn, all caught
 Deadlock detector           2      drawn, one caught, one waived (row
                                    replaced after its line was rewritten)
-Reconfiguration controller  4      drawn, two caught, one waived (row
+Reconfiguration controller  5      drawn, three caught, one waived (row
                                    replaced after its line was rewritten),
                                    one left after its line was removed
 Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
-Deferral unit               2      drawn, both survive (see above)
+Deferral unit               2      drawn, one caught, one survives (see
+                                   above)
 ==========================  =====  ===========================================
 
 Formal proofs
