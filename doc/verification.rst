@@ -1339,9 +1339,15 @@ The deferral unit's rows were drawn with ``draw.sh defer 1 1``, one control
 and one data line of ``agr_reconfig_defer``, both for ``agr_tb_single
 record_full``, and both survived it. Row 44 sets the reset value of the owed
 path's fields still to take to all ones. The owed path loads them from its row
-read before it reads them, so the fault looks equivalent, but no proof of that
-was made, and the row stays listed as surviving (``agr_tb_ctrl defer_reset``
-and ``defer_owed_row`` do not catch it either). Row 45 sets the default of a
+read before it reads them, so no test can catch it (``agr_tb_ctrl
+defer_reset`` and ``defer_owed_row`` were tried). Its test column names the
+harness ``agr_defer_equal_formal`` instead: ``run.sh`` renames the mutated
+module, and abc pdr proves the outputs of the unit and its mutant equal in
+every cycle after the first reset, both started from one state, with two new
+notices a cycle, three lookups, a record of two entries, a deferral queue of
+two and a map of four rows. The proof takes about a minute and is reported as
+proved equal, which is neither a kill nor a waiver. The same harness fails on
+row 45's mutant, as it must. Row 45 sets the default of a
 deferral write to all ones, so the far end's write also writes that field's
 origin part with ``OWED`` 1. ``record_full`` reads no map field, and the row's
 test became ``agr_tb_ctrl defer_two_epochs``, which compares the map with its
@@ -1376,8 +1382,7 @@ Link map                    2      drawn, both caught (one row replaced after
                                    its line was removed)
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
-Deferral unit               2      drawn, one caught, one survives (see
-                                   above)
+Deferral unit               2      drawn, one caught, one proved equal
 ==========================  =====  ===========================================
 
 Formal proofs

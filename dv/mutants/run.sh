@@ -38,6 +38,10 @@ run_mutant() {
     prove_equal "$id" "$unit" "$file" "$target" "${test#equivalent: }"
     return
   fi
+  if [[ $test == miter:* ]]; then
+    prove_miter "$id" "$unit" "$file" "$target" "${test#miter: }"
+    return
+  fi
   read -r bench name seed extra <<< "$test"
   printf '%s %s %s %s\n' "$bench" "$name" "$seed" "${extra:-}" > "$copy/mutant.list"
   local flist
@@ -79,7 +83,33 @@ prove_equal() {
     echo "m$id NOT-PROVED $unit $file:$target" > "$copy.result"
   fi
 }
-export -f run_mutant prove_equal
+# A row whose register differs only in a value that is never read names a formal harness of
+# dv/formal instead. The harness holds the unit and its mutant, renamed with the suffix _mutant,
+# from one start state, and abc pdr proves their outputs equal after the first reset.
+prove_miter() {
+  local id=$1 unit=$2 file=$3 target=$4 harness=$5
+  local copy="$out/m$id"
+  local root=$copy
+  [[ $root == /* ]] || root=$PWD/$copy
+  local module
+  module=$(awk '/^module / { print $2; exit }' "$file")
+  mkdir -p "$root/miter"
+  sed -E "s/^module $module\\b/module ${module}_mutant/" "$root/$file" > "$root/miter/mutant.sv"
+  cp rtl/pkg/agr_pkg.sv "$root/miter/"
+  cp "$file" "$root/miter/gold.sv"
+  cp "dv/formal/$harness.sv" "$root/miter/"
+  printf '%s\n' "[options]" "mode prove" "" "[engines]" "abc pdr" "" "[script]" \
+    "read_slang -DSYNTHESIS agr_pkg.sv gold.sv mutant.sv $harness.sv --top $harness" \
+    "prep -top $harness" "async2sync" "setundef -zero -init" "" "[files]" \
+    agr_pkg.sv gold.sv mutant.sv "$harness.sv" > "$root/miter/$harness.sby"
+  if (cd "$root/miter" && timeout 900 sby -f "$harness.sby" > sby.log 2>&1) &&
+    grep -q "DONE (PASS" "$root/miter/sby.log"; then
+    echo "m$id PROVED-EQUAL $unit $file:$target" > "$copy.result"
+  else
+    echo "m$id NOT-PROVED $unit $file:$target" > "$copy.result"
+  fi
+}
+export -f run_mutant prove_equal prove_miter
 export out SIM SIM_FLAGS SIM_ELAB
 
 rm -f "$out"/m*.result
