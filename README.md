@@ -172,10 +172,10 @@ set).
 | Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | met: worst slack +79.7 ps (the controller's record free-slot register), total 0, 577,497 cells, of which the table compute unit is about 150,000 | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve units at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). The table compute unit meets them with +188.5 ps setup and +20.1 ps hold | `make pnr` |
-| Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal, macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), zero-load latency 5 cycles | `make gatesim` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -14.8 ps, total -74.5 ps, 616,293 cells, on the final tree, on a path of the traversal queue (table compute unit) whose RTL did not change. The synthesis tool's estimate of the layout meets the clock with 94 ps to spare. The best figure of this work, +65.7 ps with total 0 and 616,843 cells, is from a tree whose controller differs from the final one in the mask of the notices that reach its epoch unit | `make synth` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the link map and the controller on this tree, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). The table manager, input unit, injection unit and CSR block changed on this tree and were not laid out again | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal when laid out (the link map and the controller on this tree), macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis, which differs from the final one in the controller's epoch-unit mask | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more, the table compute unit at 100% of lines and 99.1% of branches and the link map at 100% and 98.3% | `make coverage` |
 | Cover points of the test plan | every point hit | 71 of 71, among them a restart, a refused start, a moved root and the 16x16x16 run of the table compute unit | `make coverage` |
 | Formal proofs | every proof passes | 17 of 17 jobs pass, the drain jobs bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job unbounded | `make formal` |
@@ -199,8 +199,7 @@ configuration (`syn/config.mk`) and the constraints that `make synth` reads
 and the input unit for port 0. Slacks are in picoseconds and area in square
 micrometres, and every row is measured by `make pnr UNIT=<unit>`. The link map
 and the controller were laid out again on this tree: the link map on its final
-RTL, and the controller on a tree whose controller differs from the final one
-only in the mask of the notices that reach its epoch unit. The controller is
+RTL, and the controller on its final RTL. The controller is
 now about 81,000 cells and the link map has ten 2048x39 macros for its 30-bit
 fields, and both were laid out whole. The table compute unit, the table manager
 and the CSR block were laid out on release 1.1, the table manager with a 50 ps
@@ -215,7 +214,7 @@ CSR block changed on this tree and were not laid out again. The method and the p
 | agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
 | agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 81,225 | 97,568 | 12,687 | 0 | 251.4 | 35.7 | 867.5 | 19.4 | 0 | 0 | pass |
+| agr_reconfig | 80,875 | 96,575 | 12,638 | 0 | 223.9 | 32.3 | 877.7 | 19.7 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
 | agr_link_map | 3,397 | 5,804 | 34,570 | 10 | 958.8 | 46.5 | 1155.0 | 8.0 | 0 | 0 | pass |
 | agr_table_mgr | 1,466 | 5,425 | 47,923 | 14 | 502.5 | 40.6 | 1107.3 | 2.7 | 0 | 0 | pass |
