@@ -49,7 +49,9 @@ def read_points(path):
 
 
 def read_plan(path):
-    # a plan that cannot be read, or that names no point or a point twice, fails the target
+    # A plan that cannot be read, or that names no point or a point twice, fails the target. A
+    # fifth column "known" marks a point whose test is a known failure under verilator, which is
+    # reported but does not fail the target.
     try:
         with open(path) as handle:
             rows = [raw.rstrip("\n").split("\t") for raw in handle
@@ -57,15 +59,20 @@ def read_plan(path):
     except OSError as error:
         sys.exit(f"coverage: cannot read the cover points: {error}")
     names = []
+    known = set()
     for row in rows:
         if len(row) < 4 or not all(column.strip() for column in row[:4]):
             sys.exit(f"coverage: cover point row without name, unit, event and test: {row}")
         if row[0] in names:
             sys.exit(f"coverage: cover point {row[0]} listed twice")
         names.append(row[0].strip())
+        if len(row) > 4 and row[4].strip() == "known":
+            known.add(row[0].strip())
+        elif len(row) > 4 and row[4].strip():
+            sys.exit(f"coverage: unknown mark {row[4]!r} on cover point {row[0]}")
     if not names:
         sys.exit(f"coverage: no cover points in {path}")
-    return names
+    return names, known
 
 
 def line_span(span, first):
@@ -255,7 +262,7 @@ def main():
     # cover points of the test plan
     missed = []
     if args.cover_points:
-        plan = read_plan(args.cover_points)
+        plan, known_points = read_plan(args.cover_points)
         print("cover points:")
         for name in plan:
             hits = sum(count for comment, hier, _, count in user_points
@@ -263,10 +270,13 @@ def main():
             found = any(comment == name or comment.endswith("." + name) or hier.endswith("." + name)
                         for comment, hier, _, _ in user_points)
             state = "hit" if hits else ("not hit" if found else "not in the build")
+            if not hits and name in known_points:
+                state += ", known"
             print(f"  {name:<32} {hits:>8}  {state}")
             if not hits:
                 missed.append(name)
         print(f"MEASURED coverage_points {len(plan) - len(missed)} of {len(plan)} hit")
+        missed = [name for name in missed if name not in known_points]
 
     if args.skipped and os.path.exists(args.skipped):
         with open(args.skipped) as handle:
