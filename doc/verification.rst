@@ -499,14 +499,15 @@ Test                       Checks
 ``rejoin``                 the pod is brought up with a first epoch of 129
                            (``+first_epoch``) and node 111 (``+victim``) is
                            reset under load. Its neighbours see its links
-                           leave the up state and announce them, the
-                           neighbour across the ring of two with the next
-                           epoch for its second port, and the pod commits
-                           both epochs without 111, which must read no window
-                           and no active table. The manager then writes
-                           111's registers, copies the pod's map into it,
-                           retrains both ends of its links and clears their
-                           fields at every node. Link 111 port 2
+                           leave the up state and announce them with the
+                           next epoch, the neighbour across the ring of two
+                           also for its second port, whose declaration is
+                           recorded before the first has raised the pending
+                           epoch. The pod commits that epoch without 111,
+                           which must read no window and no active table.
+                           The manager then writes 111's registers, copies
+                           the pod's map into it, retrains both ends of its
+                           links and clears their fields at every node. Link 111 port 2
                            (``+cut_port``) is cut from 111 towards its
                            neighbour before 111's first commit, so only the
                            neighbour declares and 111 announces by the
@@ -519,11 +520,11 @@ Test                       Checks
                            delivered once, with traffic to and from 111
 ``storm``                  40 links (``+links``) fail in one cycle, each node
                            keeping three live links and the pod connected.
-                           Each node's first declaration takes the next epoch
-                           and its others the one after, so 80 notices of two
-                           epochs flood the pod and fill the records of many
-                           nodes. The keys seen must be exactly the expected
-                           ones, ``DEFERRED`` must be above zero at two nodes
+                           Each node's first two declarations take the next
+                           epoch and its third the one after, so 80 notices
+                           of two epochs flood the pod and fill the records
+                           of many nodes. The keys seen must be exactly the
+                           expected ones, ``DEFERRED`` must be above zero at two nodes
                            or more, a round of ``WINDOW`` reads must find the
                            floods over within 10,000 cycles, and the maps
                            must equal the model's before each commit and after
@@ -581,14 +582,14 @@ network bench at a time, on a shared machine whose load average stayed between
      - not run, for lack of time
      - none
    * - ``agr_tb_net rejoin 1``
-     - the first run reached the 900 s limit of ``TEST_TIMEOUT`` and the test
-       was shortened. In the next two every check passes (keys, windows, no
-       window at 111 before its first commit, maps of all 30 bits equal at
-       every node) and 9,114 of 9,120 packets are delivered, the other 6 lost
-       in the reset, but three recovery discards of the neighbours of 111 (110
-       port 0 and 101 port 2) match no head that the monitors saw on those
-       links. The cause is not found, and the line is marked ``known``
-     - 218 s and 195 s, 7.2 GB
+     - pass. Both ports of 011 towards 111 are announced with epoch 130, so
+       the pod commits one epoch without 111. Every check passes and 8,011 of
+       8,017 packets are delivered, the other 6 lost in the reset. Five
+       recovery discards at the neighbours of 111 each match a head sent
+       before the link went down (packets 467 and 476 at 110 port 0, 481 at
+       101 port 2), all among the 6 lost, although up to 69 later heads
+       followed on the retrained links
+     - 307 s
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
 reached 001 with epoch 0 in the down phase. Node 001 reported the commit in

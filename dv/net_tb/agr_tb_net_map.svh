@@ -217,6 +217,13 @@
     return seen;
   endfunction
 
+  // A node records one declaration per cycle, lowest port first, each taking the pending epoch
+  // plus one as it stood a cycle before. The second therefore takes the same epoch as the first,
+  // and the third and later ones the epoch after.
+  function automatic int declared_epoch(int active, int unsigned order);
+    return active + ((order < 2) ? 1 : 2);
+  endfunction
+
   function automatic int unsigned keys_of_epoch(int epoch);
     int unsigned count = 0;
     foreach (expected_keys[key]) count += expected_keys[key] == (epoch & 255);
@@ -578,6 +585,7 @@
     logic [NumTorusPorts-1:0] cut_ports_of[];
     int unsigned draws = 0;
     int first;
+    int newest;
     int epoch;
     string source_label = hardware_source ? "hardware" : "software";
     void'($value$plusargs("links=%d", links));
@@ -609,19 +617,19 @@
         cut_ports.push_back(port);
       end
     end
-    // A node declares one port per cycle, lowest first, so its first declaration takes the next
-    // epoch and the others the one after, which is then two ahead and takes the rest.
     foreach (cut_nodes[i]) begin
       int unsigned far = torus.neighbor(cut_nodes[i], cut_ports[i]);
       cut_ports_of[cut_nodes[i]][cut_ports[i]] = 1'b1;
       cut_ports_of[far][cut_ports[i]^1] = 1'b1;
     end
+    newest = first;
     foreach (cut_ports_of[n]) begin
-      int epoch_of_port = first + 1;
+      int unsigned order = 0;
       for (int p = 0; p < NumTorusPorts; p++) begin
         if (!cut_ports_of[n][p]) continue;
-        expect_notice(epoch_of_port, n, p);
-        epoch_of_port = first + 2;
+        expect_notice(declared_epoch(first, order), n, p);
+        if (declared_epoch(first, order) > newest) newest = declared_epoch(first, order);
+        order++;
       end
     end
 
@@ -655,16 +663,15 @@
       $error("TEST FAILED %s with %0d failures, the floods are not over", test_name, failures);
       $finish;
     end
-    check_windows(1'b1, first + 2, "after the floods");
+    check_windows(1'b1, newest, "after the floods");
     check_maps("before the commits", 1'b1);
 
-    write_next_epoch(epoch);
-    commit_all(epoch);
-    check_table_epochs(epoch);
-    write_next_epoch(epoch);
-    commit_all(epoch);
-    check_table_epochs(first + 2);
-    check_windows(1'b0, first + 2, "after the commits");
+    while (manager.active_epoch < newest) begin
+      write_next_epoch(epoch);
+      commit_all(epoch);
+      check_table_epochs(epoch);
+    end
+    check_windows(1'b0, newest, "after the commits");
     check_maps("after the commits");
 
     repeat (300) @(posedge clock_if.clk);

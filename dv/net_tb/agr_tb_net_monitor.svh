@@ -47,6 +47,8 @@ class agr_tb_net_monitor;
   local longint unsigned open_cycle[NumVcs];
   local longint history_id[NumVcs][$];
   local agr_route_word_t history_word[NumVcs][$];
+  local longint down_id[NumVcs][$];
+  local agr_route_word_t down_word[NumVcs][$];
 
   function new(virtual agr_tb_phy_if vif, string name, int unsigned node_index, agr_node_t node,
                int unsigned port, int unsigned far_index, int unsigned latency, agr_tb_flood flood,
@@ -75,10 +77,20 @@ class agr_tb_net_monitor;
     return (int'(epoch & 255) << 16) | (int'(origin & 12'hfff) << 3) | int'(port & 7);
   endfunction
 
-  // a worm left open by a link that went down belongs to no later packet
+  // A worm left open by a link that went down belongs to no later packet. The heads sent before
+  // the link went down are kept apart, because the log entries of their recovery discards and
+  // cuts are matched only at the end of the test, when a retrained link may have sent many more.
   function void link_left_up();
     synced = 1'b0;
     foreach (open_id[v]) open_id[v] = -1;
+    foreach (history_id[v]) begin
+      foreach (history_id[v][i]) begin
+        down_id[v].push_back(history_id[v][i]);
+        down_word[v].push_back(history_word[v][i]);
+      end
+      history_id[v].delete();
+      history_word[v].delete();
+    end
     void'(agr_model_sb_restart(int'(node), int'(port)));
   endfunction
 
@@ -190,9 +202,15 @@ class agr_tb_net_monitor;
     return count;
   endfunction
 
-  // the packet whose worm a cut on this link's far input closed, found by its routing word
+  // the packet whose worm a cut on this link's far input closed, or that the link's recovery
+  // discarded, found by its routing word among the heads sent before the link went down
   function longint cut_packet(int unsigned vc, agr_route_word_t word);
     if (vc >= NumVcs) return -1;
+    for (int i = down_id[vc].size() - 1; i >= 0; i--) begin
+      agr_route_word_t seen = down_word[vc][i];
+      if (seen.src == word.src && seen.dst == word.dst && seen.length == word.length)
+        return down_id[vc][i];
+    end
     for (int i = history_id[vc].size() - 1; i >= 0; i--) begin
       agr_route_word_t seen = history_word[vc][i];
       if (seen.src == word.src && seen.dst == word.dst && seen.length == word.length)

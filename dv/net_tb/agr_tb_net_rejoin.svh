@@ -70,17 +70,18 @@
     fork
       unwatch_reset_node(victim);
     join_none
-    // A neighbour with two ports towards the node (a ring of two) declares them one per cycle,
-    // lowest port first, so the second takes the next epoch.
+    // a neighbour across a ring of two declares both of its ports towards the node
     newest = pod + 1;
     for (int p = 0; p < NumTorusPorts; p++) begin
       int unsigned far;
-      int epoch_of_port = pod + 1;
+      int unsigned order = 0;
+      int epoch_of_port;
       if (!ports[p]) continue;
       far = torus.neighbor(victim, p);
       for (int q = 0; q < NumTorusPorts; q++)
         if (ports[q] && q != p && torus.neighbor(victim, q) == far && (q ^ 1) < (p ^ 1))
-          epoch_of_port++;
+          order++;
+      epoch_of_port = declared_epoch(pod, order);
       take_link(victim, p);
       expect_notice(epoch_of_port, far, p ^ 1);
       if (epoch_of_port > newest) newest = epoch_of_port;
