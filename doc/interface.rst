@@ -981,13 +981,6 @@ and to entries when it was an escape head. After reset the turn is with
 entries, so an escape head waits for at most one entry's packet on its output
 channel.
 
-In a cycle in which an eligible escape head asks for the port while the turn
-is with heads, the output takes class 3 in an order of its own for escape
-heads, which only a granted escape head moves on. Entries keep the order of
-class 3. With one shared order, an entry granted between two heads can move
-it past the same waiting input every time, and the escape head at that input
-would never be sent.
-
 Node port
 ---------
 

@@ -571,16 +571,17 @@ network bench at a time, on a shared machine whose load average stayed between
      - floods over 5,534 cycles after 40 links failed, 80 keys as expected
        once a node's second declaration is expected with its first one's
        epoch, and maps equal to the model's before and after both commits.
-       Earlier runs then found packet 757 (110 to 012) undelivered at cycle
+       The watchdog then finds packet 757 (110 to 012) undelivered at cycle
        34,752. From cycle 16,000, with traffic stopped, about 4,800 flits
-       stayed in the network, every head routed to escape. Packet 757, drained
-       once and reinjected at 013 after the second commit, sat behind 37 flits
-       at 013 input 0, waiting for channel 1 of 013 output 0. That channel
-       feeds 010 input 1, whose escape head did not move for 2,000 cycles,
-       because escape entries granted at 010 output 3 between escape heads
-       kept moving the shared class 3 order past input 1 to input 0. With the
-       escape heads' own order the line was still running at the time of
-       writing, and it stays ``known``
+       stay in the network, every head routed to escape. Packet 757, drained
+       once and reinjected at 013 after the second commit, sits behind 37
+       flits at 013 input 0, waiting for channel 1 of 013 output 0. That
+       channel feeds 010 input 1, whose escape head does not move for 2,000
+       cycles while 010 output 3 keeps granting channel 1 to other inputs.
+       A trial in which escape heads in their turn kept an output order of
+       their own, apart from the entries', still left packet 358 (033 to 112)
+       undelivered at cycle 34,496, so the cause is not settled and the line
+       is marked ``known``
      - 1,463 s and 644 s, 6.2 GB and 8.3 GB
    * - ``agr_tb_net storm 2 +source=hardware``
      - not run, for lack of time
