@@ -587,20 +587,14 @@ network bench at a time, on a shared machine whose load average stayed between
      - not run, for lack of time
      - none
    * - ``agr_tb_net rejoin 1``
-     - fails. Both ports of 011 towards 111 are announced with epoch 130, so
-       the pod commits one epoch without 111, and every check passes, with
-       8,011 of 8,017 packets delivered and the other 6 lost in the reset.
-       Three recovery discards at the neighbours of 111 (packets 467 and 476
-       at 110 port 0, 481 at 101 port 2) are among the 6 lost, sent just
-       before the reset and discarded at the recovery time-out as the design
-       allows. The bench matches discards only at the end of the test, when up
-       to 69 later heads on the retrained links have pushed them out of the
-       monitors' 32-head history, so it reports them as unknown packets. A
-       monitor that keeps the heads sent before each link-down apart passed
-       this test, ``node_fault 1`` and ``link_fault 4`` in a side run, was not
-       run against the other network lines and is not in this tree, and the
-       line stays marked ``known``
-     - 307 s with that monitor
+     - pass. Both ports of 011 towards 111 are announced with epoch 130, so
+       the pod commits one epoch without 111. Every check passes and 8,011 of
+       8,017 packets are delivered, the other 6 lost in the reset. Five
+       recovery discards at the neighbours of 111 each match a head sent
+       before the link went down (packets 467 and 476 at 110 port 0, 481 at
+       101 port 2), all among the 6 lost, although up to 69 later heads
+       followed on the retrained links
+     - 307 s
 
 In ``make test`` (seed 1) ``commit_drain`` follows four escape heads that
 reached 001 with epoch 0 in the down phase. Node 001 reported the commit in
