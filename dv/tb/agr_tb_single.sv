@@ -1313,11 +1313,10 @@ module agr_tb_single;
       bfm[p].abandon();
       for (int v = 0; v < NumTorusPorts; v++) bfm[p].tx_queue[v%NumVcs].delete();
       for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
-      monitor[p].resync();
     end
     scoreboard.excuse_outstanding(here_id);
     watchdog.forget_all();
-    reset.apply();
+    reset_router();
     hold_all(1'b0);
 
     // a register access starts in the first cycle out of reset
@@ -3529,10 +3528,17 @@ module agr_tb_single;
       bfm[p].abandon();
       for (int v = 0; v < NumVcs; v++) bfm[p].tx_queue[v].delete();
       for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
-      monitor[p].resync();
     end
     scoreboard.excuse_outstanding(here_id);
     watchdog.forget_all();
+  endtask
+
+  // The PHY monitors follow the router's packets up to the reset, because its transmitters go
+  // on sending the packets they hold until then. Resyncing them earlier would lose the head of
+  // a packet whose body is still sent, in whichever order the simulator runs the monitors.
+  task automatic reset_router();
+    reset.apply();
+    for (int p = 0; p < NumTorusPorts; p++) monitor[p].resync();
   endtask
 
   // A reset in the middle of the reset sweep restarts it. In the first cycle after each reset a
@@ -4227,7 +4233,7 @@ module agr_tb_single;
       if (!status[StatusBusy]) fail($sformatf("COMPUTE_STATUS 0x%08h before the reset", status));
 
       forget_traffic();
-      reset.apply();
+      reset_router();
       if (round == 0) begin
         host.apb.transfer(1'b0, RegComputeStatus, '0, value, error, '1, 1'b1);
         if (error || value != 0 || host.apb.last_wait_states != 1)
@@ -4384,8 +4390,10 @@ module agr_tb_single;
     agr_control_flit_t notice;
     logic [NumTorusPorts-1:0] dirs;
     int unsigned held[$];
+    int unsigned forget_lead;
     if (!$value$plusargs("first_epoch=%d", first)) first = random.range(0, 255);
     first = first % 256;
+    if (!$value$plusargs("forget_lead=%d", forget_lead)) forget_lead = 0;
     hardware = $value$plusargs("source=%s", source_name) && source_name == "hardware";
     host.apb.write(RegResendTimeout, 32'd0);
     watchdog.age_limit = 20_000;
@@ -4401,7 +4409,8 @@ module agr_tb_single;
     cycles(random.range(20, 120));
     forget_traffic();
     void'(host.source.flush());
-    reset.apply();
+    cycles(forget_lead);
+    reset_router();
 
     // frames finished between the bench's forgetting and the reset are lost as well
     for (int p = 0; p < NumTorusPorts; p++)
