@@ -22,6 +22,7 @@ module agr_tb_single;
     return agr_tb_map_field(field.down, field.pending, field.origin, field.epoch);
   endfunction
   localparam int unsigned Latency = 3;
+  localparam int unsigned RouterUpLimit = 4 * Latency;
   localparam int unsigned SizeX = 4;
   localparam int unsigned SizeY = 4;
   localparam int unsigned SizeZ = 4;
@@ -443,14 +444,22 @@ module agr_tb_single;
     int unsigned waited = 0;
     logic [31:0] status;
     bit all_up;
+    longint unsigned neighbours_up;
     do begin
       all_up = 1'b1;
       for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].state != BfmUp) all_up = 1'b0;
       if (!all_up) cycles(1);
       if (++waited > limit) $fatal(1, "links not up after %0d cycles", limit);
     end while (!all_up);
+
+    // A neighbour that ends its training after the router entered the ready phase is up a few
+    // cycles before the router, which goes up only once the neighbour's ready word has crossed
+    // the channel, so the router's status is polled for that time.
+    neighbours_up = current_cycle;
     for (int p = 0; p < NumTorusPorts; p++) begin
       host.apb.read(RegLinkStatus + 16'(4 * p), status);
+      while (!status[0] && current_cycle - neighbours_up < RouterUpLimit)
+        host.apb.read(RegLinkStatus + 16'(4 * p), status);
       if (!status[0]) fail($sformatf("port %0d link status 0x%08h after training", p, status));
     end
   endtask
