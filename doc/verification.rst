@@ -220,11 +220,26 @@ opened and no pending epoch set. The first table takes ``+first_epoch`` (127,
 begin or start with no window open, and before the commit no user flit may
 leave on a torus port, no beat may be ejected and no first beat may be taken
 at injection. After the commit no window opens, every held packet is
-delivered once, and the traffic of ``all_ports`` follows. ``record_full`` sends
-33 notices to a record of 32 entries that no neighbour acknowledges. The 33rd
-is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and acknowledged, its origin
-field holds it with ``OWED`` set, and the commit clears ``OWED`` and
-``PENDING`` without the notice ever being forwarded.
+delivered once, and the traffic of ``all_ports`` follows.
+
+The router goes on sending the packets it holds until the reset is asserted,
+so the bench forgets its record of the traffic before the reset but
+resynchronizes the PHY monitors only after it. ``+forget_lead`` puts that many
+cycles between the two (0 unless set, 1 in lines 9 and 10), so that the
+monitors see the router send bodies of forgotten packets in every simulator.
+With no lead this depends on the order in which the simulator runs the test
+process and the monitors at that clock edge.
+
+After a reset the emulated neighbours wait 40 cycles before they train again,
+so they reach the up state before the router, which goes up only once their
+ready word has crossed the channel. Every wait for the links therefore reads
+``LINK_STATUS`` of a port until it is up, for at most 12 cycles (four channel
+latencies) after the last neighbour came up.
+
+``record_full`` sends 33 notices to a record of 32 entries that no neighbour
+acknowledges. The 33rd is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and
+acknowledged, its origin field holds it with ``OWED`` set, and the commit
+clears ``OWED`` and ``PENDING`` without the notice ever being forwarded.
 
 Network bench
 -------------

@@ -177,7 +177,7 @@ set).
 | Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal when laid out (the link map and the controller on this tree), macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis, which differs from the final one in the controller's epoch-unit mask | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 98.0% of branches, every unit at 95.2% or more, the link map at 100% and 98.2% and the controller at 99.4% and 97.5% | `make coverage` |
-| Cover points of the test plan | every point hit | 76 of 78, among them a deferral, a full deferral queue, an owed row re-recorded and a first copy looked up while deferring. The two first-commit points at epoch 129 or above are not hit under Verilator, where their test fails (known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 76 of 78, among them a deferral, a full deferral queue, an owed row re-recorded and a first copy looked up while deferring. The two first-commit points at epoch 129 or above were missed because their test failed under Verilator on two faults of the bench. With the bench corrected, the coverage script of `make coverage` run over the first_epoch, reset_traffic and compute_reset lines alone passes all 14 lines and hits both points 3 times each. The whole target was not run again | `make coverage` |
 | Formal proofs | every proof passes | 18 of 18 jobs pass, among them the new `agr_defer` (no deferred notice lost, the owed-row vector and the owed bits agree, by induction) and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded. `agr_record` and `agr_switch` reached the old 600 s limit at a load average near 40 and passed alone in 102 s and 135 s | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The flood model with deferral: six passing scopes up to 2,316,237 states (`record_full`, 194 s), `record_full_cycle`, the hang of release 1.1, now passes (351,257 states, 38 s), and ten known-bad rules, five of them for deferral, fail as they must. `one_fault` and `record_full` reached the five-minute limit inside one `make model` on a machine at a load average of 35 to 100, and passed when run again alone (164 s and 194 s) | scopes of `make model` (`dv/murphi/run_flood.sh`) |
 | Mutants | every fault caught, at most two waived | 40 rows: 36 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). The deferral unit's two rows and the first epoch's row are new | `make mutants` |
@@ -235,7 +235,6 @@ landed, so this tree is not release 1.1.1:
 - `agr_tb_net storm 1` (40 links failing at once, software table source) fails. Its floods end 5,188 to 5,534 cycles after the failure with 522 deferrals at all 32 nodes, every notice is seen with the expected key, and the maps equal the model's before and after both commits, but packet 757 is still undelivered 21,000 cycles after the last commit. With traffic stopped about 4,800 flits stay in the network, every head on the escape channel, and the escape head at node 010 input 1 is not granted output 3 for 2,000 cycles while that output keeps sending channel 1 packets of other inputs. This is a hang, possibly of the switch allocator's order among escape heads and escape entries, whose cause is not settled. A trial with a separate output order for escape heads did not clear it.
 - `agr_tb_net storm 2 +source=hardware` has not been run to its end.
 - `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
-- `agr_tb_single first_epoch` passes all eight lines in the simulator but fails all eight under Verilator in `make coverage`, where a PHY monitor sees a body flit on channel 2 of port 1 outside a packet about 4,800 cycles in (the bench draws its scenario from `$urandom`, so the two simulators run different scenarios, and `make coverage` starts every register from zero). The cause is not found, and it may be a fault of the design. Its two cover points, a first commit at epoch 129 or above in each table source, are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 76 of 78 points hit and does not fail on them.
 - `make regress-net` was not run on this tree, so the 40 random seeds of the network regression are from release 1.1.
 - `make model` was not run whole on the final model. Its scopes were run one or two at a time (see Measured results), and `one_fault` and `record_full` reach the five-minute limit when the machine is loaded.
 - CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the last item below).
@@ -274,7 +273,7 @@ Other weaknesses found by tests, review and the benches:
 - The gate-level runs carry no timing. Their one drain test, `agr_tb_pair drain_reinject`, drains one or two packets per node in the static protocol, and AXI errors, a full drain buffer or ring and drains in the ud-sel/fa-sel protocols are not run at gate level. The register block has no reinjection counter, so that test counts reinjections from the ejected frames and the injection port's flit counter.
 - The record checker and the record proofs take the epoch compare from the package, as the controller does, so they do not check that compare on their own. The controller bench's reference and the C model state it independently, and mutant row 26 in that function is caught by `agr_tb_single record_full`.
 - The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
-- Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator.
+- Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator. The two also order the processes of one clock edge differently, which moves some steps of a bench by a cycle or two. This hid two timing faults of the single-router bench from the simulator, PHY monitors resynchronized before a router reset instead of after it and a link status read before the neighbour's ready word had reached the router.
 - The drain proofs are bounded at 16 and 20 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes. Mutant rows 32 and 33 are equivalent to the design and waived, and an equivalence proof of them with eqy did not finish.
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
