@@ -420,6 +420,8 @@
     int unsigned wrong_epoch = 0;
     int unsigned right_epoch = 0;
     longint unsigned sweep_start;
+    agr_node_t near_origin;
+    agr_node_t far_origin;
     int first;
     int epoch;
     manager_delay = 64;
@@ -461,12 +463,13 @@
 
     // every node took the fault's notices with the next epoch
     poll_logs();
+    near_origin = torus.coord(near);
+    far_origin = torus.coord(torus.neighbor(near, near_port));
     foreach (manager.events[i]) begin
       agr_tb_net_event_t entry = manager.events[i];
       agr_control_flit_t notice = FlitWidth'(entry.header);
       if (entry.kind != EventNotice || entry.info > 1) continue;
-      if (!(notice.origin inside {torus.coord(near), torus.coord(torus.neighbor(near, near_port))}))
-        continue;
+      if (notice.origin != near_origin && notice.origin != far_origin) continue;
       if (int'(entry.epoch) == ((epoch + 1) & 255)) right_epoch++;
       else begin
         wrong_epoch++;
