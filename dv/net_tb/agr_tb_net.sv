@@ -18,12 +18,7 @@ module agr_tb_net #(
 
   agr_tb_clock_if clock_if ();
 
-  virtual agr_tb_reset_if reset_vif[MaxNodes];
-  virtual agr_tb_apb_if apb_vif[MaxNodes];
-  virtual agr_tb_axis_if inject_vif[MaxNodes];
-  virtual agr_tb_axis_if eject_vif[MaxNodes];
-  virtual agr_tb_axi_if ring_vif[MaxNodes];
-  virtual agr_tb_phy_if phy_vif[MaxNodes][NumTorusPorts];
+  agr_tb_net_ports #(MaxNodes) ports = new();
   longint unsigned eject_beats[MaxNodes];
 
   for (genvar n = 0; n < MaxNodes; n++) begin : g_node
@@ -38,14 +33,14 @@ module agr_tb_net #(
     end
 
     initial begin
-      reset_vif[n] = node.reset_if;
-      apb_vif[n] = node.apb_if;
-      inject_vif[n] = node.inject_if;
-      eject_vif[n] = node.eject_if;
-      ring_vif[n] = node.ring_if;
+      ports.reset_vif[n] = node.reset_if;
+      ports.apb_vif[n] = node.apb_if;
+      ports.inject_vif[n] = node.inject_if;
+      ports.eject_vif[n] = node.eject_if;
+      ports.ring_vif[n] = node.ring_if;
     end
     for (genvar p = 0; p < NumTorusPorts; p++) begin : g_port
-      initial phy_vif[n][p] = node.g_port[p].phy_if;
+      initial ports.phy_vif[n][p] = node.g_port[p].phy_if;
     end
   end
 
@@ -126,18 +121,19 @@ module agr_tb_net #(
     for (int unsigned n = 0; n < MaxNodes; n++) begin
       if (n >= torus.count) begin
         // unused routers stay in reset with their links dark
-        reset_vif[n].rst_n = 1'b0;
-        apb_vif[n].req = '0;
-        inject_vif[n].req = '0;
-        eject_vif[n].rsp = '0;
-        ring_vif[n].rsp = '0;
-        for (int p = 0; p < NumTorusPorts; p++) agr_tb_phy_tie::loss_of_signal(phy_vif[n][p]);
+        ports.reset_vif[n].rst_n = 1'b0;
+        ports.apb_vif[n].req = '0;
+        ports.inject_vif[n].req = '0;
+        ports.eject_vif[n].rsp = '0;
+        ports.ring_vif[n].rsp = '0;
+        for (int p = 0; p < NumTorusPorts; p++) agr_tb_phy_tie::loss_of_signal(ports.phy_vif[n][p]);
         continue;
       end
       begin
         string name = $sformatf("node%s", torus.label(n));
-        env[n] = new(name, name, "", torus.coord(n), torus.dim_last, reset_vif[n], apb_vif[n],
-                     inject_vif[n], eject_vif[n], ring_vif[n], scoreboard);
+        env[n] = new(name, name, "", torus.coord(n), torus.dim_last, ports.reset_vif[n],
+                     ports.apb_vif[n], ports.inject_vif[n], ports.eject_vif[n], ports.ring_vif[n],
+                     scoreboard);
         reset[n] = env[n].reset;
         host[n] = env[n].host;
         host[n].idle();
@@ -150,15 +146,16 @@ module agr_tb_net #(
       end
       for (int unsigned p = 0; p < NumTorusPorts; p++) begin
         if (!link_used(n, p)) begin
-          env[n].tie_port(phy_vif[n][p]);
+          env[n].tie_port(ports.phy_vif[n][p]);
           continue;
         end
         begin
           int unsigned far = torus.neighbor(n, p);
           string name = $sformatf("%s.%0d", torus.label(n), p);
-          env[n].link_port(p, phy_vif[n][p], phy_vif[far][p^1], {"link", name}, latency);
+          env[n].link_port(p, ports.phy_vif[n][p], ports.phy_vif[far][p^1], {"link", name},
+                           latency);
           channel[n][p] = env[n].outbound[p];
-          monitor[n][p] = new(phy_vif[n][p], {"monitor", name}, n, torus.coord(n), p, far,
+          monitor[n][p] = new(ports.phy_vif[n][p], {"monitor", name}, n, torus.coord(n), p, far,
                               latency, flood, scoreboard);
         end
       end
@@ -748,8 +745,8 @@ module agr_tb_net #(
       agr_phy_word_t word;
       agr_phy_word_t back;
       @(posedge clock_if.clk);
-      word = receive ? phy_vif[node][port].rx.word : phy_vif[node][port].tx.word;
-      back = phy_vif[node][port].rx.word;
+      word = receive ? ports.phy_vif[node][port].rx.word : ports.phy_vif[node][port].tx.word;
+      back = ports.phy_vif[node][port].rx.word;
       if (!receive && back.valid === 1'b1 && back.ctrl.train == TrainUp) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (counting)

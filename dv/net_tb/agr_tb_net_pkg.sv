@@ -8,5 +8,6 @@ package agr_tb_net_pkg;
   `include "agr_tb_net_monitor.svh"
   `include "agr_tb_traffic.svh"
   `include "agr_tb_manager.svh"
+  `include "agr_tb_net_ports.svh"
 
 endpackage
