@@ -1863,7 +1863,11 @@ takes effect, and the PHY monitors of ``agr_tb_single`` stop on the random word 
 in that cycle. Regression lines are left out by ``dv/coverage/subset.txt``
 (lines ``skip BENCH TEST``). It leaves out the network benches, whose builds of
 9 and 32 routers would take longer than the whole target and which run the
-same RTL as the other benches.
+same RTL as the other benches. Neither builds in Verilator. The C++ of the
+9-router bench fails to compile on an output argument bound to an element of
+a dynamic array (``commit_in_order``) and on an associative array counted in a
+forked process (``check_maps``), and the conversion of the 32-router bench was
+stopped at 6.8 GB when the machine ran out of memory.
 
 The figures are Verilator's. A line counts as covered when a statement block,
 case item or branch that contains it ran, and a branch is each arm of an ``if``

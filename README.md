@@ -277,5 +277,5 @@ Other weaknesses found by tests, review and the benches:
 - The drain proofs are bounded at 16 and 20 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes. Mutant rows 32 and 33 are equivalent to the design and waived, and an equivalence proof of them with eqy did not finish.
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
-- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and the 32-router bench does not build in Verilator (an `inside` set of function results in its map test).
+- The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
 - `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB. On this tree `.ci/run` in a clean clone with an empty `HOME` on eight cores ran `make lint`, `make elab`, `make test` (288 passed, 0 failed, 3 known) and `make mutants` in 83 minutes, with 327 minutes of user processor time, while proofs, layout and other tests shared the machine. `make test` alone took 78 minutes and its lines 337 processor minutes, 250 of them in the 33 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. `make mutants` stopped that run on row 44 before its proof was built, and `make coverage` and `make formal` were run apart from it on the same RTL (Measured results). `make coverage` took about 30 minutes there, beside other work. The target of about half an hour on eight cores is missed. Building each bench once for all its lines was not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both.
