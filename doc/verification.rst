@@ -220,11 +220,26 @@ opened and no pending epoch set. The first table takes ``+first_epoch`` (127,
 begin or start with no window open, and before the commit no user flit may
 leave on a torus port, no beat may be ejected and no first beat may be taken
 at injection. After the commit no window opens, every held packet is
-delivered once, and the traffic of ``all_ports`` follows. ``record_full`` sends
-33 notices to a record of 32 entries that no neighbour acknowledges. The 33rd
-is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and acknowledged, its origin
-field holds it with ``OWED`` set, and the commit clears ``OWED`` and
-``PENDING`` without the notice ever being forwarded.
+delivered once, and the traffic of ``all_ports`` follows.
+
+The router goes on sending the packets it holds until the reset is asserted,
+so the bench forgets its record of the traffic before the reset but
+resynchronizes the PHY monitors only after it. ``+forget_lead`` puts that many
+cycles between the two (0 unless set, 1 in lines 9 and 10), so that the
+monitors see the router send bodies of forgotten packets in every simulator.
+With no lead this depends on the order in which the simulator runs the test
+process and the monitors at that clock edge.
+
+After a reset the emulated neighbours wait 40 cycles before they train again,
+so they reach the up state before the router, which goes up only once their
+ready word has crossed the channel. Every wait for the links therefore reads
+``LINK_STATUS`` of a port until it is up, for at most 12 cycles (four channel
+latencies) after the last neighbour came up.
+
+``record_full`` sends 33 notices to a record of 32 entries that no neighbour
+acknowledges. The 33rd is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and
+acknowledged, its origin field holds it with ``OWED`` set, and the commit
+clears ``OWED`` and ``PENDING`` without the notice ever being forwarded.
 
 Network bench
 -------------
@@ -1848,7 +1863,11 @@ takes effect, and the PHY monitors of ``agr_tb_single`` stop on the random word 
 in that cycle. Regression lines are left out by ``dv/coverage/subset.txt``
 (lines ``skip BENCH TEST``). It leaves out the network benches, whose builds of
 9 and 32 routers would take longer than the whole target and which run the
-same RTL as the other benches.
+same RTL as the other benches. Neither builds in Verilator. The C++ of the
+9-router bench fails to compile on an output argument bound to an element of
+a dynamic array (``commit_in_order``) and on an associative array counted in a
+forked process (``check_maps``), and the conversion of the 32-router bench was
+stopped at 6.8 GB when the machine ran out of memory.
 
 The figures are Verilator's. A line counts as covered when a statement block,
 case item or branch that contains it ran, and a branch is each arm of an ``if``

@@ -22,6 +22,7 @@ module agr_tb_single;
     return agr_tb_map_field(field.down, field.pending, field.origin, field.epoch);
   endfunction
   localparam int unsigned Latency = 3;
+  localparam int unsigned RouterUpLimit = 4 * Latency;
   localparam int unsigned SizeX = 4;
   localparam int unsigned SizeY = 4;
   localparam int unsigned SizeZ = 4;
@@ -443,14 +444,22 @@ module agr_tb_single;
     int unsigned waited = 0;
     logic [31:0] status;
     bit all_up;
+    longint unsigned neighbours_up;
     do begin
       all_up = 1'b1;
       for (int p = 0; p < NumTorusPorts; p++) if (bfm[p].state != BfmUp) all_up = 1'b0;
       if (!all_up) cycles(1);
       if (++waited > limit) $fatal(1, "links not up after %0d cycles", limit);
     end while (!all_up);
+
+    // A neighbour that ends its training after the router entered the ready phase is up a few
+    // cycles before the router, which goes up only once the neighbour's ready word has crossed
+    // the channel, so the router's status is polled for that time.
+    neighbours_up = current_cycle;
     for (int p = 0; p < NumTorusPorts; p++) begin
       host.apb.read(RegLinkStatus + 16'(4 * p), status);
+      while (!status[0] && current_cycle - neighbours_up < RouterUpLimit)
+        host.apb.read(RegLinkStatus + 16'(4 * p), status);
       if (!status[0]) fail($sformatf("port %0d link status 0x%08h after training", p, status));
     end
   endtask
@@ -1313,11 +1322,10 @@ module agr_tb_single;
       bfm[p].abandon();
       for (int v = 0; v < NumTorusPorts; v++) bfm[p].tx_queue[v%NumVcs].delete();
       for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
-      monitor[p].resync();
     end
     scoreboard.excuse_outstanding(here_id);
     watchdog.forget_all();
-    reset.apply();
+    reset_router();
     hold_all(1'b0);
 
     // a register access starts in the first cycle out of reset
@@ -3529,10 +3537,17 @@ module agr_tb_single;
       bfm[p].abandon();
       for (int v = 0; v < NumVcs; v++) bfm[p].tx_queue[v].delete();
       for (int v = 0; v < NumVcs; v++) open_frame[p][v] = null;
-      monitor[p].resync();
     end
     scoreboard.excuse_outstanding(here_id);
     watchdog.forget_all();
+  endtask
+
+  // The PHY monitors follow the router's packets up to the reset, because its transmitters go
+  // on sending the packets they hold until then. Resyncing them earlier would lose the head of
+  // a packet whose body is still sent, in whichever order the simulator runs the monitors.
+  task automatic reset_router();
+    reset.apply();
+    for (int p = 0; p < NumTorusPorts; p++) monitor[p].resync();
   endtask
 
   // A reset in the middle of the reset sweep restarts it. In the first cycle after each reset a
@@ -4227,7 +4242,7 @@ module agr_tb_single;
       if (!status[StatusBusy]) fail($sformatf("COMPUTE_STATUS 0x%08h before the reset", status));
 
       forget_traffic();
-      reset.apply();
+      reset_router();
       if (round == 0) begin
         host.apb.transfer(1'b0, RegComputeStatus, '0, value, error, '1, 1'b1);
         if (error || value != 0 || host.apb.last_wait_states != 1)
@@ -4384,8 +4399,10 @@ module agr_tb_single;
     agr_control_flit_t notice;
     logic [NumTorusPorts-1:0] dirs;
     int unsigned held[$];
+    int unsigned forget_lead;
     if (!$value$plusargs("first_epoch=%d", first)) first = random.range(0, 255);
     first = first % 256;
+    if (!$value$plusargs("forget_lead=%d", forget_lead)) forget_lead = 0;
     hardware = $value$plusargs("source=%s", source_name) && source_name == "hardware";
     host.apb.write(RegResendTimeout, 32'd0);
     watchdog.age_limit = 20_000;
@@ -4401,7 +4418,8 @@ module agr_tb_single;
     cycles(random.range(20, 120));
     forget_traffic();
     void'(host.source.flush());
-    reset.apply();
+    cycles(forget_lead);
+    reset_router();
 
     // frames finished between the bench's forgetting and the reset are lost as well
     for (int p = 0; p < NumTorusPorts; p++)
