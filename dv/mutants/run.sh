@@ -51,12 +51,18 @@ run_mutant() {
     return
   fi
   (cd "$copy" && TEST_DIR=build/test JOBS=1 dv/run_tests.sh mutant.list > run.log 2>&1)
+  # A kill needs an error of the testbench or of an assertion in the log, so a simulator that
+  # stops without one (a crash) is not counted as a kill.
+  local seconds
+  seconds=$(grep -o -E '[0-9]+ s, [0-9]+ s cpu' "$copy/run.log" | head -1)
   if grep -q "^FAIL.*(exit 124[,)]" "$copy/run.log"; then
     echo "m$id TIME-OUT $unit $file:$target" > "$copy.result"
   elif grep -q "^PASS" "$copy/run.log"; then
-    echo "m$id SURVIVED $unit $file:$target" > "$copy.result"
+    echo "m$id SURVIVED $unit $file:$target ($seconds)" > "$copy.result"
+  elif grep -q -E "^(ERROR|FATAL):" "$copy/build/test/$bench.$name.$seed.log" 2>/dev/null; then
+    echo "m$id KILLED $unit $file:$target ($seconds)" > "$copy.result"
   else
-    echo "m$id KILLED $unit $file:$target" > "$copy.result"
+    echo "m$id NO-VERDICT $unit $file:$target" > "$copy.result"
   fi
 }
 # A row that no test can catch names a module instead, and the module is checked equal to its
@@ -112,10 +118,13 @@ prove_miter() {
 export -f run_mutant prove_equal prove_miter
 export out SIM SIM_FLAGS SIM_ELAB
 
+# rows side by side, the proofs first because they take the longest
 rm -f "$out"/m*.result
-grep -v -E '^(#|id)' "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _
+grep -v -E '^(#|id)' "$table" | awk -F '\t' '{ print (($NF ~ /^(equivalent|miter):/) ? 0 : 1) "\t" $0 }' |
+  sort -s -t $'\t' -k1,1n | cut -f2- |
+  while IFS=$'\t' read -r id unit class file line old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _
 
 killed=0
 survived=0
