@@ -8,6 +8,11 @@ SIM := poppy sim
 SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link \
 	--two-state-module agr_drain --two-state-module agr_link_map --two-state-module agr_table_compute \
 	--two-state-module agr_table_traverse --two-state-module agr_table_queue
+# A failing run ends at its twentieth error, because some mutants repeat one assertion failure
+# every cycle and wrote logs of several hundred megabytes.
+SIM_FLAGS += --stop-after-errors 20
+# threads of one simulation, the count is given by dv/run_tests.sh
+SIM_THREADS := --threads
 SIM_ELAB := poppy elab
 
 SYNTH := gatesyn
