@@ -14,7 +14,7 @@ include tools/tools.mk
 RTL_LIST := rtl/agr_router.f
 MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
-export SIM SIM_FLAGS SIM_ELAB
+export SIM SIM_FLAGS SIM_THREADS SIM_ELAB
 
 .PHONY: all lint test elab model synth gatesim pnr model-test mutants coverage formal tools-check clean \
 	regress-net

@@ -34,9 +34,16 @@ run_one() {
   local log="$out/$bench.$test.$seed.log"
   local flist
   flist=$(bench_list "$bench") || { echo "FAIL $bench $test $seed (no file list)" > "$log.result"; return; }
+  local limit=${TEST_TIMEOUT:-900}
+  local threads=1
+  if [[ $bench == agr_tb_net* ]]; then
+    limit=${NET_TIMEOUT:-2400}
+    threads=$net_threads
+  fi
   local TIMEFORMAT='%R %U %S'
-  { time timeout "${TEST_TIMEOUT:-900}" $SIM ${SIM_FLAGS:-} -F "$flist" "$model_src" --top "$bench" \
-      --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } 2> "$log.time"
+  { time timeout "$limit" $SIM ${SIM_FLAGS:-} ${SIM_THREADS:+$SIM_THREADS $threads} -F "$flist" \
+      "$model_src" --top "$bench" --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } \
+    2> "$log.time"
   local rc=$?
   local seconds
   seconds=$(awk '{ printf "%.0f s, %.0f s cpu", $1, $2 + $3 }' "$log.time")
@@ -47,7 +54,7 @@ run_one() {
   fi
 }
 export -f run_one bench_list
-export out model_src SIM SIM_FLAGS
+export out model_src SIM SIM_FLAGS SIM_THREADS
 
 rm -f "$out"/*.result
 grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "$out/lines.txt"
@@ -71,6 +78,12 @@ done
 unit_jobs=$(( jobs - net_beside ))
 [ "$net_lines" -gt 0 ] || unit_jobs=$jobs
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
+
+# Every other line simulates on one thread. A network line takes the cores left once the
+# network lines run alone, because more threads beside other lines cost processor time.
+net_threads=${NET_THREADS:-$(( jobs / net_alone ))}
+[ "$net_threads" -ge 1 ] || net_threads=1
+export net_threads
 
 {
   grep '^agr_tb_net ' "$out/lines.txt"
