@@ -330,9 +330,9 @@ chooses the failed node of ``node_fault``.
      - worst 500-cycle window 97.5% of offered, compute 174 cycles
    * - ``link_fault 6 +protocol=udsel +source=hardware``
      - worst window 96.0%
-   * - ``link_fault 7 +protocol=static +source=hardware``
+   * - ``link_fault 7 +protocol=static +source=hardware`` (``make regress-net``)
      - 19 drains equal in counters, log and model
-   * - ``link_fault 8 +protocol=throttle +source=hardware``
+   * - ``link_fault 8 +protocol=throttle +source=hardware`` (``make regress-net``)
      - no drain, worst window 24.1% under the throttle
    * - ``second_fault 2 +source=hardware``
      - two epochs chained, 12 drains equal in counters, log and model
@@ -637,7 +637,10 @@ is not excused.
 ``make test`` runs seed 1, which draws the hardware table source. Seeds 2
 and 116 were moved from ``make test`` to ``make regress-net`` to shorten CI,
 which runs them from ``dv/tests/cases/regress_net.list`` beside its own
-range. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
+and throttle protocols in the hardware table source, because ``link_fault 1``
+and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
+hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
 The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of the

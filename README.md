@@ -140,7 +140,7 @@ make model        # rumur models of the link replay and the flood (outside CI)
 make synth        # full-size synthesis at the ASAP7 slow corner (outside CI)
 make gatesim      # tests of the netlist of make synth from unknown register values (outside CI)
 make pnr          # layout and equivalence check of every unit (outside CI), UNIT=... for one
-make regress-net  # random network test on SEEDS seeds from FIRST_SEED and the seeds of
+make regress-net  # random network test on SEEDS seeds from FIRST_SEED and the lines of
                   # dv/tests/cases/regress_net.list (outside CI)
 ```
 
