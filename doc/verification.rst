@@ -1265,7 +1265,17 @@ draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
 fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
 holds the old and new text and the test that must catch each fault, and
 ``make mutants`` runs them ``JOBS`` at a time (every core unless set), each in
-its own copy of the tree.
+its own copy of the tree, with the rows that are proofs started first because
+they take the longest.
+
+A row is killed when its test fails with an error of the testbench or of an
+assertion in the log, the cycle watchdog included. A mutant that does not
+build, a run that reaches the wall-clock limit and a run that ends without
+such an error (a crash of the simulator) are reported as ``BUILD-ERROR``,
+``TIME-OUT`` and ``NO-VERDICT``, and each fails ``make mutants``. Every row
+compiles its own bench, because the simulator keeps no build of a design with
+C code or a two-state part (every bench has both) and compiles each row of a
+batch again when it holds C code.
 
 When the table access path moved into ``agr_csr_table``, rows 18 and 19 kept
 their text in ``rtl/csr/agr_csr.sv`` at new lines. Row 19 sets the default of the
