@@ -79,8 +79,8 @@ unit_jobs=$(( jobs - net_beside ))
 [ "$net_lines" -gt 0 ] || unit_jobs=$jobs
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
 
-# Every other line simulates on one thread. A network line takes the cores left once the
-# network lines run alone, because more threads beside other lines cost processor time.
+# Every other line simulates on one thread. A network line takes the cores that are left to
+# each network line once they run alone, which shortens it for about the same processor time.
 net_threads=${NET_THREADS:-$(( jobs / net_alone ))}
 [ "$net_threads" -ge 1 ] || net_threads=1
 export net_threads
