@@ -44,8 +44,13 @@ network lines are the longest and start first, the 32-router lines ahead of
 the 9-router ones. As many of them run at once as the memory holds at
 ``NET_GB`` (7 GB) each, with 1 GB kept for every other line that runs beside
 them. On eight cores and 23 GiB that is two network lines beside six others,
-and three once the others are done. Each result gives the wall and processor
-seconds of its line, and ``build/test/times.txt`` sums them per bench.
+and three once the others are done. Every other line simulates on one thread,
+and a network line on the cores divided by the network lines that run alone
+(two threads on eight cores, one on two). A network line may take 2,400 s
+(``NET_TIMEOUT``) and any other line 900 s (``TEST_TIMEOUT``) before it counts
+as failed, and a failing simulation stops at its twentieth error. Each result
+gives the wall and processor seconds of its line, and ``build/test/times.txt``
+sums them per bench.
 
 Every router bench (``agr_tb_single``, ``agr_tb_pair``, ``agr_tb_ctrl``,
 ``agr_tb_net`` and ``agr_tb_net_ternary``) builds each router through one node
@@ -2350,6 +2355,69 @@ and the table compute unit about 150,000, which the flow took in minutes,
 and a reduced size would leave out part of the logic that ships. The top level itself adds only wiring and is not laid
 out, so the wires between units, the floorplan of the whole router and its
 clock tree have not been built.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages and runs ``make lint``, ``make elab``,
+``make test``, ``make mutants``, ``make coverage`` and ``make formal`` in that
+order. It is meant to take about half an hour on eight cores, and its
+processor time must let a two-core machine finish well within CI's limit of
+two hours, which is about 150 processor minutes for the whole run.
+
+Most of that time is spent in the 32-router network bench. One of its lines
+takes about 19 s of processor time to build and start, and then about 80 ms
+for every cycle of the network, so ``commit_drain`` (2,541 cycles, 768
+packets) takes 190 to 230 s. Its memory belongs to the simulator: about
+2.6 GB once the network is built, growing during the run to 4.8 to 5.3 GB in
+every start-state form tried, and the pair bench grows the same way. The
+bench's own records are small beside that (the link monitors keep 32 heads
+per channel, and the departure and head traces are kept only by the tests
+that check them), so no change to the bench would let more network lines run
+at once.
+
+Every line builds its own bench. The simulator keeps no build of a design
+with C code or a two-state part, and every bench has both. A batch of runs
+compiles each row again when the design holds C code, and four lines of
+``agr_tb_single`` took 60 s of processor time in one batch against 52 s as
+separate runs.
+
+The random start state stays the two-state form with one value seed for every
+test (``tools/tools.mk``). Starting the registers from random values of the
+sequential tables instead fails the arbiters' assertions at time zero, before
+the reset, and took more processor time. The faster two-state forms saved no
+more than the spread between repeated runs, so they were not taken.
+
+The table gives the processor time (user and system) that was measured for
+each change. The machine was shared, at load averages of about 15 to 65, so
+only figures of the same row compare, and the whole run was not repeated.
+
+=================  ==============================================  ==============  ===================
+Target             Run                                             Before (s)      After or tried (s)
+=================  ==============================================  ==============  ===================
+``make test``      ``agr_tb_net commit_drain 1`` on the            190, 208        231
+                   simulator's own thread count, tried on one
+                   thread
+``make test``      the same on one thread, tried with the faster   231             191
+                   two-state forms
+``make test``      the same on one thread, tried with random       231             348, fails at
+                   register values instead of the two-state part                   time zero
+``make test``      ``agr_tb_net link_fault 7`` and ``8``           735             0, moved to
+                   (last CI run)                                                   ``make regress-net``
+``make mutants``   every row, two at a time                        1,491, one      892, 36 killed,
+                                                                   time-out        2 proved equal,
+                                                                                   2 waived
+``make mutants``   row 35, ``agr_tb_ctrl map_notices 1``           226, time-out   9, killed
+``make formal``    ``agr_record`` with bitwuzla, tried with yices  137             more than 190,
+                                                                                   stopped
+=================  ==============================================  ==============  ===================
+
+A network line on one thread took as much processor time as on the
+simulator's own count (about 1.5 cores), so the thread count only moves the
+wall time, and a network line gets the cores that are left to it. A mutant
+whose assertion fails in every cycle ran to the wall-clock limit and counted
+as a time-out, and the run now stops at the twentieth error. The two proof
+rows start first, because they are the longest.
 
 Not yet run
 -----------
