@@ -1660,6 +1660,10 @@ entries keeps 128 rows in the proof, because the sequence number width is a
 package constant (``SeqWidth`` = 8) and not a field of the configuration
 struct.
 
+The switch job, one of the two longest, uses bitwuzla too, which took 114 s
+of processor time where yices took 144 s on the same machine. For the record
+job yices was stopped after more than 190 s against 137 s for bitwuzla.
+
 The drain jobs are bounded because the tagged data path (staging queue, buffer
 banks and reinjection queue, each 256 bits wide) makes every step of the
 unrolling expensive. A packet is ready once its tail is in the buffer, and its
@@ -2410,6 +2414,7 @@ Target             Run                                             Before (s)   
 ``make mutants``   row 35, ``agr_tb_ctrl map_notices 1``           226, time-out   9, killed
 ``make formal``    ``agr_record`` with bitwuzla, tried with yices  137             more than 190,
                                                                                    stopped
+``make formal``    ``agr_switch`` with yices, then bitwuzla        144             114
 =================  ==============================================  ==============  ===================
 
 A network line on one thread took as much processor time as on the

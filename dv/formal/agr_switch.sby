@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -DSYNTHESIS agr_pkg.sv agr_rr_arbiter.sv agr_prio_arbiter.sv agr_vc_alloc.sv agr_sw_alloc.sv agr_xbar.sv agr_output_unit.sv agr_switch.sv agr_switch_formal.sv --top agr_switch_formal
