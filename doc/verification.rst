@@ -44,9 +44,8 @@ network lines are the longest and start first, the 32-router lines ahead of
 the 9-router ones. As many of them run at once as the memory holds at
 ``NET_GB`` (7 GB) each, with 1 GB kept for every other line that runs beside
 them. On eight cores and 23 GiB that is two network lines beside six others,
-and three once the others are done. Every other line simulates on one thread,
-and a network line on the cores divided by the network lines that run alone
-(two threads on eight cores, one on two). A network line may take 2,400 s
+and three once the others are done. Every line simulates on one thread. A
+network line may take 2,400 s
 (``NET_TIMEOUT``) and any other line 900 s (``TEST_TIMEOUT``) before it counts
 as failed, and a failing simulation stops at its twentieth error. Each result
 gives the wall and processor seconds of its line, and ``build/test/times.txt``
@@ -2390,7 +2389,8 @@ The random start state stays the two-state form with one value seed for every
 test (``tools/tools.mk``). Starting the registers from random values of the
 sequential tables instead fails the arbiters' assertions at time zero, before
 the reset, and took more processor time. The faster two-state forms saved no
-more than the spread between repeated runs, so they were not taken.
+more than the spread between repeated runs, so they were not taken, and
+neither was a single build thread.
 
 The table gives the processor time (user and system) that was measured for
 each change. The machine was shared, at load averages of about 15 to 65, so
@@ -2399,11 +2399,13 @@ only figures of the same row compare, and the whole run was not repeated.
 =================  ==============================================  ==============  ===================
 Target             Run                                             Before (s)      After or tried (s)
 =================  ==============================================  ==============  ===================
-``make test``      ``agr_tb_net commit_drain 1`` on the            190, 208        231
+``make test``      ``agr_tb_net commit_drain 1`` on the            190, 208        231, 199
                    simulator's own thread count, tried on one
                    thread
-``make test``      the same on one thread, tried with the faster   231             191
+``make test``      the same on one thread, tried with the faster   231, 199        191, 200
                    two-state forms
+``make test``      the same on one thread, tried with one build    199             181
+                   thread
 ``make test``      the same on one thread, tried with random       231             348, fails at
                    register values instead of the two-state part                   time zero
 ``make test``      ``agr_tb_net link_fault 7`` and ``8``           735             0, moved to
@@ -2417,9 +2419,10 @@ Target             Run                                             Before (s)   
 ``make formal``    ``agr_switch`` with yices, then bitwuzla        144             114
 =================  ==============================================  ==============  ===================
 
-A network line on one thread took as much processor time as on the
-simulator's own count (about 1.5 cores), so the thread count only moves the
-wall time, and a network line gets the cores that are left to it. A mutant
+A network line on one thread took as much processor and wall time as on the
+simulator's own thread count (119 s and 123 s of wall time on a lighter load),
+because the simulator keeps a second thread busy either way, so every line
+runs on one thread. A mutant
 whose assertion fails in every cycle ran to the wall-clock limit and counted
 as a time-out, and the run now stops at the twentieth error. The two proof
 rows start first, because they are the longest.

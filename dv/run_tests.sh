@@ -35,13 +35,9 @@ run_one() {
   local flist
   flist=$(bench_list "$bench") || { echo "FAIL $bench $test $seed (no file list)" > "$log.result"; return; }
   local limit=${TEST_TIMEOUT:-900}
-  local threads=1
-  if [[ $bench == agr_tb_net* ]]; then
-    limit=${NET_TIMEOUT:-2400}
-    threads=$net_threads
-  fi
+  [[ $bench != agr_tb_net* ]] || limit=${NET_TIMEOUT:-2400}
   local TIMEFORMAT='%R %U %S'
-  { time timeout "$limit" $SIM ${SIM_FLAGS:-} ${SIM_THREADS:+$SIM_THREADS $threads} -F "$flist" \
+  { time timeout "$limit" $SIM ${SIM_FLAGS:-} ${SIM_THREADS:+$SIM_THREADS 1} -F "$flist" \
       "$model_src" --top "$bench" --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } \
     2> "$log.time"
   local rc=$?
@@ -78,12 +74,6 @@ done
 unit_jobs=$(( jobs - net_beside ))
 [ "$net_lines" -gt 0 ] || unit_jobs=$jobs
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
-
-# Every other line simulates on one thread. A network line takes the cores that are left to
-# each network line once they run alone, which shortens it for about the same processor time.
-net_threads=${NET_THREADS:-$(( jobs / net_alone ))}
-[ "$net_threads" -ge 1 ] || net_threads=1
-export net_threads
 
 {
   grep '^agr_tb_net ' "$out/lines.txt"
