@@ -31,8 +31,8 @@ lint:
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
 
-# random network runs on SEEDS seeds from FIRST_SEED and the seeds of
-# dv/tests/cases/regress_net.list, outside ci, each drawing its table source
+# random network runs on SEEDS seeds from FIRST_SEED, each drawing its table source, and the
+# network lines of dv/tests/cases/regress_net.list, outside ci
 SEEDS ?= 40
 FIRST_SEED ?= 101
 regress-net: model-test
