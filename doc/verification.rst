@@ -2371,13 +2371,14 @@ two hours, which is about 150 processor minutes for the whole run.
 Most of that time is spent in the 32-router network bench. One of its lines
 takes about 19 s of processor time to build and start, and then about 80 ms
 for every cycle of the network, so ``commit_drain`` (2,541 cycles, 768
-packets) takes 190 to 230 s. Its memory belongs to the simulator: about
-2.6 GB once the network is built, growing during the run to 4.8 to 5.3 GB in
-every start-state form tried, and the pair bench grows the same way. The
-bench's own records are small beside that (the link monitors keep 32 heads
-per channel, and the departure and head traces are kept only by the tests
-that check them), so no change to the bench would let more network lines run
-at once.
+packets) takes 180 to 230 s. Its memory is 0.9 GB once the network is built
+and out of reset, and grows steadily with the simulated cycles to 4.8 to
+5.3 GB at the end, the same in every start-state form tried, while the pair
+bench grows from 0.5 to 0.9 GB over its 8,700 cycles. The bench's own records
+are far smaller (768 packets in the scoreboard, 32 heads per channel in each
+link monitor, and departure and head traces only in the tests that check
+them), so the growth lies in the simulator, and no change to the bench was
+found that would let more network lines run at once.
 
 Every line builds its own bench. The simulator keeps no build of a design
 with C code or a two-state part, and every bench has both. A batch of runs
