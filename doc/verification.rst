@@ -2377,8 +2377,8 @@ and out of reset, and grows steadily with the simulated cycles to 4.8 to
 bench grows from 0.5 to 0.9 GB over its 8,700 cycles. The bench's own records
 are far smaller (768 packets in the scoreboard, 32 heads per channel in each
 link monitor, and departure and head traces only in the tests that check
-them), so the growth lies in the simulator, and no change to the bench was
-found that would let more network lines run at once.
+them). The growth was not traced further inside the simulator, and no
+change to the bench was found that would let more network lines run at once.
 
 Every line builds its own bench. The simulator keeps no build of a design
 with C code or a two-state part, and every bench has both. A batch of runs
