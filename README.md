@@ -279,4 +279,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and the 32-router bench does not build in Verilator (an `inside` set of function results in its map test).
-- `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB. On this tree `.ci/run` in a clean clone with an empty `HOME` on eight cores ran `make lint`, `make elab`, `make test` (288 passed, 0 failed, 3 known) and `make mutants` in 83 minutes, with 327 minutes of user processor time, while proofs, layout and other tests shared the machine. `make test` alone took 78 minutes and its lines 337 processor minutes, 250 of them in the 33 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. `make mutants` stopped that run on row 44 before its proof was built, and `make coverage` and `make formal` were run apart from it on the same RTL (Measured results). `make coverage` took about 30 minutes there, beside other work. The target of about half an hour on eight cores is missed. Building each bench once for all its lines was not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Since that run a failing simulation stops at its twentieth error, a mutant counts as killed only on an error of the testbench or an assertion, and `make mutants` took 892 processor seconds for its 40 rows, two at a time, against 1,491 before, when row 35 reached the wall-clock limit. The static and throttle link-fault lines of the hardware table source moved to `make regress-net`, which takes 735 processor seconds out of `make test`, and every line simulates on one thread. A 32-router line spends about 80 ms of processor time per network cycle whatever the thread count or start-state form, so `make test` still needs over 300 processor minutes. The whole of `.ci/run` was not measured again, and the measurements are in `doc/verification.rst` (Continuous integration).
+- `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB. On this tree `.ci/run` in a clean clone with an empty `HOME` on eight cores ran `make lint`, `make elab`, `make test` (288 passed, 0 failed, 3 known) and `make mutants` in 83 minutes, with 327 minutes of user processor time, while proofs, layout and other tests shared the machine. `make test` alone took 78 minutes and its lines 337 processor minutes, 250 of them in the 33 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. `make mutants` stopped that run on row 44 before its proof was built, and `make coverage` and `make formal` were run apart from it on the same RTL (Measured results). `make coverage` took about 30 minutes there, beside other work. The target of about half an hour on eight cores is missed. Building each bench once for all its lines was not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Since that run a failing simulation stops at its twentieth error, a mutant counts as killed only on an error of the testbench or an assertion, and `make mutants` took 892 processor seconds for its 40 rows, two at a time, against 1,491 before, when row 35 reached the wall-clock limit. The static and throttle link-fault lines of the hardware table source moved to `make regress-net`, which takes 735 processor seconds out of `make test`, and every line simulates on one thread. A 32-router line spends about 80 ms of processor time per network cycle whatever the thread count or start-state form, about three quarters of it and most of its memory in the router's concurrent assertions, which stay on, so `make test` still needs over 300 processor minutes. The whole of `.ci/run` was not measured again, and the measurements are in `doc/verification.rst` (Continuous integration).
