@@ -2378,8 +2378,8 @@ bench grows from 0.5 to 0.9 GB over its 8,700 cycles. The bench's own records
 are far smaller (768 packets in the scoreboard, 32 heads per channel in each
 link monitor, and departure and head traces only in the tests that check
 them). The growth and most of the time come from the router's concurrent
-assertions. Run once without them to find the cost, and never in CI,
-``commit_drain`` took 58 s and 1.2 GB, and ``agr_tb_pair credit_exhaustion``
+assertions. In a run without them, made once to find their cost and never in
+CI, ``commit_drain`` took 58 s and 1.2 GB, and ``agr_tb_pair credit_exhaustion``
 took 15 s and 0.43 GB against 24 to 27 s and 0.73 to 0.77 GB. Every assertion
 stays on, so no change to the bench was found that would let more network
 lines run at once. Which of the 356 properties cost the most was not found.
