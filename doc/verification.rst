@@ -2382,7 +2382,11 @@ assertions. In a run without them, made once to find their cost and never in
 CI, ``commit_drain`` took 58 s and 1.2 GB, and ``agr_tb_pair credit_exhaustion``
 took 15 s and 0.43 GB against 24 to 27 s and 0.73 to 0.77 GB. Every assertion
 stays on, so no change to the bench was found that would let more network
-lines run at once. Which of the 356 properties cost the most was not found.
+lines run at once. In the pair bench, a scratch copy without the concurrent
+properties of the link map and the controller (119 of the router's 356) took
+0.22 GB less, nearly all of the 0.24 GB that every concurrent property held,
+and the immediate assertions held most of the rest. No single property was
+found to stand out.
 
 Every line builds its own bench. The simulator keeps no build of a design
 with C code or a two-state part, and every bench has both. A batch of runs
