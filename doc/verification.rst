@@ -2385,8 +2385,8 @@ stays on, so no change to the bench was found that would let more network
 lines run at once. In the pair bench, a scratch copy without the concurrent
 properties of the link map and the controller (119 of the router's 356) took
 0.22 GB less, nearly all of the 0.24 GB that every concurrent property held,
-and the immediate assertions held most of the rest. No single property was
-found to stand out.
+and the immediate assertions held most of the rest. Single properties were
+not measured.
 
 Every line builds its own bench. The simulator keeps no build of a design
 with C code or a two-state part, and every bench has both. A batch of runs
