@@ -2377,8 +2377,7 @@ and out of reset, and grows steadily with the simulated cycles to 4.8 to
 bench grows from 0.5 to 0.9 GB over its 8,700 cycles. The bench's own records
 are far smaller (768 packets in the scoreboard, 32 heads per channel in each
 link monitor, and departure and head traces only in the tests that check
-them). The growth and most of the time come from the router's concurrent
-assertions. In a run without them, made once to find their cost and never in
+them). The growth and most of the time come from the router's assertions. In a run without them, made once to find their cost and never in
 CI, ``commit_drain`` took 58 s and 1.2 GB, and ``agr_tb_pair credit_exhaustion``
 took 15 s and 0.43 GB against 24 to 27 s and 0.73 to 0.77 GB. Every assertion
 stays on, so no change to the bench was found that would let more network
@@ -2431,10 +2430,10 @@ Target             Run                                             Before (s)   
 A network line on one thread took as much processor and wall time as on the
 simulator's own thread count (119 s and 123 s of wall time on a lighter load),
 because the simulator keeps a second thread busy either way, so every line
-runs on one thread. A mutant
-whose assertion fails in every cycle ran to the wall-clock limit and counted
-as a time-out, and the run now stops at the twentieth error. The two proof
-rows start first, because they are the longest.
+runs on one thread. A mutant whose assertion fails in every cycle ran to the
+wall-clock limit and counted as a time-out, and the run now stops at the
+twentieth error. The two proof rows start first, because they are the
+longest.
 
 Not yet run
 -----------
