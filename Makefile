@@ -14,7 +14,7 @@ include tools/tools.mk
 RTL_LIST := rtl/agr_router.f
 MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
-export SIM SIM_FLAGS SIM_ELAB
+export SIM SIM_FLAGS SIM_THREADS SIM_ELAB
 
 .PHONY: all lint test elab model synth gatesim pnr model-test mutants coverage formal tools-check clean \
 	regress-net
@@ -31,8 +31,8 @@ lint:
 test: model-test
 	TEST_DIR=$(BUILD)/test dv/run_tests.sh dv/tests/cases/regression.list
 
-# random network runs on SEEDS seeds from FIRST_SEED and the seeds of
-# dv/tests/cases/regress_net.list, outside ci, each drawing its table source
+# random network runs on SEEDS seeds from FIRST_SEED, each drawing its table source, and the
+# network lines of dv/tests/cases/regress_net.list, outside ci
 SEEDS ?= 40
 FIRST_SEED ?= 101
 regress-net: model-test

@@ -44,8 +44,12 @@ network lines are the longest and start first, the 32-router lines ahead of
 the 9-router ones. As many of them run at once as the memory holds at
 ``NET_GB`` (7 GB) each, with 1 GB kept for every other line that runs beside
 them. On eight cores and 23 GiB that is two network lines beside six others,
-and three once the others are done. Each result gives the wall and processor
-seconds of its line, and ``build/test/times.txt`` sums them per bench.
+and three once the others are done. Every line simulates on one thread. A
+network line may take 2,400 s
+(``NET_TIMEOUT``) and any other line 900 s (``TEST_TIMEOUT``) before it counts
+as failed, and a failing simulation stops at its twentieth error. Each result
+gives the wall and processor seconds of its line, and ``build/test/times.txt``
+sums them per bench.
 
 Every router bench (``agr_tb_single``, ``agr_tb_pair``, ``agr_tb_ctrl``,
 ``agr_tb_net`` and ``agr_tb_net_ternary``) builds each router through one node
@@ -345,9 +349,9 @@ chooses the failed node of ``node_fault``.
      - worst 500-cycle window 97.5% of offered, compute 174 cycles
    * - ``link_fault 6 +protocol=udsel +source=hardware``
      - worst window 96.0%
-   * - ``link_fault 7 +protocol=static +source=hardware``
+   * - ``link_fault 7 +protocol=static +source=hardware`` (``make regress-net``)
      - 19 drains equal in counters, log and model
-   * - ``link_fault 8 +protocol=throttle +source=hardware``
+   * - ``link_fault 8 +protocol=throttle +source=hardware`` (``make regress-net``)
      - no drain, worst window 24.1% under the throttle
    * - ``second_fault 2 +source=hardware``
      - two epochs chained, 12 drains equal in counters, log and model
@@ -652,7 +656,10 @@ is not excused.
 ``make test`` runs seed 1, which draws the hardware table source. Seeds 2
 and 116 were moved from ``make test`` to ``make regress-net`` to shorten CI,
 which runs them from ``dv/tests/cases/regress_net.list`` beside its own
-range. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
+and throttle protocols in the hardware table source, because ``link_fault 1``
+and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
+hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
 The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of the
@@ -1277,7 +1284,17 @@ draws each unit's lines with ``shuf`` from a fixed byte stream and picks each
 fault from a fixed list of operators. The table ``dv/mutants/mutants.tsv``
 holds the old and new text and the test that must catch each fault, and
 ``make mutants`` runs them ``JOBS`` at a time (every core unless set), each in
-its own copy of the tree.
+its own copy of the tree, with the rows that are proofs started first because
+they take the longest.
+
+A row is killed when its test fails with an error of the testbench or of an
+assertion in the log, the cycle watchdog included. A mutant that does not
+build, a run that reaches the wall-clock limit and a run that ends without
+such an error (a crash of the simulator) are reported as ``BUILD-ERROR``,
+``TIME-OUT`` and ``NO-VERDICT``, and each fails ``make mutants``. Every row
+compiles its own bench, because the simulator keeps no build of a design with
+C code or a two-state part (every bench has both) and compiles each row of a
+batch again when it holds C code.
 
 When the table access path moved into ``agr_csr_table``, rows 18 and 19 kept
 their text in ``rtl/csr/agr_csr.sv`` at new lines. Row 19 sets the default of the
@@ -1656,6 +1673,10 @@ after 15 min, so the job uses bitwuzla. The map from sequence numbers to
 entries keeps 128 rows in the proof, because the sequence number width is a
 package constant (``SeqWidth`` = 8) and not a field of the configuration
 struct.
+
+The switch job, one of the two longest, uses bitwuzla too, which took 114 s
+of processor time where yices took 144 s on the same machine. For the record
+job yices was stopped after more than 190 s against 137 s for bitwuzla.
 
 The drain jobs are bounded because the tagged data path (staging queue, buffer
 banks and reinjection queue, each 256 bits wide) makes every step of the
@@ -2356,6 +2377,82 @@ and the table compute unit about 150,000, which the flow took in minutes,
 and a reduced size would leave out part of the logic that ships. The top level itself adds only wiring and is not laid
 out, so the wires between units, the floorplan of the whole router and its
 clock tree have not been built.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages and runs ``make lint``, ``make elab``,
+``make test``, ``make mutants``, ``make coverage`` and ``make formal`` in that
+order. It is meant to take about half an hour on eight cores, and its
+processor time must let a two-core machine finish well within CI's limit of
+two hours, which is about 150 processor minutes for the whole run.
+
+Most of that time is spent in the 32-router network bench. One of its lines
+takes about 19 s of processor time to build and start, and then about 80 ms
+for every cycle of the network, so ``commit_drain`` (2,541 cycles, 768
+packets) takes 180 to 230 s. Its memory is 0.9 GB once the network is built
+and out of reset, and grows steadily with the simulated cycles to 4.8 to
+5.3 GB at the end, the same in every start-state form tried, while the pair
+bench grows from 0.5 to 0.9 GB over its 8,700 cycles. The bench's own records
+are far smaller (768 packets in the scoreboard, 32 heads per channel in each
+link monitor, and departure and head traces only in the tests that check
+them). The growth and most of the time come from the router's assertions. In a run without them, made once to find their cost and never in
+CI, ``commit_drain`` took 58 s and 1.2 GB, and ``agr_tb_pair credit_exhaustion``
+took 15 s and 0.43 GB against 24 to 27 s and 0.73 to 0.77 GB. Every assertion
+stays on, so no change to the bench was found that would let more network
+lines run at once. In the pair bench, a scratch copy without the concurrent
+properties of the link map and the controller (119 of the router's 356) took
+0.22 GB less, nearly all of the 0.24 GB that every concurrent property held,
+and the immediate assertions held most of the rest. Single properties were
+not measured.
+
+Every line builds its own bench. The simulator keeps no build of a design
+with C code or a two-state part, and every bench has both. A batch of runs
+compiles each row again when the design holds C code, and four lines of
+``agr_tb_single`` took 60 s of processor time in one batch against 52 s as
+separate runs.
+
+The random start state stays the two-state form with one value seed for every
+test (``tools/tools.mk``). Starting the registers from random values of the
+sequential tables instead fails the arbiters' assertions at time zero, before
+the reset, and took more processor time. The faster two-state forms saved no
+more than the spread between repeated runs, so they were not taken, and
+neither was a single build thread.
+
+The table gives the processor time (user and system) that was measured for
+each change. The machine was shared, at load averages of about 15 to 65, so
+only figures of the same row compare, and the whole run was not repeated.
+
+=================  ==============================================  ==============  ===================
+Target             Run                                             Before (s)      After or tried (s)
+=================  ==============================================  ==============  ===================
+``make test``      ``agr_tb_net commit_drain 1`` on the            190, 208        231, 199
+                   simulator's own thread count, tried on one
+                   thread
+``make test``      the same on one thread, tried with the faster   231, 199        191, 200
+                   two-state forms
+``make test``      the same on one thread, tried with one build    199             181
+                   thread
+``make test``      the same on one thread, tried with random       231             348, fails at
+                   register values instead of the two-state part                   time zero
+``make test``      ``agr_tb_net link_fault 7`` and ``8``           735             0, moved to
+                   (last CI run)                                                   ``make regress-net``
+``make mutants``   every row, two at a time                        1,491, one      892, 36 killed,
+                                                                   time-out        2 proved equal,
+                                                                                   2 waived
+``make mutants``   row 35, ``agr_tb_ctrl map_notices 1``           226, time-out   9, killed
+``make formal``    ``agr_record`` with bitwuzla, tried with yices  137             more than 190,
+                                                                                   stopped
+``make formal``    ``agr_switch`` with yices, then bitwuzla        144             114
+=================  ==============================================  ==============  ===================
+
+A network line on one thread took as much processor and wall time as on the
+simulator's own thread count (119 s and 123 s of wall time on a lighter load),
+because the simulator keeps a second thread busy either way, so every line
+runs on one thread. A mutant whose assertion fails in every cycle ran to the
+wall-clock limit and counted as a time-out, and the run now stops at the
+twentieth error. The two proof rows start first, because they are the
+longest.
 
 Not yet run
 -----------

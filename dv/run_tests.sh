@@ -34,9 +34,12 @@ run_one() {
   local log="$out/$bench.$test.$seed.log"
   local flist
   flist=$(bench_list "$bench") || { echo "FAIL $bench $test $seed (no file list)" > "$log.result"; return; }
+  local limit=${TEST_TIMEOUT:-900}
+  [[ $bench != agr_tb_net* ]] || limit=${NET_TIMEOUT:-2400}
   local TIMEFORMAT='%R %U %S'
-  { time timeout "${TEST_TIMEOUT:-900}" $SIM ${SIM_FLAGS:-} -F "$flist" "$model_src" --top "$bench" \
-      --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } 2> "$log.time"
+  { time timeout "$limit" $SIM ${SIM_FLAGS:-} ${SIM_THREADS:+$SIM_THREADS 1} -F "$flist" \
+      "$model_src" --top "$bench" --seed "$seed" +test="$test" "$@" > "$log" 2>&1 < /dev/null; } \
+    2> "$log.time"
   local rc=$?
   local seconds
   seconds=$(awk '{ printf "%.0f s, %.0f s cpu", $1, $2 + $3 }' "$log.time")
@@ -47,7 +50,7 @@ run_one() {
   fi
 }
 export -f run_one bench_list
-export out model_src SIM SIM_FLAGS
+export out model_src SIM SIM_FLAGS SIM_THREADS
 
 rm -f "$out"/*.result
 grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "$out/lines.txt"
