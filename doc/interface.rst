@@ -1549,6 +1549,36 @@ Register map
      - RO
      - 0x00000000
      - signature of the link state of the last computation
+   * - 0x0160
+     - ``LOAD_INTERVAL``
+     - RW
+     - 0x0000000A
+     - length of the load measurement interval
+   * - 0x0164
+     - ``LOAD_MEDIUM``
+     - RW
+     - 0x00000100
+     - flits per interval for load class 1
+   * - 0x0168
+     - ``LOAD_HIGH``
+     - RW
+     - 0x00000400
+     - flits per interval for load class 2
+   * - 0x016C
+     - ``SEVERITY_THRESHOLD``
+     - RW
+     - 0x00000503
+     - notices for severity 1 and 2
+   * - 0x0170
+     - ``PROTOCOL_POLICY``
+     - RW
+     - 0x0003EFB5
+     - protocol for each load class and severity
+   * - 0x0174
+     - ``SELECT_STATUS``
+     - RO
+     - 0x00000000
+     - last load count, load class, severity and protocol in force
    * - 0x0200
      - ``EVENT_COUNT``
      - RO
@@ -1655,6 +1685,12 @@ Configuration registers
      - 1:0
      - ``MODE``
      - 0 static, 1 ud-sel, 2 ud-sel/throttle, 3 ud-sel/fa-sel
+   * - ``PROTOCOL``
+     - 4
+     - ``AUTO``
+     - 1 selects the automatic setting, in which ``MODE`` is not used and the
+       node chooses the protocol of each window, see `Automatic protocol
+       selection`_
    * - ``MISROUTE_LIMIT``
      - 2:0
      - ``LIMIT``
@@ -1683,7 +1719,8 @@ Configuration registers
      - one bit per torus port, 1 enables the link
 
 ``PROTOCOL`` is latched by the reconfiguration controller when a window opens
-and takes effect at the next window. ``RESEND_TIMEOUT`` is the controller's
+and takes effect at the next window. The registers of the protocol selector
+are given in `Protocol selection registers`_. ``RESEND_TIMEOUT`` is the controller's
 resend time-out and ``RECOVERY_TIMEOUT`` the links' wait for the far end's
 notice. ``BLOCKED_TIMEOUT`` acts on the torus inputs and the injection input,
 and ``THROTTLE`` on the injection input.
@@ -1781,7 +1818,8 @@ Table registers
    * - ``WINDOW``
      - 5:4
      - ``PROTOCOL``
-     - protocol latched when the window opened
+     - protocol in force, see `Automatic protocol selection`_. In the manual
+       setting it is the ``MODE`` latched when the window opened
    * - ``WINDOW``
      - 15:8
      - ``PENDING_EPOCH``
@@ -1908,6 +1946,72 @@ Table registers
    * - 29:24
      - ``ACTIVE_DIRS``
      - up directions of the active bank
+
+Protocol selection registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers hold the settings and the state of the protocol selector. The
+thresholds, the policy, ``LOAD_INTERVAL`` and ``PROTOCOL.AUTO`` are latched
+when a window opens, as given in `Automatic protocol selection`_.
+
+.. list-table:: Protocol selection fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``LOAD_INTERVAL``
+     - 4:0
+     - ``K``
+     - the interval is 2^K cycles. A write below 8 stores 8 and a write
+       above 16 stores 16
+   * - ``LOAD_MEDIUM``, ``LOAD_HIGH``
+     - 18:0
+     - ``FLITS``
+     - load threshold in flits per interval
+   * - ``SEVERITY_THRESHOLD``
+     - 7:0
+     - ``MODERATE``
+     - distinct new notices for severity 1
+   * - ``SEVERITY_THRESHOLD``
+     - 15:8
+     - ``SEVERE``
+     - distinct new notices for severity 2
+   * - ``PROTOCOL_POLICY``
+     - 2i+1:2i
+     - ``CHOICE``\ i
+     - protocol for load class c and severity s, i = 3c + s, coded as
+       ``PROTOCOL.MODE``
+   * - ``SELECT_STATUS``
+     - 18:0
+     - ``LOAD_COUNT``
+     - user flits that left the node in the last completed interval
+   * - ``SELECT_STATUS``
+     - 21:20
+     - ``LOAD_CLASS``
+     - load class of the last completed interval
+   * - ``SELECT_STATUS``
+     - 25:24
+     - ``SEVERITY``
+     - severity of the protocol in force
+   * - ``SELECT_STATUS``
+     - 29:28
+     - ``PROTOCOL``
+     - protocol in force, equal to ``WINDOW.PROTOCOL``
+   * - ``SELECT_STATUS``
+     - 31
+     - ``MEASURED``
+     - 1 once an interval has completed since reset
+
+A threshold of 0 is always reached. ``PROTOCOL_POLICY`` may name static, and
+its reset value never does. ``LOAD_COUNT``, ``LOAD_CLASS`` and ``MEASURED``
+are those of the last completed interval whatever the setting, and
+``SEVERITY`` is kept in the manual setting too. While no window is open,
+``SEVERITY`` keeps its value of the last cycle of the last window, and it reads
+0 from reset until the first window. ``PROTOCOL`` always equals
+``WINDOW.PROTOCOL``, which after a window run in the automatic setting keeps
+the protocol in force in its last cycle until the next window opens.
 
 Counters
 ~~~~~~~~
@@ -2237,7 +2341,7 @@ Event log and interrupts
 ------------------------
 
 Units report events to the register block, which keeps them in a log of 64
-entries. Each of 17 sources has one holding register. An event is taken into
+entries. Each of 19 sources has one holding register. An event is taken into
 its source's holding register in the cycle it arrives, and the holding
 registers move into the log one entry per cycle, in round-robin order over the
 sources. Entries of one source are logged in the order they arrived. The log
@@ -2313,6 +2417,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - reconfiguration controller
    * - 17
      - table compute unit
+   * - 18
+     - protocol selector
 
 .. list-table:: Event kinds reported in this release
    :header-rows: 1
@@ -2455,7 +2561,15 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - controller
      - 0
      - pending epoch
-     - latched protocol
+     - ``PROTOCOL.MODE`` latched at the opening, in either setting
+     - zero
+   * - 3
+     - ``WINDOW_OPEN``
+     - protocol selector
+     - 0 for the choice at the opening, 1 for a choice at a severity rise
+     - ``WINDOW.PENDING_EPOCH`` in the cycle the choice comes into force
+     - bits 1:0 the protocol chosen, bits 3:2 the load class, bits 5:4 the
+       severity
      - zero
    * - 4
      - ``WINDOW_CLOSE``
@@ -2486,7 +2600,8 @@ cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
 by port, the looked-up resend, declaration, merge, window open, window close,
 and hands the oldest to
 the log in every cycle in which its holding register can take it. An event that finds that queue
-full is lost as well. Every lost event increments ``EVENT_LOST``
+full is lost as well. The protocol selector keeps its choices in a queue of 4
+in the same way, and logs them only in the automatic setting. Every lost event increments ``EVENT_LOST``
 (bits 15:0), which saturates at 0xFFFF.
 
 Interrupts
@@ -2908,6 +3023,188 @@ they are ejected there.
 An escape packet whose next port is not live is drained in every protocol, as
 in `Escape hops and epochs`_. Reinjection of drained packets waits for commit
 in every protocol.
+
+Automatic protocol selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``PROTOCOL.AUTO`` set, the protocol selector chooses the protocol of each
+window from the load of the node and the severity of the faults it has heard
+of, and gives it to every unit that acts on the window's protocol: the torus
+inputs, their deadlock detectors and the injection input. With ``AUTO`` clear
+the protocol in force is ``PROTOCOL.MODE`` latched when the window opens, and
+the selector changes nothing.
+
+Cycles are counted from the first cycle after reset. In every cycle c the
+selector works with a set of settings, made of ``PROTOCOL.AUTO``,
+``LOAD_INTERVAL``, ``LOAD_MEDIUM``, ``LOAD_HIGH``, ``SEVERITY_THRESHOLD`` and
+``PROTOCOL_POLICY``. While no window is open in cycle c they are the register
+values of cycle c, and while a window is open they are those of the cycle
+before. A write changes a register from the cycle after its access phase, so a
+write whose access phase lies two or more cycles before a window opens applies
+to that window, and a later one applies to the next window.
+
+Load
+^^^^
+
+The load is the number of user flits that left the node in a measurement
+interval. A flit is counted in the cycle it is on the interface: a data word
+on ``phy_tx_o`` of a torus port whose channel is not channel 0 and which is
+the first transmission of its sequence number (a replay is not counted), and a
+beat of the ejection stream with ``TVALID`` and ``TREADY`` high. Up to seven
+flits count in one cycle. Control flits, idle words and replays are not
+counted.
+
+An interval is 2^K cycles long, with K from ``LOAD_INTERVAL`` (10 after
+reset). The first interval starts in the first cycle after reset, and each
+interval starts in the cycle after the last one of the one before. When an
+interval ends in cycle L, its count is in ``SELECT_STATUS.LOAD_COUNT`` from
+cycle L + 2, together with its load class:
+
+.. list-table:: Load class of an interval
+   :header-rows: 1
+
+   * - Count
+     - Load class
+   * - at least ``LOAD_HIGH``
+     - 2
+   * - below ``LOAD_HIGH`` and at least ``LOAD_MEDIUM``
+     - 1
+   * - below both
+     - 0
+
+The thresholds are those of the settings of cycle L. The load class is 0
+until the first interval after reset has completed, and ``MEASURED`` is set
+from cycle L + 2 of that interval. The length of the interval in progress in
+cycle c is given by K of the settings of cycle c - 1. When K of the settings of
+cycle c differs from that of cycle c - 1, the interval in progress ends in
+cycle c. It is counted when cycle c is its last cycle under the old K, and
+otherwise its flits are discarded. The next interval starts in cycle c + 1
+with the new K. A write of a new K outside a window therefore starts an
+interval two cycles after its access phase, and a write during a window starts
+one in the cycle after the window's first closed cycle. A write of the same K
+changes nothing.
+
+Severity
+^^^^^^^^
+
+A notice or declaration recorded or deferred by the controller in cycle t is
+counted in cycle t + 1, the cycle in which the recorded epoch takes it, when
+its epoch is ahead of the active epoch in cycle t + 1 or no epoch is active
+yet. Each counted notice
+received on a torus port, or found new by a lookup, adds one to the notice
+count, which saturates at 255. Each notice is new only once at a node, so
+the count is of distinct notices. A counted declaration of one of this node's
+ports, by the link, by software or by the far-end rule, and a declaration that
+merges into the pending epoch, sets the local flag. The second-epoch flag is
+set in a cycle in which the recorded epoch, with the notices counted in that
+cycle, is two or more ahead of the active epoch, and never before the first
+commit. Forwards of the owed path are
+not counted, because their notices were counted when they were deferred.
+
+The count and both flags of cycle c start from zero when no window is open in
+cycle c, and from those of cycle c - 1 while a window is open. So the notices
+that open a window, counted in the cycle before it opens, count in it. The
+severity of cycle c follows from them and the thresholds of its settings:
+
+.. list-table:: Severity
+   :header-rows: 1
+
+   * - Condition in cycle c
+     - Severity
+   * - second-epoch flag set, or notice count at least ``SEVERE``
+     - 2
+   * - otherwise local flag set, or notice count at least ``MODERATE``
+     - 1
+   * - otherwise
+     - 0
+
+With the reset thresholds of 3 and 5, one link fault elsewhere (two notices)
+is severity 0, two link faults elsewhere are 1, and a node fault elsewhere
+(six notices) is 2. Severity never falls within a window.
+
+Choice
+^^^^^^
+
+The load class of cycle c is ``SELECT_STATUS.LOAD_CLASS`` of cycle c when no
+window is open in cycle c, and that of cycle c - 1 while a window is open. It is
+therefore taken in the cycle before the window opens and held until the window
+closes, so a protocol that lowers the load cannot switch itself off. The
+choice of cycle c is field i = 3 x (load class) + (severity) of the policy of
+the settings of cycle c. Its reset value is:
+
+.. list-table:: Reset policy
+   :header-rows: 1
+
+   * - Load class
+     - Severity 0
+     - Severity 1
+     - Severity 2
+   * - 0
+     - ud-sel
+     - ud-sel
+     - ud-sel/fa-sel
+   * - 1
+     - ud-sel/throttle
+     - ud-sel/fa-sel
+     - ud-sel/fa-sel
+   * - 2
+     - ud-sel/throttle
+     - ud-sel/fa-sel
+     - ud-sel/fa-sel
+
+When a window is open in cycle c + 1 and ``AUTO`` is set in the settings of
+cycle c, the protocol in force in cycle c + 1 is the choice of cycle c. A
+notice recorded in cycle t therefore changes the protocol from cycle t + 2,
+which is also the cycle in which a window opened by it opens. The choice is
+made at the opening and changes only when the severity rises, so a window
+changes protocol at most twice. Every unit acts on the protocol in force with
+the delay it has for the window itself, so the injection input follows one
+cycle later. A switch into static drains, from its first cycle, every head at
+the front of a torus input channel under the rule of `Windows and protocols`_,
+as at a window's opening, and stops new frames at the injection input. A switch
+into ud-sel/throttle starts the token bucket full at that point, as at a
+window's opening. Packets drained before a switch stay drained.
+
+Every choice in the automatic setting is logged as a ``WINDOW_OPEN`` event of
+the protocol selector (source 18) in the cycle the choice comes into force,
+with ``PORT`` 0 at the opening and 1 at a severity rise, and with the protocol,
+load class and severity of the choice. A rise in the cycle before the opening
+is part of the opening's choice, and a rise in a window's last cycle is not a
+choice. ``SELECT_STATUS.SEVERITY`` gives the severity of the choice in force
+and ``SELECT_STATUS.PROTOCOL`` the protocol in force.
+
+.. list-table:: Where the selector's requests meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - notice counted in the cycle in which a commit makes the active epoch
+       equal to the recorded epoch
+     - when the notice's epoch is ahead of the committed epoch, the window
+       stays open and the notice counts as usual. Otherwise the notice counts
+       in the window's last cycle and changes nothing, and the next window
+       starts from zero
+   * - severity rise and a commit that leaves a pending epoch, in one cycle
+     - the window stays open and the rise takes effect as usual
+   * - interval ending in the cycle a window opens, or in one of the two
+       cycles before it
+     - its class is not used by that window, which takes the class of the
+       interval before, and it is used from the next window
+   * - register write whose access phase is in the cycle a window opens or in
+       the cycle before
+     - applies to the next window, and reads back as any other write
+   * - ``LOAD_INTERVAL`` write during a window
+     - the interval in progress keeps its length until the window closes
+   * - two rises in consecutive cycles
+     - two choices, each logged, the second in force one cycle after the first
+   * - reset while a window is open
+     - the selector's registers, counts, load class and severity return to
+       their reset values with every other register, and no choice is logged.
+       The first interval starts in the first cycle after reset
+
+The network bench computes each node's expected choice from its own count of
+the flits that left the node at its interfaces and of the notices delivered to
+it, never from the router's registers.
 
 Epochs after reset
 ~~~~~~~~~~~~~~~~~~

@@ -38,6 +38,12 @@
 #define AGR_REG_COMPUTE_NODES      0x014Cu  /* RO */
 #define AGR_REG_COMPUTE_CYCLES     0x0150u  /* RO */
 #define AGR_REG_COMPUTE_SIGNATURE  0x0154u  /* RO */
+#define AGR_REG_LOAD_INTERVAL      0x0160u  /* RW */
+#define AGR_REG_LOAD_MEDIUM        0x0164u  /* RW */
+#define AGR_REG_LOAD_HIGH          0x0168u  /* RW */
+#define AGR_REG_SEVERITY_THRESHOLD 0x016Cu  /* RW */
+#define AGR_REG_PROTOCOL_POLICY    0x0170u  /* RW */
+#define AGR_REG_SELECT_STATUS      0x0174u  /* RO */
 #define AGR_REG_EVENT_COUNT        0x0200u  /* RO */
 #define AGR_REG_EVENT_POP          0x0204u  /* WO */
 #define AGR_REG_EVENT_LOST         0x0208u  /* RW */
@@ -78,6 +84,11 @@
 #define AGR_THROTTLE_RESET         0x00040010u
 #define AGR_LINK_ENABLE_RESET      0x0000003Fu
 #define AGR_LINK_STATUS_RESET      0x00000002u
+#define AGR_LOAD_INTERVAL_RESET    0x0000000Au
+#define AGR_LOAD_MEDIUM_RESET      0x00000100u
+#define AGR_LOAD_HIGH_RESET        0x00000400u
+#define AGR_SEVERITY_THRESHOLD_RESET 0x00000503u
+#define AGR_PROTOCOL_POLICY_RESET  0x0003EFB5u
 
 #define AGR_NUM_TORUS_PORTS        6u
 #define AGR_NUM_PORTS              8u
@@ -113,6 +124,8 @@
 #define AGR_PROTOCOL_UD_SEL        1u
 #define AGR_PROTOCOL_THROTTLE      2u
 #define AGR_PROTOCOL_FA_SEL        3u
+#define AGR_PROTOCOL_AUTO_SHIFT    4u
+#define AGR_PROTOCOL_AUTO_MASK     0x00000010u
 
 /* MISROUTE_LIMIT */
 #define AGR_MISROUTE_LIMIT_SHIFT   0u
@@ -271,6 +284,51 @@
 #define AGR_COMPUTE_SIGNATURE_SHIFT     0u
 #define AGR_COMPUTE_SIGNATURE_MASK      0xFFFFFFFFu
 
+/* LOAD_INTERVAL, LOAD_MEDIUM, LOAD_HIGH */
+#define AGR_LOAD_INTERVAL_K_SHIFT       0u
+#define AGR_LOAD_INTERVAL_K_MASK        0x0000001Fu
+#define AGR_LOAD_INTERVAL_K_MIN         8u
+#define AGR_LOAD_INTERVAL_K_MAX         16u
+#define AGR_LOAD_FLITS_SHIFT            0u
+#define AGR_LOAD_FLITS_MASK             0x0007FFFFu
+
+/* SEVERITY_THRESHOLD */
+#define AGR_SEVERITY_MODERATE_SHIFT     0u
+#define AGR_SEVERITY_MODERATE_MASK      0x000000FFu
+#define AGR_SEVERITY_SEVERE_SHIFT       8u
+#define AGR_SEVERITY_SEVERE_MASK        0x0000FF00u
+#define AGR_NOTICE_COUNT_MAX            255u
+
+/* PROTOCOL_POLICY, one protocol per load class and severity */
+#define AGR_NUM_LOAD_CLASSES            3u
+#define AGR_NUM_SEVERITIES              3u
+#define AGR_POLICY_INDEX(load_class, severity) (3u * (load_class) + (severity))
+#define AGR_POLICY_SHIFT(load_class, severity) (2u * AGR_POLICY_INDEX(load_class, severity))
+#define AGR_POLICY_MASK(load_class, severity)  (3u << AGR_POLICY_SHIFT(load_class, severity))
+
+/* SELECT_STATUS */
+#define AGR_SELECT_STATUS_LOAD_COUNT_SHIFT  0u
+#define AGR_SELECT_STATUS_LOAD_COUNT_MASK   0x0007FFFFu
+#define AGR_SELECT_STATUS_LOAD_CLASS_SHIFT  20u
+#define AGR_SELECT_STATUS_LOAD_CLASS_MASK   0x00300000u
+#define AGR_SELECT_STATUS_SEVERITY_SHIFT    24u
+#define AGR_SELECT_STATUS_SEVERITY_MASK     0x03000000u
+#define AGR_SELECT_STATUS_PROTOCOL_SHIFT    28u
+#define AGR_SELECT_STATUS_PROTOCOL_MASK     0x30000000u
+#define AGR_SELECT_STATUS_MEASURED_SHIFT    31u
+#define AGR_SELECT_STATUS_MEASURED_MASK     0x80000000u
+
+/* protocol selector event, kind WINDOW_OPEN from source 18 */
+#define AGR_CHOICE_AT_OPENING           0u
+#define AGR_CHOICE_AT_RISE              1u
+#define AGR_CHOICE_PROTOCOL_SHIFT       0u
+#define AGR_CHOICE_PROTOCOL_MASK        0x03u
+#define AGR_CHOICE_LOAD_CLASS_SHIFT     2u
+#define AGR_CHOICE_LOAD_CLASS_MASK      0x0Cu
+#define AGR_CHOICE_SEVERITY_SHIFT       4u
+#define AGR_CHOICE_SEVERITY_MASK        0x30u
+#define AGR_CHOICE_QUEUE_DEPTH          4u
+
 /* COMMIT */
 #define AGR_COMMIT_EPOCH_SHIFT          0u
 #define AGR_COMMIT_EPOCH_MASK           0x000000FFu
@@ -353,7 +411,8 @@
 #define AGR_EVENT_SRC_TABLE             15u
 #define AGR_EVENT_SRC_CONTROL           16u
 #define AGR_EVENT_SRC_COMPUTE           17u
-#define AGR_NUM_EVENT_SRCS              18u
+#define AGR_EVENT_SRC_SELECT            18u
+#define AGR_NUM_EVENT_SRCS              19u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define AGR_IRQ_LOST_SHIFT              0u
