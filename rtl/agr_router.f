@@ -28,6 +28,7 @@ alloc/agr_switch.sv
 csr/agr_counters.sv
 csr/agr_event_log.sv
 csr/agr_csr_table.sv
+csr/agr_csr_select.sv
 csr/agr_csr.sv
 inject/agr_inject_throttle.sv
 inject/agr_inject_packets.sv
@@ -41,6 +42,7 @@ reconfig/agr_reconfig_map.sv
 reconfig/agr_reconfig_defer.sv
 reconfig/agr_reconfig_epoch.sv
 reconfig/agr_reconfig.sv
+reconfig/agr_proto_select.sv
 drain/agr_drain_buffer.sv
 drain/agr_drain_ring.sv
 drain/agr_drain_reinject.sv

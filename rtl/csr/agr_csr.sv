@@ -48,6 +48,8 @@ module agr_csr
     input  agr_event_t          [    NumEventSrcs-1:0]                      event_i,
     input  logic                [                 4:0]                      event_dropped_i,
     input  logic                [                 2:0]                      drain_event_lost_i,
+    input  logic                                                            select_event_lost_i,
+    input  agr_select_status_t                                              select_status_i,
     output logic                [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                     window_i,
     input  logic                                                            flood_busy_i,
@@ -97,6 +99,7 @@ module agr_csr
     SelMap,
     SelDeferred,
     SelCompute,
+    SelSelect,
     SelEventCount,
     SelEventPop,
     SelEventLost,
@@ -156,6 +159,11 @@ module agr_csr
       RegTableSource, RegComputeStart, RegComputeStatus, RegComputeNodes, RegComputeCycles,
           RegComputeSignature: begin
         result.sel   = SelCompute;
+        result.index = address[4:2];
+      end
+      RegLoadInterval, RegLoadMedium, RegLoadHigh, RegSeverityThreshold, RegProtocolPolicy,
+          RegSelectStatus: begin
+        result.sel   = SelSelect;
         result.index = address[4:2];
       end
       RegEventCount:      result.sel = SelEventCount;
@@ -220,6 +228,7 @@ module agr_csr
   agr_node_t node_q;
   agr_node_t dim_last_q;
   agr_protocol_e protocol_q;
+  logic protocol_auto_q;
   logic [MisrouteWidth-1:0] misroute_q;
   logic [TimeoutWidth-1:0] blocked_q;
   logic [TimeoutWidth-1:0] heartbeat_q;
@@ -293,6 +302,7 @@ module agr_csr
       node_q <= '0;
       dim_last_q <= '0;
       protocol_q <= ProtocolUdSel;
+      protocol_auto_q <= 1'b0;
       misroute_q <= MisrouteWidth'(2);
       blocked_q <= TimeoutWidth'(32);
       heartbeat_q <= TimeoutWidth'(32);
@@ -312,7 +322,10 @@ module agr_csr
       unique case (decode_q.sel)
         SelNode:           node_q <= wdata[NodeWidth-1:0];
         SelTorusSize:      dim_last_q <= wdata[NodeWidth-1:0];
-        SelProtocol:       protocol_q <= agr_protocol_e'(wdata[1:0]);
+        SelProtocol: begin
+          protocol_q      <= agr_protocol_e'(wdata[1:0]);
+          protocol_auto_q <= wdata[4];
+        end
         SelMisroute:       misroute_q <= wdata[MisrouteWidth-1:0];
         SelBlocked:        blocked_q <= wdata[TimeoutWidth-1:0];
         SelHeartbeat:      heartbeat_q <= wdata[TimeoutWidth-1:0];
@@ -403,6 +416,32 @@ module agr_csr
       .map_field_i           (map_field_i)
   );
 
+  // protocol selector registers
+  logic [LoadIntervalWidth-1:0] load_interval;
+  logic [LoadCountWidth-1:0] load_medium;
+  logic [LoadCountWidth-1:0] load_high;
+  logic [NoticeCountWidth-1:0] severity_moderate;
+  logic [NoticeCountWidth-1:0] severity_severe;
+  agr_policy_t protocol_policy;
+  data_t select_rdata;
+
+  agr_csr_select u_select (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .select_i           (decode_q.sel == SelSelect),
+      .word_i             (decode_q.index),
+      .write_done_i       (write_done),
+      .wdata_i            (wdata),
+      .rdata_o            (select_rdata),
+      .status_i           (select_status_i),
+      .load_interval_o    (load_interval),
+      .load_medium_o      (load_medium),
+      .load_high_o        (load_high),
+      .severity_moderate_o(severity_moderate),
+      .severity_severe_o  (severity_severe),
+      .protocol_policy_o  (protocol_policy)
+  );
+
   // configuration out
   always_comb begin
     cfg_o = '0;
@@ -421,6 +460,13 @@ module agr_csr
     cfg_o.throttle_burst = throttle_burst_q;
     cfg_o.link_enable = link_enable_q;
     cfg_o.drain_high_water = drain_high_water_q;
+    cfg_o.protocol_auto = protocol_auto_q;
+    cfg_o.load_interval = load_interval;
+    cfg_o.load_medium = load_medium;
+    cfg_o.load_high = load_high;
+    cfg_o.severity_moderate = severity_moderate;
+    cfg_o.severity_severe = severity_severe;
+    cfg_o.protocol_policy = protocol_policy;
   end
 
   assign ring_base_o  = {ring_base_q, RingBaseLow'(0)};
@@ -443,7 +489,7 @@ module agr_csr
 
   assign log_pop = write_done && decode_q.sel == SelEventPop;
   assign lost_clear = write_done && decode_q.sel == SelEventLost;
-  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i);
+  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i) + 6'(select_event_lost_i);
 
   agr_event_log #(
       .Cfg(Cfg)
@@ -499,7 +545,7 @@ module agr_csr
       SelVersion:                   rdata = AgrVersionValue;
       SelNode:                      rdata = data_t'(node_q);
       SelTorusSize:                 rdata = data_t'(dim_last_q);
-      SelProtocol:                  rdata = data_t'(protocol_q);
+      SelProtocol:                  rdata = data_t'({protocol_auto_q, 2'b00, protocol_q});
       SelMisroute:                  rdata = data_t'(misroute_q);
       SelBlocked:                   rdata = data_t'(blocked_q);
       SelHeartbeat:                 rdata = data_t'(heartbeat_q);
@@ -520,6 +566,7 @@ module agr_csr
         end
       end
       SelTable, SelMap, SelCompute: rdata = table_rdata;
+      SelSelect:                    rdata = select_rdata;
       SelWindow: begin
         rdata[0] = window_i.open;
         rdata[1] = flood_busy_i;

@@ -35,6 +35,8 @@ module agr_link
     output logic                                                   down_o,
     output logic             [       SeqWidth-1:0]                 last_rx_seq_o,
     output logic             [NumPortCounters-1:0]                 count_o,
+    // first transmission of a user flit on phy_tx_o
+    output logic                                                   user_out_o,
     output agr_event_t                                             event_o
 );
 
@@ -194,6 +196,7 @@ module agr_link
       .replay_o         (replay),
       .replay_limit_o   (replay_limit),
       .flit_out_o       (flit_out),
+      .user_out_o       (user_out_o),
       .phy_tx_o         (phy_tx_o),
       .arriving_o       (arriving),
       .store_empty_o    (store_empty),

@@ -34,6 +34,7 @@ module agr_link_tx
     output logic                                          replay_o,
     output logic                                          replay_limit_o,
     output logic                                          flit_out_o,
+    output logic                                          user_out_o,
     output phy_req_t                                      phy_tx_o,
     output logic                                          arriving_o,
     output logic                                          store_empty_o,
@@ -276,11 +277,14 @@ module agr_link_tx
   );
 
   agr_phy_word_t phy_q;
+  logic user_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phy_q <= '0;
+      phy_q  <= '0;
+      user_q <= 1'b0;
     end else begin
+      user_q <= send_new && new_flit.vc != VcControl;
       phy_q <= word;
       phy_q.ctrl.crc <= crc;
       if (!send_any) begin
@@ -318,6 +322,7 @@ module agr_link_tx
                  && (quiet_q == 2'(QuietCycles));
   assign replay_o = replay_start;
   assign flit_out_o = phy_q.valid && phy_q.ctrl.is_data;
+  assign user_out_o = user_q;
   // the store's space and the link's up state are combined before the flop, because the
   // allocators read this at the start of their stage
   assign tx_store_ok_o = store_ok_up_q;
@@ -355,6 +360,10 @@ module agr_link_tx
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_up_i |-> !hold_i)
   else $error("agr_link_tx: flits parked while the link is up");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) user_out_o |->
+                   flit_out_o && phy_q.ctrl.vc != VcControl)
+  else $error("agr_link_tx: user flit counted without a user data word");
 `endif
 
 endmodule

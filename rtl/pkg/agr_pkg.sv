@@ -70,6 +70,20 @@ package agr_pkg;
     ProtocolFaSel    = 2'd3
   } agr_protocol_e;
 
+  // protocol selection
+  localparam int unsigned NumLoadClasses = 3;
+  localparam int unsigned NumSeverities = 3;
+  localparam int unsigned NumPolicyChoices = NumLoadClasses * NumSeverities;
+  localparam int unsigned LevelWidth = 2;
+  localparam int unsigned LoadCountWidth = 19;
+  localparam int unsigned LoadIntervalWidth = 5;
+  localparam int unsigned LoadIntervalMin = 8;
+  localparam int unsigned LoadIntervalMax = 16;
+  localparam int unsigned NoticeCountWidth = 8;
+
+  typedef logic [LevelWidth-1:0] agr_level_t;
+  typedef logic [NumPolicyChoices-1:0][1:0] agr_policy_t;
+
   // epoch numbers of the controller, tables and registers, headers carry the low bits
   typedef logic [EpochNumWidth-1:0] agr_epoch_t;
 
@@ -323,22 +337,38 @@ package agr_pkg;
 
   // configuration from the register block
   typedef struct packed {
-    agr_node_t                node;
-    agr_node_t                dim_last;
-    agr_protocol_e            protocol;
-    logic [MisrouteWidth-1:0] misroute_limit;
-    logic [TimeoutWidth-1:0]  blocked_timeout;
-    logic [TimeoutWidth-1:0]  heartbeat;
-    logic [TimeoutWidth-1:0]  link_down_timeout;
-    logic [TimeoutWidth-1:0]  ack_timeout;
-    logic [3:0]               replay_limit;
-    logic [TimeoutWidth-1:0]  resend_timeout;
-    logic [TimeoutWidth-1:0]  recovery_timeout;
-    logic [TimeoutWidth-1:0]  throttle_rate;
-    logic [TimeoutWidth-1:0]  throttle_burst;
-    logic [NumTorusPorts-1:0] link_enable;
-    logic [TimeoutWidth-1:0]  drain_high_water;
+    agr_node_t                    node;
+    agr_node_t                    dim_last;
+    agr_protocol_e                protocol;
+    logic [MisrouteWidth-1:0]     misroute_limit;
+    logic [TimeoutWidth-1:0]      blocked_timeout;
+    logic [TimeoutWidth-1:0]      heartbeat;
+    logic [TimeoutWidth-1:0]      link_down_timeout;
+    logic [TimeoutWidth-1:0]      ack_timeout;
+    logic [3:0]                   replay_limit;
+    logic [TimeoutWidth-1:0]      resend_timeout;
+    logic [TimeoutWidth-1:0]      recovery_timeout;
+    logic [TimeoutWidth-1:0]      throttle_rate;
+    logic [TimeoutWidth-1:0]      throttle_burst;
+    logic [NumTorusPorts-1:0]     link_enable;
+    logic [TimeoutWidth-1:0]      drain_high_water;
+    logic                         protocol_auto;
+    logic [LoadIntervalWidth-1:0] load_interval;
+    logic [LoadCountWidth-1:0]    load_medium;
+    logic [LoadCountWidth-1:0]    load_high;
+    logic [NoticeCountWidth-1:0]  severity_moderate;
+    logic [NoticeCountWidth-1:0]  severity_severe;
+    agr_policy_t                  protocol_policy;
   } agr_csr_cfg_t;
+
+  // state of the protocol selector, read in SELECT_STATUS
+  typedef struct packed {
+    logic                      measured;
+    agr_protocol_e             protocol;
+    agr_level_t                severity;
+    agr_level_t                load_class;
+    logic [LoadCountWidth-1:0] load_count;
+  } agr_select_status_t;
 
   // reconfiguration window, from the controller to the inputs and the injection unit
   typedef struct packed {
@@ -386,7 +416,8 @@ package agr_pkg;
   localparam int unsigned EventSrcTable = EventSrcInject + 3;
   localparam int unsigned EventSrcControl = EventSrcInject + 4;
   localparam int unsigned EventSrcCompute = EventSrcInject + 5;
-  localparam int unsigned NumEventSrcs = EventSrcInject + 6;
+  localparam int unsigned EventSrcSelect = EventSrcInject + 6;
+  localparam int unsigned NumEventSrcs = EventSrcInject + 7;
 
   // counter pulses into the register block
   localparam int unsigned PortCountFlitIn = 0;
@@ -558,6 +589,12 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegComputeNodes = 16'h014C;
   localparam logic [ApbAddrWidth-1:0] RegComputeCycles = 16'h0150;
   localparam logic [ApbAddrWidth-1:0] RegComputeSignature = 16'h0154;
+  localparam logic [ApbAddrWidth-1:0] RegLoadInterval = 16'h0160;
+  localparam logic [ApbAddrWidth-1:0] RegLoadMedium = 16'h0164;
+  localparam logic [ApbAddrWidth-1:0] RegLoadHigh = 16'h0168;
+  localparam logic [ApbAddrWidth-1:0] RegSeverityThreshold = 16'h016C;
+  localparam logic [ApbAddrWidth-1:0] RegProtocolPolicy = 16'h0170;
+  localparam logic [ApbAddrWidth-1:0] RegSelectStatus = 16'h0174;
   localparam logic [ApbAddrWidth-1:0] RegEventCount = 16'h0200;
   localparam logic [ApbAddrWidth-1:0] RegEventPop = 16'h0204;
   localparam logic [ApbAddrWidth-1:0] RegEventLost = 16'h0208;

@@ -47,6 +47,10 @@ module agr_reconfig
     input  map_field_t       [NumTorusPorts-1:0]               map_op_row_i,
     // window, events
     output agr_window_t                                        window_o,
+    // notices and declarations taken by the window this cycle, for the protocol selector
+    output logic             [  NumTorusPorts:0]               heard_o,
+    output logic                                               declared_o,
+    output logic                                               second_epoch_o,
     output logic                                               flood_busy_o,
     output agr_event_t                                         event_o,
     input  logic                                               event_ready_i,
@@ -706,8 +710,12 @@ module agr_reconfig
       .protocol_o       (protocol),
       .report_o         (report),
       .report_valid_o   (report_valid),
-      .report_lead_o    (pending_lead)
+      .report_lead_o    (pending_lead),
+      .second_epoch_o   (second_epoch_o)
   );
+
+  assign heard_o = new_ahead[LookupSlot:0];
+  assign declared_o = new_ahead[DeclareSlot];
 
   assign window_o = '{
           open: window_open,

@@ -19,7 +19,9 @@ module agr_reconfig_epoch
     // pending epoch as reported, and its distance ahead of the active epoch
     output agr_epoch_t                 report_o,
     output logic                       report_valid_o,
-    output agr_epoch_t                 report_lead_o
+    output agr_epoch_t                 report_lead_o,
+    // the recorded epoch, with this cycle's notices, two or more ahead of the active epoch
+    output logic                       second_epoch_o
 );
 
   localparam int unsigned Declare = NumNew - 1;
@@ -124,6 +126,20 @@ module agr_reconfig_epoch
         pending_d |= choice[c];
       end
     end
+  end
+
+  // taken from every candidate at once, beside the furthest-ahead choice
+  always_comb begin
+    agr_epoch_t distance;
+    distance = pending_q - active;
+    second_epoch_o = pending_set_q && distance > EpochNumWidth'(1) && !distance[EpochNumWidth-1];
+    for (int k = 0; k < NumNew; k++) begin
+      distance = new_epoch_i[k] - active;
+      if (new_valid_i[k] && distance > EpochNumWidth'(1) && !distance[EpochNumWidth-1]) begin
+        second_epoch_o = 1'b1;
+      end
+    end
+    second_epoch_o = second_epoch_o && active_valid_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

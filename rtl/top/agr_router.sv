@@ -59,6 +59,10 @@ module agr_router
 
   // between the reconfiguration controller, the links, the inputs, injection and drain
   agr_window_t window;
+  agr_window_t controller_window;
+  logic [NumTorusPorts:0] heard;
+  logic declared;
+  logic second_epoch;
   logic flood_busy;
   logic [Cfg.CounterWidth-1:0] deferred_count;
   logic [NumTorusPorts-1:0] link_declare;
@@ -164,6 +168,7 @@ module agr_router
   logic [NumTorusPorts-1:0] link_down;
 
   logic [NumTorusPorts-1:0][SeqWidth-1:0] last_rx_seq;
+  logic [NumTorusPorts-1:0] user_out;
   logic [NumTorusPorts-1:0] control_valid;
   agr_flit_t [NumTorusPorts-1:0] control_flit;
 
@@ -200,6 +205,7 @@ module agr_router
         .down_o         (link_down[p]),
         .last_rx_seq_o  (last_rx_seq[p]),
         .count_o        (port_count[p]),
+        .user_out_o     (user_out[p]),
         .event_o        (events[EventSrcLink+p])
     );
 
@@ -316,7 +322,10 @@ module agr_router
       .map_op_done_i  (map_op_done),
       .map_op_field_i (map_op_field),
       .map_op_row_i   (map_op_row),
-      .window_o       (window),
+      .window_o       (controller_window),
+      .heard_o        (heard),
+      .declared_o     (declared),
+      .second_epoch_o (second_epoch),
       .flood_busy_o   (flood_busy),
       .event_o        (events[EventSrcControl]),
       .event_ready_i  (event_free[EventSrcControl]),
@@ -325,6 +334,29 @@ module agr_router
   );
 
   assign alloc_req[PortService][NumVcs-1:1] = '0;
+
+  // protocol selector, between the controller and the units that read the window
+  logic [NumTorusPorts:0] load;
+  agr_select_status_t select_status;
+  logic select_event_lost;
+
+  assign load = {eject_req_o.tvalid && eject_rsp_i.tready, user_out};
+
+  agr_proto_select u_proto_select (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .load_i        (load),
+      .window_i      (controller_window),
+      .heard_i       (heard),
+      .declared_i    (declared),
+      .second_epoch_i(second_epoch),
+      .window_o      (window),
+      .status_o      (select_status),
+      .event_o       (events[EventSrcSelect]),
+      .event_ready_i (event_free[EventSrcSelect]),
+      .event_lost_o  (select_event_lost)
+  );
 
   // drain unit
   logic [AxiAddrWidth-1:0] ring_base;
@@ -550,6 +582,8 @@ module agr_router
       .event_i               (events),
       .event_dropped_i       (control_events_dropped),
       .drain_event_lost_i    (drain_events_lost),
+      .select_event_lost_i   (select_event_lost),
+      .select_status_i       (select_status),
       .event_free_o          (event_free),
       .window_i              (window),
       .flood_busy_i          (flood_busy),
