@@ -285,7 +285,8 @@ Reconfiguration
 
 A window opens at a node when a fault is declared there or when it first
 receives a notice of a newer epoch, and it closes at the commit of its newest
-pending epoch. The protocol register selects the behaviour in the window:
+pending epoch. The protocol register, or in its automatic setting the protocol
+selector described below, selects the behaviour in the window:
 
 ===============  =======================  ==================================  ==============================
 Protocol         New injection            Adaptive packet at time-out         Escape packets
@@ -334,6 +335,28 @@ with the picking of map writes, the operations in flight and the lookup slots
 resend timers (``agr_reconfig_send``), and the eight-entry queue that collects
 the controller's events, several a cycle, for the event log
 (``agr_reconfig_events``).
+
+In the automatic setting of ``PROTOCOL`` the protocol selector
+(``agr_proto_select``) chooses each window's protocol. It sits between the
+controller and the units that read the window, and replaces only the window's
+protocol field, so the torus inputs, their deadlock detectors and the
+injection unit are unchanged. From the controller it takes the open flag, the
+notices and declarations that the recorded epoch takes in the cycle (one bit
+per arrival port and one for the lookup slot, and one for a declaration), and
+a flag that the recorded epoch is two or more ahead of the active one. The
+link transmitters flag the first transmission of every user flit alongside the
+word on ``phy_tx_o``, and with the ejection stream's handshake these seven bits
+are registered at the selector's edge before they are summed, so the interface
+ports reach one flop. A 16-bit phase counter, compared with a mask built from
+the interval exponent, marks the last cycle of each interval. The notice count,
+the local and second-epoch flags, the severity and the choice are registered
+every cycle and start from zero while no window is open, so the cycle before an
+opening computes the opening's choice and the protocol is in force from the
+opening without an extra stage. The settings and the load class are held in
+registers that follow the register block while no window is open. The
+selector's deepest path runs from the registered notices through the epoch compare, a 7-bit count,
+two 8-bit compares and the 9-entry policy select into the choice register. A
+queue of four choices waits for the event log's holding register.
 
 The link map (``agr_link_map``) has one row per node, with a 30-bit field per
 torus port. The link part of a field (down, pending and the 8-bit epoch) is
@@ -419,14 +442,16 @@ commit, access to the link map, an event log of 64 entries, per-port and per-nod
 interrupt. The C header ``sw/include/agr_regs.h`` gives the map.
 
 The block (``agr_csr``) decodes the address, holds the configuration
-registers, the interrupt and the read data multiplexer, and has three
+registers, the interrupt and the read data multiplexer, and has four
 submodules. The table access path (``agr_csr_table``) takes the seven table
 registers and the three map registers as one group, and stretches a
 ``MAP_DATA`` access until the map answers. It presents the writing bank to software, holds the
 table strobes and their payload, stretches a ``TABLE_DATA`` read until the
 table manager returns the pair, and keeps the outcome of the last begin and
-commit. The counters (``agr_counters``) and the event log (``agr_event_log``)
-are the other two.
+commit. The protocol selector's registers (``agr_csr_select``) hold its
+settings, store the interval exponent within 8 to 16 and give the selector's
+status word. The counters (``agr_counters``) and the event log
+(``agr_event_log``) are the other two.
 
 Reset and clocking
 ------------------
