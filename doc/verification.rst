@@ -1354,6 +1354,15 @@ epoch. It survived ``agr_tb_single compute_reset 3 +first_epoch=200``, whose
 became ``agr_tb_ctrl begin_raise``, which reads ``WINDOW`` after a raise and
 catches it (``window`` and ``merge`` catch it as well).
 
+The protocol selector's rows 47 to 50 were drawn with ``DRAW_ROUND=3
+draw.sh select 2 2`` over ``agr_proto_select`` and ``agr_csr_select``. All
+four lines fell in ``agr_proto_select``. The two control rows change the
+interval phase counter and the two data rows the choice queue's push and the
+interval's flit sum. Each row's test is the selection test that checks what
+the line drives: ``select_load_count`` compares every interval's count with
+the bench's own count at the interfaces, and ``select_rise`` checks the
+logged choices.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -1377,6 +1386,7 @@ Link map                    2      drawn, both caught (one row replaced after
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
 Deferral unit               2      drawn, one caught, one proved equal
+Protocol selector           4      drawn
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -1559,6 +1569,14 @@ six torus ports and 8-bit sequence numbers).
        halves in order, and the owed path's fields match the map model.
      - k-induction, unbounded, smtbmc bitwuzla, depth 2 (8 s, yices did not
        finish in 10 minutes)
+   * - ``agr_proto_select``
+     - ``agr_proto_select``, intervals of at most 16 cycles
+     - Within a window the severity never falls, the protocol in force changes
+       only in a cycle whose severity is above that of the cycle before, and
+       the load class taken before the opening is held. The settings, load,
+       notices, declarations, second-epoch flag and window are free, except
+       that the controller's own protocol is held while a window stays open.
+     - k-induction, unbounded, smtbmc yices, depth 6
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
