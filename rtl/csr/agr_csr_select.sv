@@ -31,7 +31,7 @@ module agr_csr_select
     WordStatus   = 3'd5
   } word_e;
 
-  localparam logic [LoadIntervalWidth-1:0] IntervalReset = LoadIntervalWidth'(10);
+  localparam logic [LoadIntervalWidth-1:0] IntervalReset = LoadIntervalWidth'(LoadIntervalReset);
   localparam logic [LoadCountWidth-1:0] MediumReset = LoadCountWidth'(256);
   localparam logic [LoadCountWidth-1:0] HighReset = LoadCountWidth'(1024);
   localparam logic [NoticeCountWidth-1:0] ModerateReset = NoticeCountWidth'(3);

@@ -79,6 +79,7 @@ package agr_pkg;
   localparam int unsigned LoadIntervalWidth = 5;
   localparam int unsigned LoadIntervalMin = 8;
   localparam int unsigned LoadIntervalMax = 16;
+  localparam int unsigned LoadIntervalReset = 10;
   localparam int unsigned NoticeCountWidth = 8;
 
   typedef logic [LevelWidth-1:0] agr_level_t;

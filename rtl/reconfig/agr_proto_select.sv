@@ -32,9 +32,9 @@ module agr_proto_select
   localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
-  localparam agr_level_t LevelNone = 2'd0;
-  localparam agr_level_t LevelModerate = 2'd1;
-  localparam agr_level_t LevelSevere = 2'd2;
+  localparam agr_level_t LevelZero = 2'd0;
+  localparam agr_level_t LevelOne = 2'd1;
+  localparam agr_level_t LevelTwo = 2'd2;
 
   typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic [LoadCountWidth-1:0] load_t;
@@ -74,7 +74,7 @@ module agr_proto_select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settings_q <= '0;
-      settings_q.interval <= LoadIntervalWidth'(10);
+      settings_q.interval <= LoadIntervalWidth'(LoadIntervalReset);
     end else begin
       settings_q <= settings;
     end
@@ -134,7 +134,7 @@ module agr_proto_select
       load_q <= '0;
       accumulated_q <= '0;
       load_count_q <= '0;
-      load_class_q <= LevelNone;
+      load_class_q <= LevelZero;
       measured_q <= 1'b0;
     end else begin
       load_q <= load_i;
@@ -143,11 +143,11 @@ module agr_proto_select
         load_count_q <= interval_total;
         measured_q <= 1'b1;
         if (interval_total >= settings_q.load_high) begin
-          load_class_q <= LevelSevere;
+          load_class_q <= LevelTwo;
         end else if (interval_total >= settings_q.load_medium) begin
-          load_class_q <= LevelModerate;
+          load_class_q <= LevelOne;
         end else begin
-          load_class_q <= LevelNone;
+          load_class_q <= LevelZero;
         end
       end else if (interval_drop_q) begin
         accumulated_q <= '0;
@@ -180,11 +180,11 @@ module agr_proto_select
     local_down = (window_open && local_q) || declared_i;
     second = (window_open && second_q) || second_epoch_i;
     if (second || notices >= settings.severe) begin
-      severity = LevelSevere;
+      severity = LevelTwo;
     end else if (local_down || notices >= settings.moderate) begin
-      severity = LevelModerate;
+      severity = LevelOne;
     end else begin
-      severity = LevelNone;
+      severity = LevelZero;
     end
   end
 
@@ -193,7 +193,7 @@ module agr_proto_select
       notices_q <= '0;
       local_q <= 1'b0;
       second_q <= 1'b0;
-      severity_q <= LevelNone;
+      severity_q <= LevelZero;
     end else begin
       notices_q <= notices;
       local_q <= local_down;
@@ -223,7 +223,7 @@ module agr_proto_select
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_class_held_q <= LevelNone;
+      load_class_held_q <= LevelZero;
       choice_q <= ProtocolUdSel;
     end else begin
       load_class_held_q <= load_class;
@@ -247,7 +247,7 @@ module agr_proto_select
     if (!rst_ni) begin
       auto_last_q <= 1'b0;
       chosen_last_q <= ProtocolStatic;
-      severity_last_q <= LevelNone;
+      severity_last_q <= LevelZero;
     end else begin
       auto_last_q <= auto_shown;
       chosen_last_q <= chosen_shown;
@@ -286,7 +286,7 @@ module agr_proto_select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
-      severity_before_q <= LevelNone;
+      severity_before_q <= LevelZero;
     end else begin
       open_q <= window_open;
       severity_before_q <= severity_q;
