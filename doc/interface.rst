@@ -3170,7 +3170,9 @@ the protocol selector (source 18) in the cycle the choice comes into force,
 with ``PORT`` 0 at the opening and 1 at a severity rise, and with the protocol,
 load class and severity of the choice. A rise in the cycle before the opening
 is part of the opening's choice, and a rise in a window's last cycle is not a
-choice. ``SELECT_STATUS.SEVERITY`` gives the severity of the choice in force
+choice. A ``COMMIT`` whose access phase is in cycle A makes the committed
+epoch active from cycle A + 1, so a window that it closes has A as its last
+cycle. ``SELECT_STATUS.SEVERITY`` gives the severity of the choice in force
 and ``SELECT_STATUS.PROTOCOL`` the protocol in force.
 
 .. list-table:: Where the selector's requests meet
@@ -3178,12 +3180,15 @@ and ``SELECT_STATUS.PROTOCOL`` the protocol in force.
 
    * - Case
      - Outcome
-   * - notice counted in the cycle in which a commit makes the active epoch
-       equal to the recorded epoch
-     - when the notice's epoch is ahead of the committed epoch, the window
-       stays open and the notice counts as usual. Otherwise the notice counts
-       in the window's last cycle and changes nothing, and the next window
-       starts from zero
+   * - notice counted in the access-phase cycle A of a ``COMMIT`` that leaves
+       no pending epoch
+     - the active epoch changes and the window closes in cycle A + 1, so A is
+       the window's last cycle. The notice counts in A, but a choice of A
+       would come into force after the window, so it is not made, not logged
+       and not shown in ``SELECT_STATUS.SEVERITY``
+   * - notice counted in cycle A + 1 of that commit
+     - compared with the committed epoch. When its epoch is ahead it opens the
+       next window and counts in it, and otherwise it is not counted
    * - severity rise and a commit that leaves a pending epoch, in one cycle
      - the window stays open and the rise takes effect as usual
    * - interval ending in the cycle a window opens, or in one of the two
