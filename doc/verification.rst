@@ -1361,7 +1361,12 @@ interval phase counter and the two data rows the choice queue's push and the
 interval's flit sum. Each row's test is the selection test that checks what
 the line drives: ``select_load_count`` compares every interval's count with
 the bench's own count at the interfaces, and ``select_rise`` checks the
-logged choices.
+logged choices. Rows 47, 49 and 50 are caught. Row 48 resets the interval
+phase to all ones, which makes only the first interval after reset one cycle
+longer. It survives ``select_load_count``, ``select_reset``,
+``select_first_interval`` and ``select_boundary``, because each of them
+changes K before it measures and a change of K restarts the phase. A test that
+keeps the reset K and reads the first interval's bounds is needed to catch it.
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1386,7 +1391,8 @@ Link map                    2      drawn, both caught (one row replaced after
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
 Deferral unit               2      drawn, one caught, one proved equal
-Protocol selector           4      drawn
+Protocol selector           4      drawn, three caught, one survived (row
+                                   48, see above)
 ==========================  =====  ===========================================
 
 Formal proofs
