@@ -2942,8 +2942,8 @@ the pending epoch without opening a window. Before the first commit after reset
 no epoch is active and no window opens, see `Epochs after reset`_. The recorded
 epoch takes a declaration or new notice in the cycle after it is recorded or
 deferred, so the window opens two cycles after the first one of a newer epoch,
-and it closes in the cycle after the commit that makes the active epoch equal
-to the recorded
+and it closes in the cycle after the access phase of the ``COMMIT`` that makes
+the active epoch equal to the recorded
 epoch. ``PROTOCOL`` is latched as the window opens and holds until the next
 window opens.
 
