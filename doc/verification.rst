@@ -1386,6 +1386,20 @@ epoch. It survived ``agr_tb_single compute_reset 3 +first_epoch=200``, whose
 became ``agr_tb_ctrl begin_raise``, which reads ``WINDOW`` after a raise and
 catches it (``window`` and ``merge`` catch it as well).
 
+The protocol selector's rows 49 to 52 were drawn with ``DRAW_ROUND=3
+draw.sh select 2 2`` over ``agr_proto_select`` and ``agr_csr_select``. All
+four lines fell in ``agr_proto_select``. The two control rows change the
+interval phase counter and the two data rows the choice queue's push and the
+interval's flit sum. Each row's test is the selection test that checks what
+the line drives: ``select_load_count`` compares every interval's count with
+the bench's own count at the interfaces, and ``select_rise`` checks the
+logged choices. Rows 49, 51 and 52 are caught. Row 50 resets the interval
+phase to all ones, which makes only the first interval after reset one cycle
+longer. It survives ``select_load_count``, ``select_reset``,
+``select_first_interval`` and ``select_boundary``, because each of them
+changes K before it measures and a change of K restarts the phase. A test that
+keeps the reset K and reads the first interval's bounds is needed to catch it.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -1409,6 +1423,8 @@ Link map                    2      drawn, both caught (one row replaced after
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
 Deferral unit               2      drawn, one caught, one proved equal
+Protocol selector           4      drawn, three caught, one survived (row
+                                   48, see above)
 ==========================  =====  ===========================================
 
 Formal proofs
@@ -1591,6 +1607,14 @@ six torus ports and 8-bit sequence numbers).
        halves in order, and the owed path's fields match the map model.
      - k-induction, unbounded, smtbmc bitwuzla, depth 2 (8 s, yices did not
        finish in 10 minutes)
+   * - ``agr_proto_select``
+     - ``agr_proto_select``, intervals of at most 16 cycles
+     - Within a window the severity never falls, the protocol in force changes
+       only in a cycle whose severity is above that of the cycle before, and
+       the load class taken before the opening is held. The settings, load,
+       notices, declarations, second-epoch flag and window are free, except
+       that the controller's own protocol is held while a window stays open.
+     - k-induction, unbounded, smtbmc yices, depth 6
    * - ``agr_link_map``
      - ``agr_link_map``, 2 rows, against a reference map in the harness
      - Controller operations complete in order three cycles after they are
