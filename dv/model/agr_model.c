@@ -1111,3 +1111,92 @@ int agr_model_map_nodes(int epoch) {
   for (index = 0; index < node_count; index++) reached += scratch.level[index] >= 0;
   return reached;
 }
+
+/* automatic protocol selection */
+
+struct window_select {
+  int low;
+  int high;
+  int moderate;
+  int severe;
+  int policy;
+  int open;
+  int load_class;
+  int severity;
+  int choice;
+  int choices;
+};
+
+static struct window_select selection[AGR_MAX_NODES];
+
+int agr_model_load_class(int count, int low, int high) {
+  if (count >= high) return 2;
+  if (count >= low) return 1;
+  return 0;
+}
+
+int agr_model_severity(int notices, int local_down, int pending_epochs, int moderate, int severe) {
+  if (pending_epochs >= 2 || notices >= severe) return 2;
+  if (local_down || notices >= moderate) return 1;
+  return 0;
+}
+
+int agr_model_policy(int policy, int load_class, int severity) {
+  if (load_class < 0 || load_class > 2 || severity < 0 || severity > 2) return -1;
+  return (int)(((unsigned)policy >> (2 * (3 * load_class + severity))) & 3u);
+}
+
+int agr_model_select(int policy, int load_class, int severity) {
+  int protocol = agr_model_policy(policy, load_class, severity);
+  if (protocol < 0) return -1;
+  return AGR_CHOICE(protocol, load_class, severity);
+}
+
+int agr_model_window_latch(int node, int low, int high, int moderate, int severe, int policy) {
+  struct window_select *w;
+  if (node < 0 || node >= AGR_MAX_NODES) return -1;
+  w = &selection[node];
+  w->low = low;
+  w->high = high;
+  w->moderate = moderate;
+  w->severe = severe;
+  w->policy = policy;
+  w->open = 0;
+  return 0;
+}
+
+int agr_model_window_open(int node, int load_count, int notices, int local_down, int pending_epochs) {
+  struct window_select *w;
+  if (node < 0 || node >= AGR_MAX_NODES) return -1;
+  w = &selection[node];
+  w->open = 1;
+  w->load_class = agr_model_load_class(load_count, w->low, w->high);
+  w->severity = agr_model_severity(notices, local_down, pending_epochs, w->moderate, w->severe);
+  w->choice = agr_model_select(w->policy, w->load_class, w->severity);
+  w->choices = 1;
+  return w->choice;
+}
+
+/* the load class stays as latched and severity never falls inside a window */
+int agr_model_window_event(int node, int notices, int local_down, int pending_epochs) {
+  struct window_select *w;
+  int severity;
+  if (node < 0 || node >= AGR_MAX_NODES || !selection[node].open) return -1;
+  w = &selection[node];
+  severity = agr_model_severity(notices, local_down, pending_epochs, w->moderate, w->severe);
+  if (severity <= w->severity) return -1;
+  w->severity = severity;
+  w->choice = agr_model_select(w->policy, w->load_class, w->severity);
+  w->choices++;
+  return w->choice;
+}
+
+int agr_model_window_choice(int node) {
+  if (node < 0 || node >= AGR_MAX_NODES || !selection[node].open) return -1;
+  return selection[node].choice;
+}
+
+int agr_model_window_choices(int node) {
+  if (node < 0 || node >= AGR_MAX_NODES || !selection[node].open) return 0;
+  return selection[node].choices;
+}

@@ -207,4 +207,51 @@ import "DPI-C" function int agr_model_build_map(
 import "DPI-C" function int unsigned agr_model_map_signature(input int epoch);
 import "DPI-C" function int agr_model_map_nodes(input int epoch);
 
+// automatic protocol selection
+import "DPI-C" function int agr_model_load_class(
+  input int count,
+  input int low,
+  input int high
+);
+import "DPI-C" function int agr_model_severity(
+  input int notices,
+  input int local_down,
+  input int pending_epochs,
+  input int moderate,
+  input int severe
+);
+import "DPI-C" function int agr_model_policy(
+  input int policy,
+  input int load_class,
+  input int severity
+);
+import "DPI-C" function int agr_model_select(
+  input int policy,
+  input int load_class,
+  input int severity
+);
+import "DPI-C" function int agr_model_window_latch(
+  input int node,
+  input int low,
+  input int high,
+  input int moderate,
+  input int severe,
+  input int policy
+);
+import "DPI-C" function int agr_model_window_open(
+  input int node,
+  input int load_count,
+  input int notices,
+  input int local_down,
+  input int pending_epochs
+);
+import "DPI-C" function int agr_model_window_event(
+  input int node,
+  input int notices,
+  input int local_down,
+  input int pending_epochs
+);
+import "DPI-C" function int agr_model_window_choice(input int node);
+import "DPI-C" function int agr_model_window_choices(input int node);
+
 `endif

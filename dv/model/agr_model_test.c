@@ -985,6 +985,91 @@ static void test_map_random(void) {
   check_equal(bad_links, 0, "map 4x4x2 random faults equal the link tables");
 }
 
+/* the reset policy, thresholds on both sides, and the choices of one window */
+static void test_protocol_selection(void) {
+  static const int reset_policy[3][3] = {
+      {AGR_PROTOCOL_UD_SEL, AGR_PROTOCOL_UD_SEL, AGR_PROTOCOL_FA_SEL},
+      {AGR_PROTOCOL_THROTTLE, AGR_PROTOCOL_FA_SEL, AGR_PROTOCOL_FA_SEL},
+      {AGR_PROTOCOL_THROTTLE, AGR_PROTOCOL_FA_SEL, AGR_PROTOCOL_FA_SEL}};
+  const int moderate = AGR_SELECT_MODERATE_RESET;
+  const int severe = AGR_SELECT_SEVERE_RESET;
+  int load_class;
+  int severity;
+  int choice;
+  int never_static = 1;
+
+  /* reset policy */
+  for (load_class = 0; load_class < 3; load_class++)
+    for (severity = 0; severity < 3; severity++) {
+      int protocol = agr_model_policy(AGR_SELECT_POLICY_RESET, load_class, severity);
+      check_equal(protocol, reset_policy[load_class][severity], "reset policy cell");
+      never_static &= protocol != AGR_PROTOCOL_STATIC;
+    }
+  check(never_static, "reset policy never chooses static");
+  check_equal(agr_model_policy(AGR_SELECT_POLICY_RESET, 3, 0), -1, "load class 3 has no cell");
+  check_equal(agr_model_policy(AGR_SELECT_POLICY_RESET, 0, 3), -1, "severity 3 has no cell");
+
+  /* every cell of a policy that names each cell's own index */
+  for (load_class = 0; load_class < 3; load_class++)
+    for (severity = 0; severity < 3; severity++) {
+      int policy = 0;
+      int cell = 3 * load_class + severity;
+      policy |= (cell % 4) << (2 * cell);
+      check_equal(agr_model_policy(policy, load_class, severity), cell % 4, "policy cell position");
+      choice = agr_model_select(policy, load_class, severity);
+      check_equal(choice, AGR_CHOICE(cell % 4, load_class, severity), "choice fields");
+      check_equal(AGR_CHOICE_LOAD_CLASS(choice), load_class, "choice load class");
+      check_equal(AGR_CHOICE_SEVERITY(choice), severity, "choice severity");
+    }
+
+  /* load class on and beside each threshold */
+  check_equal(agr_model_load_class(99, 100, 300), 0, "below the low threshold");
+  check_equal(agr_model_load_class(100, 100, 300), 1, "on the low threshold");
+  check_equal(agr_model_load_class(299, 100, 300), 1, "below the high threshold");
+  check_equal(agr_model_load_class(300, 100, 300), 2, "on the high threshold");
+  check_equal(agr_model_load_class(0, 0, 300), 1, "low threshold of zero");
+  check_equal(agr_model_load_class(500, 300, 300), 2, "equal thresholds");
+
+  /* one link fault elsewhere, two link faults, a node fault */
+  check_equal(agr_model_severity(2, 0, 1, moderate, severe), 0, "one link fault elsewhere");
+  check_equal(agr_model_severity(4, 0, 1, moderate, severe), 1, "two link faults");
+  check_equal(agr_model_severity(6, 0, 1, moderate, severe), 2, "node fault");
+  check_equal(agr_model_severity(moderate - 1, 0, 1, moderate, severe), 0, "below moderate");
+  check_equal(agr_model_severity(moderate, 0, 1, moderate, severe), 1, "on moderate");
+  check_equal(agr_model_severity(severe - 1, 0, 1, moderate, severe), 1, "below severe");
+  check_equal(agr_model_severity(severe, 0, 1, moderate, severe), 2, "on severe");
+  check_equal(agr_model_severity(1, 1, 1, moderate, severe), 1, "local port down");
+  check_equal(agr_model_severity(1, 0, 2, moderate, severe), 2, "second pending epoch");
+  check_equal(agr_model_severity(1, 1, 2, moderate, severe), 2, "port down and second epoch");
+
+  /* a window at load class 1 rises from 0 to 1 to 2, and its load class stays */
+  agr_model_window_latch(7, 100, 300, moderate, severe, AGR_SELECT_POLICY_RESET);
+  choice = agr_model_window_open(7, 150, 1, 0, 1);
+  check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_THROTTLE, 1, 0), "window opens in throttle");
+  check_equal(agr_model_window_event(7, 2, 0, 1), -1, "second notice keeps the choice");
+  choice = agr_model_window_event(7, 3, 0, 1);
+  check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_FA_SEL, 1, 1), "third notice rises to 1");
+  check_equal(agr_model_window_event(7, 4, 1, 1), -1, "port down at severity 1 keeps it");
+  choice = agr_model_window_event(7, 4, 1, 2);
+  check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_FA_SEL, 1, 2), "second epoch rises to 2");
+  check_equal(agr_model_window_event(7, 0, 0, 1), -1, "severity never falls");
+  check_equal(agr_model_window_choices(7), 3, "a window chooses at most three times");
+  check_equal(agr_model_window_choice(7), choice, "choice in force");
+
+  /* a window opened at severity 2 keeps its first choice */
+  agr_model_window_latch(8, 10, 20, moderate, severe, AGR_SELECT_POLICY_RESET);
+  choice = agr_model_window_open(8, 0, 6, 0, 1);
+  check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_FA_SEL, 0, 2), "node fault at low load");
+  check_equal(agr_model_window_event(8, 7, 1, 2), -1, "nothing above severity 2");
+  check_equal(agr_model_window_choices(8), 1, "one choice");
+
+  /* settings latched for the next window apply only when it opens */
+  agr_model_window_latch(9, 1, 2, moderate, severe, 0x15555);
+  check_equal(agr_model_window_choice(9), -1, "no choice before the window opens");
+  choice = agr_model_window_open(9, 1, 0, 1, 1);
+  check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_UD_SEL, 1, 1), "latched thresholds and policy");
+}
+
 int main(void) {
   test_epoch_numbers();
   test_packet_cuts();
@@ -1001,6 +1086,7 @@ int main(void) {
   test_map_pending();
   test_map_sizes();
   test_map_random();
+  test_protocol_selection();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
