@@ -1115,7 +1115,7 @@ int agr_model_map_nodes(int epoch) {
 /* automatic protocol selection */
 
 struct window_select {
-  int low;
+  int medium;
   int high;
   int moderate;
   int severe;
@@ -1129,9 +1129,9 @@ struct window_select {
 
 static struct window_select selection[AGR_MAX_NODES];
 
-int agr_model_load_class(int count, int low, int high) {
+int agr_model_load_class(int count, int medium, int high) {
   if (count >= high) return 2;
-  if (count >= low) return 1;
+  if (count >= medium) return 1;
   return 0;
 }
 
@@ -1152,11 +1152,11 @@ int agr_model_select(int policy, int load_class, int severity) {
   return AGR_CHOICE(protocol, load_class, severity);
 }
 
-int agr_model_window_latch(int node, int low, int high, int moderate, int severe, int policy) {
+int agr_model_window_latch(int node, int medium, int high, int moderate, int severe, int policy) {
   struct window_select *w;
   if (node < 0 || node >= AGR_MAX_NODES) return -1;
   w = &selection[node];
-  w->low = low;
+  w->medium = medium;
   w->high = high;
   w->moderate = moderate;
   w->severe = severe;
@@ -1170,7 +1170,7 @@ int agr_model_window_open(int node, int load_count, int notices, int local_down,
   if (node < 0 || node >= AGR_MAX_NODES) return -1;
   w = &selection[node];
   w->open = 1;
-  w->load_class = agr_model_load_class(load_count, w->low, w->high);
+  w->load_class = agr_model_load_class(load_count, w->medium, w->high);
   w->severity = agr_model_severity(notices, local_down, pending_epochs, w->moderate, w->severe);
   w->choice = agr_model_select(w->policy, w->load_class, w->severity);
   w->choices = 1;

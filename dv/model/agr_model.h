@@ -158,7 +158,7 @@ int agr_model_build_map(int epoch, int node);
 unsigned agr_model_map_signature(int epoch);
 int agr_model_map_nodes(int epoch);
 
-/* automatic protocol selection. A choice packs the protocol in bits 1:0, the load class in bits
+/* automatic protocol selection. A threshold of 0 is always reached. A choice packs the protocol in bits 1:0, the load class in bits
    3:2 and the severity in bits 5:4. The policy holds two bits per pair of load class c and
    severity s, at bit 2 * (3 * c + s) */
 #define AGR_PROTOCOL_STATIC 0
@@ -171,20 +171,20 @@ int agr_model_map_nodes(int epoch);
 #define AGR_CHOICE_LOAD_CLASS(c) (((c) >> 2) & 3)
 #define AGR_CHOICE_SEVERITY(c) (((c) >> 4) & 3)
 #define AGR_SELECT_POLICY_RESET 0x3efb5u
-#define AGR_SELECT_LOAD_LOW_RESET 0
-#define AGR_SELECT_LOAD_HIGH_RESET 0
+#define AGR_SELECT_LOAD_MEDIUM_RESET 256
+#define AGR_SELECT_LOAD_HIGH_RESET 1024
 #define AGR_SELECT_MODERATE_RESET 3
 #define AGR_SELECT_SEVERE_RESET 5
 #define AGR_SELECT_INTERVAL_RESET 10
 
-int agr_model_load_class(int count, int low, int high);
+int agr_model_load_class(int count, int medium, int high);
 int agr_model_severity(int notices, int local_down, int pending_epochs, int moderate, int severe);
 int agr_model_policy(int policy, int load_class, int severity);
 int agr_model_select(int policy, int load_class, int severity);
 
 /* one window at a node: the settings latched at its opening, the opening, and each later event.
    An event returns the new choice when the severity rose, and -1 otherwise */
-int agr_model_window_latch(int node, int low, int high, int moderate, int severe, int policy);
+int agr_model_window_latch(int node, int medium, int high, int moderate, int severe, int policy);
 int agr_model_window_open(int node, int load_count, int notices, int local_down, int pending_epochs);
 int agr_model_window_event(int node, int notices, int local_down, int pending_epochs);
 int agr_model_window_choice(int node);

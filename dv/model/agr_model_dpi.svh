@@ -210,7 +210,7 @@ import "DPI-C" function int agr_model_map_nodes(input int epoch);
 // automatic protocol selection
 import "DPI-C" function int agr_model_load_class(
   input int count,
-  input int low,
+  input int medium,
   input int high
 );
 import "DPI-C" function int agr_model_severity(
@@ -232,7 +232,7 @@ import "DPI-C" function int agr_model_select(
 );
 import "DPI-C" function int agr_model_window_latch(
   input int node,
-  input int low,
+  input int medium,
   input int high,
   input int moderate,
   input int severe,

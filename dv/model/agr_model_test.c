@@ -1006,6 +1006,7 @@ static void test_protocol_selection(void) {
       never_static &= protocol != AGR_PROTOCOL_STATIC;
     }
   check(never_static, "reset policy never chooses static");
+  check_equal(AGR_SELECT_POLICY_RESET, 0x3efb5, "reset policy word");
   check_equal(agr_model_policy(AGR_SELECT_POLICY_RESET, 3, 0), -1, "load class 3 has no cell");
   check_equal(agr_model_policy(AGR_SELECT_POLICY_RESET, 0, 3), -1, "severity 3 has no cell");
 
@@ -1023,12 +1024,18 @@ static void test_protocol_selection(void) {
     }
 
   /* load class on and beside each threshold */
-  check_equal(agr_model_load_class(99, 100, 300), 0, "below the low threshold");
-  check_equal(agr_model_load_class(100, 100, 300), 1, "on the low threshold");
+  check_equal(agr_model_load_class(99, 100, 300), 0, "below the medium threshold");
+  check_equal(agr_model_load_class(100, 100, 300), 1, "on the medium threshold");
   check_equal(agr_model_load_class(299, 100, 300), 1, "below the high threshold");
   check_equal(agr_model_load_class(300, 100, 300), 2, "on the high threshold");
-  check_equal(agr_model_load_class(0, 0, 300), 1, "low threshold of zero");
+  check_equal(agr_model_load_class(0, 0, 300), 1, "medium threshold of zero");
+  check_equal(agr_model_load_class(0, 0, 0), 2, "both thresholds zero");
+  check_equal(agr_model_load_class(AGR_SELECT_LOAD_MEDIUM_RESET - 1, AGR_SELECT_LOAD_MEDIUM_RESET,
+                                   AGR_SELECT_LOAD_HIGH_RESET), 0, "below the medium reset value");
+  check_equal(agr_model_load_class(AGR_SELECT_LOAD_HIGH_RESET, AGR_SELECT_LOAD_MEDIUM_RESET,
+                                   AGR_SELECT_LOAD_HIGH_RESET), 2, "on the high reset value");
   check_equal(agr_model_load_class(500, 300, 300), 2, "equal thresholds");
+  check_equal(agr_model_load_class(250, 300, 200), 2, "medium above high");
 
   /* one link fault elsewhere, two link faults, a node fault */
   check_equal(agr_model_severity(2, 0, 1, moderate, severe), 0, "one link fault elsewhere");
