@@ -1170,7 +1170,7 @@ int agr_model_window_open(int node, int load_count, int notices, int local_down,
   if (node < 0 || node >= AGR_MAX_NODES) return -1;
   w = &selection[node];
   w->open = 1;
-  w->load_class = agr_model_load_class(load_count, w->medium, w->high);
+  w->load_class = load_count < 0 ? 0 : agr_model_load_class(load_count, w->medium, w->high);
   w->severity = agr_model_severity(notices, local_down, pending_epochs, w->moderate, w->severe);
   w->choice = agr_model_select(w->policy, w->load_class, w->severity);
   w->choices = 1;

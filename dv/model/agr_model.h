@@ -160,7 +160,7 @@ int agr_model_map_nodes(int epoch);
 
 /* automatic protocol selection. A threshold of 0 is always reached. A choice packs the protocol in bits 1:0, the load class in bits
    3:2 and the severity in bits 5:4. The policy holds two bits per pair of load class c and
-   severity s, at bit 2 * (3 * c + s) */
+   severity s, at bit 2 * (3 * c + s). A load count below zero stands for no completed interval */
 #define AGR_PROTOCOL_STATIC 0
 #define AGR_PROTOCOL_UD_SEL 1
 #define AGR_PROTOCOL_THROTTLE 2

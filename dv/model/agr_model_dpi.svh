@@ -210,8 +210,8 @@ import "DPI-C" function int agr_model_map_nodes(input int epoch);
 // automatic protocol selection
 import "DPI-C" function int agr_model_load_class(
   input int count,
-  input int medium,
-  input int high
+  input int medium_flits,
+  input int high_flits
 );
 import "DPI-C" function int agr_model_severity(
   input int notices,
@@ -232,8 +232,8 @@ import "DPI-C" function int agr_model_select(
 );
 import "DPI-C" function int agr_model_window_latch(
   input int node,
-  input int medium,
-  input int high,
+  input int medium_flits,
+  input int high_flits,
   input int moderate,
   input int severe,
   input int policy

@@ -1063,6 +1063,11 @@ static void test_protocol_selection(void) {
   check_equal(agr_model_window_choices(7), 3, "a window chooses at most three times");
   check_equal(agr_model_window_choice(7), choice, "choice in force");
 
+  /* no interval completed since reset */
+  agr_model_window_latch(10, 0, 0, moderate, severe, AGR_SELECT_POLICY_RESET);
+  check_equal(agr_model_window_open(10, -1, 1, 0, 1), AGR_CHOICE(AGR_PROTOCOL_UD_SEL, 0, 0),
+              "class 0 before the first interval");
+
   /* a window opened at severity 2 keeps its first choice */
   agr_model_window_latch(8, 10, 20, moderate, severe, AGR_SELECT_POLICY_RESET);
   choice = agr_model_window_open(8, 0, 6, 0, 1);

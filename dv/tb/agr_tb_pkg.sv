@@ -36,6 +36,7 @@ package agr_tb_pkg;
   `include "agr_tb_watchdog.svh"
   `include "agr_tb_scoreboard.svh"
   `include "agr_tb_cut_tracker.svh"
+  `include "agr_tb_load_counter.svh"
   `include "agr_tb_table_programmer.svh"
   `include "agr_tb_host.svh"
   `include "agr_tb_node_env.svh"

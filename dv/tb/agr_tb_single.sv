@@ -4558,6 +4558,16 @@ module agr_tb_single;
       "compute_reset": test_compute_reset();
       "source_window": test_source_window();
       "first_epoch": test_first_epoch();
+      "select_cells": test_select_cells();
+      "select_causes": test_select_causes();
+      "select_load_count": test_select_load_count();
+      "select_threshold": test_select_threshold();
+      "select_rise": test_select_rise();
+      "select_load_held": test_select_load_held();
+      "select_first_interval": test_select_first_interval();
+      "select_change_k": test_select_change_k();
+      "select_latched": test_select_latched();
+      "select_reset": test_select_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -5067,6 +5077,844 @@ module agr_tb_single;
     if (!head_sent(packet.id)) fail("the drained packet was not reinjected after the commit");
   endtask
 
+  // automatic protocol selection
+
+  localparam logic [ApbAddrWidth-1:0] LoadIntervalAddr = 16'h0160;
+  localparam logic [ApbAddrWidth-1:0] LoadMediumAddr = 16'h0164;
+  localparam logic [ApbAddrWidth-1:0] LoadHighAddr = 16'h0168;
+  localparam logic [ApbAddrWidth-1:0] SeverityThresholdAddr = 16'h016C;
+  localparam logic [ApbAddrWidth-1:0] ProtocolPolicyAddr = 16'h0170;
+  localparam logic [ApbAddrWidth-1:0] SelectStatusAddr = 16'h0174;
+  localparam logic [31:0] ProtocolAutoBit = 32'h10;
+  localparam int unsigned SelectorSource = 18;
+  localparam int unsigned Log2Min = 8;
+  localparam int unsigned Log2Max = 16;
+  localparam int unsigned Log2Reset = 10;
+  localparam int unsigned MediumReset = 256;
+  localparam int unsigned HighReset = 1024;
+  localparam int unsigned ModerateReset = 3;
+  localparam int unsigned SevereReset = 5;
+  localparam int unsigned PolicyReset = 32'h3EFB5;
+  localparam int unsigned LoadCountWidth = 19;
+  // a notice on the receive interface in cycle a is recorded by cycle a + 2, and its choice acts
+  // at the injection input three cycles after that
+  localparam int unsigned SwitchBound = 5;
+
+  agr_tb_load_counter load;
+  int unsigned select_log2;
+  int unsigned select_medium;
+  int unsigned select_high;
+  int unsigned select_moderate;
+  int unsigned select_severe;
+  int unsigned select_policy;
+  bit select_auto;
+
+  // what the bench delivered in the open window: distinct new notices, a port of this node
+  // declared down, and the pending epochs
+  int unsigned window_notices;
+  bit window_port_down;
+  int unsigned window_epochs;
+  int unsigned next_notice;
+  int expected_choices[$];
+  int unsigned expected_epochs[$];
+  agr_tb_event_t kept_events[$];
+  agr_tb_event_t choice_events[$];
+
+  // beats taken on the ejection stream count where the bench sees them
+  always @(posedge clock_if.clk)
+    if (load != null && node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1)
+      load.add(here_id, current_cycle - 1);
+
+  // K of the settings, as the bench follows it: a write changes the register from the cycle
+  // after its access phase, and an open window keeps the K of the cycle before. The window flag
+  // is only taken for its timing.
+  int unsigned register_log2 = Log2Reset;
+  int unsigned settings_log2 = Log2Reset;
+  int unsigned written_log2;
+  bit log2_written;
+  longint unsigned load_read_cycle;
+
+  always @(posedge clock_if.clk) begin
+    if (load != null && !reset.in_reset) begin
+      if (log2_written) register_log2 = written_log2;
+      log2_written = 1'b0;
+      if (node.dut.window.open !== 1'b1 && settings_log2 != register_log2) begin
+        settings_log2 = register_log2;
+        load.change(here_id, current_cycle - 1, settings_log2);
+      end
+    end
+    if (node.apb_if.req.psel === 1'b1 && node.apb_if.req.penable === 1'b1 &&
+        node.apb_if.rsp.pready === 1'b1) begin
+      if (node.apb_if.req.pwrite === 1'b1 && node.apb_if.req.paddr == LoadIntervalAddr &&
+          node.apb_if.rsp.pslverr === 1'b0) begin
+        written_log2 = node.apb_if.req.pwdata[4:0];
+        if (written_log2 < Log2Min) written_log2 = Log2Min;
+        if (written_log2 > Log2Max) written_log2 = Log2Max;
+        log2_written = 1'b1;
+      end
+      if (node.apb_if.req.pwrite === 1'b0 && node.apb_if.req.paddr == SelectStatusAddr)
+        load_read_cycle = current_cycle - 1;
+    end
+  end
+
+  task automatic watch_resets();
+    forever begin
+      @(reset.released);
+      register_log2 = Log2Reset;
+      settings_log2 = Log2Reset;
+      log2_written = 1'b0;
+      load.reset_node(here_id, reset.release_cycle + 2, Log2Reset);
+    end
+  endtask
+
+  // settings of the next window, and the model's copy of them
+  task automatic select_program(bit automatic_mode, int unsigned log2_length,
+                                int unsigned medium_flits, int unsigned high_flits,
+                                int unsigned moderate, int unsigned severe, int unsigned policy);
+    select_auto = automatic_mode;
+    select_log2 = log2_length;
+    select_medium = medium_flits;
+    select_high = high_flits;
+    select_moderate = moderate;
+    select_severe = severe;
+    select_policy = policy;
+    host.apb.write(LoadMediumAddr, 32'(medium_flits));
+    host.apb.write(LoadHighAddr, 32'(high_flits));
+    host.apb.write(SeverityThresholdAddr, (32'(severe) << 8) | 32'(moderate));
+    host.apb.write(ProtocolPolicyAddr, 32'(policy));
+    host.apb.write(LoadIntervalAddr, 32'(log2_length));
+    host.apb.write(RegProtocol, automatic_mode ? ProtocolAutoBit : 32'(ProtocolUdSel));
+    host.apb.write(RegResendTimeout, 32'd0);
+  endtask
+
+  // every log entry is kept here, the selector's choices apart
+  task automatic collect_events();
+    agr_tb_event_t events[$];
+    host.read_events(events);
+    foreach (events[i])
+      if (events[i].source == SelectorSource) choice_events.push_back(events[i]);
+      else kept_events.push_back(events[i]);
+  endtask
+
+  function automatic string describe_choice(int choice);
+    string names[4] = '{"static", "ud-sel", "ud-sel/throttle", "ud-sel/fa-sel"};
+    if (choice < 0) return "none";
+    return $sformatf("%s (load class %0d, severity %0d)", names[choice[1:0]], choice[3:2],
+                     choice[5:4]);
+  endfunction
+
+  // the logged choices against those of the model, in order, and the protocol in force
+  bit choices_noted[int unsigned];
+
+  task automatic check_choices(string when);
+    int seen;
+    logic [31:0] status;
+    logic [31:0] window;
+    cycles(20);
+    collect_events();
+    if (choice_events.size() != expected_choices.size())
+      fail($sformatf("%s: %0d choices logged, expected %0d", when, choice_events.size(),
+                     expected_choices.size()));
+    foreach (expected_choices[i]) begin
+      if (i >= choice_events.size()) break;
+      seen = int'(choice_events[i].info[5:0]);
+      if (choice_events[i].kind == EventWindowOpen && seen == expected_choices[i] &&
+          choice_events[i].port == (i == 0 ? 0 : 1) &&
+          choice_events[i].epoch == EpochWidth'(expected_epochs[i])) begin
+        if (!choices_noted[i]) note_choice(i);
+        choices_noted[i] = 1'b1;
+      end else
+        fail($sformatf("%s: choice %0d logged as kind %0d port %0d epoch %0d %s, expected %s epoch %0d",
+                       when, i, choice_events[i].kind, choice_events[i].port,
+                       choice_events[i].epoch, describe_choice(seen),
+                       describe_choice(expected_choices[i]), expected_epochs[i]));
+    end
+    host.apb.read(SelectStatusAddr, status);
+    host.apb.read(RegWindow, window);
+    if (expected_choices.size() != 0 &&
+        (status[29:28] != expected_choices[$][1:0] || status[25:24] != expected_choices[$][5:4] ||
+         window[5:4] != expected_choices[$][1:0]))
+      fail($sformatf("%s: SELECT_STATUS 0x%08h, WINDOW 0x%08h, expected %s in force", when, status,
+                     window, describe_choice(expected_choices[$])));
+  endtask
+
+  // the cause that set the severity of a choice: 0 none, 1 moderate count, 2 severe count, 3 a
+  // port of this node down, 4 a second pending epoch
+  int unsigned expected_causes[$];
+
+  function automatic void expect_choice(int choice);
+    int unsigned cause = 0;
+    if (choice[5:4] == 2) cause = window_epochs >= 2 ? 4 : 2;
+    else if (choice[5:4] == 1) cause = window_port_down ? 3 : 1;
+    expected_choices.push_back(choice);
+    expected_epochs.push_back(active_epoch + window_epochs);
+    expected_causes.push_back(cause);
+  endfunction
+
+  // choices the router logged as the model gave them
+  bit [8:0] cell_hit;
+  bit [4:0] cause_hit;
+  bit rise_hit;
+  bit static_switch_hit;
+  bit unmeasured_hit;
+  bit load_measured;
+
+  cover_select_cell_0_0 : cover property (@(posedge clock_if.clk) cell_hit[0]);
+  cover_select_cell_0_1 : cover property (@(posedge clock_if.clk) cell_hit[1]);
+  cover_select_cell_0_2 : cover property (@(posedge clock_if.clk) cell_hit[2]);
+  cover_select_cell_1_0 : cover property (@(posedge clock_if.clk) cell_hit[3]);
+  cover_select_cell_1_1 : cover property (@(posedge clock_if.clk) cell_hit[4]);
+  cover_select_cell_1_2 : cover property (@(posedge clock_if.clk) cell_hit[5]);
+  cover_select_cell_2_0 : cover property (@(posedge clock_if.clk) cell_hit[6]);
+  cover_select_cell_2_1 : cover property (@(posedge clock_if.clk) cell_hit[7]);
+  cover_select_cell_2_2 : cover property (@(posedge clock_if.clk) cell_hit[8]);
+  cover_select_moderate_count : cover property (@(posedge clock_if.clk) cause_hit[1]);
+  cover_select_severe_count : cover property (@(posedge clock_if.clk) cause_hit[2]);
+  cover_select_local_port_down : cover property (@(posedge clock_if.clk) cause_hit[3]);
+  cover_select_second_epoch : cover property (@(posedge clock_if.clk) cause_hit[4]);
+  cover_select_rise : cover property (@(posedge clock_if.clk) rise_hit);
+  cover_select_switch_static : cover property (@(posedge clock_if.clk) static_switch_hit);
+  cover_select_before_first_interval : cover property (@(posedge clock_if.clk) unmeasured_hit);
+
+  task automatic note_choice(int unsigned index);
+    int choice = expected_choices[index];
+    cell_hit[3 * choice[3:2] + choice[5:4]] = 1'b1;
+    cause_hit[expected_causes[index]] = 1'b1;
+    rise_hit = index != 0;
+    static_switch_hit = index != 0 && choice[1:0] == ProtocolStatic;
+    unmeasured_hit = index == 0 && !load_measured;
+    cycles(1);
+    cell_hit = '0;
+    cause_hit = '0;
+    rise_hit = 1'b0;
+    static_switch_hit = 1'b0;
+    unmeasured_hit = 1'b0;
+  endtask
+
+  // The window opens on a distant notice of the next epoch, on the far end's notice of the link
+  // of port, which declares that port down here two cycles later, or with cut on the loss of
+  // signal of that link. Returns the cycle in which the injection input first sees the window,
+  // one after the controller.
+  task automatic select_open(output longint unsigned opened, input int port = -1,
+                             input bit cut = 1'b0);
+    int choice;
+    int count;
+    choice_events.delete();
+    expected_choices.delete();
+    expected_epochs.delete();
+    expected_causes.delete();
+    choices_noted.delete();
+    void'(agr_model_window_latch(int'(here_id), int'(select_medium), int'(select_high),
+                                 int'(select_moderate), int'(select_severe), int'(select_policy)));
+    window_port_down = cut;
+    window_epochs = 1;
+    window_notices = cut ? 0 : 1;
+    if (cut) begin
+      cut_link(port);
+      wait_window(1'b1);
+    end else if (port >= 0) begin
+      void'(agr_model_link_set(int'(here_id), port, 0));
+      open_declared_window_auto(port);
+    end else begin
+      void'(push_notice(PortXMinus, next_notice++, active_epoch + 1));
+      wait_window(1'b1);
+    end
+    opened = window_edge_cycle;
+    // the class of the cycle before the controller opens the window
+    count = load.last_count(here_id, opened - 3);
+    load_measured = count >= 0;
+    if (!select_auto) return;
+    choice = agr_model_window_open(int'(here_id), count, int'(window_notices),
+                                   int'(window_port_down), int'(window_epochs));
+    $display("[%0d] window opened, load %0d, expected %s", current_cycle, count,
+             describe_choice(choice));
+    expect_choice(choice);
+
+    // the far-end declaration counts after the opening
+    if (port >= 0 && !cut) begin
+      window_port_down = 1'b1;
+      choice = agr_model_window_event(int'(here_id), int'(window_notices), 1, int'(window_epochs));
+      if (choice >= 0) expect_choice(choice);
+    end
+  endtask
+
+  task automatic open_declared_window_auto(int unsigned port);
+    agr_control_flit_t notice = '0;
+    agr_flit_t flits[$];
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = NodeWidth'(neighbour(port));
+    notice.origin_port = PortWidth'(port ^ 1);
+    notice.fault = FaultTimeout;
+    notice.last_seq = bfm[port].rx_expected - 1'b1;
+    flits.push_back('{poison: 1'b0, ftype: FlitHeadTail, vc: VcControl, data: notice});
+    bfm[(port + 2) % NumTorusPorts].push_packet(flits);
+    wait_window(1'b1);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+  endtask
+
+  // distinct new notices of the pending epoch, or of the epoch after it for a second pending
+  // epoch, each followed by the model's next choice
+  task automatic select_notices(int unsigned count, bit second_epoch = 1'b0);
+    int choice;
+    for (int i = 0; i < count; i++) begin
+      void'(push_notice(PortXMinus, next_notice++, active_epoch + (second_epoch ? 2 : 1)));
+      window_notices++;
+      if (second_epoch) window_epochs = 2;
+      cycles(12);
+      if (!select_auto) continue;
+      choice = agr_model_window_event(int'(here_id), int'(window_notices), int'(window_port_down),
+                                      int'(window_epochs));
+      if (choice >= 0) begin
+        $display("[%0d] severity rose, expected %s", current_cycle, describe_choice(choice));
+        expect_choice(choice);
+      end
+    end
+  endtask
+
+  // commit of every pending epoch
+  task automatic select_close();
+    while (window_epochs > 0) begin
+      commit_next_table(active_epoch + 1);
+      commit_cycle = current_cycle;
+      window_epochs--;
+    end
+    wait_window(1'b0);
+    window_notices = 0;
+    window_port_down = 1'b0;
+  endtask
+
+  // interval arithmetic of the bench
+  function automatic longint unsigned interval_length();
+    return longint'(1) << load.log2_length(here_id);
+  endfunction
+
+  function automatic longint unsigned next_interval_start();
+    return load.interval_start(here_id, current_cycle) + interval_length();
+  endfunction
+
+  task automatic wait_mid_interval();
+    while (current_cycle != load.interval_start(here_id, current_cycle) + interval_length() / 2)
+      cycles(1);
+  endtask
+
+  // Traffic that takes user flits out of the router at every interface: host packets to
+  // neighbours and neighbours' packets to this node, about the given number each interval,
+  // offered at the start of each interval.
+  bit load_running;
+  task automatic run_load(int unsigned flits_per_interval);
+    longint unsigned next;
+    int unsigned sent;
+    int unsigned length;
+    load_running = 1'b1;
+    while (load_running) begin
+      sent = 0;
+      while (sent < flits_per_interval && load_running) begin
+        length = flits_per_interval - sent > MaxPacketFlits ? MaxPacketFlits :
+            flits_per_interval - sent;
+        if (random.chance(1, 2))
+          void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1)), length));
+        else
+          void'(neighbour_packet(random.range(0, NumTorusPorts - 1), here_id,
+                                 random.range(VcAdaptive0, VcAdaptive2), length));
+        sent += length;
+      end
+      next = next_interval_start() + 2 + random.range(0, 12);
+      while (load_running && current_cycle < next) cycles(1);
+    end
+  endtask
+
+  // a burst of exactly the given number of user flits out of the router, all of it inside the
+  // next interval, with nothing else leaving. Returns the bounds of that interval.
+  task automatic exact_burst(int unsigned flits, output longint unsigned from,
+                             output longint unsigned to);
+    int unsigned sent = 0;
+    int unsigned length;
+    from = next_interval_start();
+    to = from + interval_length();
+    while (current_cycle < from + 4) cycles(1);
+    while (sent < flits) begin
+      length = flits - sent > MaxPacketFlits ? MaxPacketFlits : flits - sent;
+      if ((sent / MaxPacketFlits) % 2 == 0)
+        void'(host_packet(neighbour((sent / MaxPacketFlits) % NumTorusPorts), length));
+      else
+        void'(neighbour_packet((sent / MaxPacketFlits) % NumTorusPorts, here_id,
+                               VcAdaptive0 + (sent / MaxPacketFlits) % 3, length));
+      sent += length;
+    end
+    wait_delivered();
+    if (current_cycle >= to) $fatal(1, "a burst of %0d flits did not fit an interval", flits);
+    while (current_cycle < to) cycles(1);
+    if (load.count(here_id, from, to) != flits)
+      $fatal(1, "%0d flits left in the burst interval, %0d sent", load.count(here_id, from, to),
+             flits);
+  endtask
+
+  // SELECT_STATUS against the bench's own count of the last interval completed two cycles
+  // before the access phase, read away from a boundary
+  task automatic check_load(string when);
+    logic [31:0] value;
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned offset;
+    int expected;
+    int expected_class;
+    bit measured;
+    do begin
+      offset = current_cycle - load.interval_start(here_id, current_cycle);
+      if (offset < 8 || offset > interval_length() - 8) cycles(1);
+    end while (offset < 8 || offset > interval_length() - 8);
+    host.apb.read(SelectStatusAddr, value);
+    measured = load.last_interval(here_id, load_read_cycle - 1, from, to);
+    expected = measured ? int'(load.count(here_id, from, to)) : 0;
+    expected_class = measured ? agr_model_load_class(expected, int'(select_medium),
+                                                     int'(select_high)) : 0;
+    if (value[LoadCountWidth-1:0] != expected[LoadCountWidth-1:0] ||
+        value[21:20] != expected_class[1:0] || value[31] != measured)
+      fail($sformatf("%s: SELECT_STATUS 0x%08h, expected count %0d class %0d measured %0d (cycles %0d to %0d)",
+                     when, value, expected, expected_class, measured, from, to - 1));
+  endtask
+
+  // each cell of a row differs from its neighbours in the row and the column
+  function automatic int unsigned rotated_policy(int unsigned shift = 0);
+    int unsigned policy = 0;
+    for (int c = 0; c < 3; c++)
+      for (int s = 0; s < 3; s++) policy |= (1 + (s + c + shift) % 3) << (2 * (3 * c + s));
+    return policy;
+  endfunction
+
+  // One window at the load class of +row, opened at severity 0 by a distant notice and raised to
+  // 1 and then 2 by more distinct notices, so that the three cells of the row are chosen in turn
+  task automatic test_select_cells();
+    localparam int unsigned Log2 = 9;
+    localparam int unsigned Medium = 60;
+    localparam int unsigned High = 150;
+    int unsigned row;
+    int unsigned per_interval[3] = '{0, 100, 220};
+    longint unsigned opened;
+    if (!$value$plusargs("row=%d", row)) row = random.range(0, 2);
+    select_program(1'b1, Log2, Medium, High, ModerateReset, SevereReset, rotated_policy());
+    if (per_interval[row] != 0)
+      fork
+        run_load(per_interval[row]);
+      join_none
+    cycles(3 << Log2);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("at the opening");
+    if (expected_choices[0][3:2] != row)
+      $fatal(1, "the load gave class %0d, not %0d", expected_choices[0][3:2], row);
+    check_load("in the window");
+    select_notices(ModerateReset - window_notices);
+    check_choices("at the moderate count");
+    select_notices(SevereReset - window_notices);
+    check_choices("at the severe count");
+    load_running = 1'b0;
+    select_close();
+    wait_delivered();
+  endtask
+
+  // The causes of severity: a port of this node going down (+cause=port_down), the far end's
+  // notice of one of its links, whose declaration follows the opening (+cause=far_end), and then
+  // or from severity 0 (+cause=second_epoch) a second pending epoch
+  task automatic test_select_causes();
+    string cause;
+    longint unsigned opened;
+    if (!$value$plusargs("cause=%s", cause)) cause = "port_down";
+    select_program(1'b1, 9, 1000, 2000, ModerateReset, SevereReset, rotated_policy(1));
+    cycles(3 << 9);
+    wait_mid_interval();
+    if (cause == "port_down") select_open(opened, PortZMinus, 1'b1);
+    else if (cause == "far_end") select_open(opened, PortZMinus);
+    else select_open(opened);
+    check_choices($sformatf("at the opening by %s", cause));
+    select_notices(1, 1'b1);
+    check_choices("with a second pending epoch");
+    select_close();
+    wait_delivered();
+  endtask
+
+  // random traffic with the ejection stream held back and replays on every port, and
+  // SELECT_STATUS against the bench's count at each read
+  task automatic test_select_load_count();
+    localparam int unsigned Log2 = 8;
+    int unsigned replays = 0;
+    int unsigned held_cycles = 0;
+    bit counting = 1'b1;
+    select_program(1'b1, Log2, 90, 180, ModerateReset, SevereReset, PolicyReset);
+    host.sink.ready_percent = 40;
+    host.sink.max_stall = 30;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      bfm[p].check_crc = 1'b0;
+      to_neighbour[p].set_error_rate(30, 10000);
+    end
+    fork
+      run_load(random.range(120, 200));
+      while (counting) begin
+        @(posedge clock_if.clk);
+        if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready !== 1'b1) held_cycles++;
+      end
+    join_none
+    cycles(2 << Log2);
+    for (int i = 0; i < 40; i++) begin
+      cycles(random.range(50, 600));
+      check_load($sformatf("read %0d", i));
+    end
+    load_running = 1'b0;
+    counting = 1'b0;
+    for (int p = 0; p < NumTorusPorts; p++) to_neighbour[p].set_error_rate(0, 10000);
+    host.sink.ready_percent = 100;
+    host.sink.max_stall = 12;
+    wait_delivered(20000);
+    check_load("after the traffic");
+    for (int p = 0; p < NumTorusPorts; p++) replays += monitor[p].tx_replayed_flits;
+    $display("MEASURED select_load_replayed_flits=%0d eject_held_cycles=%0d", replays, held_cycles);
+    if (replays == 0 || held_cycles == 0) $fatal(1, "no replay or no ejection backpressure");
+  endtask
+
+  // bursts of exactly one below and exactly on each threshold, each followed by a window
+  task automatic test_select_threshold();
+    localparam int unsigned Log2 = 9;
+    localparam int unsigned Medium = 45;
+    localparam int unsigned High = 90;
+    int unsigned counts[4] = '{Medium - 1, Medium, High - 1, High};
+    int unsigned classes[4] = '{0, 1, 1, 2};
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned opened;
+    select_program(1'b1, Log2, Medium, High, ModerateReset, SevereReset, PolicyReset);
+    cycles(2 << Log2);
+    foreach (counts[i]) begin
+      exact_burst(counts[i], from, to);
+      wait_mid_interval();
+      check_load($sformatf("after a burst of %0d", counts[i]));
+      select_open(opened);
+      if (opened >= to + interval_length()) $fatal(1, "the window opened an interval late");
+      if (expected_choices[0][3:2] != classes[i])
+        $fatal(1, "the bench's count gave class %0d", expected_choices[0][3:2]);
+      check_choices($sformatf("after a burst of %0d", counts[i]));
+      select_close();
+      wait_delivered();
+      kept_events.delete();
+    end
+  endtask
+
+  // drained packets leave again after the commit as reinjected ones
+  task automatic expect_reinjected_drains(ref int unsigned drained[$]);
+    sent_record_t record;
+    foreach (drained_ids[i]) begin
+      if (records.exists(drained_ids[i])) begin
+        record = records[drained_ids[i]];
+        record.in_port = PortNode;
+        record.word.epoch = EpochWidth'(active_epoch + 1);
+        record.word.misroute = '0;
+        record.word.escape = 1'b0;
+        record.word.phase_down = 1'b0;
+        record.word.reinjected = 1'b1;
+        record.escape_decision = -1;
+        records[drained_ids[i]] = record;
+      end
+      drained.push_back(drained_ids[i]);
+    end
+    drained_ids.delete();
+  endtask
+
+  // cycle the last control flit was on the receive interface of the port
+  function automatic longint last_control_arrival(int unsigned port);
+    for (int i = monitor[port].rx_heads.size() - 1; i >= 0; i--)
+      if (monitor[port].rx_heads[i].vc == VcControl) return longint'(monitor[port].rx_heads[i].cycle);
+    return -1;
+  endfunction
+
+  // A window opens in ud-sel and a rise of severity switches it into +into (fa-sel, static or
+  // throttle)
+  task automatic test_select_rise();
+    localparam int unsigned Log2 = 9;
+    string into_name;
+    agr_protocol_e into;
+    agr_tb_packet fillers[$];
+    agr_tb_packet before_rise[$];
+    agr_tb_packet after_rise[$];
+    agr_tb_packet frames[$];
+    int unsigned drained[$];
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned policy;
+    int unsigned target;
+    longint unsigned opened;
+    longint raised;
+    longint unsigned closed;
+    longint unsigned span;
+    int unsigned rate = 10;
+    int unsigned burst = 3;
+    int unsigned taken;
+    if (!$value$plusargs("into=%s", into_name)) into_name = "fa-sel";
+    into = into_name == "static" ? ProtocolStatic : into_name == "throttle" ? ProtocolThrottle :
+        ProtocolFaSel;
+    policy = 0;
+    for (int c = 0; c < 3; c++)
+      policy |= (32'(ProtocolUdSel) | (32'(into) << 2) | (32'(into) << 4)) << (6 * c);
+    select_program(1'b1, Log2, 100000, 200000, ModerateReset, SevereReset, policy);
+    host.apb.write(RegThrottle, (burst << 16) | rate);
+    find_escape_pair(blocked, escape);
+    target = neighbour(blocked == PortXPlus ? PortYMinus : PortXPlus);
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    block_port(blocked, VcAdaptive0, '{(blocked + 1) % 6, (blocked + 2) % 6, (blocked + 3) % 6},
+               fillers);
+    host.apb.write(RegBlockedTimeout, 32'd32);
+    host.source.gap_percent = 0;
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("at the opening");
+
+    // heads that time out in ud-sel wait, and frames are taken freely
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (q != blocked)
+        before_rise.push_back(neighbour_packet(q, neighbour(blocked), VcAdaptive2, 3,
+                                               misroute_limit));
+    if (into != ProtocolFaSel) for (int i = 0; i < 400; i++) frames.push_back(host_packet(target, 1));
+    cycles(100);
+    if (drained_ids.size() != 0) fail($sformatf("%0d packets drained in ud-sel", drained_ids.size()));
+    foreach (before_rise[i])
+      if (head_sent(before_rise[i].id)) fail($sformatf("%s left", before_rise[i].describe()));
+    if (into != ProtocolFaSel && frames_taken(frames, opened, current_cycle) < 60)
+      fail($sformatf("%0d frames taken in 100 cycles of ud-sel",
+                     frames_taken(frames, opened, current_cycle)));
+
+    // the rise
+    select_notices(ModerateReset - window_notices);
+    raised = last_control_arrival(PortXMinus);
+    check_choices($sformatf("after the switch into %s", into_name));
+    if (into == ProtocolFaSel) begin
+      // a channel of their own, so that each reaches the front and times out after the switch
+      for (int q = 0; q < NumTorusPorts; q++)
+        if (q != blocked)
+          after_rise.push_back(neighbour_packet(q, neighbour(blocked), VcAdaptive1, 3,
+                                                misroute_limit));
+      cycles(150);
+      foreach (after_rise[i])
+        if (!listed(drained_ids, after_rise[i].id))
+          fail($sformatf("%s timed out after the switch into fa-sel and was not drained",
+                         after_rise[i].describe()));
+    end else if (into == ProtocolStatic) begin
+      cycles(100);
+      foreach (before_rise[i])
+        if (!listed(drained_ids, before_rise[i].id))
+          fail($sformatf("%s, waiting at the switch into static, was not drained",
+                         before_rise[i].describe()));
+      taken = frames_taken(frames, raised + SwitchBound, current_cycle);
+      $display("MEASURED select_static_frames_after_switch=%0d", taken);
+      if (taken != 0) fail($sformatf("%0d frames taken after the switch into static", taken));
+    end else begin
+      cycles(600);
+      span = current_cycle - raised;
+      taken = frames_taken(frames, raised + SwitchBound, current_cycle);
+      $display("MEASURED select_throttle_frames=%0d cycles=%0d rate=%0d burst=%0d", taken, span,
+               rate, burst);
+      if (taken > burst + span / rate + 1 || taken + 2 < (span - SwitchBound) / rate)
+        fail($sformatf("%0d frames taken in %0d cycles of throttle, rate %0d burst %0d", taken,
+                       span, rate, burst));
+    end
+
+    expect_reinjected_drains(drained);
+    select_close();
+    closed = current_cycle;
+    bfm[blocked].hold_buffer = 1'b0;
+    wait_delivered(20000);
+    if (into == ProtocolStatic && frames_taken(frames, closed, current_cycle) == 0)
+      fail("injection did not resume after the window");
+  endtask
+
+  // heavy load before the window and none in it: a rise in the window keeps the class of the
+  // opening, and the next window takes the new load
+  task automatic test_select_load_held();
+    localparam int unsigned Log2 = 8;
+    longint unsigned opened;
+    select_program(1'b1, Log2, 40, 100, ModerateReset, SevereReset, rotated_policy(2));
+    fork
+      run_load(150);
+    join_none
+    cycles(3 << Log2);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("at the opening under load");
+    load_running = 1'b0;
+    wait_delivered();
+    cycles(3 << Log2);
+    check_load("with the load gone");
+    select_notices(ModerateReset - window_notices);
+    check_choices("after the load fell");
+    select_close();
+    cycles(2 << Log2);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("in the next window");
+    select_close();
+  endtask
+
+  // K written in the first cycle after a reset, so that the first interval outlasts the first
+  // commit. A window opened under load before it completes takes class 0.
+  task automatic test_select_first_interval();
+    logic [31:0] value;
+    bit error;
+    longint unsigned opened;
+    forget_traffic();
+    void'(host.source.flush());
+    reset.apply();
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
+    host.apb.transfer(1'b1, LoadIntervalAddr, 32'(Log2Max), value, error, '1, 1'b1);
+    if (error || host.apb.last_wait_states != 1)
+      fail($sformatf("LOAD_INTERVAL write in the first cycle after reset: pslverr %0d, %0d waits",
+                     error, host.apb.last_wait_states));
+    configure();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    wait_links_up();
+    select_program(1'b1, Log2Max, 10, 20, ModerateReset, SevereReset, rotated_policy());
+    fork
+      run_load(100);
+    join_none
+    cycles(3000);
+    check_load("before the first interval completes");
+    select_open(opened);
+    if (load.last_count(here_id, opened) >= 0)
+      $fatal(1, "the first interval completed before the window opened");
+    check_choices("before the first interval completes");
+    load_running = 1'b0;
+    select_close();
+    wait_delivered();
+  endtask
+
+  // intervals ended by changes of K under steady traffic, each checked against the bench
+  task automatic test_select_change_k();
+    int unsigned lengths[$] = '{8, 12, 9, 4, 11, 9, 20};
+    longint unsigned opened;
+    select_program(1'b1, 10, 200, 400, ModerateReset, SevereReset, PolicyReset);
+    fork
+      run_load(160);
+    join_none
+    cycles(3 << 10);
+    foreach (lengths[i]) begin
+      check_load($sformatf("before K is written with %0d", lengths[i]));
+      host.apb.write(LoadIntervalAddr, 32'(lengths[i]));
+      cycles(random.range(20, 200));
+      check_load($sformatf("soon after K was written with %0d", lengths[i]));
+      cycles((2 << load.log2_length(here_id)) + random.range(0, 300));
+      check_load($sformatf("with K written with %0d", lengths[i]));
+    end
+    select_log2 = load.log2_length(here_id);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("after changes of K");
+    load_running = 1'b0;
+    select_close();
+    wait_delivered();
+  endtask
+
+  // settings written inside a window act only from the next window on, the manual setting
+  // included
+  task automatic test_select_latched();
+    longint unsigned opened;
+    int unsigned first_policy = rotated_policy(0);
+    int unsigned second_policy = rotated_policy(1);
+    select_program(1'b1, 9, 1000, 2000, ModerateReset, SevereReset, first_policy);
+    cycles(2 << 9);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("in the first window");
+
+    // thresholds that would raise the severity and the class at once, another policy and the
+    // manual setting, all written in the window
+    host.apb.write(SeverityThresholdAddr, (32'd2 << 8) | 32'd1);
+    host.apb.write(ProtocolPolicyAddr, 32'(second_policy));
+    host.apb.write(LoadMediumAddr, 32'd0);
+    host.apb.write(LoadHighAddr, 32'd0);
+    host.apb.write(RegProtocol, 32'(ProtocolFaSel));
+    select_notices(ModerateReset - window_notices);
+    check_choices("after a rise with new settings written");
+    select_close();
+
+    // the manual setting, latched at the next opening: no choice, the programmed protocol
+    select_auto = 1'b0;
+    cycles(200);
+    select_open(opened);
+    cycles(20);
+    collect_events();
+    if (choice_events.size() != 0)
+      fail($sformatf("%0d choices in a manual window", choice_events.size()));
+    host.apb.read_expect(RegWindow, 32'(ProtocolFaSel) << 4, 32'h30);
+    select_close();
+
+    // automatic again, with the thresholds and policy written in the first window
+    select_program(1'b1, 9, 0, 0, 1, 2, second_policy);
+    cycles(2 << 9);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("in the window after the writes");
+    select_close();
+  endtask
+
+  // a reset in the middle of a window that has switched, a read in the first cycle after it, and
+  // selection after the first commit with the settings of reset
+  task automatic test_select_reset();
+    logic [31:0] value;
+    bit error;
+    longint unsigned opened;
+    select_program(1'b1, 8, 10, 20, 1, 2, rotated_policy());
+    fork
+      run_load(60);
+    join_none
+    cycles(3 << 8);
+    wait_mid_interval();
+    select_open(opened);
+    select_notices(2);
+    check_choices("before the reset");
+    load_running = 1'b0;
+    cycles(random.range(1, 40));
+    forget_traffic();
+    void'(host.source.flush());
+    reset.apply();
+    scoreboard.excuse_outstanding(here_id);
+    watchdog.forget_all();
+    host.apb.transfer(1'b0, SelectStatusAddr, '0, value, error, '1, 1'b1);
+    if (error || host.apb.last_wait_states != 1 || value != 32'h0)
+      fail($sformatf("SELECT_STATUS 0x%08h, pslverr %0d, %0d waits in the first cycle after reset",
+                     value, error, host.apb.last_wait_states));
+    host.apb.read_expect(ProtocolPolicyAddr, PolicyReset);
+    host.apb.read_expect(LoadIntervalAddr, Log2Reset);
+    host.apb.read_expect(LoadMediumAddr, MediumReset);
+    host.apb.read_expect(LoadHighAddr, HighReset);
+    host.apb.read_expect(SeverityThresholdAddr, (32'(SevereReset) << 8) | ModerateReset);
+    host.apb.read_expect(RegProtocol, 32'(ProtocolUdSel));
+    collect_events();
+    if (choice_events.size() != 0)
+      fail($sformatf("%0d choices logged across the reset", choice_events.size()));
+    window_epochs = 0;
+    configure();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    wait_links_up();
+    host.apb.write(RegProtocol, ProtocolAutoBit);
+    host.apb.write(RegResendTimeout, 32'd0);
+    select_auto = 1'b1;
+    select_log2 = Log2Reset;
+    select_medium = MediumReset;
+    select_high = HighReset;
+    select_moderate = ModerateReset;
+    select_severe = SevereReset;
+    select_policy = PolicyReset;
+    fork
+      run_load(300);
+    join_none
+    cycles(3 << Log2Reset);
+    check_load("after reset");
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("in the first window after reset");
+    load_running = 1'b0;
+    select_close();
+    wait_delivered();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all_ports";
@@ -5093,6 +5941,8 @@ module agr_tb_single;
               node.eject_if, node.ring_if, scoreboard);
     env.add_listener(scoreboard);
     env.add_listener(cut_tracker);
+    load = new();
+    env.add_listener(load);
     node.cut_tracker = cut_tracker;
     node.node_id = here_id;
     reset = env.reset;
@@ -5115,6 +5965,7 @@ module agr_tb_single;
 
     clock.start();
     fork
+      watch_resets();
       reset.apply(8);
       watchdog.run(clock_if);
     join_none
