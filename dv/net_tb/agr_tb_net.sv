@@ -34,7 +34,10 @@ module agr_tb_net #(
     );
 
     always @(posedge clock_if.clk) begin
-      if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1) eject_beats[n]++;
+      if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready === 1'b1) begin
+        eject_beats[n]++;
+        if (agr_tb_net_monitor::load != null) agr_tb_net_monitor::load.add(n, current_cycle - 1);
+      end
     end
 
     initial begin
@@ -2600,6 +2603,156 @@ module agr_tb_net #(
                torus.label(reinjected_heads[i].node_index), reinjected_heads[i].cycle);
   endfunction
 
+
+  // Use case 1 in the automatic setting. The nodes around a hot spot send at twice the
+  // rate of the others, and the load thresholds are set from the bench's own counts so that about
+  // a third of the nodes fall in each class. Each node's choices must be those of the model from
+  // its count at its interfaces in the last interval before its window opened and from the
+  // notices delivered to it, and neighbouring nodes must run different protocols.
+  localparam int unsigned SelectLog2 = 10;
+  localparam int unsigned SelectPolicy = 32'h3EFB5;
+  localparam logic [ApbAddrWidth-1:0] LoadMediumAddr = 16'h0164;
+  localparam logic [ApbAddrWidth-1:0] LoadHighAddr = 16'h0168;
+  localparam int unsigned SelectorSource = 18;
+
+  task automatic test_select_hot_spot();
+    agr_tb_load_counter load;
+    int unsigned hot;
+    int unsigned node;
+    int unsigned port;
+    int unsigned far;
+    int counts[$];
+    int sorted[$];
+    int unsigned medium_flits;
+    int unsigned high_flits;
+    int expected[MaxNodes];
+    int seen[MaxNodes];
+    int unsigned checked = 0;
+    int unsigned skipped = 0;
+    int unsigned differing = 0;
+    int unsigned fault_epoch;
+    manager_delay = 1000;
+    bring_up();
+    load = new();
+    agr_tb_net_monitor::load = load;
+    for (int unsigned n = 0; n < torus.count; n++)
+      load.reset_node(n, reset[n].release_cycle + 2, SelectLog2);
+    foreach (host[n]) host[n].apb.write(RegProtocol, 32'h10);
+
+    // hot spot
+    hot = random.range(0, torus.count - 1);
+    foreach (traffic[n]) traffic[n].rate_permille = rate_permille;
+    traffic[hot].rate_permille = 2 * rate_permille;
+    for (int p = 0; p < NumTorusPorts; p++)
+      if (torus.port_used(p)) traffic[torus.neighbor(hot, p)].rate_permille = 2 * rate_permille;
+    start_window_watch();
+    start_traffic();
+    repeat (3 << SelectLog2) @(posedge clock_if.clk);
+
+    // thresholds at the thirds of the counts of the last interval
+    for (int unsigned n = 0; n < torus.count; n++) counts.push_back(load.last_count(n, current_cycle));
+    sorted = counts;
+    sorted.sort();
+    medium_flits = sorted[torus.count / 3];
+    high_flits = sorted[2 * torus.count / 3];
+    if (high_flits <= medium_flits) high_flits = medium_flits + 1;
+    $display("[%0d] bench: hot spot %s, load thresholds %0d and %0d, counts %p", current_cycle,
+             torus.label(hot), medium_flits, high_flits, counts);
+    foreach (host[n]) begin
+      host[n].apb.write(LoadMediumAddr, 32'(medium_flits));
+      host[n].apb.write(LoadHighAddr, 32'(high_flits));
+    end
+    repeat (2 << SelectLog2) @(posedge clock_if.clk);
+
+    pick_link(node, port);
+    far = torus.neighbor(node, port);
+    fault_epoch = manager.active_epoch + 1;
+    fault_and_flood(node, port);
+    wait_commits(2);
+    repeat (200) @(posedge clock_if.clk);
+    stop_traffic();
+    wait_delivered();
+
+    // each node's choices against the model
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      longint opened = window_opened[n];
+      longint unsigned from;
+      longint unsigned to;
+      int count;
+      int unsigned notices = 0;
+      int unsigned notices_later = 0;
+      int choice;
+      int last;
+      int choices[$];
+      int ports[$];
+      longint unsigned arrivals[int unsigned];
+      bit local_port = n == node || n == far;
+      expected[n] = -1;
+      seen[n] = -1;
+      foreach (manager.events[i])
+        if (manager.events[i].node_index == n && manager.events[i].source == SelectorSource) begin
+          choices.push_back(int'(manager.events[i].info));
+          ports.push_back(int'(manager.events[i].port));
+        end
+      if (opened < 0) begin
+        fail_at_cycle($sformatf("node %s opened no window", torus.label(n)));
+        continue;
+      end
+      if (choices.size() == 0) begin
+        fail_at_cycle($sformatf("node %s logged no choice", torus.label(n)));
+        continue;
+      end
+      seen[n] = choices[$];
+
+      // notices of the fault delivered before the opening and after it
+      arrivals.delete();
+      if (agr_tb_net_monitor::delivered.exists(n)) arrivals = agr_tb_net_monitor::delivered[n];
+      foreach (arrivals[key]) begin
+        if ((key >> 16) != (fault_epoch & 255) || ((key >> 3) & 12'hfff) == int'(torus.coord(n)))
+          continue;
+        if (arrivals[key] + 2 < opened) notices++;
+        else notices_later++;
+      end
+
+      // the class of the interval that had ended three cycles before the opening
+      count = load.last_count(n, longint'(opened) - 2);
+      void'(load.last_interval(n, longint'(opened) - 2, from, to));
+      void'(agr_model_window_latch(int'(n), int'(medium_flits), int'(high_flits), 3, 5, int'(SelectPolicy)));
+      choice = agr_model_window_open(int'(n), count, int'(notices), int'(local_port), 1);
+      last = agr_model_window_event(int'(n), int'(notices + notices_later), int'(local_port), 1);
+      if (last < 0) last = choice;
+      expected[n] = last;
+      if (longint'(opened) - longint'(to) < 6 || longint'(opened) - longint'(to) >
+          (longint'(1) << SelectLog2) - 6) begin
+        // the opening lies within a few cycles of an interval's end, where the bench's cycle of the
+        // opening is not exact enough to name the interval
+        skipped++;
+        $display("[%0d] bench: node %s opened %0d cycles after an interval ended, class not checked",
+                 current_cycle, torus.label(n), longint'(opened) - longint'(to));
+        if (choices[$][5:4] != last[5:4] || choices[$][1:0] !=
+            agr_model_policy(int'(SelectPolicy), int'(choices[$][3:2]), int'(choices[$][5:4])))
+          fail_at_cycle($sformatf("node %s: last choice 0x%02h, expected severity %0d",
+                                  torus.label(n), choices[$], last[5:4]));
+        continue;
+      end
+      checked++;
+      if (choices[0] != choice || choices[$] != last || ports[0] != 0 || choices.size() > 3)
+        fail_at_cycle($sformatf("node %s: choices %p at ports %p, expected first 0x%02h and last 0x%02h (load %0d, notices %0d and %0d, local %0d)",
+                                torus.label(n), choices, ports, choice, last, count, notices,
+                                notices_later, local_port));
+    end
+
+    // neighbours running different protocols in the one window
+    for (int unsigned n = 0; n < torus.count; n++)
+      for (int p = 0; p < NumTorusPorts; p += 2)
+        if (torus.port_used(p) && seen[n] >= 0 && seen[torus.neighbor(n, p)] >= 0 &&
+            seen[n][1:0] != seen[torus.neighbor(n, p)][1:0])
+          differing++;
+    $display("MEASURED select_hot_spot_nodes_checked=%0d skipped=%0d differing_links=%0d", checked,
+             skipped, differing);
+    if (differing == 0) fail_at_cycle("no two neighbours ran different protocols");
+  endtask
+
   `include "agr_tb_net_map.svh"
   `include "agr_tb_net_rejoin.svh"
 
@@ -2639,6 +2792,7 @@ module agr_tb_net #(
     case (test_name)
       "uniform": test_uniform();
       "link_fault": test_link_fault(1'b0);
+      "select_hot_spot": test_select_hot_spot();
       "ternary_example": test_ternary_example();
       "second_fault": test_second_fault();
       "node_fault": test_node_fault();

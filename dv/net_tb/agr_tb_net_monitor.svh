@@ -39,6 +39,9 @@ class agr_tb_net_monitor;
   static int unsigned resend_copies;
   static agr_tb_departure_t departures[$];
   static int unsigned reinjections[longint];
+  // user flits leaving each node and the first arrival of every notice at each node
+  static agr_tb_load_counter load;
+  static longint unsigned delivered[int unsigned][int unsigned];
 
   local bit synced;
   local bit was_up;
@@ -108,6 +111,7 @@ class agr_tb_net_monitor;
     synced   = 1'b1;
     next_seq = word.ctrl.seq + 1'b1;
     new_flits++;
+    if (load != null && word.ctrl.vc != VcControl) load.add(node_index, current_cycle - 1);
 
     flit.cycle = current_cycle - 1;
     flit.node = node;
@@ -139,6 +143,7 @@ class agr_tb_net_monitor;
                                 notice_copy[key].last_seq));
       end
       resend_copies += control.resend;
+      if (!delivered[far_index].exists(key)) delivered[far_index][key] = flit.cycle + latency;
       flood.notice(far_index, flit.cycle + latency, int'(control.origin));
     end
     else if (control.kind == ControlAck) flood.acks_seen++;

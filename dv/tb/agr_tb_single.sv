@@ -5095,7 +5095,6 @@ module agr_tb_single;
   localparam int unsigned ModerateReset = 3;
   localparam int unsigned SevereReset = 5;
   localparam int unsigned PolicyReset = 32'h3EFB5;
-  localparam int unsigned LoadCountWidth = 19;
   // a notice on the receive interface in cycle a is recorded by cycle a + 2, and its choice acts
   // at the injection input three cycles after that
   localparam int unsigned SwitchBound = 5;
@@ -5465,6 +5464,8 @@ module agr_tb_single;
       if (offset < 8 || offset > interval_length() - 8) cycles(1);
     end while (offset < 8 || offset > interval_length() - 8);
     host.apb.read(SelectStatusAddr, value);
+    // the bus watcher takes the access cycle at the edge that ends the read
+    @(negedge clock_if.clk);
     measured = load.last_interval(here_id, load_read_cycle - 1, from, to);
     expected = measured ? int'(load.count(here_id, from, to)) : 0;
     expected_class = measured ? agr_model_load_class(expected, int'(select_medium),
