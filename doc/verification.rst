@@ -226,6 +226,67 @@ is deferred (``INFO`` 6, ``DEFERRED`` reads 1) and acknowledged, its origin
 field holds it with ``OWED`` set, and the commit clears ``OWED`` and
 ``PENDING`` without the notice ever being forwarded.
 
+The protocol selector is checked against the C model's selection function
+(``agr_model_load_class``, ``agr_model_severity``, ``agr_model_policy`` and
+the window functions, which hold the load class of the opening and let the
+severity only rise). The bench counts the load itself, as
+``agr_tb_load_counter``: every first transmission of a user flit that a PHY
+monitor passes on, and every beat taken on the ejection stream, each in the
+cycle it was on its interface. It follows the intervals from the first cycle
+after reset and the changes of ``K`` from the writes it sees on the bus, and
+never reads a count from the router for an expected value. The window's
+notices, local declarations and second epoch are those the bench delivered.
+Each logged choice (``WINDOW_OPEN`` from source 18) must match the model in
+order, with its port, epoch, protocol, load class and severity, and
+``SELECT_STATUS`` and ``WINDOW.PROTOCOL`` must show the last one.
+
+=========================  =============================================================
+Test                       Contents
+=========================  =============================================================
+``select_cells``           one window per load class (``+row``), opened at severity 0
+                           and raised to 1 and 2 by distinct notices, under a policy
+                           whose cells differ along rows and columns
+``select_causes``          a port of this node lost (``+cause=port_down``), the far
+                           end's notice of one of its links, whose declaration raises
+                           the severity after the opening (``far_end``), and a second
+                           pending epoch (``second_epoch``)
+``select_load_count``      40 reads of ``SELECT_STATUS`` under random traffic, with the
+                           ejection stream held back and replays on every port, each
+                           against the bench's count of the interval that ended two
+                           cycles before the read
+``select_threshold``       bursts of exactly one below and exactly on each threshold,
+                           each inside one interval, and a window after each
+``select_rise``            a ud-sel window switched by a rise into fa-sel (heads that
+                           time out after it are drained), static (waiting heads are
+                           drained and no frame is taken from the cycle after the
+                           switch) or throttle (frames held to the bucket)
+``select_load_held``       the load falls to zero inside a window, and a rise keeps the
+                           class of the opening while the next window takes the new one
+``select_first_interval``  ``K`` of 16 written in the first cycle after reset, and a
+                           window under load before the first interval completes
+``select_change_k``        intervals ended by writes of ``K``, out of range included
+``select_latched``         thresholds, policy and the manual setting written inside a
+                           window act from the next window on
+``select_reset``           reset inside a switched window, ``SELECT_STATUS`` read in the
+                           first cycle after reset, reset values and a window after it
+``select_boundary``        windows opened zero to four cycles after the last cycle of an
+                           interval with a burst above the high threshold, which follows
+                           an empty one, timed from the measured delay of a notice
+``select_two_rises``       two notices back to back on one port, so two rises logged one
+                           cycle apart
+=========================  =============================================================
+
+``agr_tb_net select_hot_spot`` runs use case 1 in the automatic setting with
+the nodes around one node sending at twice the rate of the others. The load
+thresholds are set from the bench's counts of one interval, at a third and two
+thirds of the nodes, so that every class occurs. Each node's first and last
+choice must be the model's, from its count in the last interval that ended
+three cycles before its window opened and from the distinct notices of the
+fault delivered to it, and at least one pair of neighbours must run different
+protocols. A node whose window opens within six cycles of an interval's end is
+checked for its severity and its policy lookup only, because the bench takes
+the opening from the controller's window and not from the log.
+
 Network bench
 -------------
 

@@ -4568,6 +4568,8 @@ module agr_tb_single;
       "select_change_k": test_select_change_k();
       "select_latched": test_select_latched();
       "select_reset": test_select_reset();
+      "select_boundary": test_select_boundary();
+      "select_two_rises": test_select_two_rises();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -5620,6 +5622,18 @@ module agr_tb_single;
     drained_ids.delete();
   endtask
 
+  // first beat of the last frame taken before a cycle
+  function automatic longint unsigned last_frame_taken(const ref agr_tb_packet packets[$],
+                                                       input longint unsigned from,
+                                                       input longint unsigned to);
+    longint unsigned last = 0;
+    foreach (packets[i])
+      if (packets[i].first_accept_cycle >= from && packets[i].first_accept_cycle < to &&
+          packets[i].first_accept_cycle > last)
+        last = packets[i].first_accept_cycle;
+    return last;
+  endfunction
+
   // cycle the last control flit was on the receive interface of the port
   function automatic longint last_control_arrival(int unsigned port);
     for (int i = monitor[port].rx_heads.size() - 1; i >= 0; i--)
@@ -5644,6 +5658,7 @@ module agr_tb_single;
     int unsigned target;
     longint unsigned opened;
     longint raised;
+    longint switched;
     longint unsigned closed;
     longint unsigned span;
     int unsigned rate = 10;
@@ -5706,6 +5721,20 @@ module agr_tb_single;
       taken = frames_taken(frames, raised + SwitchBound, current_cycle);
       $display("MEASURED select_static_frames_after_switch=%0d", taken);
       if (taken != 0) fail($sformatf("%0d frames taken after the switch into static", taken));
+
+      // Both choices are logged in the cycle they come into force, and the opening's is the
+      // cycle the controller opens the window, which places the switch on the bench's cycles.
+      // The injection input acts one cycle after it.
+      if (choice_events.size() == 2) begin
+        switched = longint'(choice_events[1].time_stamp) - longint'(choice_events[0].time_stamp) +
+            longint'(opened) - 1;
+        $display("MEASURED select_static_switch_after_notice=%0d last_frame_before_switch=%0d",
+                 switched - raised, longint'(switched) -
+                 longint'(last_frame_taken(frames, opened, longint'(switched) + 1)));
+        if (frames_taken(frames, switched + 1, current_cycle) != 0)
+          fail($sformatf("frames taken from cycle %0d, after the switch into static in %0d",
+                         switched + 1, switched));
+      end
     end else begin
       cycles(600);
       span = current_cycle - raised;
@@ -5750,6 +5779,86 @@ module agr_tb_single;
     wait_mid_interval();
     select_open(opened);
     check_choices("in the next window");
+    select_close();
+  endtask
+
+  // Windows opened from zero to four cycles after the last cycle of an interval that holds a
+  // burst above the high threshold, after an empty one. The burst's class belongs to a window
+  // that opens three or more cycles after it ends, and the empty interval's to an earlier one.
+  task automatic test_select_boundary();
+    localparam int unsigned Log2 = 8;
+    localparam int unsigned Burst = 45;
+    longint unsigned opened;
+    longint unsigned pushed;
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned target;
+    int delay;
+    int offset;
+    int hits[5] = '{0, 0, 0, 0, 0};
+    select_program(1'b1, Log2, 20, 40, ModerateReset, SevereReset, PolicyReset);
+    cycles(2 << Log2);
+
+    // delay from the notice's push to the controller's opening, at zero load
+    wait_mid_interval();
+    pushed = current_cycle;
+    select_open(opened);
+    delay = int'(opened - 1 - pushed);
+    $display("MEASURED select_push_to_open=%0d", delay);
+    check_choices("at the calibration window");
+    select_close();
+    wait_delivered();
+
+    for (int trial = 0; trial < 10; trial++) begin
+      offset = trial % 5;
+      from = next_interval_start();
+      to = from + interval_length();
+      while (current_cycle < from + 4) cycles(1);
+      for (int i = 0; i < Burst; i += MaxPacketFlits)
+        void'(host_packet(neighbour(i / MaxPacketFlits % NumTorusPorts), MaxPacketFlits));
+      wait_delivered();
+      target = to - 1 + longint'(offset) - longint'(delay);
+      if (current_cycle >= target) $fatal(1, "the burst took the whole interval");
+      while (current_cycle < target) cycles(1);
+      select_open(opened);
+      if (load.count(here_id, from, to) != Burst)
+        $fatal(1, "%0d flits in the burst interval", load.count(here_id, from, to));
+      $display("[%0d] window opened %0d cycles after the burst interval ended", current_cycle,
+               longint'(opened) - 1 - longint'(to - 1));
+      if (longint'(opened) - 1 - longint'(to - 1) >= 0 && longint'(opened) - 1 - longint'(to - 1) < 5)
+        hits[longint'(opened) - 1 - longint'(to - 1)]++;
+      check_choices($sformatf("opened %0d cycles after an interval ended",
+                              longint'(opened) - 1 - longint'(to - 1)));
+      select_close();
+      wait_delivered();
+      kept_events.delete();
+    end
+    $display("MEASURED select_boundary_openings=%p", hits);
+    foreach (hits[i]) if (hits[i] == 0) fail($sformatf("no window opened %0d cycles after an interval", i));
+  endtask
+
+  // two notices back to back on one port raise the severity in consecutive cycles, each rise
+  // logged and in force one cycle after the one before
+  task automatic test_select_two_rises();
+    longint unsigned opened;
+    int choice;
+    select_program(1'b1, 9, 1000, 2000, 2, 3, rotated_policy());
+    cycles(2 << 9);
+    wait_mid_interval();
+    select_open(opened);
+    check_choices("at the opening");
+    void'(push_notice(PortXMinus, next_notice++, active_epoch + 1));
+    void'(push_notice(PortXMinus, next_notice++, active_epoch + 1));
+    for (int i = 0; i < 2; i++) begin
+      window_notices++;
+      choice = agr_model_window_event(int'(here_id), int'(window_notices), 0, 1);
+      if (choice >= 0) expect_choice(choice);
+    end
+    check_choices("after two notices back to back");
+    if (choice_events.size() == 3 &&
+        choice_events[2].time_stamp - choice_events[1].time_stamp != 1)
+      fail($sformatf("rises logged %0d cycles apart",
+                     choice_events[2].time_stamp - choice_events[1].time_stamp));
     select_close();
   endtask
 
@@ -5887,6 +5996,7 @@ module agr_tb_single;
     host.apb.read_expect(LoadHighAddr, HighReset);
     host.apb.read_expect(SeverityThresholdAddr, (32'(SevereReset) << 8) | ModerateReset);
     host.apb.read_expect(RegProtocol, 32'(ProtocolUdSel));
+    choice_events.delete();
     collect_events();
     if (choice_events.size() != 0)
       fail($sformatf("%0d choices logged across the reset", choice_events.size()));
