@@ -250,7 +250,7 @@ Test                       Contents
                            end's notice of one of its links, whose declaration raises
                            the severity after the opening (``far_end``), and a second
                            pending epoch (``second_epoch``)
-``select_load_count``      40 reads of ``SELECT_STATUS`` under random traffic, with the
+``select_load_count``      80 reads of ``SELECT_STATUS`` under random traffic, with the
                            ejection stream held back and replays on every port, each
                            against the bench's count of the interval that ended two
                            cycles before the read
@@ -274,6 +274,9 @@ Test                       Contents
                            an empty one, timed from the measured delay of a notice
 ``select_two_rises``       two notices back to back on one port, so two rises logged one
                            cycle apart
+``select_write_edge``      policy writes whose access phase falls from four cycles
+                           before to one cycle after the opening, which apply to that
+                           window only from two cycles before, and the next window
 =========================  =============================================================
 
 ``agr_tb_net select_hot_spot`` runs use case 1 in the automatic setting with

@@ -4570,6 +4570,7 @@ module agr_tb_single;
       "select_reset": test_select_reset();
       "select_boundary": test_select_boundary();
       "select_two_rises": test_select_two_rises();
+      "select_write_edge": test_select_write_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -5134,6 +5135,7 @@ module agr_tb_single;
   int unsigned written_log2;
   bit log2_written;
   longint unsigned load_read_cycle;
+  longint unsigned policy_write_cycle;
 
   always @(posedge clock_if.clk) begin
     if (load != null && !reset.in_reset) begin
@@ -5155,6 +5157,8 @@ module agr_tb_single;
       end
       if (node.apb_if.req.pwrite === 1'b0 && node.apb_if.req.paddr == SelectStatusAddr)
         load_read_cycle = current_cycle - 1;
+      if (node.apb_if.req.pwrite === 1'b1 && node.apb_if.req.paddr == ProtocolPolicyAddr)
+        policy_write_cycle = current_cycle - 1;
     end
   end
 
@@ -5425,6 +5429,22 @@ module agr_tb_single;
     end
   endtask
 
+  // packets offered at random cycles, so that flits leave across every interval boundary
+  task automatic run_random_load(int unsigned packets_per_thousand);
+    load_running = 1'b1;
+    while (load_running) begin
+      cycles(1);
+      if (!random.chance(packets_per_thousand, 1000)) continue;
+      if (random.chance(1, 2))
+        void'(host_packet(neighbour(random.range(0, NumTorusPorts - 1))));
+      else
+        void'(neighbour_packet(random.range(0, NumTorusPorts - 1),
+                               random.chance(1, 2) ? here_id :
+                                                     neighbour(random.range(0, NumTorusPorts - 1)),
+                               random.range(VcAdaptive0, VcAdaptive2)));
+    end
+  endtask
+
   // a burst of exactly the given number of user flits out of the router, all of it inside the
   // next interval, with nothing else leaving. Returns the bounds of that interval.
   task automatic exact_burst(int unsigned flits, output longint unsigned from,
@@ -5552,15 +5572,15 @@ module agr_tb_single;
       to_neighbour[p].set_error_rate(30, 10000);
     end
     fork
-      run_load(random.range(120, 200));
+      run_random_load(100);
       while (counting) begin
         @(posedge clock_if.clk);
         if (node.eject_if.req.tvalid === 1'b1 && node.eject_if.rsp.tready !== 1'b1) held_cycles++;
       end
     join_none
     cycles(2 << Log2);
-    for (int i = 0; i < 40; i++) begin
-      cycles(random.range(50, 600));
+    for (int i = 0; i < 80; i++) begin
+      cycles(random.range(50, 400));
       check_load($sformatf("read %0d", i));
     end
     load_running = 1'b0;
@@ -5835,6 +5855,75 @@ module agr_tb_single;
     end
     $display("MEASURED select_boundary_openings=%p", hits);
     foreach (hits[i]) if (hits[i] == 0) fail($sformatf("no window opened %0d cycles after an interval", i));
+  endtask
+
+  // A policy write whose access phase falls from four cycles before to one cycle after the
+  // cycle the window opens. It applies to that window when its access phase is two or more
+  // cycles before the opening, and to the next window otherwise.
+  task automatic test_select_write_edge();
+    localparam int unsigned Log2 = 9;
+    int unsigned old_policy = rotated_policy(0);
+    int unsigned new_policy = rotated_policy(1);
+    longint unsigned opened;
+    longint unsigned pushed;
+    longint unsigned controller_open;
+    int delay;
+    int offset;
+    int seen_offsets[int];
+    logic [31:0] unused;
+    bit error;
+    select_program(1'b1, Log2, 1000, 2000, ModerateReset, SevereReset, old_policy);
+    cycles(2 << Log2);
+    wait_mid_interval();
+    pushed = current_cycle;
+    select_open(opened);
+    delay = int'(opened - 1 - pushed);
+    check_choices("at the calibration window");
+    select_close();
+
+    for (int trial = 0; trial < 12; trial++) begin
+      offset = trial % 6 - 4;
+      host.apb.write(ProtocolPolicyAddr, 32'(old_policy));
+      select_policy = old_policy;
+      cycles(50);
+      wait_mid_interval();
+      pushed = current_cycle;
+      fork
+        select_open(opened);
+        begin
+          // the setup phase one cycle before the access phase
+          cycles(delay + offset - 1);
+          host.apb.transfer(1'b1, ProtocolPolicyAddr, 32'(new_policy), unused, error, '1, 1'b1);
+        end
+      join
+      controller_open = opened - 1;
+      offset = int'(longint'(policy_write_cycle) - longint'(controller_open));
+      seen_offsets[offset] = 1;
+      if (offset <= -2) begin
+        // the write was in time, so the model's choice takes the new policy
+        expected_choices.delete();
+        expected_epochs.delete();
+        expected_causes.delete();
+        void'(agr_model_window_latch(int'(here_id), int'(select_medium), int'(select_high),
+                                     int'(select_moderate), int'(select_severe), int'(new_policy)));
+        expect_choice(agr_model_window_open(int'(here_id), load.last_count(here_id, opened - 3),
+                                            1, 0, 1));
+      end
+      $display("[%0d] policy written %0d cycles from the opening", current_cycle, offset);
+      check_choices($sformatf("policy written %0d cycles from the opening", offset));
+      host.apb.read_expect(ProtocolPolicyAddr, new_policy);
+      select_close();
+
+      // the next window takes the new policy in every case
+      select_policy = new_policy;
+      cycles(50);
+      wait_mid_interval();
+      select_open(opened);
+      check_choices($sformatf("in the window after a write %0d cycles from an opening", offset));
+      select_close();
+    end
+    for (int o = -4; o <= 1; o++)
+      if (!seen_offsets.exists(o)) fail($sformatf("no policy write %0d cycles from an opening", o));
   endtask
 
   // two notices back to back on one port raise the severity in consecutive cycles, each rise
