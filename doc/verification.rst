@@ -279,6 +279,11 @@ Test                       Contents
                            window only from two cycles before, and the next window
 =========================  =============================================================
 
+The load test can tell where flits are counted. With the bench's own count of
+transmitted flits moved two cycles earlier, as a count taken ahead of the
+transmit interface would place them, 35 of the 81 reads of
+``select_load_count 1`` failed.
+
 ``agr_tb_net select_hot_spot`` runs use case 1 in the automatic setting with
 the nodes around one node sending at twice the rate of the others. The load
 thresholds are set from the bench's counts of one interval, at a third and two
