@@ -2647,7 +2647,7 @@ module agr_tb_net #(
       if (torus.port_used(p)) traffic[torus.neighbor(hot, p)].rate_permille = 2 * rate_permille;
     start_window_watch();
     start_traffic();
-    repeat (3 << SelectLog2) @(posedge clock_if.clk);
+    repeat (2 << SelectLog2) @(posedge clock_if.clk);
 
     // thresholds at the thirds of the counts of the last interval
     for (int unsigned n = 0; n < torus.count; n++) counts.push_back(load.last_count(n, current_cycle));
@@ -2662,7 +2662,7 @@ module agr_tb_net #(
       host[n].apb.write(LoadMediumAddr, 32'(medium_flits));
       host[n].apb.write(LoadHighAddr, 32'(high_flits));
     end
-    repeat (2 << SelectLog2) @(posedge clock_if.clk);
+    repeat ((1 << SelectLog2) + (1 << SelectLog2) / 4) @(posedge clock_if.clk);
 
     pick_link(node, port);
     far = torus.neighbor(node, port);

@@ -5515,6 +5515,7 @@ module agr_tb_single;
     int unsigned row;
     int unsigned per_interval[3] = '{0, 100, 220};
     longint unsigned opened;
+    logic [31:0] status;
     if (!$value$plusargs("row=%d", row)) row = random.range(0, 2);
     select_program(1'b1, Log2, Medium, High, ModerateReset, SevereReset, rotated_policy());
     if (per_interval[row] != 0)
@@ -5534,6 +5535,13 @@ module agr_tb_single;
     check_choices("at the severe count");
     load_running = 1'b0;
     select_close();
+
+    // severity and protocol of the last choice stay until the next window
+    cycles(20);
+    host.apb.read(SelectStatusAddr, status);
+    if (status[25:24] != expected_choices[$][5:4] || status[29:28] != expected_choices[$][1:0])
+      fail($sformatf("SELECT_STATUS 0x%08h after the window, expected %s kept", status,
+                     describe_choice(expected_choices[$])));
     wait_delivered();
   endtask
 
@@ -5869,6 +5877,8 @@ module agr_tb_single;
     longint unsigned controller_open;
     int delay;
     int offset;
+    int target;
+    int correction = 0;
     int seen_offsets[int];
     logic [31:0] unused;
     bit error;
@@ -5881,8 +5891,12 @@ module agr_tb_single;
     check_choices("at the calibration window");
     select_close();
 
-    for (int trial = 0; trial < 12; trial++) begin
-      offset = trial % 6 - 4;
+    // each offset is aimed at until it is seen, with the aim corrected by the last miss, because
+    // the notice's arrival can move by a cycle
+    for (int trial = 0; trial < 20 && seen_offsets.size() < 6; trial++) begin
+      target = -4;
+      while (seen_offsets.exists(target)) target++;
+      offset = target - correction;
       host.apb.write(ProtocolPolicyAddr, 32'(old_policy));
       select_policy = old_policy;
       cycles(50);
@@ -5892,13 +5906,14 @@ module agr_tb_single;
         select_open(opened);
         begin
           // the setup phase one cycle before the access phase
-          cycles(delay + offset - 1);
+          cycles(delay + offset - 1 > 0 ? delay + offset - 1 : 0);
           host.apb.transfer(1'b1, ProtocolPolicyAddr, 32'(new_policy), unused, error, '1, 1'b1);
         end
       join
       controller_open = opened - 1;
+      correction = int'(longint'(policy_write_cycle) - longint'(controller_open)) - offset;
       offset = int'(longint'(policy_write_cycle) - longint'(controller_open));
-      seen_offsets[offset] = 1;
+      if (offset >= -4 && offset <= 1) seen_offsets[offset] = 1;
       if (offset <= -2) begin
         // the write was in time, so the model's choice takes the new policy
         expected_choices.delete();
@@ -6001,12 +6016,25 @@ module agr_tb_single;
       cycles((2 << load.log2_length(here_id)) + random.range(0, 300));
       check_load($sformatf("with K written with %0d", lengths[i]));
     end
-    select_log2 = load.log2_length(here_id);
+    // a write inside a window acts from the cycle after the window's first closed cycle
+    host.apb.write(LoadIntervalAddr, 32'd9);
+    select_log2 = 9;
+    cycles(2 << 9);
     wait_mid_interval();
     select_open(opened);
     check_choices("after changes of K");
-    load_running = 1'b0;
+    host.apb.write(LoadIntervalAddr, 32'd8);
+    for (int i = 0; i < 3; i++) begin
+      cycles(random.range(200, 500));
+      check_load($sformatf("in a window after K was written with 8, read %0d", i));
+    end
+    if (load.log2_length(here_id) != 9) fail("the bench took K of 8 inside the window");
     select_close();
+    cycles(random.range(20, 100));
+    check_load("after the window that K was written in");
+    cycles(3 << 8);
+    check_load("after the window, with K at 8");
+    load_running = 1'b0;
     wait_delivered();
   endtask
 
