@@ -4571,6 +4571,7 @@ module agr_tb_single;
       "select_boundary": test_select_boundary();
       "select_two_rises": test_select_two_rises();
       "select_write_edge": test_select_write_edge();
+      "select_commit_edge": test_select_commit_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -5136,6 +5137,7 @@ module agr_tb_single;
   bit log2_written;
   longint unsigned load_read_cycle;
   longint unsigned policy_write_cycle;
+  longint unsigned commit_write_cycle;
 
   always @(posedge clock_if.clk) begin
     if (load != null && !reset.in_reset) begin
@@ -5159,6 +5161,8 @@ module agr_tb_single;
         load_read_cycle = current_cycle - 1;
       if (node.apb_if.req.pwrite === 1'b1 && node.apb_if.req.paddr == ProtocolPolicyAddr)
         policy_write_cycle = current_cycle - 1;
+      if (node.apb_if.req.pwrite === 1'b1 && node.apb_if.req.paddr == RegCommit)
+        commit_write_cycle = current_cycle - 1;
     end
   end
 
@@ -5939,6 +5943,83 @@ module agr_tb_single;
     end
     for (int o = -4; o <= 1; o++)
       if (!seen_offsets.exists(o)) fail($sformatf("no policy write %0d cycles from an opening", o));
+  endtask
+
+  // A second notice of the window's epoch counted from two cycles before to one cycle after the
+  // commit that closes the window takes effect. Counted while the window's epoch is still ahead,
+  // it raises the severity (moderate threshold 2); counted in the commit's cycle or later it
+  // changes nothing. The next window's count starts from zero in every case.
+  task automatic test_select_commit_edge();
+    localparam int unsigned Log2 = 9;
+    longint unsigned opened;
+    longint unsigned pushed;
+    longint unsigned arrival;
+    longint unsigned counted;
+    longint unsigned committed;
+    int push_to_arrival;
+    int record_delay;
+    int step;
+    int target;
+    int offset;
+    int correction = 0;
+    int choice;
+    int seen_offsets[int];
+    logic [31:0] unused;
+    bit error;
+    select_program(1'b1, Log2, 1000, 2000, 2, SevereReset, rotated_policy());
+    cycles(2 << Log2);
+    for (int trial = 0; trial < 16 && seen_offsets.size() < 4; trial++) begin
+      target = -2;
+      while (seen_offsets.exists(target)) target++;
+      wait_mid_interval();
+      pushed = current_cycle;
+      select_open(opened);
+      arrival = longint'(last_control_arrival(PortXMinus));
+      push_to_arrival = int'(arrival - pushed);
+      // the opener is counted one cycle after it is recorded and the window opens one after that
+      record_delay = int'(opened - 1 - 2 - arrival);
+      check_choices("at the opening");
+      void'(agr_model_build(int'(active_epoch + 1)));
+      host.tables.load(active_epoch + 1);
+      cycles(20);
+
+      // the commit's access phase so that the notice counts offset cycles after it takes effect
+      step = push_to_arrival + record_delay + 1 - 1 - (target - correction);
+      fork
+        void'(push_notice(PortXMinus, next_notice++, active_epoch + 1));
+        begin
+          cycles(step - 1 > 0 ? step - 1 : 0);
+          host.apb.transfer(1'b1, RegCommit, 32'(active_epoch + 1), unused, error, '1, 1'b1);
+        end
+      join
+      void'(agr_model_node_commit(int'(here_id), int'(active_epoch + 1)));
+      active_epoch++;
+      commit_cycle = current_cycle;
+      window_epochs = 0;
+      wait_window(1'b0);
+      cycles(10);
+      arrival = longint'(last_control_arrival(PortXMinus));
+      counted = arrival + record_delay + 1;
+      committed = commit_write_cycle + 1;
+      offset = int'(longint'(counted) - longint'(committed));
+      correction = offset - (target - correction);
+      if (offset >= -2 && offset <= 1) seen_offsets[offset] = 1;
+      $display("[%0d] second notice counted %0d cycles from the commit", current_cycle, offset);
+      if (offset < 0) begin
+        window_notices++;
+        choice = agr_model_window_event(int'(here_id), int'(window_notices), 0, 1);
+        if (choice >= 0) expect_choice(choice);
+      end
+      check_choices($sformatf("notice counted %0d cycles from the commit", offset));
+
+      // the next window from zero
+      wait_mid_interval();
+      select_open(opened);
+      check_choices($sformatf("in the window after a notice %0d cycles from a commit", offset));
+      select_close();
+    end
+    for (int o = -2; o <= 1; o++)
+      if (!seen_offsets.exists(o)) fail($sformatf("no notice counted %0d cycles from a commit", o));
   endtask
 
   // two notices back to back on one port raise the severity in consecutive cycles, each rise
