@@ -5997,6 +5997,8 @@ module agr_tb_single;
       commit_cycle = current_cycle;
       window_epochs = 0;
       wait_window(1'b0);
+      $display("[%0d] window closed %0d cycles after the commit's access phase", current_cycle,
+               longint'(window_edge_cycle) - 1 - longint'(commit_write_cycle));
       cycles(10);
       arrival = longint'(last_control_arrival(PortXMinus));
       counted = arrival + record_delay + 1;
