@@ -278,9 +278,10 @@ Test                       Contents
                            before to one cycle after the opening, which apply to that
                            window only from two cycles before, and the next window
 ``select_commit_edge``     a second notice of the window's epoch counted from two
-                           cycles before to one cycle after the closing commit takes
-                           effect, which raises the severity only before it, and a
-                           next window whose count starts from zero
+                           cycles before to one cycle after the access phase of the
+                           closing commit, the window's last cycle, which raises the
+                           severity only before it, and a next window whose count
+                           starts from zero
 =========================  =============================================================
 
 The load test can tell where flits are counted. With the bench's own count of

@@ -5946,9 +5946,11 @@ module agr_tb_single;
   endtask
 
   // A second notice of the window's epoch counted from two cycles before to one cycle after the
-  // commit that closes the window takes effect. Counted while the window's epoch is still ahead,
-  // it raises the severity (moderate threshold 2); counted in the commit's cycle or later it
-  // changes nothing. The next window's count starts from zero in every case.
+  // access phase of the commit that closes the window. The bank swaps on the edge that ends the
+  // access phase, which is the window's last cycle. Counted before it, the notice raises the
+  // severity (moderate threshold 2) and the choice is in force in the last cycle. Counted in it,
+  // it changes nothing, and after it the window is closed and its epoch is no longer ahead. The
+  // next window's count starts from zero in every case.
   task automatic test_select_commit_edge();
     localparam int unsigned Log2 = 9;
     longint unsigned opened;
@@ -5983,8 +5985,8 @@ module agr_tb_single;
       host.tables.load(active_epoch + 1);
       cycles(20);
 
-      // the commit's access phase so that the notice counts offset cycles after it takes effect
-      step = push_to_arrival + record_delay + 1 - 1 - (target - correction);
+      // the commit's access phase so that the notice counts offset cycles after it
+      step = push_to_arrival + record_delay + 1 - (target - correction);
       fork
         void'(push_notice(PortXMinus, next_notice++, active_epoch + 1));
         begin
@@ -6002,11 +6004,12 @@ module agr_tb_single;
       cycles(10);
       arrival = longint'(last_control_arrival(PortXMinus));
       counted = arrival + record_delay + 1;
-      committed = commit_write_cycle + 1;
+      committed = commit_write_cycle;
       offset = int'(longint'(counted) - longint'(committed));
       correction = offset - (target - correction);
       if (offset >= -2 && offset <= 1) seen_offsets[offset] = 1;
-      $display("[%0d] second notice counted %0d cycles from the commit", current_cycle, offset);
+      $display("[%0d] second notice counted %0d cycles from the commit's access phase",
+               current_cycle, offset);
       if (offset < 0) begin
         window_notices++;
         choice = agr_model_window_event(int'(here_id), int'(window_notices), 0, 1);

@@ -236,7 +236,6 @@ landed, so this tree is not release 1.1.1:
 - `agr_tb_net storm 2 +source=hardware` has not been run to its end.
 - `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
 - `agr_tb_single first_epoch` passes all eight lines in the simulator but fails all eight under Verilator in `make coverage`, where a PHY monitor sees a body flit on channel 2 of port 1 outside a packet about 4,800 cycles in (the bench draws its scenario from `$urandom`, so the two simulators run different scenarios, and `make coverage` starts every register from zero). The cause is not found, and it may be a fault of the design. Its two cover points, a first commit at epoch 129 or above in each table source, are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 76 of 78 points hit and does not fail on them.
-- `agr_tb_single select_commit_edge 1` fails. A notice of the window's epoch counted in the access phase of the commit that closes the window, one cycle before the active epoch changes, raises the severity in the bench's model, and the choice should come into force in the cycle the commit takes effect, which the meeting table of `doc/interface.rst` (Automatic protocol selection) takes as the window's last cycle. The router closes the window in that cycle and logs no choice. The specification's two statements of the closing cycle must be settled first.
 - `make regress-net` was not run on this tree, so the 40 random seeds of the network regression are from release 1.1.
 - `make model` was not run whole on the final model. Its scopes were run one or two at a time (see Measured results), and `one_fault` and `record_full` reach the five-minute limit when the machine is loaded.
 - CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the last item below).
