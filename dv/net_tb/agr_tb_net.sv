@@ -2609,7 +2609,8 @@ module agr_tb_net #(
   // a third of the nodes fall in each class. Each node's choices must be those of the model from
   // its count at its interfaces in the last interval before its window opened and from the
   // notices delivered to it, and neighbouring nodes must run different protocols.
-  localparam int unsigned SelectLog2 = 10;
+  localparam int unsigned SelectLog2 = 9;
+  localparam logic [ApbAddrWidth-1:0] LoadIntervalAddr = 16'h0160;
   localparam int unsigned SelectPolicy = 32'h3EFB5;
   localparam logic [ApbAddrWidth-1:0] LoadMediumAddr = 16'h0164;
   localparam logic [ApbAddrWidth-1:0] LoadHighAddr = 16'h0168;
@@ -2630,14 +2631,21 @@ module agr_tb_net #(
     int unsigned checked = 0;
     int unsigned skipped = 0;
     int unsigned differing = 0;
+    int unsigned classes[3] = '{0, 0, 0};
     int unsigned fault_epoch;
     manager_delay = 1000;
     bring_up();
     load = new();
     agr_tb_net_monitor::load = load;
-    for (int unsigned n = 0; n < torus.count; n++)
-      load.reset_node(n, reset[n].release_cycle + 2, SelectLog2);
-    foreach (host[n]) host[n].apb.write(RegProtocol, 32'h10);
+    for (int unsigned n = 0; n < torus.count; n++) load.reset_node(n, reset[n].release_cycle + 2, 10);
+
+    // K of 9 acts from the cycle after the write's access phase, which ends at the edge the write
+    // returns on, and the next interval starts a cycle later
+    foreach (host[n]) begin
+      host[n].apb.write(RegProtocol, 32'h10);
+      host[n].apb.write(LoadIntervalAddr, 32'(SelectLog2));
+      load.change(n, current_cycle, SelectLog2);
+    end
 
     // hot spot
     hot = random.range(0, torus.count - 1);
@@ -2748,8 +2756,11 @@ module agr_tb_net #(
         if (torus.port_used(p) && seen[n] >= 0 && seen[torus.neighbor(n, p)] >= 0 &&
             seen[n][1:0] != seen[torus.neighbor(n, p)][1:0])
           differing++;
+    for (int unsigned n = 0; n < torus.count; n++)
+      if (expected[n] >= 0) classes[expected[n][3:2]]++;
     $display("MEASURED select_hot_spot_nodes_checked=%0d skipped=%0d differing_links=%0d", checked,
              skipped, differing);
+    $display("MEASURED select_hot_spot_classes=%0d/%0d/%0d", classes[0], classes[1], classes[2]);
     if (differing == 0) fail_at_cycle("no two neighbours ran different protocols");
   endtask
 
