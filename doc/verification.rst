@@ -289,8 +289,9 @@ transmitted flits moved two cycles earlier, as a count taken ahead of the
 transmit interface would place them, 35 of the 81 reads of
 ``select_load_count 1`` failed.
 
-``agr_tb_net select_hot_spot`` runs use case 1 in the automatic setting with
-the nodes around one node sending at twice the rate of the others. The load
+``agr_tb_net select_hot_spot`` runs use case 1 in the automatic setting, on
+intervals of 512 cycles, with the nodes around one node sending at twice the
+rate of the others. The load
 thresholds are set from the bench's counts of one interval, at a third and two
 thirds of the nodes, so that every class occurs. Each node's first and last
 choice must be the model's, from its count in the last interval that ended
