@@ -296,8 +296,9 @@ thresholds are set from the bench's counts of one interval, at a third and two
 thirds of the nodes, so that every class occurs. Each node's first and last
 choice must be the model's, from its count in the last interval that ended
 three cycles before its window opened and from the distinct notices of the
-fault delivered to it, and at least one pair of neighbours must run different
-protocols. A node whose window opens within six cycles of an interval's end is
+fault delivered to it, at least one pair of neighbours must run different
+protocols, and only a node that chose static or ud-sel/fa-sel in the window may
+log a drain by the window's protocol. A node whose window opens within six cycles of an interval's end is
 checked for its severity and its policy lookup only, because the bench takes
 the opening from the controller's window and not from the log.
 

@@ -2632,6 +2632,7 @@ module agr_tb_net #(
     int unsigned skipped = 0;
     int unsigned differing = 0;
     int unsigned classes[3] = '{0, 0, 0};
+    int unsigned window_drains = 0;
     int unsigned fault_epoch;
     manager_delay = 1000;
     bring_up();
@@ -2750,6 +2751,26 @@ module agr_tb_net #(
                                 notices_later, local_port));
     end
 
+    // drains by the window's protocol only at nodes that chose static or fa-sel in it
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      bit draining = 1'b0;
+      int unsigned drains = 0;
+      foreach (manager.events[i]) begin
+        if (manager.events[i].node_index != n) continue;
+        if (manager.events[i].source == SelectorSource &&
+            (manager.events[i].info[1:0] == ProtocolStatic ||
+             manager.events[i].info[1:0] == ProtocolFaSel))
+          draining = 1'b1;
+        if (manager.events[i].kind == EventDrain && manager.events[i].source < EventSrcInject &&
+            manager.events[i].info[4])
+          drains++;
+      end
+      window_drains += drains;
+      if (drains != 0 && !draining)
+        fail_at_cycle($sformatf("node %s drained %0d packets by the window's protocol in ud-sel or throttle",
+                                torus.label(n), drains));
+    end
+
     // neighbours running different protocols in the one window
     for (int unsigned n = 0; n < torus.count; n++)
       for (int p = 0; p < NumTorusPorts; p += 2)
@@ -2760,7 +2781,8 @@ module agr_tb_net #(
       if (expected[n] >= 0) classes[expected[n][3:2]]++;
     $display("MEASURED select_hot_spot_nodes_checked=%0d skipped=%0d differing_links=%0d", checked,
              skipped, differing);
-    $display("MEASURED select_hot_spot_classes=%0d/%0d/%0d", classes[0], classes[1], classes[2]);
+    $display("MEASURED select_hot_spot_classes=%0d/%0d/%0d window_drains=%0d", classes[0],
+             classes[1], classes[2], window_drains);
     if (differing == 0) fail_at_cycle("no two neighbours ran different protocols");
   endtask
 
