@@ -568,21 +568,20 @@ network bench at a time, on a shared machine whose load average stayed between
        of starts for e and e + 1, worst ``COMPUTE_CYCLES`` 179
      - 278 s, 6.2 GB
    * - ``agr_tb_net storm 1``
-     - floods over 5,534 cycles after 40 links failed, 80 keys as expected
-       once a node's second declaration is expected with its first one's
-       epoch, and maps equal to the model's before and after both commits.
-       The watchdog then finds packet 757 (110 to 012) undelivered at cycle
-       34,752. From cycle 16,000, with traffic stopped, about 4,800 flits
-       stay in the network, every head routed to escape. Packet 757, drained
-       once and reinjected at 013 after the second commit, sits behind 37
-       flits at 013 input 0, waiting for channel 1 of 013 output 0. That
-       channel feeds 010 input 1, whose escape head does not move for 2,000
-       cycles while 010 output 3 keeps granting channel 1 to other inputs.
-       A trial in which escape heads in their turn kept an output order of
-       their own, apart from the entries', still left packet 358 (033 to 112)
-       undelivered at cycle 34,496, so the cause is not settled and the line
-       is marked ``known``
-     - 1,463 s and 644 s, 6.2 GB and 8.3 GB
+     - floods over 5,295 and 5,613 cycles after 40 links failed in two runs
+       of this tree, 80 keys as expected, 681 and 348 deferrals, and maps
+       equal to the model's before and after both commits. With the bench's
+       age bound of 33,064 cycles the watchdog stops the run on an
+       undelivered packet, as it did earlier for packets 757 and 358. Run
+       with the bound lifted (``+age_limit=1000000 +cycle_limit=90000``),
+       the line passes every other check. All 16,942 packets are delivered
+       exactly once, 5,207 of them drained in the window and reinjected, and
+       the model agrees. The pod does not hang, but it empties slowly after
+       the last commit (cycle 12,194). Accepted packets not yet delivered
+       number 5,582 when traffic stops, 5,136 at cycle 20,000, 2,743 at
+       40,000 and 13 at 50,000 (see `Drain after the storm`_). The line
+       stays ``known`` because its age bound is not met
+     - 1,516 s with the bound lifted
    * - ``agr_tb_net storm 2 +source=hardware``
      - not run, for lack of time
      - none
@@ -614,6 +613,61 @@ loaded machine. Seed 1 of ``many_notices`` saw 36 distinct notices in epoch 2,
 and the flood ended 3,577 cycles after the block failed, with 5,316 resent
 copies, 876 resends refused for a busy lookup slot and 114 for a full record.
 Its drains were 267 by the counters, 267 logged and 267 in the model.
+
+Drain after the storm
+~~~~~~~~~~~~~~~~~~~~~
+
+The slow drain of ``agr_tb_net storm 1`` was measured with temporary probes in
+the network bench, which are not kept. They read the allocator requests, output
+channel state and input channels of every router at cycles 20,000 and 21,000,
+about 6,000 cycles after traffic stopped, and counted the grants in between.
+
+.. list-table:: Pod state in the 1,000 cycles from cycle 20,000
+   :header-rows: 1
+
+   * - Quantity
+     - Seen
+   * - flits in the torus inputs
+     - 4,270, then 4,158 (2,661 on channel 2, 891 on channel 1)
+   * - flits ejected and injected in the pod
+     - 1,809 and 1,683
+   * - flits sent on channel 1 by the root (000)
+     - 483, over its live ports 0, 2 and 4
+   * - credit count at the sending end less the flits at the receiving end
+     - 0 to 6 on every live link and channel, the flits in flight
+   * - escape channels held by a packet
+     - 43, of which 33 without credit and 12 of those limited to the 2
+       reserved flits because the far input's shared part was full
+   * - requests not granted in the 1,000 cycles
+     - 44, none of them eligible at the end
+
+From every request the wait was followed to the output channel or credit it
+needs and from there to the input that holds that channel or fills that buffer.
+No chain closes a cycle. Every chain ends at a flit that can be sent or at an
+ejection channel held by a packet whose later flits are still upstream. A
+typical chain starts at 023 input 0 channel 2, which waits for credit into 123
+input 4. There an escape entry waits for channel 1 of 123 output 0, held by
+123 input 1, which waits for credit into 120 input 1. That escape head waits
+for channel 1 of 120 output 3, held by 120 input 0, which waits for credit
+into 110 input 2, then 113 input 0, then 103 input 2, where a head waits for
+the ejection channel of 103.
+
+Nearly every waiting head is an escape entry or an escape head, and the entries
+of one node mostly share its up port. In a second run, 115 heads had waited
+more than 1,000 cycles at cycle 18,000, the longest 5,666 cycles, which is
+since the last commit. None of them had been eligible and refused in more than
+46 of those cycles, so the switch allocator does not hold them back. Of the
+5,207 packets drained in the window, 976 were reinjected in the 2,000 cycles
+after the commit and 118 to 344 in each later 2,000 cycles.
+
+After the storm the pod therefore runs almost all traffic on channel 1, whose
+up*/down* routes with 40 links down cross the few live links of the root, and
+many held escape channels send at most two flits per credit loop. It delivered
+about 1.8 flits per cycle at cycle 20,000, while the hosts had offered 6.4 flits
+per cycle (``+rate`` 200 at 32 nodes) until traffic stopped, so the packets
+accepted and drained during the window wait well past the bound. The
+escape channel's share of the input buffer and the escape entry rule are set by
+the architecture, and no change to them was made.
 
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -165,7 +165,7 @@ set).
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`. Seeds 2 and 116 moved to `make regress-net`, and seeds 101 to 140 passed there on release 1.1 (40 of 40, 18 in the hardware source). `make regress-net` was not run on this tree | `make test` (agr_tb_net random), `make regress-net` |
-| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 522 deferrals at full records and the floods end 5,188 to 5,534 cycles after the failure, but that test then fails on an undelivered packet (known issues) | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1) |
+| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 348 to 681 deferrals at full records and the floods end 5,188 to 5,613 cycles after the failure, but that test then exceeds its packet age bound (known issues) | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
@@ -232,7 +232,7 @@ Three network tests are marked `known`, and no proof is listed in
 `dv/formal/known.txt`. These items of the work after release 1.1 have not
 landed, so this tree is not release 1.1.1:
 
-- `agr_tb_net storm 1` (40 links failing at once, software table source) fails. Its floods end 5,188 to 5,534 cycles after the failure with 522 deferrals at all 32 nodes, every notice is seen with the expected key, and the maps equal the model's before and after both commits, but packet 757 is still undelivered 21,000 cycles after the last commit. With traffic stopped about 4,800 flits stay in the network, every head on the escape channel, and the escape head at node 010 input 1 is not granted output 3 for 2,000 cycles while that output keeps sending channel 1 packets of other inputs. This is a hang, possibly of the switch allocator's order among escape heads and escape entries, whose cause is not settled. A trial with a separate output order for escape heads did not clear it.
+- `agr_tb_net storm 1` (40 links failing at once, software table source) fails on its packet age bound, and is not a hang. Its floods end 5,188 to 5,613 cycles after the failure with 348 to 681 deferrals, every notice is seen with the expected key, and the maps equal the model's before and after both commits. With the age bound lifted the run delivers all 16,942 packets exactly once and passes, the last of them about 38,000 cycles after the last commit, while the bench allows 33,064 cycles from acceptance. After the storm nearly every packet runs on the escape channel, whose up*/down* routes cross the root's few live links and whose held channels are often limited to the two reserved flits of a full input buffer. The pod then delivers about 1.8 flits per cycle, so the 5,207 packets drained in the window wait long for reinjection. No wait-for cycle or lost credit was found, and no waiting head was refused in more than 46 cycles in which it was eligible (`doc/verification.rst`, Drain after the storm).
 - `agr_tb_net storm 2 +source=hardware` has not been run to its end.
 - `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
 - `agr_tb_single first_epoch` passes all eight lines in the simulator but fails all eight under Verilator in `make coverage`, where a PHY monitor sees a body flit on channel 2 of port 1 outside a packet about 4,800 cycles in (the bench draws its scenario from `$urandom`, so the two simulators run different scenarios, and `make coverage` starts every register from zero). The cause is not found, and it may be a fault of the design. Its two cover points, a first commit at epoch 129 or above in each table source, are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 76 of 78 points hit and does not fail on them.
