@@ -163,7 +163,10 @@ Second review
      - A free escape output channel alternates its grant between heads already
        on the escape channel and new escape entries.
      - ``agr_tb_single escape_turn_entry`` (entries from the timer), ``escape_turn``
-       and ``escape_turn_input`` (head and entries on one input). The
+       and ``escape_turn_input`` (head and entries on one input), and
+       ``escape_turn_order`` (an escape head behind its own input's entries
+       against another input's escape heads, which the heads' own order at
+       the output lets out after at most one of them). The
        ``agr_switch`` proof of ``make formal`` shows that an entry chosen at its
        input is refused for the turn only in the first cycle a head asks, so an
        input is never held on a refused entry. Cover points ``cover_turn_entry`` and ``cover_turn_head``.

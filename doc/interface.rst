@@ -981,6 +981,13 @@ and to entries when it was an escape head. After reset the turn is with
 entries, so an escape head waits for at most one entry's packet on its output
 channel.
 
+While the turn is with heads and an eligible escape head asks for the port,
+the output takes class 3 in a round-robin order kept for escape heads alone,
+which only a granted escape head moves on. Entries keep the order of class 3.
+With one order for both, each entry granted from an input moves the order past
+that input, so an escape head waiting there behind its own input's entries
+would lose every turn to the escape heads of another input.
+
 Node port
 ---------
 

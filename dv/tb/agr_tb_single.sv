@@ -1560,6 +1560,76 @@ module agr_tb_single;
     end
   endtask
 
+  // An escape head waits on an input whose own timed-out heads keep entering escape on the same
+  // port, while another input streams escape heads to it. Each entry granted from that input
+  // must not move the heads' order past its escape head, so the head leaves before the second
+  // escape head of the other input.
+  task automatic test_escape_turn_order();
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned StreamPackets = 8;
+    localparam int unsigned HeadBound = 1;
+    int unsigned blocked;
+    int unsigned escape;
+    int unsigned entry_input;
+    int unsigned stream_input;
+    int unsigned stream_ids[int unsigned];
+    int unsigned overtaking;
+    int crossing;
+    longint unsigned arrival;
+    agr_tb_packet fillers[$];
+    agr_tb_packet packet;
+    agr_tb_packet waiting;
+    // a short time-out keeps an entry waiting at every turn of the entries
+    host.apb.write(RegBlockedTimeout, 32'd8);
+    find_escape_pair(blocked, escape);
+    entry_input = NumTorusPorts;
+    stream_input = NumTorusPorts;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      if (p == blocked || p == escape) continue;
+      if (entry_input == NumTorusPorts) entry_input = p;
+      else if (stream_input == NumTorusPorts) stream_input = p;
+    end
+    bfm[escape].free_one_in = 2;
+
+    for (int round = 0; round < Rounds; round++) begin
+      start_probes();
+      block_port(blocked, VcAdaptive0, '{entry_input, entry_input, entry_input}, fillers);
+      for (int vc = VcAdaptive1; vc <= VcAdaptive2; vc++)
+        for (int i = 0; i < 3; i++)
+          void'(neighbour_packet(entry_input, neighbour(blocked), vc, MaxPacketFlits,
+                                 misroute_limit));
+      stream_ids.delete();
+      for (int i = 0; i < StreamPackets; i++) begin
+        packet = neighbour_packet(stream_input, neighbour(blocked), VcEscape, MaxPacketFlits, 0,
+                                  1'b1);
+        stream_ids[packet.id] = 1;
+      end
+
+      // the escape head joins once entries and the stream share the port
+      cycles(60);
+      waiting = neighbour_packet(entry_input, neighbour(blocked), VcEscape, MaxPacketFlits, 0,
+                                 1'b1);
+      cycles(600);
+      bfm[blocked].hold_buffer = 1'b0;
+      wait_delivered();
+      probing = 1'b0;
+
+      arrival  = probe_arrival(waiting.id);
+      crossing = probe_crossing(waiting.id);
+      if (arrival == 0 || crossing < 0) $fatal(1, "escape head not seen at the probes");
+      overtaking = 0;
+      foreach (probe_cross[i])
+        if (stream_ids.exists(probe_cross[i].id) && probe_cross[i].port == escape &&
+            probe_cross[i].cycle > arrival && i < crossing)
+          overtaking++;
+      $display("round %0d: %0d escape heads of input %0d left on port %0d while the head of input %0d waited",
+               round, overtaking, stream_input, escape, entry_input);
+      if (overtaking > HeadBound)
+        fail($sformatf("%0d escape heads of another input overtook a waiting escape head, bound %0d",
+                       overtaking, HeadBound));
+    end
+  endtask
+
   // the node holds ejection back for longer than the time-out; heads for this node wait and are
   // ejected, never sent into escape or drained
   task automatic test_eject_backpressure();
@@ -4524,6 +4594,7 @@ module agr_tb_single;
       "reset_state": test_reset_state();
       "escape_entry": test_escape_entry();
       "escape_turn_entry": test_escape_turn_entry();
+      "escape_turn_order": test_escape_turn_order();
       "eject_backpressure": test_eject_backpressure();
       "dateline_escape": test_dateline_escape();
       "swap_on_timeout": test_swap_on_timeout();

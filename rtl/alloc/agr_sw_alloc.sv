@@ -34,6 +34,10 @@ module agr_sw_alloc
   logic [NumPorts-1:0][NumClasses-1:0][NumPorts-1:0] output_mask_q, output_mask_d;
   logic [NumPorts-1:0] control_mask_q, control_mask_d;
 
+  // Escape heads in their turn keep an order of their own at every output, because entries
+  // granted between them would move a shared order past the same waiting head every time.
+  logic [NumPorts-1:0][NumPorts-1:0] head_mask_q, head_mask_d;
+
   function automatic logic [NumVcs-1:0] after_vc(logic [NumVcs-1:0] grant);
     return ~(grant | (grant - NumVcs'(1)));
   endfunction
@@ -138,6 +142,9 @@ module agr_sw_alloc
               && !(drop_entries && input_escape_entry[i]);
         end
         masks[c] = (c == ClassControl) ? control_mask_q : output_mask_q[o][c];
+      end
+      if (drop_entries) begin
+        masks[ClassEscEntry] = head_mask_q[o];
       end
     end
 
@@ -260,6 +267,7 @@ module agr_sw_alloc
       end
     end
     output_mask_d  = output_mask_q;
+    head_mask_d    = head_mask_q;
     control_mask_d = control_mask_q;
     for (int i = 0; i < NumPorts; i++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -271,7 +279,11 @@ module agr_sw_alloc
     for (int o = 0; o < NumPorts; o++) begin
       for (int c = 0; c < NumClasses; c++) begin
         if (send_valid_o[o] && output_class[o][c]) begin
-          output_mask_d[o][c] = after_port(output_win[o]);
+          if (c == ClassEscEntry && |(send_input_o[o] & input_escape_head)) begin
+            head_mask_d[o] = after_port(output_win[o]);
+          end else begin
+            output_mask_d[o][c] = after_port(output_win[o]);
+          end
         end
       end
     end
@@ -284,12 +296,14 @@ module agr_sw_alloc
     if (!rst_ni) begin
       input_mask_q <= '1;
       output_mask_q <= '1;
+      head_mask_q <= '1;
       control_mask_q <= '1;
       head_turn_q <= '0;
       head_asked_q <= '0;
     end else begin
       input_mask_q <= input_mask_d;
       output_mask_q <= output_mask_d;
+      head_mask_q <= head_mask_d;
       control_mask_q <= control_mask_d;
       head_turn_q <= head_turn_d;
       head_asked_q <= head_asked_d;
