@@ -569,7 +569,8 @@ network bench at a time, on a shared machine whose load average stayed between
      - 278 s, 6.2 GB
    * - ``agr_tb_net storm 1``
      - floods over 5,295 and 5,613 cycles after 40 links failed in two runs
-       of this tree, 80 keys as expected, 681 and 348 deferrals, and maps
+       made before escape heads had their own order at the switch outputs
+       (`Escape channel turns` in ``doc/interface.rst``), 80 keys as expected, 681 and 348 deferrals, and maps
        equal to the model's before and after both commits. With the bench's
        age bound of 33,064 cycles the watchdog stops the run on an
        undelivered packet, as it did earlier for packets 757 and 358. Run
@@ -583,8 +584,21 @@ network bench at a time, on a shared machine whose load average stayed between
        stays ``known`` because its age bound is not met
      - 1,516 s with the bound lifted
    * - ``agr_tb_net storm 2 +source=hardware``
-     - not run, for lack of time
-     - none
+     - run with the age bound lifted, before escape heads had their own
+       order, the line passes every other check. The floods end 5,171 cycles
+       after 40 links failed, with 537 deferrals at 32 nodes, the worst
+       ``COMPUTE_CYCLES`` is 174 against 1,024, 1,536 table pairs read back
+       match, and the maps equal the model's. All 14,872 packets are
+       delivered exactly once, 3,695 of them drained by the counters. The
+       last commit is at cycle 10,617, and accepted packets not yet
+       delivered number 4,054 at cycle 11,000, 3,459 at 20,000 and 174 at
+       33,000, so this pod empties about 23,000 cycles after its last commit.
+       Run as listed with escape heads' own order, the floods end 5,560
+       cycles after the failure with 610 deferrals at 32 nodes, epochs 1 and
+       2 are committed at cycles 10,032 and 10,734, and the watchdog stops
+       the run at cycle 34,624 on packet 349 (131 to 121), older than its
+       bound of 33,064 cycles. The line stays ``known``
+     - 948 s with the bound lifted, 432 s as listed
    * - ``agr_tb_net rejoin 1``
      - pass. Both ports of 011 towards 111 are announced with epoch 130, so
        the pod commits one epoch without 111. Every check passes and 8,011 of
@@ -668,6 +682,11 @@ per cycle (``+rate`` 200 at 32 nodes) until traffic stopped, so the packets
 accepted and drained during the window wait well past the bound. The
 escape channel's share of the input buffer and the escape entry rule are set by
 the architecture, and no change to them was made.
+
+After escape heads were given their own order at the switch outputs,
+``agr_tb_net node_fault 1``, ``link_fault 4 +protocol=fasel`` and ``uniform 1``
+were run and pass (154 s, 87 s and 68 s), with the ``agr_switch`` proof and
+the single-router tests of the escape turn and escape entry.
 
 Random network regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~

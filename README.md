@@ -233,7 +233,7 @@ Three network tests are marked `known`, and no proof is listed in
 landed, so this tree is not release 1.1.1:
 
 - `agr_tb_net storm 1` (40 links failing at once, software table source) fails on its packet age bound, and is not a hang. Its floods end 5,188 to 5,613 cycles after the failure with 348 to 681 deferrals, every notice is seen with the expected key, and the maps equal the model's before and after both commits. With the age bound lifted the run delivers all 16,942 packets exactly once and passes, the last of them about 38,000 cycles after the last commit, while the bench allows 33,064 cycles from acceptance. After the storm nearly every packet runs on the escape channel, whose up*/down* routes cross the root's few live links and whose held channels are often limited to the two reserved flits of a full input buffer. The pod then delivers about 1.8 flits per cycle, so the 5,207 packets drained in the window wait long for reinjection. No wait-for cycle or lost credit was found, and no waiting head was refused in more than 46 cycles in which it was eligible (`doc/verification.rst`, Drain after the storm).
-- `agr_tb_net storm 2 +source=hardware` has not been run to its end.
+- `agr_tb_net storm 2 +source=hardware` fails the same way. As listed, the watchdog stops it at cycle 34,624 on a packet older than its bound of 33,064 cycles. With the bound lifted it delivers all 14,872 packets and passes, the pod emptying about 23,000 cycles after the last commit.
 - `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
 - `agr_tb_single first_epoch` passes all eight lines in the simulator but fails all eight under Verilator in `make coverage`, where a PHY monitor sees a body flit on channel 2 of port 1 outside a packet about 4,800 cycles in (the bench draws its scenario from `$urandom`, so the two simulators run different scenarios, and `make coverage` starts every register from zero). The cause is not found, and it may be a fault of the design. Its two cover points, a first commit at epoch 129 or above in each table source, are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 76 of 78 points hit and does not fail on them.
 - `make regress-net` was not run on this tree, so the 40 random seeds of the network regression are from release 1.1.
