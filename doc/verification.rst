@@ -569,9 +569,9 @@ network bench at a time, on a shared machine whose load average stayed between
      - 278 s, 6.2 GB
    * - ``agr_tb_net storm 1``
      - floods over 5,295 and 5,613 cycles after 40 links failed in two runs
-       made before escape heads had their own order at the switch outputs
-       (`Escape channel turns` in ``doc/interface.rst``), 80 keys as expected, 681 and 348 deferrals, and maps
-       equal to the model's before and after both commits. With the bench's
+       made before escape heads had their own order at the switch outputs,
+       80 keys as expected, 681 and 348 deferrals, and maps equal to the
+       model's before and after both commits. With the bench's
        age bound of 33,064 cycles the watchdog stops the run on an
        undelivered packet, as it did earlier for packets 757 and 358. Run
        with the bound lifted (``+age_limit=1000000 +cycle_limit=90000``),
