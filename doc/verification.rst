@@ -580,9 +580,13 @@ network bench at a time, on a shared machine whose load average stayed between
        the model agrees. The pod does not hang, but it empties slowly after
        the last commit (cycle 12,194). Accepted packets not yet delivered
        number 5,582 when traffic stops, 5,136 at cycle 20,000, 2,743 at
-       40,000 and 13 at 50,000 (see `Drain after the storm`_). The line
-       stays ``known`` because its age bound is not met
-     - 1,516 s with the bound lifted
+       40,000 and 13 at 50,000 (see `Drain after the storm`_). Run as
+       listed with escape heads' own order, the floods end 5,534 cycles after
+       the failure with 519 deferrals at 32 nodes, epochs 1 and 2 are
+       committed at cycles 10,631 and 11,832, and the watchdog stops the run
+       at cycle 34,496 on packet 358 (033 to 112), older than its bound. The
+       line stays ``known`` because its age bound is not met
+     - 1,516 s with the bound lifted, 589 s as listed
    * - ``agr_tb_net storm 2 +source=hardware``
      - run with the age bound lifted, before escape heads had their own
        order, the line passes every other check. The floods end 5,171 cycles
