@@ -685,7 +685,9 @@ about 1.8 flits per cycle at cycle 20,000, while the hosts had offered 6.4 flits
 per cycle (``+rate`` 200 at 32 nodes) until traffic stopped, so the packets
 accepted and drained during the window wait well past the bound. The
 escape channel's share of the input buffer and the escape entry rule are set by
-the architecture, and no change to them was made.
+the architecture, and no change to them was made. With the blocked time-out
+raised from 64 to 512 cycles (``+timeout=512``) the line as listed still stops
+on its bound, at cycle 35,264, so a later escape entry alone does not clear it.
 
 After escape heads were given their own order at the switch outputs,
 ``agr_tb_net node_fault 1``, ``link_fault 4 +protocol=fasel`` and ``uniform 1``
