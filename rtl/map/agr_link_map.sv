@@ -192,7 +192,6 @@ module agr_link_map
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_pending_q <= 1'b0;
-      commit_epoch_q <= '0;
       sweep_active_q <= 1'b0;
       sweep_node_q <= '0;
       sweep_bound_q <= '0;
@@ -210,13 +209,16 @@ module agr_link_map
       // a commit during a sweep is kept, and its epoch covers every older one
       if (commit_i) begin
         commit_pending_q <= 1'b1;
-        commit_epoch_q   <= commit_epoch_i;
       end
     end
   end
 
-  // the swept epoch is read only while a sweep runs, which always loads it first
+  // the commit's epoch is read only behind commit_pending_q, which every load sets, and the swept
+  // epoch only while a sweep runs, which always loads it first, so neither takes a reset
   always_ff @(posedge clk_i) begin
+    if (commit_i) begin
+      commit_epoch_q <= commit_epoch_i;
+    end
     if (sweep_start) begin
       sweep_epoch_q <= commit_epoch_q;
     end
