@@ -500,8 +500,8 @@ committed, and each node can choose its own reconfiguration protocol. The
 reader worked the mixed-protocol argument and the two-cycle switch through
 ud-sel beside static and fa-sel, a node fault and a second fault that raises
 the severity, and found them sound. The cases below were checked and the plan
-was changed. G1 to G4 are built in release 1.1.1. The protocol selector of G5
-is not built yet.
+was changed. G1 to G5 are built in this tree, G5 with the protocol selector.
+G6 was found later by the 40-link storm test and is not decided.
 
 .. list-table::
    :header-rows: 1
@@ -573,8 +573,7 @@ is not built yet.
        without opening a window.
      - ``agr_tb_single compute_reset 3 +first_epoch=200`` and
        ``first_epoch`` with first epochs 127, 128, 129 and 255 in both table
-       sources, and ``agr_tb_net rejoin``, which still fails for a reason not yet
-       found (see the README's known issues). Cover points
+       sources, and ``agr_tb_net rejoin``. Cover points
        ``cover_first_commit_high_epoch`` and
        ``cover_first_computed_commit_high_epoch``.
    * - G5
@@ -586,6 +585,26 @@ is not built yet.
      - Load is counted at the interfaces: first transmissions of user flits
        on the six PHY transmit interfaces and beats accepted on the
        AXI4-Stream output, with the interval boundaries there.
-     - Not built yet. The protocol selector and its single-router test of the
-       load count against the bench's own count come with automatic protocol
-       selection.
+     - ``agr_tb_single select_load_count`` (every interval's count against
+       the bench's own count at the interfaces, with ejection backpressure
+       and a replay) and ``select_threshold`` (counts exactly on each
+       threshold). With the bench's transmit count moved two cycles earlier
+       in a copy of the bench, 35 of the 81 reads of ``select_load_count 1``
+       failed.
+   * - G6
+     - Forty links of the 4x4x2 torus fail in one cycle. The floods end and
+       both epochs commit, but nearly all traffic then runs on the escape
+       channel, whose up*/down* routes cross the few live links of the root.
+       Escape channels wait for credit, many held to the two reserved slots
+       because the far buffer's shared space is full, and the pod delivers
+       about 1.8 flits a cycle. Every packet is delivered exactly once, but
+       up to 38,000 cycles after the last commit, past the network bench's
+       age bound of 33,064 cycles. No cycle of waits, lost credit or starved
+       request was found.
+     - medium
+     - Not decided. A larger share of the input buffer for the escape
+       channel, or a rule that keeps adaptive routes open longer before a
+       head enters escape, are the candidates. Each changes the plan and is
+       reviewed before it is built.
+     - ``agr_tb_net storm 1`` and ``storm 2 +source=hardware``, both known
+       failures on the age bound.

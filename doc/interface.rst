@@ -1384,7 +1384,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
      - register map version
    * - 0x0008
      - ``NODE``
