@@ -1484,6 +1484,19 @@ in the controller's generate block for the neighbours of its own node. That
 block now calls the package function ``torus_neighbour``, so the row's line is
 gone and the row left the table. No replacement has been drawn for it.
 
+The split map field and the owed clear added rows 47 and 48 with
+``DRAW_ROUND=3 draw.sh map 1 1``. Row 47 set the reset value of the register
+that holds a commit's epoch to all ones. That register is read only when a
+sweep starts, which needs the pending flag that every load of the register
+sets, so the row survived ``agr_tb_ctrl defer_owed_row``. A miter of the map
+and its mutant at two rows, as for row 44, was not proved by abc pdr in 50
+minutes. The reset was then removed from the register as redundant, as for
+row 34, so the row's line is gone and the row left the table, and row 53 was
+drawn in its place with ``DRAW_ROUND=4 draw.sh map 1 0``. Row 48 (the default
+of the issue stage's next value) and row 53 (the reset of the issue stage)
+are caught by ``agr_tb_ctrl defer_owed_row``, row 53 by the compute unit's
+assertion on outstanding requests.
+
 The table compute unit's rows were drawn with ``draw.sh table``, one control
 and one data line a round. Rounds 1, 3 and 4 drew from the traversal engine and
 its queue with ``agr_tb_traverse random`` as the test, and round 2 from the
@@ -1573,8 +1586,8 @@ Deadlock detector           2      drawn, one caught, one waived (row
 Reconfiguration controller  5      drawn, three caught, one waived (row
                                    replaced after its line was rewritten),
                                    one left after its line was removed
-Link map                    2      drawn, both caught (one row replaced after
-                                   its line was removed)
+Link map                    4      drawn, all caught (two rows replaced after
+                                   their lines were removed)
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
 Deferral unit               2      drawn, one caught, one proved equal
