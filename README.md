@@ -91,6 +91,20 @@ were not run are listed under known issues.
   takes an epoch another node has committed. After reset no epoch is active
   or pending, and until its first commit a node injects nothing, holds the
   user flits it receives unrouted and opens no window.
+- Protocol selector: with `PROTOCOL.AUTO` set, each node chooses its own
+  protocol for a window from its load class and the severity of the faults it
+  has heard of, through a nine-cell policy register whose reset value never
+  chooses static. Load is the count of user flits that left the node at its
+  interfaces (first transmissions on the six PHY transmit interfaces and
+  beats accepted on the AXI4-Stream output) in the last interval of 2^K
+  cycles, classed against two thresholds. Severity counts the distinct new
+  notices recorded since the window opened against two thresholds, and rises
+  for a port of this node declared down or a second pending epoch. The choice
+  is made when the window opens and at every rise of severity, applies two
+  cycles later to the input units, the deadlock detectors and the injection
+  input, and is logged. The settings are latched when a window opens, and
+  `SELECT_STATUS` gives the last load count, the load class, the severity and
+  the protocol in force. With `AUTO` clear nothing changes.
 - Link map: the fault state of the pod, one row per node with a 30-bit field
   per port. Its link part (down, pending, 8-bit epoch) is merged by every
   notice naming the port, and its origin part (origin bit, the notice's own
@@ -111,7 +125,9 @@ were not run are listed under known issues.
   cannot be taken are refused and logged.
 - Speculative separable VC and switch allocation in one stage with the
   specified priority classes, adaptive port choice by downstream credits and
-  an 8x8 crossbar that multicasts control flits.
+  an 8x8 crossbar that multicasts control flits. Escape heads in their turn
+  keep a round-robin order of their own at every output, so escape entries
+  granted from one input cannot starve an escape head of another.
 - Injection: packetizer with range check and epoch stamp, blocked timer and
   escape entry of its own, token-bucket throttle and static-mode stop inside a
   window, and a reinjection arbiter that alternates new and drained packets
