@@ -288,6 +288,12 @@ Test                       Contents
                            window act from the next window on
 ``select_reset``           reset inside a switched window, ``SELECT_STATUS`` read in the
                            first cycle after reset, reset values and a window after it
+``select_reset_interval``  ``K`` kept at its reset value: over two resets with zero
+                           thresholds, ``SELECT_STATUS`` read from three cycles before
+                           to two cycles after the first interval's last cycle L and
+                           at L + 4, and later the counts of the two intervals on
+                           either side of an interval end with flits leaving in both
+                           of its cycles
 ``select_boundary``        windows opened zero to four cycles after the last cycle of an
                            interval with a burst above the high threshold, which follows
                            an empty one, timed from the measured delay of a notice

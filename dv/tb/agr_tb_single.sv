@@ -4586,6 +4586,7 @@ module agr_tb_single;
       "select_change_k": test_select_change_k();
       "select_latched": test_select_latched();
       "select_reset": test_select_reset();
+      "select_reset_interval": test_select_reset_interval();
       "select_boundary": test_select_boundary();
       "select_two_rises": test_select_two_rises();
       "select_write_edge": test_select_write_edge();
@@ -6246,6 +6247,124 @@ module agr_tb_single;
     select_close();
     wait_delivered();
   endtask
+
+  // K keeps its reset value, so the first interval after reset runs from the first cycle after
+  // reset F to L = F + 1023. No user flit can leave before the first commit, which takes longer
+  // than that, so zero thresholds stand in for a count: the class is 0 until L + 2 and 2 from
+  // then on. Reads are placed at L + 1 after one reset and at L + 2 after another. Traffic then
+  // leaves in the cycles around the end of a later interval at the same K, whose bounds follow
+  // from F only, and the counts on either side of it must match the bench's.
+  task automatic test_select_reset_interval();
+    localparam int unsigned Lead = 160;
+    localparam int unsigned Tail = 120;
+    longint unsigned length = longint'(1) << Log2Reset;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned boundary;
+    longint unsigned stop;
+    int unsigned step = 0;
+    logic [31:0] value;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      forget_traffic();
+      void'(host.source.flush());
+      reset.apply();
+      scoreboard.excuse_outstanding(here_id);
+      watchdog.forget_all();
+      first = reset.release_cycle + 2;
+      last = first + length - 1;
+      if (load.log2_length(here_id) != Log2Reset || load.interval_start(here_id, last) != first)
+        $fatal(1, "the bench does not take the first interval from cycle %0d", first);
+      host.apb.write(LoadMediumAddr, 32'd0);
+      host.apb.write(LoadHighAddr, 32'd0);
+      select_medium = 0;
+      select_high = 0;
+      while (current_cycle < last - 12) cycles(1);
+      read_status_at(last - 3 + pass, value);
+      check_status($sformatf("read in cycle L - %0d", 3 - pass), value, 1'b1, first, last + 1);
+      read_status_at(last - 1 + pass, value);
+      check_status($sformatf("read in cycle L %0d", pass - 1), value, 1'b1, first, last + 1);
+      read_status_at(last + 1 + pass, value);
+      check_status($sformatf("read in cycle L + %0d", pass + 1), value, pass == 0, first,
+                   last + 1);
+      read_status_at(last + 4, value);
+      check_status("read in cycle L + 4", value, 1'b0, first, last + 1);
+    end
+
+    configure();
+    for (int p = 0; p < NumTorusPorts; p++) bfm[p].far_heartbeat = 32;
+    wait_links_up();
+    host.apb.write(LoadMediumAddr, 32'd1);
+    host.apb.write(LoadHighAddr, 32'd2);
+    select_medium = 1;
+    select_high = 2;
+    $display("MEASURED select_reset_bring_up=%0d", current_cycle - first);
+
+    // the first interval end at least Lead cycles ahead
+    boundary = last;
+    while (boundary < current_cycle + Lead + 20) boundary += length;
+    if (load.interval_start(here_id, boundary + 1) != boundary + 1)
+      $fatal(1, "the bench does not end an interval in cycle %0d", boundary);
+
+    // host packets to neighbours and neighbours' packets to this node, about one flit a cycle
+    // at each interface from Lead cycles before the boundary to Tail cycles after it
+    host.source.gap_percent = 0;
+    host.sink.ready_percent = 100;
+    while (current_cycle < boundary - Lead) cycles(1);
+    stop = boundary + Tail;
+    while (current_cycle < stop) begin
+      void'(host_packet(neighbour(step % NumTorusPorts), MaxPacketFlits));
+      void'(neighbour_packet(step % NumTorusPorts, here_id, VcAdaptive0 + step % 3,
+                             MaxPacketFlits));
+      step++;
+      cycles(MaxPacketFlits - 1);
+    end
+    wait_delivered();
+    $display("MEASURED select_reset_boundary_flits=%0d,%0d interval_flits=%0d,%0d",
+             load.count(here_id, boundary, boundary + 1),
+             load.count(here_id, boundary + 1, boundary + 2),
+             load.count(here_id, boundary + 1 - length, boundary + 1),
+             load.count(here_id, boundary + 1, boundary + 1 + length));
+    if (load.count(here_id, boundary, boundary + 1) == 0 ||
+        load.count(here_id, boundary + 1, boundary + 2) == 0)
+      fail($sformatf("no flit left in cycle %0d or %0d, the last and first of two intervals",
+                     boundary, boundary + 1));
+
+    // each interval once it has ended, away from its boundaries
+    while (current_cycle < boundary + length / 2) cycles(1);
+    host.apb.read(SelectStatusAddr, value);
+    check_status("read after the interval that ends at the boundary", value, 1'b0,
+                 boundary + 1 - length, boundary + 1);
+    while (current_cycle < boundary + length + length / 2) cycles(1);
+    host.apb.read(SelectStatusAddr, value);
+    check_status("read after the interval that starts at the boundary", value, 1'b0,
+                 boundary + 1, boundary + 1 + length);
+  endtask
+
+  // a SELECT_STATUS read whose access phase is in the given cycle
+  task automatic read_status_at(longint unsigned access, output logic [31:0] value);
+    bit error;
+    if (current_cycle + 1 > access) $fatal(1, "cycle %0d is already past", access);
+    while (current_cycle + 1 < access) cycles(1);
+    host.apb.transfer(1'b0, SelectStatusAddr, '0, value, error, '1, 1'b1);
+    @(negedge clock_if.clk);
+    if (error || load_read_cycle != access)
+      fail($sformatf("SELECT_STATUS read meant for cycle %0d had its access phase in cycle %0d",
+                     access, load_read_cycle));
+  endtask
+
+  // SELECT_STATUS against the bench's count of cycles from to to - 1, or against reset values
+  // before the first interval is measured
+  function automatic void check_status(string when, logic [31:0] value, bit unmeasured,
+                                       longint unsigned from, longint unsigned to);
+    int expected = unmeasured ? 0 : int'(load.count(here_id, from, to));
+    int expected_class = unmeasured ? 0 : agr_model_load_class(expected, int'(select_medium),
+                                                                  int'(select_high));
+    if (value[LoadCountWidth-1:0] != expected[LoadCountWidth-1:0] ||
+        value[21:20] != expected_class[1:0] || value[31] != !unmeasured)
+      fail($sformatf("%s: SELECT_STATUS 0x%08h, expected count %0d class %0d measured %0d (cycles %0d to %0d)",
+                     when, value, expected, expected_class, !unmeasured, from, to - 1));
+  endfunction
 
   initial begin
     int unsigned seed;
