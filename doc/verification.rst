@@ -1476,11 +1476,19 @@ interval's flit sum. Each row's test is the selection test that checks what
 the line drives: ``select_load_count`` compares every interval's count with
 the bench's own count at the interfaces, and ``select_rise`` checks the
 logged choices. Rows 49, 51 and 52 are caught. Row 50 resets the interval
-phase to all ones, which makes only the first interval after reset one cycle
-longer. It survives ``select_load_count``, ``select_reset``,
-``select_first_interval`` and ``select_boundary``, because each of them
-changes K before it measures and a change of K restarts the phase. A test that
-keeps the reset K and reads the first interval's bounds is needed to catch it.
+phase to all ones, which makes the first interval after reset one cycle longer
+and moves every later interval end by one cycle. It survives
+``select_load_count``, ``select_reset``, ``select_first_interval`` and
+``select_boundary``, because each of them changes K before it measures and a
+change of K restarts the phase. Its test became ``select_reset_interval``,
+which keeps the reset K and catches it three ways: the read in cycle L + 2 of
+the first interval finds ``MEASURED`` still clear, and both counts around the
+later interval end are off by the flits of one cycle. No user flit can leave
+the node before the first commit, which needs 2,048 ``TABLE_DATA`` writes or
+a computation that waits for the map's reset sweep, and so comes after the
+first four intervals of 1,024 cycles. The first
+interval's count is therefore always zero, and its end is seen through the
+load class, which is 2 under zero thresholds once the interval is measured.
 
 ==========================  =====  ===========================================
 Unit                        Share  State
@@ -1505,8 +1513,7 @@ Link map                    2      drawn, both caught (one row replaced after
 Table compute unit          6      drawn, five caught, one proved equal
                                    (two control lines not kept, see above)
 Deferral unit               2      drawn, one caught, one proved equal
-Protocol selector           4      drawn, three caught, one survived (row
-                                   48, see above)
+Protocol selector           4      drawn, all caught
 ==========================  =====  ===========================================
 
 Formal proofs
