@@ -213,15 +213,18 @@ The router is about 580,000 cells, so it is laid out unit by unit from one
 configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>`. The link map
-and the controller were laid out again on this tree: the link map on its final
-RTL, and the controller on its final RTL. The controller is
-now about 81,000 cells and the link map has ten 2048x39 macros for its 30-bit
-fields, and both were laid out whole. The table compute unit, the table manager
-and the CSR block were laid out on release 1.1, the table manager with a 50 ps
-hold margin as the drain unit has (`syn/config.mk`), and the other units on
-earlier trees. The table manager, the input unit, the injection unit and the
-CSR block changed on this tree and were not laid out again. The method and the port budgets are in `doc/verification.rst`.
+micrometres, and every row is measured by `make pnr UNIT=<unit>`. The protocol
+selector was laid out on the final tree. The link map and the controller were
+laid out on the tree before the protocol selector, the link map before the
+reset of its commit epoch register was removed and the controller before it
+gained the selector's three outputs. The controller is about 81,000 cells and
+the link map has ten 2048x39 macros for its 30-bit fields, and both were laid
+out whole. The table compute unit, the table manager and the CSR block were
+laid out on release 1.1, the table manager with a 50 ps hold margin as the
+drain unit has (`syn/config.mk`), and the other units on earlier trees. The
+table manager, the input unit, the injection unit, the switch, the link layer
+and the CSR block changed after their layouts and were not laid out again. The
+method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -237,6 +240,7 @@ CSR block changed on this tree and were not laid out again. The method and the p
 | agr_csr | 16,009 | 26,444 | 3,975 | 2 | 615.8 | 44.0 | 1010.3 | 18.0 | 0 | 0 | pass |
 | agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
 | agr_table_compute | 150,410 | 169,456 | 53,799 | 10 | 188.5 | 60.2 | 773.5 | 20.1 | 0 | 0 | pass |
+| agr_proto_select | 1,049 | 1,472 | 188 | 0 | 933.9 | 33.2 | 1226.7 | 20.6 | 0 | 0 | pass |
 
 ## Known issues
 
