@@ -2104,7 +2104,6 @@ module agr_tb_single;
   // that the log gave each a window-drain entry.
   task automatic expect_reinjection(ref int unsigned by_window[$]);
     agr_tb_event_t events[$];
-    sent_record_t record;
     int unsigned logged;
     host.read_events(events);
     logged = 0;
@@ -2112,21 +2111,7 @@ module agr_tb_single;
     if (logged != drained_ids.size())
       fail($sformatf("%0d window drain events for %0d drained packets", logged,
                      drained_ids.size()));
-    foreach (drained_ids[i]) begin
-      if (records.exists(drained_ids[i])) begin
-        record = records[drained_ids[i]];
-        record.in_port = PortNode;
-        record.word.epoch = EpochWidth'(active_epoch + 1);
-        record.word.misroute = '0;
-        record.word.escape = 1'b0;
-        record.word.phase_down = 1'b0;
-        record.word.reinjected = 1'b1;
-        record.escape_decision = -1;
-        records[drained_ids[i]] = record;
-      end
-      by_window.push_back(drained_ids[i]);
-    end
-    drained_ids.delete();
+    expect_reinjected_drains(by_window);
   endtask
 
   function automatic bit listed(const ref int unsigned ids[$], input int unsigned id);

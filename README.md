@@ -186,17 +186,20 @@ set).
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
 | Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
+| Load count of the protocol selector | equal to the count at the interfaces | equal to the bench's own count of first user-flit transmissions and accepted ejection beats in every interval read, with 103 and 105 replayed flits and the ejection held for 3,846 and 3,649 cycles, and with counts exactly on each threshold | `make test` (agr_tb_single select_load_count 1 and 2, select_threshold, select_reset_interval) |
+| Protocol switch after a severity rise | from two cycles after the rise | static in force 3 cycles after the raising notice is on the receive interface, no frame taken after it. Every rise into ud-sel/fa-sel, static and throttle acts as specified | `make test` (agr_tb_single select_rise 1 to 3) |
+| Neighbouring nodes in different protocols in one window, automatic setting | choices equal to the model's | use case 1 around a hot spot: 31 of 32 nodes checked exactly (one opened too close to an interval's end for an exact count) with 34 links between nodes in different protocols, and 32 of 32 with 33 such links in the hardware source. Every packet delivered exactly once | `make test` (agr_tb_net select_hot_spot 1 and 2) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -14.8 ps, total -74.5 ps, 616,293 cells, on the final tree, on a path of the traversal queue (table compute unit) whose RTL did not change. The synthesis tool's estimate of the layout meets the clock with 94 ps to spare. The best figure of this work, +65.7 ps with total 0 and 616,843 cells, is from a tree whose controller differs from the final one in the mask of the notices that reach its epoch unit | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the link map and the controller on this tree, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). The table manager, input unit, injection unit and CSR block changed on this tree and were not laid out again | `make pnr` |
-| Routed netlist equal to its RTL | every unit | 12 of 12 units proved equal when laid out (the link map and the controller on this tree), macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis, which differs from the final one in the controller's epoch-unit mask | `make gatesim` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -245.9 ps, total -35,065 ps, 621,091 cells, on the final tree, on the record's path from the active epoch through its 32 epoch compares into its free count. The synthesis tool's estimate of the layout meets the clock with 39 ps to spare. The best figure of this work, +65.7 ps with total 0, is from a tree before the deferral unit's last mask change, and the tree before the protocol selector gave -14.8 ps | `make synth` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the protocol selector on the final tree, the link map and the controller on the tree before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the protocol selector on this tree), macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis. Not run on this tree | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.2% of lines and 98.0% of branches, every unit at 95.2% or more, the link map at 100% and 98.2% and the controller at 99.4% and 97.5% | `make coverage` |
 | Cover points of the test plan | every point hit | 76 of 78, among them a deferral, a full deferral queue, an owed row re-recorded and a first copy looked up while deferring. The two first-commit points at epoch 129 or above were missed because their test failed under Verilator on two faults of the bench. With the bench corrected, the coverage script of `make coverage` run over the first_epoch, reset_traffic and compute_reset lines alone passes all 14 lines and hits both points 3 times each. The whole target was not run again | `make coverage` |
 | Formal proofs | every proof passes | 18 of 18 jobs pass, among them the new `agr_defer` (no deferred notice lost, the owed-row vector and the owed bits agree, by induction) and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded. `agr_record` and `agr_switch` reached the old 600 s limit at a load average near 40 and passed alone in 102 s and 135 s | `make formal` |
-| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | the replay model 1,775,930 states in 87 s (release 1.0). The flood model with deferral: six passing scopes up to 2,316,237 states (`record_full`, 194 s), `record_full_cycle`, the hang of release 1.1, now passes (351,257 states, 38 s), and ten known-bad rules, five of them for deferral, fail as they must. `one_fault` and `record_full` reached the five-minute limit inside one `make model` on a machine at a load average of 35 to 100, and passed when run again alone (164 s and 194 s) | scopes of `make model` (`dv/murphi/run_flood.sh`) |
-| Mutants | every fault caught, at most two waived | 40 rows: 36 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). The deferral unit's two rows and the first epoch's row are new | `make mutants` |
+| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on the final models at a load average of 30 to 65: the replay model 1,775,930 states in 84 s, the flood model's scopes `one_fault` (791,971 states, 139 s), `two_nodes` (1,189,306, 151 s), `record_full_cycle` (351,257, 32 s), `lost_acknowledgment` and `start_without_window` pass, and its ten known-bad rules fail as they must. `record_full` reached the five-minute limit in that run and passed alone in 246 s at a load average near 20 (2,316,237 states) | `make model` (`dv/murphi/run_flood.sh`) |
+| Mutants | every fault caught, at most two waived | 46 rows: 42 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). New on this tree: the link map's rows 48 and 53 and the protocol selector's rows 49 to 52 | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 100 ps between trees that differ little. On this tree the worst
@@ -248,18 +251,27 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-Three network tests are marked `known`, and no proof is listed in
+Two network tests are marked `known`, and no proof is listed in
 `dv/formal/known.txt`. These items of the work after release 1.1 have not
 landed, so this tree is not release 1.1.1:
 
-- `agr_tb_net storm 1` (40 links failing at once, software table source) fails on its packet age bound, and is not a hang. Its floods end 5,188 to 5,613 cycles after the failure with 348 to 681 deferrals, every notice is seen with the expected key, and the maps equal the model's before and after both commits. With the age bound lifted the run delivers all 16,942 packets exactly once and passes, the last of them about 38,000 cycles after the last commit, while the bench allows 33,064 cycles from acceptance. After the storm nearly every packet runs on the escape channel, whose up*/down* routes cross the root's few live links and whose held channels are often limited to the two reserved flits of a full input buffer. The pod then delivers about 1.8 flits per cycle, so the 5,207 packets drained in the window wait long for reinjection. No wait-for cycle or lost credit was found, and no waiting head was refused in more than 46 cycles in which it was eligible (`doc/verification.rst`, Drain after the storm).
+- `agr_tb_net storm 1` (40 links failing at once, software table source) fails on its packet age bound, and is not a hang. Its floods end 5,188 to 5,613 cycles after the failure with 348 to 681 deferrals, every notice is seen with the expected key, and the maps equal the model's before and after both commits. With the age bound lifted the run delivers all 16,942 packets exactly once and passes, the last of them about 38,000 cycles after the last commit, while the bench allows 33,064 cycles from acceptance. After the storm nearly every packet runs on the escape channel, whose up*/down* routes cross the root's few live links and whose held channels are often limited to the two reserved flits of a full input buffer. The pod then delivers about 1.8 flits per cycle, so the 5,207 packets drained in the window wait long for reinjection. No wait-for cycle or lost credit was found, and no waiting head was refused in more than 46 cycles in which it was eligible (`doc/verification.rst`, Drain after the storm). Meeting the bound needs a change of the plan, a larger buffer share for the escape channel or a later escape entry, which is review case G6 in `doc/design_review.rst` and is not decided.
 - `agr_tb_net storm 2 +source=hardware` fails the same way. As listed, the watchdog stops it at cycle 34,624 on a packet older than its bound of 33,064 cycles. With the bound lifted it delivers all 14,872 packets and passes, the pod emptying about 23,000 cycles after the last commit.
-- `agr_tb_net rejoin 1` fails on its bench: three recovery discards of packets lost with the reset are matched only at the end of the test, after the monitors' 32-head history has moved past them (`doc/verification.rst`).
-- `make regress-net` was not run on this tree, so the 40 random seeds of the network regression are from release 1.1.
-- `make model` was not run whole on the final model. Its scopes were run one or two at a time (see Measured results), and `one_fault` and `record_full` reach the five-minute limit when the machine is loaded.
-- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the last item below).
-- `make synth` misses the clock by 14.8 ps on the final tree (see Measured results).
-- Only the link map and the controller were laid out again. The table manager, the input unit, the injection unit and the CSR block also changed (first-commit bit, held heads, `DEFERRED`) and were not laid out again.
+- `make synth` misses the clock on the final tree by 245.9 ps (see Measured results), on the record's path from the active epoch through 32 epoch compares into its free count, whose RTL did not change. Two attempts on the earlier tree ended at -14.8 ps, and this tree was not synthesized again after a fix.
+- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the CI item below).
+- `make gatesim` was not run on this tree.
+- The units laid out before the last changes were not laid out again (see Layout, unit by unit).
+
+The protocol selector is built, tested in one router and in the 4x4x2 network
+(use case 1 around a hot spot in both table sources), proved and laid out, and
+its mutant rows are caught. These items of automatic protocol selection have
+not landed yet:
+
+- Network tests of use case 3 (a second fault in a window raising severity to 2) and use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting.
+- The random network test does not draw the automatic setting, and `make regress-net` has no seeds that do.
+- The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
+- The bench-side cover points of the selection tests are hit in the simulator, and `make coverage` reports them from its run of the single-router bench.
+- `make synth` misses the clock (above), and the selector's own layout meets it.
 
 Other weaknesses found by tests, review and the benches:
 
