@@ -72,7 +72,38 @@ module agr_tb_net #(
   int unsigned misroute_limit = 2;
   int unsigned manager_delay = 2000;
   bit hardware_source;
+  bit automatic_setting;
   int first_epoch = 0;
+
+  // automatic protocol selection
+  localparam int unsigned SelectLog2 = 9;
+  localparam int unsigned SelectPolicy = 32'h3EFB5;
+  localparam int unsigned SelectorSource = 18;
+
+  typedef struct {
+    int unsigned log2_length;
+    int unsigned load_medium;
+    int unsigned load_high;
+    int unsigned moderate;
+    int unsigned severe;
+    int unsigned policy;
+  } select_settings_t;
+
+  // what a node had counted when it made a choice
+  typedef struct {
+    int notices;
+    bit local_down;
+    int pending;
+  } select_facts_t;
+
+  select_settings_t selection = '{
+      log2_length: SelectLog2,
+      load_medium: 250,
+      load_high: 450,
+      moderate: 3,
+      severe: 5,
+      policy: SelectPolicy
+  };
 
   // bench
 
@@ -498,11 +529,14 @@ module agr_tb_net #(
     void'(flood.finish($sformatf("fault at %s port %0d", torus.label(node), port)));
   endtask
 
-  // each node's own window and the first beat of every frame its injection input took
+  // each node's first window, all its windows, and the first beat of every frame its injection
+  // input took
   bit watch_windows;
   longint window_opened[MaxNodes];
   longint window_closed[MaxNodes];
   agr_epoch_t window_pending[MaxNodes];
+  longint window_starts[MaxNodes][$];
+  longint window_ends[MaxNodes][$];
   bit frame_open[MaxNodes];
   longint unsigned frame_started[MaxNodes][int unsigned];
 
@@ -553,6 +587,8 @@ module agr_tb_net #(
     foreach (window_opened[n]) begin
       window_opened[n] = -1;
       window_closed[n] = -1;
+      window_starts[n].delete();
+      window_ends[n].delete();
       frame_open[n] = 1'b0;
       frame_started[n].delete();
     end
@@ -570,6 +606,10 @@ module agr_tb_net #(
     if (window.open !== 1'b1 && window_opened[n] >= 0 && window_closed[n] < 0) begin
       window_closed[n] = longint'(cycle);
     end
+    if (window.open === 1'b1 && window_starts[n].size() == window_ends[n].size())
+      window_starts[n].push_back(longint'(cycle));
+    if (window.open !== 1'b1 && window_starts[n].size() > window_ends[n].size())
+      window_ends[n].push_back(longint'(cycle));
     if (request.tvalid === 1'b1 && ready) begin
       if (!frame_open[n]) frame_started[n][agr_tb_packet::id_of(request.tdata)] = cycle;
       frame_open[n] = !request.tlast;
@@ -1108,6 +1148,11 @@ module agr_tb_net #(
     int unsigned port;
     manager_delay = 1000;
     bring_up();
+    if (automatic_setting) begin
+      start_window_watch();
+      start_selection();
+      write_selection();
+    end
     start_traffic();
     repeat (1000) @(posedge clock_if.clk);
     pick_link(node, port);
@@ -1132,6 +1177,7 @@ module agr_tb_net #(
                                 torus.label(node_index), value[7:0], manager.active_epoch));
       end
     end
+    if (automatic_setting) check_all_choices();
   endtask
 
   function automatic bit touches(agr_tb_packet packet, int unsigned victim);
@@ -2503,11 +2549,14 @@ module agr_tb_net #(
     int unsigned excused = 0;
     int unsigned errors_injected = 0;
     string sinks = "";
+    agr_tb_random setting_draw = new("protocol setting");
     if (!$test$plusargs("protocol=")) begin
       protocol = agr_protocol_e'(random.range(0, 3));
+      automatic_setting = setting_draw.chance(1, 5);
     end
     if (!$test$plusargs("timeout=")) blocked_timeout = random.chance(1, 2) ? 32 : 64;
     if (!$test$plusargs("rate=")) rate_permille = random.range(100, 250);
+    if (automatic_setting) draw_selection(setting_draw);
     manager_delay = 300;
     if (!$test$plusargs("source=")) begin
       agr_tb_random source_draw = new("table source");
@@ -2517,9 +2566,17 @@ module agr_tb_net #(
     second_kind = random_fault_e'(random.range(0, 1));
     bring_up();
     $display("bench: random run, protocol %s, time-out %0d, %0d permille, faults %s then %s, %s tables",
-             protocol.name(), blocked_timeout, rate_permille, first_kind.name(),
-             second_kind.name(), hardware_source ? "hardware" : "software");
-    if (protocol == ProtocolThrottle) begin
+             automatic_setting ? "automatic" : protocol.name(), blocked_timeout, rate_permille,
+             first_kind.name(), second_kind.name(), hardware_source ? "hardware" : "software");
+    if (automatic_setting) begin
+      $display("bench: intervals of 2^%0d cycles, load thresholds %0d and %0d flits, severity thresholds %0d and %0d notices, policy 0x%05h",
+               selection.log2_length, selection.load_medium, selection.load_high, selection.moderate,
+               selection.severe, selection.policy);
+      start_window_watch();
+      start_selection();
+      write_selection();
+    end
+    if (protocol == ProtocolThrottle || automatic_setting) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
     end
     foreach (host[n]) begin
@@ -2531,6 +2588,9 @@ module agr_tb_net #(
     foreach (channel[n, p]) if (channel[n][p] != null) channel[n][p].set_error_rate(1, 10000);
     record_hops();
     start_traffic();
+
+    // two intervals, so that the class of the first window is taken from one full of traffic
+    if (automatic_setting) repeat (2 << selection.log2_length) @(posedge clock_if.clk);
     repeat (random.range(200, 600)) @(posedge clock_if.clk);
     random_fault(first_kind, first_declared);
     wait_commits(2);
@@ -2580,6 +2640,7 @@ module agr_tb_net #(
       end
       $display("bench: %0d packets excused for the failed node", excused);
     end
+    if (automatic_setting) check_all_choices();
   endtask
 
   // every head of one packet seen on a link, drained or reinjected, for a diagnosis
@@ -2601,18 +2662,265 @@ module agr_tb_net #(
   endfunction
 
 
+  // automatic setting
+
+  // K acts from the cycle after the write's access phase, which ends at the edge the write
+  // returns on, and the next interval starts a cycle later
+  task automatic start_selection();
+    agr_tb_load_counter load = new();
+    agr_tb_net_monitor::load = load;
+    for (int unsigned n = 0; n < torus.count; n++) load.reset_node(n, reset[n].release_cycle + 2, 10);
+    foreach (host[n]) begin
+      host[n].apb.write(RegProtocol, 32'h10);
+      host[n].apb.write(RegLoadInterval, 32'(selection.log2_length));
+      load.change(n, current_cycle, selection.log2_length);
+    end
+  endtask
+
+  task automatic write_selection();
+    foreach (host[n]) begin
+      host[n].apb.write(RegLoadMedium, 32'(selection.load_medium));
+      host[n].apb.write(RegLoadHigh, 32'(selection.load_high));
+      host[n].apb.write(RegSeverityThreshold, 32'((selection.severe << 8) | selection.moderate));
+      host[n].apb.write(RegProtocolPolicy, 32'(selection.policy));
+    end
+  endtask
+
+  // Load thresholds around the flits that leave a node in one interval at the drawn rate, taking
+  // about 2.5 hops and the ejection for each flit offered.
+  function automatic void draw_selection(agr_tb_random draw);
+    int unsigned estimate;
+    selection.log2_length = draw.range(8, 10);
+    selection.moderate = draw.range(1, 4);
+    selection.severe = draw.range(selection.moderate, 7);
+    selection.policy = draw.word() & 32'h3FFFF;
+    estimate = rate_permille * (1 << selection.log2_length) * 7 / 2000;
+    selection.load_medium = draw.range(estimate / 2, estimate * 3 / 2);
+    selection.load_high = draw.range(selection.load_medium + 1, selection.load_medium + estimate);
+  endfunction
+
+  function automatic void selector_choices(int unsigned n, output int choices[$], output int ports[$]);
+    foreach (manager.events[i])
+      if (manager.events[i].node_index == n && manager.events[i].source == SelectorSource) begin
+        choices.push_back(int'(manager.events[i].info));
+        ports.push_back(int'(manager.events[i].port));
+      end
+  endfunction
+
+  // One window's choices at one node against the model, for every pair of facts at the opening
+  // and at the last choice that the bench cannot tell apart. The class is that of the interval
+  // that had ended three cycles before the opening. Returns 0 when the window opened within a
+  // few cycles of an interval's end, where the bench's cycle of the opening is not exact enough
+  // to name the interval, and then only the severity and the policy lookups are checked.
+  function automatic bit check_window_choices(int unsigned n, longint opened, int choices[$],
+                                              int ports[$], select_facts_t openings[$],
+                                              select_facts_t lasts[$], output int expected);
+    agr_tb_load_counter load = agr_tb_net_monitor::load;
+    longint unsigned from;
+    longint unsigned to;
+    longint past_end;
+    longint length = longint'(1) << selection.log2_length;
+    int count = load.last_count(n, longint'(opened) - 2);
+    int firsts[$];
+    int finals[$];
+    bit matched = 1'b0;
+    bit severity_matched = 1'b0;
+    if (load.last_interval(n, longint'(opened) - 2, from, to)) past_end = longint'(opened) - longint'(to);
+    else past_end = longint'(opened) - longint'(load.interval_start(n, opened));
+
+    foreach (openings[i]) begin
+      foreach (lasts[j]) begin
+        int first;
+        int last;
+        void'(agr_model_window_latch(int'(n), int'(selection.load_medium), int'(selection.load_high),
+                                     int'(selection.moderate), int'(selection.severe),
+                                     int'(selection.policy)));
+        first = agr_model_window_open(int'(n), count, openings[i].notices,
+                                      int'(openings[i].local_down), openings[i].pending);
+        last = agr_model_window_event(int'(n), lasts[j].notices, int'(lasts[j].local_down),
+                                      lasts[j].pending);
+        if (last < 0) last = first;
+        firsts.push_back(first);
+        finals.push_back(last);
+      end
+    end
+    expected = finals[0];
+
+    // the policy's cell for each choice, one class, and severity rising at each later choice
+    foreach (choices[i]) begin
+      if (choices[i][1:0] != agr_model_policy(int'(selection.policy), int'(choices[i][3:2]),
+                                              int'(choices[i][5:4])) ||
+          (i > 0 && (choices[i][3:2] != choices[0][3:2] || choices[i][5:4] <= choices[i-1][5:4] ||
+                     ports[i] != 1)))
+        fail_at_cycle($sformatf("node %s: choices %p at ports %p break the policy 0x%05h or the order of rises",
+                                torus.label(n), choices, ports, selection.policy));
+    end
+
+    if (past_end < 6 || past_end > length - 6) begin
+      $display("[%0d] bench: node %s opened %0d cycles after an interval ended, class not checked",
+               current_cycle, torus.label(n), past_end);
+      foreach (finals[i]) severity_matched |= choices[$][5:4] == finals[i][5:4];
+      if (!severity_matched)
+        fail_at_cycle($sformatf("node %s: last choice 0x%02h, expected severity %0d",
+                                torus.label(n), choices[$], finals[0][5:4]));
+      return 1'b0;
+    end
+    foreach (firsts[i]) matched |= choices[0] == firsts[i] && choices[$] == finals[i];
+    if (!matched || ports[0] != 0 || choices.size() > 3)
+      fail_at_cycle($sformatf("node %s: choices %p at ports %p, expected first 0x%02h and last 0x%02h of %0d pairs (load %0d, notices %0d and %0d, local %0d and %0d, pending %0d and %0d)",
+                              torus.label(n), choices, ports, firsts[0], finals[0], firsts.size(),
+                              count, openings[0].notices, lasts[0].notices,
+                              openings[0].local_down, lasts[0].local_down, openings[0].pending,
+                              lasts[0].pending));
+    return 1'b1;
+  endfunction
+
+  // Every window of every live node against the model. A notice from another node counts in the
+  // window whose epochs it is ahead of, at the opening when it reached the node more than two
+  // cycles before, and otherwise at a rise. A node's own declaration is seen only by its notice
+  // on the links, after the controller recorded it, so it may lie on either side of the opening.
+  // A notice that reaches the node within six cycles of the close may come too late for a choice.
+  function automatic void check_all_choices();
+    int unsigned exact = 0;
+    int unsigned alternatives = 0;
+    int unsigned edges = 0;
+    int unsigned late_windows = 0;
+    int unsigned classes[3] = '{0, 0, 0};
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      int choices[$];
+      int ports[$];
+      int starts[$];
+      longint unsigned arrivals[int unsigned];
+      int unsigned active = manager.register_epoch(first_epoch);
+      int id = int'(torus.coord(n));
+      if (failed[n]) begin
+        $display("bench: node %s failed, its choices are not checked", torus.label(n));
+        continue;
+      end
+      selector_choices(n, choices, ports);
+      foreach (ports[i]) if (ports[i] == 0) starts.push_back(i);
+      if (starts.size() != window_starts[n].size() || window_ends[n].size() != starts.size() ||
+          (choices.size() != 0 && ports[0] != 0)) begin
+        fail_at_cycle($sformatf("node %s: %0d windows opened and %0d closed, %0d openings logged, %0d events lost",
+                                torus.label(n), window_starts[n].size(), window_ends[n].size(),
+                                starts.size(), manager.node_lost[n]));
+        continue;
+      end
+
+      arrivals.delete();
+      if (agr_tb_net_monitor::delivered.exists(n)) arrivals = agr_tb_net_monitor::delivered[n];
+      for (int w = 0; w < window_starts[n].size(); w++) begin
+        longint opened = window_starts[n][w];
+        longint closed = window_ends[n][w];
+        int group[$];
+        int group_ports[$];
+        int stop = (w + 1 < starts.size()) ? starts[w+1] : choices.size();
+        int notices = 0;
+        int rises = 0;
+        int late = 0;
+        int open_ahead = 1;
+        int sure_ahead = 1;
+        int late_ahead = 1;
+        int own_ahead = 0;
+        select_facts_t openings[$];
+        select_facts_t lasts[$];
+        int expected;
+        for (int i = starts[w]; i < stop; i++) begin
+          group.push_back(choices[i]);
+          group_ports.push_back(ports[i]);
+        end
+
+        foreach (arrivals[key]) begin
+          longint arrival = longint'(arrivals[key]);
+          int ahead = int'(((key >> 16) - active) & 255);
+          if (int'((key >> 3) & 12'hfff) == id || ahead < 1 || ahead > 127 || arrival > closed + 2)
+            continue;
+          if (arrival + 2 < opened) begin
+            notices++;
+            if (ahead > open_ahead) open_ahead = ahead;
+          end else if (arrival + 6 <= closed) begin
+            rises++;
+          end else begin
+            late++;
+            if (ahead > late_ahead) late_ahead = ahead;
+            continue;
+          end
+          if (ahead > sure_ahead) sure_ahead = ahead;
+        end
+        foreach (agr_tb_net_monitor::notice_first[key]) begin
+          int ahead = int'(((key >> 16) - active) & 255);
+          if (int'((key >> 3) & 12'hfff) != id || ahead < 1 || ahead > 127 ||
+              longint'(agr_tb_net_monitor::notice_first[key]) > closed)
+            continue;
+          if (ahead > own_ahead) own_ahead = ahead;
+        end
+        if (own_ahead > sure_ahead) sure_ahead = own_ahead;
+
+        if (notices > 0 || own_ahead == 0) openings.push_back('{notices, 1'b0, open_ahead});
+        if (own_ahead > 0)
+          openings.push_back('{notices, 1'b1, (own_ahead > open_ahead) ? own_ahead : open_ahead});
+        lasts.push_back('{notices + rises, own_ahead > 0, sure_ahead});
+        if (late > 0) begin
+          lasts.push_back('{notices + rises + late, own_ahead > 0,
+                            (late_ahead > sure_ahead) ? late_ahead : sure_ahead});
+          late_windows++;
+        end
+        if (group.size() == 0) begin
+          fail_at_cycle($sformatf("node %s: window opened at %0d logged no choice", torus.label(n),
+                                  opened));
+        end else if (!check_window_choices(n, opened, group, group_ports, openings, lasts,
+                                           expected)) begin
+          edges++;
+        end else begin
+          if (openings.size() * lasts.size() == 1) begin
+            exact++;
+          end else begin
+            alternatives++;
+            $display("bench: node %s window from %0d to %0d checked against %0d openings and %0d last choices%s%s",
+                     torus.label(n), opened, closed, openings.size(), lasts.size(),
+                     openings.size() > 1 ? ", own declaration on either side of the opening" : "",
+                     lasts.size() > 1 ? ", notices near the close" : "");
+          end
+          classes[expected[3:2]]++;
+        end
+        active = (active + ((late_ahead > sure_ahead) ? late_ahead : sure_ahead)) & 255;
+      end
+    end
+    $display("MEASURED select_windows_exact=%0d alternatives=%0d interval_edge=%0d late_notices=%0d",
+             exact, alternatives, edges, late_windows);
+    $display("MEASURED select_classes=%0d/%0d/%0d drains=%0d", classes[0], classes[1], classes[2],
+             check_selected_drains());
+  endfunction
+
+  // drains by the window's protocol only at nodes that chose static or fa-sel
+  function automatic int unsigned check_selected_drains();
+    int unsigned total = 0;
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      bit draining = 1'b0;
+      int unsigned drains = 0;
+      foreach (manager.events[i]) begin
+        if (manager.events[i].node_index != n) continue;
+        if (manager.events[i].source == SelectorSource &&
+            (manager.events[i].info[1:0] == ProtocolStatic ||
+             manager.events[i].info[1:0] == ProtocolFaSel))
+          draining = 1'b1;
+        if (manager.events[i].kind == EventDrain && manager.events[i].source < EventSrcInject &&
+            manager.events[i].info[4])
+          drains++;
+      end
+      total += drains;
+      if (drains != 0 && !draining)
+        fail_at_cycle($sformatf("node %s drained %0d packets by the window's protocol in ud-sel or throttle",
+                                torus.label(n), drains));
+    end
+    return total;
+  endfunction
+
   // Use case 1 in the automatic setting. The nodes around a hot spot send at twice the
   // rate of the others, and the load thresholds are set from the bench's own counts so that about
   // a third of the nodes fall in each class. Each node's choices must be those of the model from
   // its count at its interfaces in the last interval before its window opened and from the
   // notices delivered to it, and neighbouring nodes must run different protocols.
-  localparam int unsigned SelectLog2 = 9;
-  localparam logic [ApbAddrWidth-1:0] LoadIntervalAddr = 16'h0160;
-  localparam int unsigned SelectPolicy = 32'h3EFB5;
-  localparam logic [ApbAddrWidth-1:0] LoadMediumAddr = 16'h0164;
-  localparam logic [ApbAddrWidth-1:0] LoadHighAddr = 16'h0168;
-  localparam int unsigned SelectorSource = 18;
-
   task automatic test_select_hot_spot();
     agr_tb_load_counter load;
     int unsigned hot;
@@ -2633,17 +2941,8 @@ module agr_tb_net #(
     int unsigned fault_epoch;
     manager_delay = 1000;
     bring_up();
-    load = new();
-    agr_tb_net_monitor::load = load;
-    for (int unsigned n = 0; n < torus.count; n++) load.reset_node(n, reset[n].release_cycle + 2, 10);
-
-    // K of 9 acts from the cycle after the write's access phase, which ends at the edge the write
-    // returns on, and the next interval starts a cycle later
-    foreach (host[n]) begin
-      host[n].apb.write(RegProtocol, 32'h10);
-      host[n].apb.write(LoadIntervalAddr, 32'(SelectLog2));
-      load.change(n, current_cycle, SelectLog2);
-    end
+    start_selection();
+    load = agr_tb_net_monitor::load;
 
     // hot spot
     hot = random.range(0, torus.count - 1);
@@ -2665,9 +2964,11 @@ module agr_tb_net #(
     $display("[%0d] bench: hot spot %s, load thresholds %0d and %0d, counts %p", current_cycle,
              torus.label(hot), medium_flits, high_flits, counts);
     foreach (host[n]) begin
-      host[n].apb.write(LoadMediumAddr, 32'(medium_flits));
-      host[n].apb.write(LoadHighAddr, 32'(high_flits));
+      host[n].apb.write(RegLoadMedium, 32'(medium_flits));
+      host[n].apb.write(RegLoadHigh, 32'(high_flits));
     end
+    selection.load_medium = medium_flits;
+    selection.load_high = high_flits;
     repeat ((1 << SelectLog2) + (1 << SelectLog2) / 4) @(posedge clock_if.clk);
 
     pick_link(node, port);
@@ -2682,24 +2983,17 @@ module agr_tb_net #(
     // each node's choices against the model
     for (int unsigned n = 0; n < torus.count; n++) begin
       longint opened = window_opened[n];
-      longint unsigned from;
-      longint unsigned to;
-      int count;
       int unsigned notices = 0;
       int unsigned notices_later = 0;
-      int choice;
-      int last;
       int choices[$];
       int ports[$];
+      select_facts_t openings[$];
+      select_facts_t lasts[$];
       longint unsigned arrivals[int unsigned];
       bit local_port = n == node || n == far;
       expected[n] = -1;
       seen[n] = -1;
-      foreach (manager.events[i])
-        if (manager.events[i].node_index == n && manager.events[i].source == SelectorSource) begin
-          choices.push_back(int'(manager.events[i].info));
-          ports.push_back(int'(manager.events[i].port));
-        end
+      selector_choices(n, choices, ports);
       if (opened < 0) begin
         fail_at_cycle($sformatf("node %s opened no window", torus.label(n)));
         continue;
@@ -2720,53 +3014,12 @@ module agr_tb_net #(
         else notices_later++;
       end
 
-      // the class of the interval that had ended three cycles before the opening
-      count = load.last_count(n, longint'(opened) - 2);
-      void'(load.last_interval(n, longint'(opened) - 2, from, to));
-      void'(agr_model_window_latch(int'(n), int'(medium_flits), int'(high_flits), 3, 5, int'(SelectPolicy)));
-      choice = agr_model_window_open(int'(n), count, int'(notices), int'(local_port), 1);
-      last = agr_model_window_event(int'(n), int'(notices + notices_later), int'(local_port), 1);
-      if (last < 0) last = choice;
-      expected[n] = last;
-      if (longint'(opened) - longint'(to) < 6 || longint'(opened) - longint'(to) >
-          (longint'(1) << SelectLog2) - 6) begin
-        // the opening lies within a few cycles of an interval's end, where the bench's cycle of the
-        // opening is not exact enough to name the interval
-        skipped++;
-        $display("[%0d] bench: node %s opened %0d cycles after an interval ended, class not checked",
-                 current_cycle, torus.label(n), longint'(opened) - longint'(to));
-        if (choices[$][5:4] != last[5:4] || choices[$][1:0] !=
-            agr_model_policy(int'(SelectPolicy), int'(choices[$][3:2]), int'(choices[$][5:4])))
-          fail_at_cycle($sformatf("node %s: last choice 0x%02h, expected severity %0d",
-                                  torus.label(n), choices[$], last[5:4]));
-        continue;
-      end
-      checked++;
-      if (choices[0] != choice || choices[$] != last || ports[0] != 0 || choices.size() > 3)
-        fail_at_cycle($sformatf("node %s: choices %p at ports %p, expected first 0x%02h and last 0x%02h (load %0d, notices %0d and %0d, local %0d)",
-                                torus.label(n), choices, ports, choice, last, count, notices,
-                                notices_later, local_port));
+      openings.push_back('{int'(notices), local_port, 1});
+      lasts.push_back('{int'(notices + notices_later), local_port, 1});
+      if (check_window_choices(n, opened, choices, ports, openings, lasts, expected[n])) checked++;
+      else skipped++;
     end
-
-    // drains by the window's protocol only at nodes that chose static or fa-sel in it
-    for (int unsigned n = 0; n < torus.count; n++) begin
-      bit draining = 1'b0;
-      int unsigned drains = 0;
-      foreach (manager.events[i]) begin
-        if (manager.events[i].node_index != n) continue;
-        if (manager.events[i].source == SelectorSource &&
-            (manager.events[i].info[1:0] == ProtocolStatic ||
-             manager.events[i].info[1:0] == ProtocolFaSel))
-          draining = 1'b1;
-        if (manager.events[i].kind == EventDrain && manager.events[i].source < EventSrcInject &&
-            manager.events[i].info[4])
-          drains++;
-      end
-      window_drains += drains;
-      if (drains != 0 && !draining)
-        fail_at_cycle($sformatf("node %s drained %0d packets by the window's protocol in ud-sel or throttle",
-                                torus.label(n), drains));
-    end
+    window_drains = check_selected_drains();
 
     // neighbours running different protocols in the one window
     for (int unsigned n = 0; n < torus.count; n++)
@@ -2804,6 +3057,7 @@ module agr_tb_net #(
         "udsel": protocol = ProtocolUdSel;
         "throttle": protocol = ProtocolThrottle;
         "fasel": protocol = ProtocolFaSel;
+        "automatic": automatic_setting = 1'b1;
         default: $fatal(1, "unknown protocol %s", protocol_name);
       endcase
     end
