@@ -317,7 +317,9 @@ choice must be the model's, from its count in the last interval that ended
 three cycles before its window opened and from the distinct notices of the
 fault delivered to it, at least one pair of neighbours must run different
 protocols, and only a node that chose static or ud-sel/fa-sel in the window may
-log a drain by the window's protocol. A node whose window opens within six cycles of an interval's end is
+log a drain by the window's protocol. Every logged choice must be the policy's
+cell for its class and severity, with one class in a window and the severity
+rising at each later choice. A node whose window opens within six cycles of an interval's end is
 checked for its severity and its policy lookup only, because the bench takes
 the opening from the controller's window and not from the log.
 
@@ -460,7 +462,14 @@ Test                       Checks
                            packet from 22 to 00 may be drained
 ``second_fault``           a second link fault while the first window is
                            open, epochs committed in order up to the newest
-                           notice, every node on that epoch at the end
+                           notice, every node on that epoch at the end. With
+                           ``+protocol=automatic`` every node runs the
+                           automatic setting (K of 9, load thresholds of 250
+                           and 450 flits, reset severity thresholds and
+                           policy), the second fault's epoch raises every
+                           node that hears of it to severity 2 in mid-window,
+                           and every choice is checked against the model as
+                           in ``random``
 ``node_fault``             a node fails while one of its worms is half sent,
                            at least one ``CUT`` is logged, and only packets
                            for, from or through the failed node may be lost
@@ -562,7 +571,11 @@ Test                       Checks
                            are reinjected after the first commit. The
                            watchdog's bound grows by the time between the two
                            declarations, because a packet drained in both
-                           windows waits for the second commit
+                           windows waits for the second commit. One seed in
+                           five draws the automatic setting instead of the
+                           manual protocol, with random settings, and then
+                           every choice of every live node in every window
+                           must be the model's
 ``many_notices``           two link cuts put the pending epoch two ahead, then
                            a 2x2x2 block of nodes (x and y 1 to 2) loses every
                            link in the cycle that nine more links are cut at
@@ -808,7 +821,61 @@ through the failed node are excused as in ``node_fault``. A packet still
 queued at the failed node's source was never expected by the scoreboard and
 is not excused.
 
-``make test`` runs seed 1, which draws the hardware table source. Seeds 2
+The protocol setting is drawn on a generator of its own, so a seed that draws
+a manual protocol runs exactly as before. One seed in five draws the automatic
+setting, and its manual draw is then written at reset and replaced by
+``PROTOCOL.AUTO`` once the bench is up. The settings are drawn on the same
+generator and written at every node before traffic starts:
+
+.. list-table:: Settings drawn for the automatic setting
+   :header-rows: 1
+
+   * - Setting
+     - Draw
+   * - ``LOAD_INTERVAL``
+     - K from 8 to 10
+   * - ``SEVERITY_THRESHOLD``
+     - ``MODERATE`` from 1 to 4, ``SEVERE`` from ``MODERATE`` to 7
+   * - ``PROTOCOL_POLICY``
+     - any 18-bit value, so static can be chosen
+   * - ``LOAD_MEDIUM``
+     - from E/2 to 3E/2, where E = rate x 2^K x 3.5 / 1000 estimates the
+       flits that leave a node in one interval
+   * - ``LOAD_HIGH``
+     - from ``LOAD_MEDIUM`` + 1 to ``LOAD_MEDIUM`` + E
+
+``THROTTLE`` is set as for the manual throttle protocol, and the first fault
+comes two intervals later than in a manual run, so that the first window takes
+its class from an interval full of traffic. At the end every window of every
+live node is checked against the model with the machinery of
+``select_hot_spot``. The logged choices are split into windows at each opening
+(``PORT`` 0), and their number must equal the number of windows the bench saw
+in the controller's window output. A notice delivered from another node counts
+in the window whose active epoch it is ahead of, at the opening when it reached
+the node more than two cycles before the window opened and at a rise
+otherwise. The pending epochs are those of these notices and of the node's own
+declarations. The bench sees a node's own declaration only as its notice on
+the links, after the controller recorded it, so the opening of a node at
+either end of a fault is checked against the model's choices with and without
+the declaration. A notice that reaches the node within six cycles of its
+window's close is checked both ways for the last choice in the same way. A
+window that opens within six cycles of an interval's end is checked for the
+severity of its last choice only. The policy, class and rise checks of every
+choice and the check of drains by the window's protocol are those of
+``select_hot_spot``. The log gives a
+line for every window checked in part and the counts as
+``MEASURED select_windows_exact``. A failed node's log is not read, so its
+choices are not checked.
+
+Seed 5 draws intervals of 2^8 cycles, load thresholds of 112 and 222 flits,
+severity thresholds of 3 and 7 notices and policy 0x0158C, at 200 permille in
+the software table source, with a node fault and then a link cut one way. In
+``make test`` it checks 60 windows exactly and 2 that open at an interval's
+end for their severity only, with load classes 0, 1 and 2 in 6, 52 and 2 of
+them, and the nodes drain 384 packets by the window's protocol.
+
+``make test`` runs seed 1, which draws the hardware table source, and seed
+5, the first seed from 3 on that draws the automatic setting. Seeds 2
 and 116 were moved from ``make test`` to ``make regress-net`` to shorten CI,
 which runs them from ``dv/tests/cases/regress_net.list`` beside its own
 range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
@@ -817,6 +884,9 @@ and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
 hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
+These runs and those of the table below were made before the random test drew
+the automatic setting, so a seed among them that now draws it runs differently
+and has not been run again.
 The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of the
 listed seeds and N seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two
 benches at a time (``NET_JOBS``).
