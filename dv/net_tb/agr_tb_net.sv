@@ -2775,11 +2775,15 @@ module agr_tb_net #(
     return 1'b1;
   endfunction
 
+  // A declaration's notice leaves on the first live port within this many cycles of its record.
+  localparam longint OwnNoticeDelay = 64;
+
   // Every window of every live node against the model. A notice from another node counts in the
   // window whose epochs it is ahead of, at the opening when it reached the node more than two
   // cycles before, and otherwise at a rise. A node's own declaration is seen only by its notice
-  // on the links, after the controller recorded it, so it may lie on either side of the opening.
-  // A notice that reaches the node within six cycles of the close may come too late for a choice.
+  // on the links, after the controller recorded it, so a declaration whose notice left between
+  // the opening and OwnNoticeDelay cycles after it may lie on either side of the opening. A
+  // notice that reaches the node within six cycles of the close may come too late for a choice.
   function automatic void check_all_choices();
     int unsigned exact = 0;
     int unsigned alternatives = 0;
@@ -2822,6 +2826,9 @@ module agr_tb_net #(
         int sure_ahead = 1;
         int late_ahead = 1;
         int own_ahead = 0;
+        longint unsigned own_sent = '1;
+        bit own_before;
+        bit own_after;
         select_facts_t openings[$];
         select_facts_t lasts[$];
         int expected;
@@ -2853,11 +2860,16 @@ module agr_tb_net #(
               longint'(agr_tb_net_monitor::notice_first[key]) > closed)
             continue;
           if (ahead > own_ahead) own_ahead = ahead;
+          if (agr_tb_net_monitor::notice_first[key] < own_sent)
+            own_sent = agr_tb_net_monitor::notice_first[key];
         end
         if (own_ahead > sure_ahead) sure_ahead = own_ahead;
+        own_before = own_ahead > 0 && longint'(own_sent) + 1 < opened;
+        own_after = own_ahead > 0 && longint'(own_sent) > opened + OwnNoticeDelay;
 
-        if (notices > 0 || own_ahead == 0) openings.push_back('{notices, 1'b0, open_ahead});
-        if (own_ahead > 0)
+        if (own_ahead == 0 || own_after || (notices > 0 && !own_before))
+          openings.push_back('{notices, 1'b0, open_ahead});
+        if (own_ahead > 0 && !own_after)
           openings.push_back('{notices, 1'b1, (own_ahead > open_ahead) ? own_ahead : open_ahead});
         lasts.push_back('{notices + rises, own_ahead > 0, sure_ahead});
         if (late > 0) begin
