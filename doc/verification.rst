@@ -469,7 +469,10 @@ Test                       Checks
                            policy), the second fault's epoch raises every
                            node that hears of it to severity 2 in mid-window,
                            and every choice is checked against the model as
-                           in ``random``
+                           in ``random``. ``second_fault 3
+                           +protocol=automatic`` (``make regress-net``)
+                           checks 31 windows exactly and one that opens at an
+                           interval's end, all in load class 1
 ``node_fault``             a node fails while one of its worms is half sent,
                            at least one ``CUT`` is logged, and only packets
                            for, from or through the failed node may be lost
@@ -855,9 +858,11 @@ in the window whose active epoch it is ahead of, at the opening when it reached
 the node more than two cycles before the window opened and at a rise
 otherwise. The pending epochs are those of these notices and of the node's own
 declarations. The bench sees a node's own declaration only as its notice on
-the links, after the controller recorded it, so the opening of a node at
-either end of a fault is checked against the model's choices with and without
-the declaration. A notice that reaches the node within six cycles of its
+the links, after the controller recorded it. A declaration whose notice left
+two or more cycles before the opening counts in it, and one whose notice left
+more than 64 cycles after the opening does not, because the notice leaves on
+the first free live port. In between, the opening is checked against the
+model's choices with and without the declaration. A notice that reaches the node within six cycles of its
 window's close is checked both ways for the last choice in the same way. A
 window that opens within six cycles of an interval's end is checked for the
 severity of its last choice only. The policy, class and rise checks of every
