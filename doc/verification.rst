@@ -886,7 +886,8 @@ which runs them from ``dv/tests/cases/regress_net.list`` beside its own
 range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
 and throttle protocols in the hardware table source, because ``link_fault 1``
 and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
-hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+hardware source. It also holds ``second_fault 3 +protocol=automatic``, use
+case 3 in the automatic setting. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
 These runs and those of the table below were made before the random test drew
