@@ -444,7 +444,7 @@ chooses the failed node of ``node_fault``.
      - ten faults, worst flood time 32 cycles (target 40), compute 177
        cycles over six commits
    * - ``random 1``
-     - draws the hardware source
+     - draws the hardware source and the automatic setting
 
 =========================  ==================================================
 Test                       Checks
@@ -872,15 +872,31 @@ line for every window checked in part and the counts as
 ``MEASURED select_windows_exact``. A failed node's log is not read, so its
 choices are not checked.
 
-Seed 5 draws intervals of 2^8 cycles, load thresholds of 112 and 222 flits,
-severity thresholds of 3 and 7 notices and policy 0x0158C, at 200 permille in
-the software table source, with a node fault and then a link cut one way. In
-``make test`` it checks 60 windows exactly and 2 that open at an interval's
-end for their severity only, with load classes 0, 1 and 2 in 6, 52 and 2 of
-them, and the nodes drain 384 packets by the window's protocol.
+The two seeds of ``make test`` both draw the automatic setting, so the manual
+protocols of the random test run only in ``make regress-net``:
 
-``make test`` runs seed 1, which draws the hardware table source, and seed
-5, the first seed from 3 on that draws the automatic setting. Seeds 2
+.. list-table:: Random seeds of make test in the automatic setting
+   :header-rows: 1
+
+   * - Seed
+     - Draw
+     - Result
+   * - 1
+     - 2^9 cycles, load 257 and 489 flits, severity 4 and 5, policy
+       0x3B78E, 233 permille, hardware source, a link cut one way and then
+       both ways
+     - 63 windows exact, 1 checked with and without the declaration, classes
+       0, 1 and 2 in 4, 36 and 24 windows, no drain by the window's protocol
+   * - 5
+     - 2^8 cycles, load 112 and 222 flits, severity 3 and 7, policy 0x0158C,
+       200 permille, software source, a node fault and then a link cut one
+       way
+     - 60 windows exact, 2 at an interval's end checked for severity only,
+       classes in 6, 52 and 2 windows, 384 drains by the window's protocol
+
+``make test`` runs seed 1, which draws the hardware table source and the
+automatic setting, and seed 5, the first seed from 3 on that draws the
+automatic setting. Seeds 2
 and 116 were moved from ``make test`` to ``make regress-net`` to shorten CI,
 which runs them from ``dv/tests/cases/regress_net.list`` beside its own
 range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
