@@ -267,8 +267,8 @@ The protocol selector is built, tested in one router and in the 4x4x2 network
 its mutant rows are caught. These items of automatic protocol selection have
 not landed yet:
 
-- Network tests of use case 3 (a second fault in a window raising severity to 2) and use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting.
-- The random network test does not draw the automatic setting, and `make regress-net` has no seeds that do.
+- A network test of use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting. Use case 3 (a second fault in a window raising severity to 2) is `agr_tb_net second_fault 3 +protocol=automatic` in `make regress-net`, which passed once beside `make test` and was not run in `make regress-net`.
+- The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds were run on the bench before this draw (see Measured results).
 - The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
 - The bench-side cover points of the selection tests are hit in the simulator, and `make coverage` reports them from its run of the single-router bench.
 - `make synth` misses the clock (above), and the selector's own layout meets it.
