@@ -2751,6 +2751,17 @@ wall-clock limit and counted as a time-out, and the run now stops at the
 twentieth error. The two proof rows start first, because they are the
 longest.
 
+On the final tree before its last bench changes, ``.ci/run`` in a clean
+clone with an empty ``HOME`` took 38 minutes for ``make lint``, ``make elab``
+and ``make test`` and 2 minutes for ``make mutants`` on eight cores, while a
+full-size synthesis, a unit layout and the network regression shared the
+machine. ``make test`` used 287 processor minutes, 224 of them in the 32-router
+network bench, and ``make mutants`` 8. ``make coverage`` then stopped on a
+network line that was missing from its skip list. Run again on its own, it
+took 47 minutes of wall time and 136 of processor time beside the network
+regression, so the whole run comes to about 100 minutes on eight cores and far
+more than two hours on two.
+
 Not yet run
 -----------
 
