@@ -15,10 +15,13 @@ with: a new notice that finds the controller's record full is now deferred
 through the link map and forwarded later, so two full records can no longer
 refuse each other for ever, and no epoch is active or pending after reset
 until the first table is begun and committed, so a first epoch of 129 to 255
-no longer opens a window that no commit closes. It is not yet release 1.1.1,
-because the items listed at the start of the known issues have not landed, and
-its `VERSION` register still reads 1.1.0 although `WINDOW`, `MAP_DATA` and
-`DEFERRED` changed. It contains the RTL of every unit below, the C reference
+no longer opens a window that no commit closes. It also adds automatic
+protocol selection, in which each node chooses its own protocol for a window
+from its load and the severity of the faults it has heard of. It is not a
+release, because the items listed at the start of the known issues have not
+landed, and its `VERSION` register still reads 1.1.0 although `WINDOW`,
+`MAP_DATA`, `DEFERRED` and `PROTOCOL` changed and the selector's registers are
+new. It contains the RTL of every unit below, the C reference
 model, the unit, single-router, pair, controller, network and gate-level
 benches, the proofs and model-checking models, the mutant table, the layout
 flow and the register header. Every figure below names the make target that
