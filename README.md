@@ -200,7 +200,7 @@ set).
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis. Not run on this tree | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 89 of 94, among them both first-commit points at epoch 129 or above, every severity cause, a rise and a switch into static in mid-window and a window before the first interval. Five policy cells are not hit under Verilator, where their selection tests fail (known issues) | `make coverage` |
-| Formal proofs | every proof passes | 18 of 18 jobs pass, among them the new `agr_defer` (no deferred notice lost, the owed-row vector and the owed bits agree, by induction) and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded. `agr_record` and `agr_switch` reached the old 600 s limit at a load average near 40 and passed alone in 102 s and 135 s | `make formal` |
+| Formal proofs | every proof passes | 19 of 19 jobs pass in 6.5 minutes on the final RTL, among them the new `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on the final models at a load average of 30 to 65: the replay model 1,775,930 states in 84 s, the flood model's scopes `one_fault` (791,971 states, 139 s), `two_nodes` (1,189,306, 151 s), `record_full_cycle` (351,257, 32 s), `lost_acknowledgment` and `start_without_window` pass, and its ten known-bad rules fail as they must. `record_full` reached the five-minute limit in that run and passed alone in 246 s at a load average near 20 (2,316,237 states) | `make model` (`dv/murphi/run_flood.sh`) |
 | Mutants | every fault caught, at most two waived | 46 rows: 42 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). New on this tree: the link map's rows 48 and 53 and the protocol selector's rows 49 to 52 | `make mutants` |
 
