@@ -183,7 +183,7 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seed 1 (hardware source) passes in `make test`. Seeds 2 and 116 moved to `make regress-net`, and seeds 101 to 140 passed there on release 1.1 (40 of 40, 18 in the hardware source). `make regress-net` was not run on this tree | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` passed all 44 of its lines on the tree before the automatic draw was added to the bench: seeds 101 to 140 (18 in the hardware source), seeds 2 and 116, and the static and throttle link-fault lines of the hardware source, in 54 minutes and 198 processor minutes. The seeds of that range that now draw the automatic setting were not run with it, and neither was the use-case-3 line | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 348 to 681 deferrals at full records and the floods end 5,188 to 5,613 cycles after the failure, but that test then exceeds its packet age bound (known issues) | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -271,7 +271,7 @@ its mutant rows are caught. These items of automatic protocol selection have
 not landed yet:
 
 - A network test of use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting. Use case 3 (a second fault in a window raising severity to 2) is `agr_tb_net second_fault 3 +protocol=automatic` in `make regress-net`, which passed once beside `make test` and was not run in `make regress-net`.
-- The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds were run on the bench before this draw (see Measured results).
+- The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds passed on the bench before this draw and were not run again with it (see Measured results).
 - The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
 - Eleven of the 22 single-router selection tests pass in the simulator but fail under Verilator in `make coverage` (`select_load_count 1` and `2`, `select_cells 2` and `3`, `select_threshold`, `select_boundary`, `select_change_k`, `select_load_held`, `select_reset`, `select_reset_interval` and `select_commit_edge`). Most see a load count or class other than the bench expects, for example 102 flits counted in an interval where the bench sent none, and two find no flit in an interval the bench meant to fill. The cause is not found. The Verilator runs start every register from zero and order the processes of one clock edge differently, which hid two bench faults of `first_epoch` before, but a fault of the design is not ruled out. The five cover points of policy cells whose only tests fail there are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 89 of 94 points hit and does not fail on them.
 - `make synth` misses the clock (above), and the selector's own layout meets it.
