@@ -501,7 +501,9 @@ reader worked the mixed-protocol argument and the two-cycle switch through
 ud-sel beside static and fa-sel, a node fault and a second fault that raises
 the severity, and found them sound. The cases below were checked and the plan
 was changed. G1 to G5 are built in this tree, G5 with the protocol selector.
-G6 was found later by the 40-link storm test and is not decided.
+G6 was found later by the 40-link storm test. Its fix changes the send rule
+and was decided from the requirements and the plan, with the storm's
+measurements, before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -602,9 +604,17 @@ G6 was found later by the 40-link storm test and is not decided.
        age bound of 33,064 cycles. No cycle of waits, lost credit or starved
        request was found.
      - medium
-     - Not decided. A larger share of the input buffer for the escape
-       channel, or a rule that keeps adaptive routes open longer before a
-       head enters escape, are the candidates. Each changes the plan and is
-       reviewed before it is built.
+     - The last 9 of the 38 shared slots (one whole packet) are kept from
+       the adaptive channels. An adaptive channel may take a shared slot
+       only while fewer than 29 are in use, and the escape and control
+       channels take any of the 38. The 2 reserved slots per channel and the
+       38 shared slots of the requirements stay, and an adaptive channel
+       alone still covers the 24-cycle credit loop with 31 slots. An escape
+       channel behind a buffer whose shared part is full of adaptive flits
+       then has 11 slots for a 15-cycle loop (L = 3) instead of 2. The
+       free adaptive credits of the port ranking count only the adaptive
+       part. A later escape entry was not taken, because the heads that
+       wait in a window enter escape after the commit in ud-sel whatever
+       the time-out.
      - ``agr_tb_net storm 1`` and ``storm 2 +source=hardware``, both known
        failures on the age bound.
