@@ -89,8 +89,9 @@ module agr_reconfig
   logic window_was_open;
   agr_protocol_e protocol;
   agr_epoch_t report;
+  agr_epoch_t report_next;
   logic report_valid;
-  agr_epoch_t pending_lead;
+  logic report_far;
 
   assign active = active_epoch_i;
   assign active_valid = active_valid_i;
@@ -278,9 +279,8 @@ module agr_reconfig
     end
     // the epoch comes from the registered pending and raised epochs, which keeps the record
     // lookup of the declared key off the path through this cycle's arrivals
-    declare_merge = !fixed && pending_lead >= EpochNumWidth'(2);
-    declare_notice.epoch = fixed ? fixed_epoch :
-        declare_merge ? report : report + EpochNumWidth'(1);
+    declare_merge = !fixed && report_far;
+    declare_notice.epoch = fixed ? fixed_epoch : declare_merge ? report : report_next;
     declare_notice.origin = cfg_i.node;
     declare_notice.origin_port = port;
     declare_notice.fault = fault;
@@ -709,8 +709,9 @@ module agr_reconfig
       .window_was_open_o(window_was_open),
       .protocol_o       (protocol),
       .report_o         (report),
+      .report_next_o    (report_next),
       .report_valid_o   (report_valid),
-      .report_lead_o    (pending_lead),
+      .report_far_o     (report_far),
       .second_epoch_o   (second_epoch_o)
   );
 

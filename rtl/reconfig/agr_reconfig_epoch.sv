@@ -16,10 +16,11 @@ module agr_reconfig_epoch
     output logic                       window_open_o,
     output logic                       window_was_open_o,
     output agr_protocol_e              protocol_o,
-    // pending epoch as reported, and its distance ahead of the active epoch
+    // pending epoch as reported, the one after it, and whether it lies two or more ahead
     output agr_epoch_t                 report_o,
+    output agr_epoch_t                 report_next_o,
     output logic                       report_valid_o,
-    output agr_epoch_t                 report_lead_o,
+    output logic                       report_far_o,
     // the recorded epoch, with this cycle's notices, two or more ahead of the active epoch
     output logic                       second_epoch_o
 );
@@ -48,24 +49,47 @@ module agr_reconfig_epoch
   agr_epoch_t raised_q;
   logic raised_valid_q;
   logic raised_ahead;
-  agr_epoch_t lead;
+  logic report_raised;
 
+  // Both epochs lie less than half the space ahead of the active one when they are compared,
+  // so the raised one is the further ahead exactly when it is ahead of the pending one. This
+  // keeps the subtractions from the active epoch off the reported epoch.
+  assign raised_ahead = raised_valid_q && epoch_ahead(raised_q, active) &&
+      (!window_open || epoch_ahead(raised_q, pending_q));
+  assign report_raised = !active_valid_i || raised_ahead;
+
+  // the report is chosen among registered epochs, each with its successor and predecessor
+  // worked out from the register, and the active epoch itself
+  agr_epoch_t raised_next;
+  agr_epoch_t raised_prev;
+  agr_epoch_t pending_next;
+  agr_epoch_t pending_prev;
+  agr_epoch_t active_next;
+
+  assign raised_next  = raised_q + EpochNumWidth'(1);
+  assign raised_prev  = raised_q - EpochNumWidth'(1);
+  assign pending_next = pending_q + EpochNumWidth'(1);
+  assign pending_prev = pending_q - EpochNumWidth'(1);
+  assign active_next  = active + EpochNumWidth'(1);
+
+  // before the first commit the last table begun is the pending epoch, whatever its number
   always_comb begin
-    agr_epoch_t raised_lead;
-    raised_lead = raised_q - active;
-    lead = pending_q - active;
-    raised_ahead = raised_valid_q && epoch_ahead(raised_q, active) &&
-        (!window_open || raised_lead > lead);
-    if (raised_ahead) begin
-      lead = raised_lead;
-    end else if (!window_open) begin
-      lead = '0;
+    if (report_raised) begin
+      report_o = raised_q;
+      report_next_o = raised_next;
+    end else if (window_open) begin
+      report_o = pending_q;
+      report_next_o = pending_next;
+    end else begin
+      report_o = active;
+      report_next_o = active_next;
     end
   end
 
-  // before the first commit the last table begun is the pending epoch, whatever its number
-  assign report_lead_o = active_valid_i ? lead : '0;
-  assign report_o = active_valid_i ? active + lead : raised_q;
+  // a report ahead of the active epoch is at least one ahead, so two or more means it is not
+  // the active epoch's successor
+  assign report_far_o = active_valid_i && (raised_ahead ? raised_prev != active :
+      window_open && pending_prev != active);
   assign report_valid_o = active_valid_i || raised_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,8 +234,23 @@ module agr_reconfig_epoch
   assert property (window_open |-> active_valid_i)
   else $error("agr_reconfig_epoch: window open before the first commit");
 
-  assert property (!active_valid_i |-> !window_opening && report_lead_o == '0)
+  assert property (!active_valid_i |-> !window_opening && !report_far_o)
   else $error("agr_reconfig_epoch: window opening or epoch lead before the first commit");
+
+  // the reported epoch against its distance from the active one
+  agr_epoch_t report_lead;
+
+  assign report_lead = report_o - active;
+
+  assert property (active_valid_i |-> report_far_o == (report_lead >= EpochNumWidth'(2)))
+  else $error("agr_reconfig_epoch: reported epoch's distance from the active one wrong");
+
+  assert property (window_open && raised_valid_q && epoch_ahead(raised_q, active) |->
+                   epoch_ahead(raised_q, pending_q) == (raised_q - active > pending_q - active))
+  else $error("agr_reconfig_epoch: raised and pending epochs ordered apart from the active one");
+
+  assert property (report_next_o == report_o + EpochNumWidth'(1))
+  else $error("agr_reconfig_epoch: epoch after the reported one wrong");
 
   assert property (!active_valid_i && raise_valid_i |=> raised_valid_q && raised_q == $past(
       raise_epoch_i
