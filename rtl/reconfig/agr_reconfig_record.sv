@@ -171,16 +171,25 @@ module agr_reconfig_record
   end
 
   // Whether a new entry is granted depends only on the registered count of free entries, so
-  // the grant and the send path behind it do not wait for the slot search above.
+  // the grant and the send path behind it do not wait for the slot search above. The count is
+  // compared with every rank ahead of the grants, which then only select a compare.
   rank_t [NumAlloc-1:0] alloc_rank;
+  logic [NumAlloc-1:0] room;
+  logic [NumAlloc-1:0][NumAlloc-1:0] rank_is;
 
   always_comb begin
+    for (int r = 0; r < NumAlloc; r++) begin
+      room[r] = 32'(free_count_q) > r;
+    end
     for (int k = 0; k < NumAlloc; k++) begin
       alloc_rank[k] = '0;
       for (int j = 0; j < k; j++) begin
         alloc_rank[k] += rank_t'(alloc_valid_i[j]);
       end
-      alloc_ok_o[k] = alloc_valid_i[k] && 32'(free_count_q) > 32'(alloc_rank[k]);
+      for (int r = 0; r < NumAlloc; r++) begin
+        rank_is[k][r] = alloc_valid_i[k] && alloc_rank[k] == rank_t'(r);
+      end
+      alloc_ok_o[k] = |(rank_is[k] & room);
     end
   end
 
@@ -190,7 +199,7 @@ module agr_reconfig_record
   always_comb begin
     for (int r = 0; r < NumAlloc; r++) begin
       for (int k = 0; k < NumAlloc; k++) begin
-        rank_slot_d[r][k] = alloc_ok_o[k] && alloc_rank[k] == rank_t'(r);
+        rank_slot_d[r][k] = rank_is[k][r] && room[r];
       end
       rank_written_d[r] = |rank_slot_d[r];
     end
@@ -367,14 +376,21 @@ module agr_reconfig_record
     end
   end
 
-  // free count, dropped entries back a cycle later and granted ones out
+  // Free count, dropped entries back a cycle later and granted ones out. The ranks written
+  // form a prefix, so the count is chosen among the registered sum less each possible number
+  // of grants rather than taken through a subtraction of the grants.
+  logic [CountWidth-1:0] free_joined;
+
   always_comb begin
-    free_count_d = free_count_q;
+    free_joined = free_count_q;
     for (int i = 0; i < Depth; i++) begin
-      free_count_d += CountWidth'(retired_q[i]);
+      free_joined += CountWidth'(retired_q[i]);
     end
-    for (int k = 0; k < NumAlloc; k++) begin
-      free_count_d -= CountWidth'(alloc_ok_o[k]);
+    free_count_d = '0;
+    for (int m = 0; m <= NumAlloc; m++) begin
+      if ((m == 0 || rank_written_d[m-1]) && (m == NumAlloc || !rank_written_d[m])) begin
+        free_count_d |= free_joined - CountWidth'(m);
+      end
     end
   end
 
@@ -466,6 +482,22 @@ module agr_reconfig_record
 
   assert property (take_i |-> select_valid_o)
   else $error("agr_reconfig_record: take without a selected entry");
+
+  // grants and free count against their plain definitions
+  logic [CountWidth-1:0] free_count_sum;
+
+  always_comb begin
+    free_count_sum = free_count_q + CountWidth'($countones(retired_q)) -
+        CountWidth'($countones(alloc_ok_o));
+  end
+
+  assert property (free_count_d == free_count_sum)
+  else $error("agr_reconfig_record: free count differs from the grants of the cycle");
+
+  for (genvar k = 0; k < NumAlloc; k++) begin : g_grant_checks
+    assert property (alloc_ok_o[k] == (alloc_valid_i[k] && 32'(free_count_q) > 32'(alloc_rank[k])))
+    else $error("agr_reconfig_record: grant differs from the count of free entries");
+  end
 
   for (genvar r = 0; r < NumAlloc; r++) begin : g_slot_checks
     assert property ($onehot0(free_slot_q[r]) && (free_slot_q[r] & ~ranked) == '0)
