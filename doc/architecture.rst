@@ -327,6 +327,10 @@ per port and go after every queued notice. The record registers the rank of the
 free entry that each granted notice will take together with the grant, so the
 write one cycle later starts at registers, and the controller reports in
 ``FLOOD_BUSY`` whether it still has a notice to send or to see acknowledged.
+The reported pending epoch and the one after it, which the node's own next
+notice takes, are chosen among the registered pending and raised epochs and
+the active epoch and not computed from their distance, because the record and
+the deferral queue look up the declared key in the same cycle.
 The module is split into the arrival and declaration logic (``agr_reconfig``),
 the pending epoch, its raise by a table begin and the window
 (``agr_reconfig_epoch``), the record (``agr_reconfig_record``), the map side
