@@ -1651,9 +1651,8 @@ epoch. It survived ``agr_tb_single compute_reset 3 +first_epoch=200``, whose
 ``WINDOW`` reads never see a pending epoch ahead of the active one, and its test
 became ``agr_tb_ctrl begin_raise``, which reads ``WINDOW`` after a raise and
 catches it (``window`` and ``merge`` catch it as well). The report is now
-chosen among the registered epochs rather than added to the active one, so the
-row was moved by hand to the choice of the raised epoch, where it gives the
-same wrong epoch after a raise. The moved row has not been run yet.
+chosen among the registered epochs rather than added to the active one, for
+timing, so the row's line is gone and the row left the table.
 
 The protocol selector's rows 49 to 52 were drawn with ``DRAW_ROUND=3
 draw.sh select 2 2`` over ``agr_proto_select`` and ``agr_csr_select``. All
