@@ -1200,3 +1200,118 @@ int agr_model_window_choices(int node) {
   if (node < 0 || node >= AGR_MAX_NODES || !selection[node].open) return 0;
   return selection[node].choices;
 }
+
+/* drains at one node by reason */
+
+struct drain_part {
+  long long from;
+  long long to;
+  int protocol;
+};
+
+struct drain_node {
+  int parts;
+  struct drain_part part[AGR_DRAIN_MAX_PARTS];
+  int required;
+  int count[AGR_DRAIN_REASONS];
+  int refused;
+  int kept;
+};
+
+static struct drain_node drains[AGR_MAX_NODES];
+
+static int drains_by_window(int protocol) {
+  return protocol == AGR_PROTOCOL_STATIC || protocol == AGR_PROTOCOL_FA_SEL;
+}
+
+int agr_model_drain_reason(int info) {
+  if ((info >> 4) & 1) return AGR_DRAIN_WINDOW;
+  if ((info >> 3) & 1) return AGR_DRAIN_EPOCH;
+  return AGR_DRAIN_PORT_DOWN;
+}
+
+int agr_model_drain_clear(int node) {
+  if (node < 0 || node >= AGR_MAX_NODES) return AGR_DRAIN_BAD_ARGUMENT;
+  memset(&drains[node], 0, sizeof drains[node]);
+  return AGR_DRAIN_OK;
+}
+
+int agr_model_drain_protocol(int node, long long from, long long to, int protocol) {
+  struct drain_node *d;
+  if (node < 0 || node >= AGR_MAX_NODES || to < from || protocol < 0 || protocol > 3)
+    return AGR_DRAIN_BAD_ARGUMENT;
+  d = &drains[node];
+  if (d->parts == AGR_DRAIN_MAX_PARTS) return AGR_DRAIN_BAD_ARGUMENT;
+  d->part[d->parts].from = from;
+  d->part[d->parts].to = to;
+  d->part[d->parts].protocol = protocol;
+  d->parts++;
+  return AGR_DRAIN_OK;
+}
+
+/* The static rule reaches a head from the cycle after the part begins, and a head that left the
+   front before then kept its output channel. Near the part's end the head may still sit behind a
+   worm that holds its channel, so only heads present well before the end are required. */
+int agr_model_drain_head(int node, long long bids, long long left, int drained) {
+  struct drain_node *d;
+  int i;
+  if (node < 0 || node >= AGR_MAX_NODES) return AGR_DRAIN_BAD_ARGUMENT;
+  d = &drains[node];
+  for (i = 0; i < d->parts; i++) {
+    const struct drain_part *p = &d->part[i];
+    long long first = bids > p->from + 1 ? bids : p->from + 1;
+    if (p->protocol != AGR_PROTOCOL_STATIC || first > p->to - AGR_DRAIN_FRONT_CYCLES) continue;
+    if (left >= 0 && left < first) continue;
+    if (!drained) {
+      d->kept++;
+      return AGR_DRAIN_HEAD_KEPT;
+    }
+    d->required++;
+    return AGR_DRAIN_OK;
+  }
+  return AGR_DRAIN_OK;
+}
+
+int agr_model_drain_entry(int node, int info, long long time) {
+  struct drain_node *d;
+  int reason = agr_model_drain_reason(info);
+  int i;
+  if (node < 0 || node >= AGR_MAX_NODES) return AGR_DRAIN_BAD_ARGUMENT;
+  d = &drains[node];
+  d->count[reason]++;
+  if (reason != AGR_DRAIN_WINDOW) return AGR_DRAIN_OK;
+  for (i = 0; i < d->parts; i++) {
+    const struct drain_part *p = &d->part[i];
+    if (drains_by_window(p->protocol) && time > p->from && time <= p->to + AGR_DRAIN_LOG_DELAY)
+      return AGR_DRAIN_OK;
+  }
+  d->refused++;
+  return AGR_DRAIN_NOT_ALLOWED;
+}
+
+int agr_model_drain_expected(int node, int reason, int most) {
+  const struct drain_node *d;
+  int i;
+  if (node < 0 || node >= AGR_MAX_NODES || reason < 0 || reason >= AGR_DRAIN_REASONS) return -1;
+  d = &drains[node];
+  if (reason != AGR_DRAIN_WINDOW) return most ? -1 : 0;
+  if (!most) return d->required;
+  for (i = 0; i < d->parts; i++)
+    if (drains_by_window(d->part[i].protocol)) return -1;
+  return 0;
+}
+
+int agr_model_drain_count(int node, int reason) {
+  if (node < 0 || node >= AGR_MAX_NODES || reason < 0 || reason >= AGR_DRAIN_REASONS) return -1;
+  return drains[node].count[reason];
+}
+
+int agr_model_drain_check(int node) {
+  const struct drain_node *d;
+  if (node < 0 || node >= AGR_MAX_NODES) return AGR_DRAIN_BAD_ARGUMENT;
+  d = &drains[node];
+  if (d->refused) return AGR_DRAIN_NOT_ALLOWED;
+  if (d->kept) return AGR_DRAIN_HEAD_KEPT;
+  if (d->count[AGR_DRAIN_WINDOW] < d->required) return AGR_DRAIN_TOO_FEW;
+  return AGR_DRAIN_OK;
+}

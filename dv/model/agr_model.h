@@ -190,6 +190,37 @@ int agr_model_window_event(int node, int notices, int local_down, int pending_ep
 int agr_model_window_choice(int node);
 int agr_model_window_choices(int node);
 
+/* drains at one node by the reason in the INFO field of its inputs' DRAIN entries: bit 4 the
+   window's protocol, otherwise bit 3 the epoch rules, otherwise a dead escape port. The bench
+   gives the protocol in force over each part of a window and every adaptive head it saw bid at
+   a torus input, with the cycle the head left the front (-1 if it never did) and whether it went
+   to the drain channel. Times are core cycles. A window drain is allowed from the cycle after a
+   static or ud-sel/fa-sel part begins until AGR_DRAIN_LOG_DELAY cycles after it ends. A head
+   present while static is in force, at least AGR_DRAIN_FRONT_CYCLES before that part ends, must
+   be drained, and counts towards the least window drains of the node */
+#define AGR_DRAIN_PORT_DOWN 0
+#define AGR_DRAIN_EPOCH 1
+#define AGR_DRAIN_WINDOW 2
+#define AGR_DRAIN_REASONS 3
+#define AGR_DRAIN_LOG_DELAY 8
+#define AGR_DRAIN_FRONT_CYCLES 64
+#define AGR_DRAIN_MAX_PARTS 16
+#define AGR_DRAIN_OK 0
+#define AGR_DRAIN_NOT_ALLOWED 1
+#define AGR_DRAIN_HEAD_KEPT 2
+#define AGR_DRAIN_TOO_FEW 3
+#define AGR_DRAIN_BAD_ARGUMENT 4
+
+int agr_model_drain_reason(int info);
+int agr_model_drain_clear(int node);
+int agr_model_drain_protocol(int node, long long from, long long to, int protocol);
+int agr_model_drain_head(int node, long long bids, long long left, int drained);
+int agr_model_drain_entry(int node, int info, long long time);
+/* the least count of a reason, or the most with most set (-1 when the rules set no bound) */
+int agr_model_drain_expected(int node, int reason, int most);
+int agr_model_drain_count(int node, int reason);
+int agr_model_drain_check(int node);
+
 #ifdef __cplusplus
 }
 #endif

@@ -254,4 +254,35 @@ import "DPI-C" function int agr_model_window_event(
 import "DPI-C" function int agr_model_window_choice(input int node);
 import "DPI-C" function int agr_model_window_choices(input int node);
 
+// drains at one node by reason
+import "DPI-C" function int agr_model_drain_reason(input int info);
+import "DPI-C" function int agr_model_drain_clear(input int node);
+import "DPI-C" function int agr_model_drain_protocol(
+  input int node,
+  input longint from_cycle,
+  input longint to_cycle,
+  input int protocol
+);
+import "DPI-C" function int agr_model_drain_head(
+  input int node,
+  input longint bids,
+  input longint left,
+  input int drained
+);
+import "DPI-C" function int agr_model_drain_entry(
+  input int node,
+  input int info,
+  input longint time_cycle
+);
+import "DPI-C" function int agr_model_drain_expected(
+  input int node,
+  input int reason,
+  input int most
+);
+import "DPI-C" function int agr_model_drain_count(
+  input int node,
+  input int reason
+);
+import "DPI-C" function int agr_model_drain_check(input int node);
+
 `endif

@@ -1082,6 +1082,75 @@ static void test_protocol_selection(void) {
   check_equal(choice, AGR_CHOICE(AGR_PROTOCOL_UD_SEL, 1, 1), "latched thresholds and policy");
 }
 
+/* drains at three nodes of one window: a throttle node that rises to fa-sel, a static node, and
+   a ud-sel node */
+static void test_node_drains(void) {
+  const int window = 1 << 4;
+  const int by_epoch = 1 << 3;
+
+  check_equal(agr_model_drain_reason(window | by_epoch | 2), AGR_DRAIN_WINDOW, "window bit first");
+  check_equal(agr_model_drain_reason(by_epoch), AGR_DRAIN_EPOCH, "epoch rule");
+  check_equal(agr_model_drain_reason(3), AGR_DRAIN_PORT_DOWN, "escape port down");
+
+  /* throttle from 1000, fa-sel from 1400 at a rise, closed at 2000 */
+  agr_model_drain_clear(1);
+  agr_model_drain_protocol(1, 1000, 1399, AGR_PROTOCOL_THROTTLE);
+  agr_model_drain_protocol(1, 1400, 2000, AGR_PROTOCOL_FA_SEL);
+  check_equal(agr_model_drain_expected(1, AGR_DRAIN_WINDOW, 1), -1, "fa-sel part sets no most");
+  check_equal(agr_model_drain_entry(1, window | 2, 1200), AGR_DRAIN_NOT_ALLOWED,
+              "time-out drain while throttled");
+  check_equal(agr_model_drain_entry(1, window, 1401), AGR_DRAIN_OK, "time-out drain after the rise");
+  check_equal(agr_model_drain_entry(1, window, 2000 + AGR_DRAIN_LOG_DELAY), AGR_DRAIN_OK,
+              "entry logged just after the close");
+  check_equal(agr_model_drain_entry(1, window, 2001 + AGR_DRAIN_LOG_DELAY), AGR_DRAIN_NOT_ALLOWED,
+              "entry well after the close");
+  check_equal(agr_model_drain_entry(1, by_epoch, 500), AGR_DRAIN_OK, "epoch drain outside a window");
+  check_equal(agr_model_drain_entry(1, 0, 1200), AGR_DRAIN_OK, "port-down drain while throttled");
+  check_equal(agr_model_drain_head(1, 1100, -1, 0), AGR_DRAIN_OK, "no head is owed outside static");
+  check_equal(agr_model_drain_count(1, AGR_DRAIN_WINDOW), 4, "window entries counted");
+  check_equal(agr_model_drain_count(1, AGR_DRAIN_EPOCH), 1, "epoch entries counted");
+  check_equal(agr_model_drain_count(1, AGR_DRAIN_PORT_DOWN), 1, "port-down entries counted");
+  check_equal(agr_model_drain_check(1), AGR_DRAIN_NOT_ALLOWED, "throttled drain flagged");
+
+  /* static from 1000 to 1500: heads waiting at the opening, arriving later and near the close */
+  agr_model_drain_clear(2);
+  agr_model_drain_protocol(2, 1000, 1500, AGR_PROTOCOL_STATIC);
+  check_equal(agr_model_drain_head(2, 900, 1000, 0), AGR_DRAIN_OK, "granted at the opening");
+  check_equal(agr_model_drain_head(2, 900, 1003, 1), AGR_DRAIN_OK, "waiting head drained");
+  check_equal(agr_model_drain_head(2, 1200, 1205, 1), AGR_DRAIN_OK, "later head drained");
+  check_equal(agr_model_drain_head(2, 1500 - AGR_DRAIN_FRONT_CYCLES + 1, 1600, 0), AGR_DRAIN_OK,
+              "head near the close may wait behind a worm");
+  check_equal(agr_model_drain_expected(2, AGR_DRAIN_WINDOW, 0), 2, "two heads owed");
+  agr_model_drain_entry(2, window, 1003);
+  check_equal(agr_model_drain_check(2), AGR_DRAIN_TOO_FEW, "one entry for two heads");
+  agr_model_drain_entry(2, window, 1206);
+  agr_model_drain_entry(2, window, 1300);
+  check_equal(agr_model_drain_check(2), AGR_DRAIN_OK, "entries cover the owed heads");
+  check_equal(agr_model_drain_head(2, 950, 1100, 0), AGR_DRAIN_HEAD_KEPT, "waiting head sent on");
+  check_equal(agr_model_drain_head(2, 950, -1, 0), AGR_DRAIN_HEAD_KEPT, "waiting head never drained");
+  check_equal(agr_model_drain_check(2), AGR_DRAIN_HEAD_KEPT, "kept head flagged");
+
+  /* a rise from ud-sel into static owes the heads waiting at the switch only */
+  agr_model_drain_clear(3);
+  agr_model_drain_protocol(3, 1000, 1199, AGR_PROTOCOL_UD_SEL);
+  agr_model_drain_protocol(3, 1200, 1800, AGR_PROTOCOL_STATIC);
+  check_equal(agr_model_drain_expected(3, AGR_DRAIN_WINDOW, 1), -1, "static part sets no most");
+  check_equal(agr_model_drain_head(3, 1050, 1100, 0), AGR_DRAIN_OK, "sent on before the switch");
+  check_equal(agr_model_drain_head(3, 1050, 1201, 1), AGR_DRAIN_OK, "waiting at the switch");
+  check_equal(agr_model_drain_entry(3, window, 1150), AGR_DRAIN_NOT_ALLOWED, "drain before the switch");
+  check_equal(agr_model_drain_entry(3, window, 1201), AGR_DRAIN_OK, "drain after the switch");
+  check_equal(agr_model_drain_expected(3, AGR_DRAIN_WINDOW, 0), 1, "one head owed");
+
+  /* a ud-sel window allows no window drain at all */
+  agr_model_drain_clear(4);
+  agr_model_drain_protocol(4, 1000, 1500, AGR_PROTOCOL_UD_SEL);
+  check_equal(agr_model_drain_expected(4, AGR_DRAIN_WINDOW, 1), 0, "ud-sel most is zero");
+  check_equal(agr_model_drain_expected(4, AGR_DRAIN_EPOCH, 1), -1, "epoch drains unbounded");
+  check_equal(agr_model_drain_check(4), AGR_DRAIN_OK, "quiet ud-sel window");
+  check_equal(agr_model_drain_protocol(4, 10, 5, AGR_PROTOCOL_UD_SEL), AGR_DRAIN_BAD_ARGUMENT,
+              "part ending before it begins");
+}
+
 int main(void) {
   test_epoch_numbers();
   test_packet_cuts();
@@ -1099,6 +1168,7 @@ int main(void) {
   test_map_sizes();
   test_map_random();
   test_protocol_selection();
+  test_node_drains();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
