@@ -7,6 +7,7 @@ typedef struct {
   int unsigned source;
   agr_route_word_t header;
   longint unsigned cycle;
+  longint unsigned stamp;
 } agr_tb_net_event_t;
 
 typedef struct {
@@ -124,6 +125,7 @@ class agr_tb_manager;
       entry.source = words[0][28:24];
       entry.header = {words[2], words[1]};
       entry.cycle = current_cycle;
+      entry.stamp = words[3];
       take_event(entry);
     end
     // the log may lose an entry when one source reports faster than the log drains

@@ -63,6 +63,7 @@ module agr_tb_net #(
   bit failed[];
   agr_tb_packet packets[int unsigned];
   bit watch_drains;
+  bit drain_checks;
   string test_name;
   string torus_name = DefaultTorus;
   int unsigned latency = 3;
@@ -407,6 +408,7 @@ module agr_tb_net #(
     manager.poll_once();
     resolve_events();
     check_counters();
+    if (drain_checks) check_node_drains();
     repeat (20) @(posedge clock_if.clk);
     begin
       int unsigned trace_id;
@@ -694,6 +696,185 @@ module agr_tb_net #(
     end
   endfunction
 
+  // drains of each node by reason
+
+  localparam int DrainReasonWindow = 2;
+  localparam int DrainOk = 0;
+  localparam int DrainHeadKept = 2;
+  localparam int DrainTooFew = 3;
+
+
+  // a replaying link holds a granted head back from its transmit interface, by up to this much
+  int unsigned replay_allowance = 0;
+
+  function automatic string drain_parts(int unsigned n, longint from[$], longint to[$],
+                                        int kinds[$]);
+    string text = "";
+    foreach (from[i]) text = {text, $sformatf(" %s %0d-%0d", agr_protocol_e'(kinds[i]), from[i], to[i])};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Every node's DRAIN entries from its torus inputs against the model, under the protocol in
+  // force in each part of its windows: the latched one, or in the automatic setting the choice
+  // at the opening and at each rise. An adaptive head seen arriving at a node must reach its
+  // drain channel when static was in force there while the head waited. The log counts from the
+  // first cycle after reset. In the automatic setting the opening's choice ties the log to the
+  // bench's cycles, and the difference from the reset count is shown.
+  function automatic void check_node_drains();
+    int unsigned totals[3] = '{0, 0, 0};
+    int unsigned owed = 0;
+    int unsigned kept = 0;
+    int unsigned refused = 0;
+    int unsigned shifted = 0;
+    int unsigned mixed = 0;
+    bit static_node[MaxNodes];
+    longint offset[MaxNodes];
+    longint part_from[MaxNodes][$];
+    longint part_to[MaxNodes][$];
+    int part_kind[MaxNodes][$];
+    agr_tb_departure_t drains_of[longint][$];
+
+    // protocol in force over every part of every window
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      agr_tb_net_event_t picks[$];
+      int openings[$];
+      bit kinds_seen[4];
+      offset[n] = longint'(reset[n].release_cycle) + 2;
+      void'(agr_model_drain_clear(int'(n)));
+      if (failed[n]) continue;
+      foreach (manager.events[i])
+        if (manager.events[i].node_index == n && manager.events[i].source == SelectorSource) begin
+          if (manager.events[i].port == 0) openings.push_back(picks.size());
+          picks.push_back(manager.events[i]);
+        end
+      if (automatic_setting && openings.size() < window_starts[n].size()) begin
+        $display("bench: node %s logged %0d openings for %0d windows, its drains are checked as outside every window",
+                 torus.label(n), openings.size(), window_starts[n].size());
+        continue;
+      end
+      for (int w = 0; w < window_starts[n].size(); w++) begin
+        longint from = window_starts[n][w];
+        longint to = (w < window_ends[n].size()) ? window_ends[n][w] : longint'(current_cycle);
+        int kind = int'(protocol);
+        if (automatic_setting) begin
+          int first = openings[w];
+          if (w == 0) begin
+            longint tied = from - longint'(picks[first].stamp);
+            shifted += tied != offset[n];
+            offset[n] = tied;
+          end
+          kind = int'(picks[first].info & 3);
+          for (int i = first + 1; i < picks.size() && picks[i].port == 1; i++) begin
+            longint rise = longint'(picks[i].stamp) + offset[n];
+            if (rise > from && rise <= to) begin
+              part_from[n].push_back(from);
+              part_to[n].push_back(rise - 1);
+              part_kind[n].push_back(kind);
+              from = rise;
+            end
+            kind = int'(picks[i].info & 3);
+          end
+        end
+        part_from[n].push_back(from);
+        part_to[n].push_back(to);
+        part_kind[n].push_back(kind);
+      end
+      foreach (part_kind[n][i]) begin
+        void'(agr_model_drain_protocol(int'(n), part_from[n][i], part_to[n][i], part_kind[n][i]));
+        static_node[n] |= part_kind[n][i] == ProtocolStatic;
+        kinds_seen[part_kind[n][i]] = 1'b1;
+      end
+      mixed += (kinds_seen[0] + kinds_seen[1] + kinds_seen[2] + kinds_seen[3]) > 1;
+    end
+    if (automatic_setting && shifted != 0)
+      $display("bench: log times of %0d nodes differ from the count since reset", shifted);
+
+    // adaptive heads at nodes that ran static, and where each left the node
+    foreach (drained_heads[i]) drains_of[drained_heads[i].id].push_back(drained_heads[i]);
+    foreach (agr_tb_net_monitor::head_trace[id]) begin
+      agr_tb_head_step_t steps[$] = agr_tb_net_monitor::head_trace[id];
+      for (int k = 0; k < steps.size(); k++) begin
+        int unsigned here;
+        longint arrived;
+        longint next = (k + 1 < steps.size()) ? longint'(steps[k+1].cycle) : -1;
+        longint left = -1;
+        bit drained = 1'b0;
+        if (steps[k].escape) continue;
+        here = torus.neighbor(steps[k].node, steps[k].port);
+        if (!static_node[here] || failed[here]) continue;
+        arrived = longint'(steps[k].cycle) + longint'(latency);
+        if (drains_of.exists(longint'(id))) begin
+          foreach (drains_of[longint'(id)][j]) begin
+            agr_tb_departure_t d = drains_of[longint'(id)][j];
+            if (!drained && d.node_index == here && longint'(d.cycle) >= arrived &&
+                (next < 0 || longint'(d.cycle) < next)) begin
+              drained = 1'b1;
+              left = longint'(d.cycle);
+            end
+          end
+        end
+
+        // a head looped back by its link's recovery never reached this node
+        if (!drained) begin
+          if (next < 0 || steps[k+1].node != here) continue;
+          left = next - longint'(GrantToTransmit + replay_allowance);
+        end
+        if (agr_model_drain_head(int'(here), arrived + 2, left, int'(drained)) == DrainHeadKept) begin
+          kept++;
+          fail_at_cycle($sformatf("node %s: packet %0d arrived at %0d and left at %0d undrained, static in force over%s",
+                                  torus.label(here), id, arrived, next,
+                                  drain_parts(here, part_from[here], part_to[here], part_kind[here])));
+        end
+      end
+    end
+
+    // entries by reason, each against the protocol in force when it was logged
+    foreach (manager.events[i]) begin
+      agr_tb_net_event_t e = manager.events[i];
+      longint logged;
+      if (e.kind != EventDrain || e.source < EventSrcInput || e.source >= EventSrcInject ||
+          failed[e.node_index])
+        continue;
+      logged = longint'(e.stamp) + offset[e.node_index];
+      if (agr_model_drain_entry(int'(e.node_index), int'(e.info), logged) != DrainOk) begin
+        refused++;
+        fail_at_cycle($sformatf("node %s: DRAIN entry with INFO 0x%02h at %0d (packet %03h to %03h), protocol in force%s",
+                                torus.label(e.node_index), e.info, logged, e.header.src,
+                                e.header.dst, drain_parts(e.node_index, part_from[e.node_index],
+                                                          part_to[e.node_index],
+                                                          part_kind[e.node_index])));
+      end
+    end
+
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      int counts[3];
+      int least;
+      if (failed[n]) continue;
+      foreach (counts[r]) begin
+        counts[r] = agr_model_drain_count(int'(n), r);
+        totals[r] += counts[r];
+      end
+      least = agr_model_drain_expected(int'(n), DrainReasonWindow, 0);
+      owed += least;
+      if (counts[0] + counts[1] + counts[2] != 0 || least != 0)
+        $display("bench: node %s drained %0d for a dead port, %0d by epoch, %0d by the window (at least %0d, %s), parts%s",
+                 torus.label(n), counts[0], counts[1], counts[2], least,
+                 (agr_model_drain_expected(int'(n), DrainReasonWindow, 1) == 0) ? "none allowed" :
+                 "no bound", drain_parts(n, part_from[n], part_to[n], part_kind[n]));
+      if (agr_model_drain_check(int'(n)) == DrainTooFew) begin
+        if (manager.node_lost[n] != 0)
+          $display("bench: node %s lost events, its %0d window drains are not held to %0d",
+                   torus.label(n), counts[2], least);
+        else
+          fail_at_cycle($sformatf("node %s: %0d window drains logged, %0d heads drained by static",
+                                  torus.label(n), counts[2], least));
+      end
+    end
+    $display("MEASURED node_drains_port=%0d epoch=%0d window=%0d owed=%0d kept=%0d refused=%0d mixed_nodes=%0d",
+             totals[0], totals[1], totals[2], owed, kept, refused, mixed);
+  endfunction
+
+
   // link fault under load, and the injection rule of the window
   task automatic test_link_fault(bit window_checks);
     int unsigned node;
@@ -710,6 +891,9 @@ module agr_tb_net #(
       agr_tb_net_monitor::record_departures = 1'b1;
       start_window_watch();
     end
+    if (!window_checks) start_window_watch();
+    record_hops();
+    drain_checks = 1'b1;
     start_traffic();
     fork
       measure_windows();
@@ -2576,6 +2760,9 @@ module agr_tb_net #(
       start_selection();
       write_selection();
     end
+    if (!automatic_setting) start_window_watch();
+    drain_checks = 1'b1;
+    replay_allowance = 64;
     if (protocol == ProtocolThrottle || automatic_setting) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
     end
@@ -2963,6 +3150,8 @@ module agr_tb_net #(
     for (int p = 0; p < NumTorusPorts; p++)
       if (torus.port_used(p)) traffic[torus.neighbor(hot, p)].rate_permille = 2 * rate_permille;
     start_window_watch();
+    record_hops();
+    drain_checks = 1'b1;
     start_traffic();
     repeat (2 << SelectLog2) @(posedge clock_if.clk);
 
