@@ -322,8 +322,8 @@ thirds of the nodes, so that every class occurs. Each node's first and last
 choice must be the model's, from its count in the last interval that ended
 three cycles before its window opened and from the distinct notices of the
 fault delivered to it, at least one pair of neighbours must run different
-protocols, and only a node that chose static or ud-sel/fa-sel in the window may
-log a drain by the window's protocol. Every logged choice must be the policy's
+protocols, and each node's drains must keep the rules of `Drains by node`_
+under the choices it logged. Every logged choice must be the policy's
 cell for its class and severity, with one class in a window and the severity
 rising at each later choice. A node whose window opens within six cycles of an interval's end is
 checked for its severity and its policy lookup only, because the bench takes
@@ -748,6 +748,53 @@ loaded machine. Seed 1 of ``many_notices`` saw 36 distinct notices in epoch 2,
 and the flood ended 3,577 cycles after the block failed, with 5,316 resent
 copies, 876 resends refused for a busy lookup slot and 114 for a full record.
 Its drains were 267 by the counters, 267 logged and 267 in the model.
+
+Drains by node
+~~~~~~~~~~~~~~
+
+Every ``DRAIN`` entry of a torus input gives one of three reasons in ``INFO``:
+the window's protocol (bit 4), the epoch rules (bit 3 alone) or an escape port
+that is not live (neither bit). At the end of ``select_hot_spot``, ``random``,
+``link_fault`` and ``protocol_window`` the bench hands the model
+(``agr_model_drain_*`` in ``dv/model/agr_model.c``) the protocol in force over
+each part of each window of every live node, the adaptive heads it saw at the
+node's torus inputs and the node's entries. The model counts the entries by
+reason and returns the least number of window drains the specification
+requires, or flags the entry or head that breaks a rule. A manual window is one
+part with the latched protocol. In the automatic setting a window's first part
+begins at the opening with the opening's choice, and every rise the selector
+logs begins a new part with its choice. The bench ties the log's ``TIME`` to
+its own cycles at each node's first opening, and in the manual setting counts
+it from the first cycle after the node's reset.
+
+The rules are these:
+
+* A drain by the window's protocol is allowed from the cycle after a static or
+  ud-sel/fa-sel part begins until 8 cycles after that part ends, because the
+  specification does not give the time an entry takes to reach the log. A
+  node that ran only ud-sel or ud-sel/throttle must log none, which is the only
+  count of the three that the specification fixes exactly.
+* Drains by the epoch rules and for a dead escape port are allowed in every
+  protocol and outside windows. They are counted and not bounded, because how
+  many escape heads the commit or the fault finds depends on timing.
+* Time-out drains in a ud-sel/fa-sel part are allowed and not counted, because
+  which heads time out depends on the load.
+* An adaptive head that is at a node's torus input in any cycle from the one
+  after a static part begins to 64 cycles before that part ends must go to the
+  node's drain channel. Its arrival is the neighbour's transmission plus the
+  link latency, it bids two cycles later, and it is gone when the probe on the
+  drain channel sees it there or 3 cycles before its next transmission from
+  the node. Such heads give the node's least count of window drains, which its
+  entries must reach.
+
+The static check leaves out escape heads, whose epoch may already be the
+pending one, and heads that arrive in the last 64 cycles of a part, which can
+wait behind a worm that holds its channel until the window closes and are then
+not drained. In the random test links replay after bit errors, so a head's
+transmission is taken as up to 64 cycles after its grant, and a head sent on
+within 67 cycles of the switch into static is not caught there. A node whose
+log lost entries is held to the rules but not to its least count. The totals
+are printed as ``MEASURED node_drains_port``.
 
 Drain after the storm
 ~~~~~~~~~~~~~~~~~~~~~

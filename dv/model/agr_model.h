@@ -204,7 +204,7 @@ int agr_model_window_choices(int node);
 #define AGR_DRAIN_REASONS 3
 #define AGR_DRAIN_LOG_DELAY 8
 #define AGR_DRAIN_FRONT_CYCLES 64
-#define AGR_DRAIN_MAX_PARTS 16
+#define AGR_DRAIN_MAX_PARTS 64
 #define AGR_DRAIN_OK 0
 #define AGR_DRAIN_NOT_ALLOWED 1
 #define AGR_DRAIN_HEAD_KEPT 2
