@@ -703,7 +703,6 @@ module agr_tb_net #(
   localparam int DrainHeadKept = 2;
   localparam int DrainTooFew = 3;
 
-
   // a replaying link holds a granted head back from its transmit interface, by up to this much
   int unsigned replay_allowance = 0;
 
@@ -726,6 +725,7 @@ module agr_tb_net #(
     int unsigned kept = 0;
     int unsigned refused = 0;
     int unsigned shifted = 0;
+    longint shift = 0;
     int unsigned mixed = 0;
     bit static_node[MaxNodes];
     longint offset[MaxNodes];
@@ -760,7 +760,10 @@ module agr_tb_net #(
           int first = openings[w];
           if (w == 0) begin
             longint tied = from - longint'(picks[first].stamp);
-            shifted += tied != offset[n];
+            if (tied != offset[n]) begin
+              shifted++;
+              shift = tied - offset[n];
+            end
             offset[n] = tied;
           end
           kind = int'(picks[first].info & 3);
@@ -784,10 +787,12 @@ module agr_tb_net #(
         static_node[n] |= part_kind[n][i] == ProtocolStatic;
         kinds_seen[part_kind[n][i]] = 1'b1;
       end
-      mixed += (kinds_seen[0] + kinds_seen[1] + kinds_seen[2] + kinds_seen[3]) > 1;
+      mixed += (int'(kinds_seen[0]) + int'(kinds_seen[1]) + int'(kinds_seen[2]) +
+                int'(kinds_seen[3])) > 1;
     end
     if (automatic_setting && shifted != 0)
-      $display("bench: log times of %0d nodes differ from the count since reset", shifted);
+      $display("bench: log times of %0d nodes differ from the count since reset, by %0d cycles at the last",
+               shifted, shift);
 
     // adaptive heads at nodes that ran static, and where each left the node
     foreach (drained_heads[i]) drains_of[drained_heads[i].id].push_back(drained_heads[i]);
