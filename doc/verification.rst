@@ -769,9 +769,14 @@ it from the first cycle after the node's reset.
 
 The rules are these:
 
-* A drain by the window's protocol is allowed from the cycle after a static or
-  ud-sel/fa-sel part begins until 8 cycles after that part ends, because the
-  specification does not give the time an entry takes to reach the log. A
+* A drain by the window's protocol is allowed from the first cycle of a static
+  or ud-sel/fa-sel part until 8 cycles after that part ends. The rule itself
+  starts a cycle later, and the cycle allowed early covers a log time that is
+  one cycle off the bench's count. In ``random 1 +protocol=automatic`` every
+  node's opening was logged one cycle later than the count from reset gives,
+  and in ``select_hot_spot 1`` in the cycle it gives. The 8 cycles at the end
+  cover the time an entry takes to reach the log, which the specification does
+  not give. A
   node that ran only ud-sel or ud-sel/throttle must log none, which is the only
   count of the three that the specification fixes exactly.
 * Drains by the epoch rules and for a dead escape port are allowed in every

@@ -1282,7 +1282,7 @@ int agr_model_drain_entry(int node, int info, long long time) {
   if (reason != AGR_DRAIN_WINDOW) return AGR_DRAIN_OK;
   for (i = 0; i < d->parts; i++) {
     const struct drain_part *p = &d->part[i];
-    if (drains_by_window(p->protocol) && time > p->from && time <= p->to + AGR_DRAIN_LOG_DELAY)
+    if (drains_by_window(p->protocol) && time >= p->from && time <= p->to + AGR_DRAIN_LOG_DELAY)
       return AGR_DRAIN_OK;
   }
   d->refused++;

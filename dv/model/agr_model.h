@@ -194,8 +194,9 @@ int agr_model_window_choices(int node);
    window's protocol, otherwise bit 3 the epoch rules, otherwise a dead escape port. The bench
    gives the protocol in force over each part of a window and every adaptive head it saw bid at
    a torus input, with the cycle the head left the front (-1 if it never did) and whether it went
-   to the drain channel. Times are core cycles. A window drain is allowed from the cycle after a
-   static or ud-sel/fa-sel part begins until AGR_DRAIN_LOG_DELAY cycles after it ends. A head
+   to the drain channel. Times are core cycles. A window drain is allowed from the first cycle of a
+   static or ud-sel/fa-sel part, one early for a log time that is a cycle off, until
+   AGR_DRAIN_LOG_DELAY cycles after it ends. A head
    present while static is in force, at least AGR_DRAIN_FRONT_CYCLES before that part ends, must
    be drained, and counts towards the least window drains of the node */
 #define AGR_DRAIN_PORT_DOWN 0

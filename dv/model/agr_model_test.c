@@ -1139,6 +1139,8 @@ static void test_node_drains(void) {
   check_equal(agr_model_drain_head(3, 1050, 1201, 1), AGR_DRAIN_OK, "waiting at the switch");
   check_equal(agr_model_drain_entry(3, window, 1150), AGR_DRAIN_NOT_ALLOWED, "drain before the switch");
   check_equal(agr_model_drain_entry(3, window, 1201), AGR_DRAIN_OK, "drain after the switch");
+  check_equal(agr_model_drain_entry(3, window, 1200), AGR_DRAIN_OK, "drain a cycle early");
+  check_equal(agr_model_drain_entry(3, window, 1199), AGR_DRAIN_NOT_ALLOWED, "drain in the ud-sel part");
   check_equal(agr_model_drain_expected(3, AGR_DRAIN_WINDOW, 0), 1, "one head owed");
 
   /* a ud-sel window allows no window drain at all */
