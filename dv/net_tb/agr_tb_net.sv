@@ -709,7 +709,10 @@ module agr_tb_net #(
   function automatic string drain_parts(int unsigned n, longint from[$], longint to[$],
                                         int kinds[$]);
     string text = "";
-    foreach (from[i]) text = {text, $sformatf(" %s %0d-%0d", agr_protocol_e'(kinds[i]), from[i], to[i])};
+    foreach (from[i]) begin
+      agr_protocol_e kind = agr_protocol_e'(kinds[i]);
+      text = {text, $sformatf(" %s %0d-%0d", kind.name(), from[i], to[i])};
+    end
     return (text == "") ? " none" : text;
   endfunction
 
