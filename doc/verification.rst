@@ -801,6 +801,33 @@ within 67 cycles of the switch into static is not caught there. A node whose
 log lost entries is held to the rules but not to its least count. The totals
 are printed as ``MEASURED node_drains_port``.
 
+.. list-table:: Drains by node in make test
+   :header-rows: 1
+
+   * - Line
+     - Window parts
+     - Drains (dead port, epoch, window)
+     - Result
+   * - ``agr_tb_net select_hot_spot 1``
+     - one window a node, no rise
+     - 0, 0, 0
+     - pass
+   * - ``agr_tb_net select_hot_spot 2 +source=hardware``
+     - one window a node, no rise
+     - 0, 0, 5 (all at node 013, in ud-sel/fa-sel)
+     - pass
+   * - ``agr_tb_net random 1 +protocol=automatic``
+     - two windows a node with different choices at all 32 nodes, no static
+     - 0, 0, 0
+     - pass
+   * - ``agr_tb_net link_fault 4 +protocol=fasel``
+     - one ud-sel/fa-sel window a node
+     - 0, 0, 0
+     - pass
+
+None of these lines ran static, so the check of waiting heads is exercised only
+by the model's self-test and by the manual static lines.
+
 Drain after the storm
 ~~~~~~~~~~~~~~~~~~~~~
 
