@@ -801,7 +801,7 @@ within 67 cycles of the switch into static is not caught there. A node whose
 log lost entries is held to the rules but not to its least count. The totals
 are printed as ``MEASURED node_drains_port``.
 
-.. list-table:: Drains by node in make test
+.. list-table:: Drains by node on the lines run with the check
    :header-rows: 1
 
    * - Line
@@ -825,8 +825,11 @@ are printed as ``MEASURED node_drains_port``.
      - 0, 0, 0
      - pass
 
-None of these lines ran static, so the check of waiting heads is exercised only
-by the model's self-test and by the manual static lines.
+The random line forces the automatic setting, so its draws differ from those
+of ``agr_tb_net random 1`` in ``make test`` (policy 0x39749, 144 permille, two
+link faults, hardware source). None of these lines ran static, so the check of
+waiting heads is exercised only by the model's self-test and by the manual
+static lines.
 
 Drain after the storm
 ~~~~~~~~~~~~~~~~~~~~~
