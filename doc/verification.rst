@@ -824,12 +824,20 @@ are printed as ``MEASURED node_drains_port``.
      - one ud-sel/fa-sel window a node
      - 0, 0, 0
      - pass
+   * - ``agr_tb_net link_fault 1 +protocol=static``
+     - one static window a node
+     - 0, 0, 17 at 12 nodes, 17 heads owed
+     - pass
+   * - ``agr_tb_net_ternary protocol_window 1 +protocol=static``
+     - one static window a node
+     - 0, 0, 2, 2 heads owed
+     - pass
 
 The random line forces the automatic setting, so its draws differ from those
 of ``agr_tb_net random 1`` in ``make test`` (policy 0x39749, 144 permille, two
-link faults, hardware source). None of these lines ran static, so the check of
-waiting heads is exercised only by the model's self-test and by the manual
-static lines.
+link faults, hardware source). None of the automatic lines ran static, so the
+check of waiting heads ran only on the manual static lines, where every window
+drain at a node was a head the bench found owed.
 
 Drain after the storm
 ~~~~~~~~~~~~~~~~~~~~~
