@@ -25,17 +25,20 @@ class agr_tb_load_counter extends agr_tb_flit_listener;
     else flits[node][cycle] = count;
   endfunction
 
-  // flits of cycles from to to - 1
+  // Flits of cycles from to to - 1. The cycles are stepped one by one rather than with next(),
+  // because next() from a cycle that holds no flit returns 0 in some simulators instead of
+  // moving to the following entry.
   function int unsigned count(int unsigned node, longint unsigned from, longint unsigned to);
-    longint unsigned cycle;
+    longint unsigned first;
+    longint unsigned last;
     int unsigned total = 0;
-    if (!flits.exists(node) || from >= to) return 0;
-    cycle = from;
-    if (!flits[node].exists(cycle) && flits[node].next(cycle) != 1) return 0;
-    while (cycle < to) begin
-      total += flits[node][cycle];
-      if (flits[node].next(cycle) != 1) break;
-    end
+    if (!flits.exists(node) || flits[node].num() == 0) return 0;
+    void'(flits[node].first(first));
+    void'(flits[node].last(last));
+    if (from < first) from = first;
+    if (to > last + 1) to = last + 1;
+    for (longint unsigned cycle = from; cycle < to; cycle++)
+      if (flits[node].exists(cycle)) total += flits[node][cycle];
     return total;
   endfunction
 
