@@ -29,6 +29,7 @@ class agr_tb_apb_manager;
                 input bit aligned = 1'b0);
     agr_apb_req_t request;
     int unsigned  waited;
+    realtime      setup_at;
     bus.get();
     if (!aligned) begin
       int unsigned idle_cycles = random.range(0, max_idle);
@@ -48,10 +49,13 @@ class agr_tb_apb_manager;
     request.pstrb = write ? strobe : '0;
     request.pprot = 3'(random.range(0, 7));
     vif.req <= request;
+    setup_at = $realtime;
 
-    // access
+    // The access phase waits for an edge later than the setup. A caller that resumed on another
+    // name of the same clock can still see this interface's edge of that time step, and an access
+    // driven there would overwrite the setup phase.
     request.penable = 1'b1;
-    @(posedge vif.clk);
+    do @(posedge vif.clk); while ($realtime == setup_at);
     vif.req <= request;
     waited = 0;
     forever begin
