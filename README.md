@@ -199,7 +199,7 @@ set).
 | Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the protocol selector on this tree), macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis. Not run on this tree | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
-| Cover points of the test plan | every point hit | 89 of 94, among them both first-commit points at epoch 129 or above, every severity cause, a rise and a switch into static in mid-window and a window before the first interval. Five policy cells are not hit under Verilator, where their selection tests fail (known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 89 of 94, among them both first-commit points at epoch 129 or above, every severity cause, a rise and a switch into static in mid-window and a window before the first interval. Five policy cells were not hit under Verilator, where their selection tests failed on a fault of the bench's load counter. With the counter corrected, the coverage script of `make coverage` run over the 22 selection lines alone hits all five. The whole target was not run again | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 jobs pass in 6.5 minutes on the final RTL, among them the new `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on the final models at a load average of 30 to 65: the replay model 1,775,930 states in 84 s, the flood model's scopes `one_fault` (791,971 states, 139 s), `two_nodes` (1,189,306, 151 s), `record_full_cycle` (351,257, 32 s), `lost_acknowledgment` and `start_without_window` pass, and its ten known-bad rules fail as they must. `record_full` reached the five-minute limit in that run and passed alone in 246 s at a load average near 20 (2,316,237 states) | `make model` (`dv/murphi/run_flood.sh`) |
 | Mutants | every fault caught, at most two waived | 46 rows: 42 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). New on this tree: the link map's rows 48 and 53 and the protocol selector's rows 49 to 52 | `make mutants` |
@@ -273,7 +273,7 @@ not landed yet:
 - A network test of use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting. Use case 3 (a second fault in a window raising severity to 2) is `agr_tb_net second_fault 3 +protocol=automatic` in `make regress-net`, which passed once beside `make test` and was not run in `make regress-net`.
 - The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds passed on the bench before this draw and were not run again with it (see Measured results).
 - The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
-- Eleven of the 22 single-router selection tests pass in the simulator but fail under Verilator in `make coverage` (`select_load_count 1` and `2`, `select_cells 2` and `3`, `select_threshold`, `select_boundary`, `select_change_k`, `select_load_held`, `select_reset`, `select_reset_interval` and `select_commit_edge`). Most see a load count or class other than the bench expects, for example 102 flits counted in an interval where the bench sent none, and two find no flit in an interval the bench meant to fill. The cause is not found. The Verilator runs start every register from zero and order the processes of one clock edge differently, which hid two bench faults of `first_epoch` before, but a fault of the design is not ruled out. The five cover points of policy cells whose only tests fail there are marked `known` in `dv/coverage/cover_points.tsv`, so `make coverage` reports 89 of 94 points hit and does not fail on them.
+- Nine of the eleven single-router selection tests that failed under Verilator in `make coverage` failed on a fault of the bench. Its load counter summed an interval with the associative array method `next()` from a cycle that held no flit, which Verilator answers with no entry rather than the next one, so every count of the bench was zero there. The counter now steps the interval cycle by cycle. Over the 22 selection lines alone, the coverage script of `make coverage` hits all nine policy-cell cover points, whose `known` marks are removed, and the selection lines pass in the simulator. In the two others, `select_reset_interval` and `select_commit_edge`, a bus transfer started at a clock edge met the bus interface's edge of the same time step under Verilator and drove its access phase over its setup phase. The router took no `COMMIT` from such an access, and a `SELECT_STATUS` read came one cycle early. The bus manager now waits for a later edge before the access phase. Both lines pass in the simulator with that change, and they were not run under Verilator with it. The whole target was not run again.
 - `make synth` misses the clock (above), and the selector's own layout meets it.
 
 Other weaknesses found by tests, review and the benches:
