@@ -273,7 +273,7 @@ not landed yet:
 - A network test of use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting. Use case 3 (a second fault in a window raising severity to 2) is `agr_tb_net second_fault 3 +protocol=automatic` in `make regress-net`, which passed once beside `make test` and was not run in `make regress-net`.
 - The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds passed on the bench before this draw and were not run again with it (see Measured results).
 - The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
-- Nine of the eleven single-router selection tests that failed under Verilator in `make coverage` failed on a fault of the bench. Its load counter summed an interval with the associative array method `next()` from a cycle that held no flit, which Verilator answers with no entry rather than the next one, so every count of the bench was zero there. The counter now steps the interval cycle by cycle. With the counter corrected, eight of those nine pass under Verilator, and `select_change_k` reached the 600 s wall-clock limit on a loaded machine, so it has no result there yet. Over the 22 selection lines alone, the coverage script of `make coverage` hits all nine policy-cell cover points, whose `known` marks are removed, and the selection lines pass in the simulator. In the two others, `select_reset_interval` and `select_commit_edge`, a bus transfer started at a clock edge met the bus interface's edge of the same time step under Verilator and drove its access phase over its setup phase. The router took no `COMMIT` from such an access, and a `SELECT_STATUS` read came one cycle early. The bus manager now waits for a later edge before the access phase. Both lines pass with that change in the simulator and in a Verilator build without coverage. The whole target was not run again.
+- Nine of the eleven single-router selection tests that failed under Verilator in `make coverage` failed on a fault of the bench. Its load counter summed an interval with the associative array method `next()` from a cycle that held no flit, which Verilator answers with no entry rather than the next one, so every count of the bench was zero there. The counter now steps the interval cycle by cycle. With the counter corrected, all nine pass under Verilator (`select_change_k` and `select_boundary` only with a wall-clock limit above 600 s on a loaded machine). Over the 22 selection lines alone, the coverage script of `make coverage` hits all nine policy-cell cover points, whose `known` marks are removed, and the selection lines pass in the simulator. In the two others, `select_reset_interval` and `select_commit_edge`, a bus transfer started at a clock edge met the bus interface's edge of the same time step under Verilator and drove its access phase over its setup phase. The router took no `COMMIT` from such an access, and a `SELECT_STATUS` read came one cycle early. The bus manager now waits for a later edge before the access phase. Both lines pass with that change in the simulator and in a Verilator build without coverage. The whole target was not run again.
 - `make synth` misses the clock (above), and the selector's own layout meets it.
 
 Other weaknesses found by tests, review and the benches:
