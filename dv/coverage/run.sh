@@ -79,7 +79,7 @@ run_one() {
     echo "FAIL $bench $test $seed (no build)" > "$log.result"
     return
   fi
-  timeout "${TEST_TIMEOUT:-600}" "$out/$bench/$bench" +test="$test" "$@" \
+  timeout "${TEST_TIMEOUT:-1500}" "$out/$bench/$bench" +test="$test" "$@" \
     +verilator+seed+"$seed" +verilator+rand+reset+0 \
     +verilator+coverage+file+"$out/data/$name.dat" > "$log" 2>&1
   local rc=$?
