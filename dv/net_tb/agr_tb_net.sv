@@ -700,8 +700,8 @@ module agr_tb_net #(
     int unsigned port;
     longint unsigned declared;
     real worst;
-    // only the fa-sel run is a throughput measurement, the others keep a shorter window
-    if (protocol != ProtocolFaSel) manager_delay = 1000;
+    // the fa-sel and automatic runs are throughput measurements, the others keep a shorter window
+    if (protocol != ProtocolFaSel && !automatic_setting) manager_delay = 1000;
     bring_up();
     if (protocol == ProtocolThrottle) begin
       foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
@@ -710,10 +710,12 @@ module agr_tb_net #(
       agr_tb_net_monitor::record_departures = 1'b1;
       start_window_watch();
     end
+    if (automatic_setting) start_automatic();
     start_traffic();
     fork
       measure_windows();
     join_none
+    if (automatic_setting) split_load_classes();
     repeat (1000) @(posedge clock_if.clk);
     pick_link(node, port);
     fault_and_flood(node, port);
@@ -723,9 +725,13 @@ module agr_tb_net #(
     repeat (WindowCycles + 100) @(posedge clock_if.clk);
     windows_running = 1'b0;
     worst = worst_window(declared - WindowCycles, manager.commit_cycles[1] + WindowCycles);
-    $display("MEASURED throughput_worst_window_%s=%0.3f (offered %0d permille)", protocol.name(),
-             worst, rate_permille);
-    if (protocol == ProtocolFaSel && worst < 0.9) begin
+    $display("MEASURED throughput_worst_window_%s=%0.3f (offered %0d permille)",
+             automatic_setting ? "automatic" : protocol.name(), worst, rate_permille);
+    if (automatic_setting) begin
+      manager.wait_idle();
+      check_all_choices();
+      show_choices();
+    end else if (protocol == ProtocolFaSel && worst < 0.9) begin
       fail_at_cycle($sformatf("accepted throughput fell to %0.3f of offered in a window", worst));
     end
     if (window_checks) check_window_injection(manager.commit_start[1]);
@@ -1210,8 +1216,10 @@ module agr_tb_net #(
     victim = torus.count / 2 + 1;
     void'($value$plusargs("victim=%d", victim));
     if (victim >= torus.count) $fatal(1, "no node %0d in the torus", victim);
+    if (automatic_setting) start_automatic();
     foreach (monitor[n, p]) if (monitor[n][p] != null) monitor[n][p].trace_heads = 1'b1;
     start_traffic();
+    if (automatic_setting) repeat (2 << selection.log2_length) @(posedge clock_if.clk);
     repeat (1000) @(posedge clock_if.clk);
 
     // fail the node while one of its worms is half way into a neighbour
@@ -1243,6 +1251,11 @@ module agr_tb_net #(
     end
     $display("bench: %0d packets excused for the failed node", excused);
     if (manager.kind_count[EventCut] == 0) fail_at_cycle("no worm was cut by the node fault");
+    if (automatic_setting) begin
+      manager.wait_idle();
+      check_all_choices();
+      show_choices();
+    end
   endtask
 
   // bit errors on every link
@@ -2663,6 +2676,63 @@ module agr_tb_net #(
 
 
   // automatic setting
+
+  // every node in the automatic setting, with the throttle of the manual protocol
+  task automatic start_automatic();
+    $display("bench: automatic setting, intervals of 2^%0d cycles, load thresholds %0d and %0d flits, severity thresholds %0d and %0d notices, policy 0x%05h",
+             selection.log2_length, selection.load_medium, selection.load_high, selection.moderate,
+             selection.severe, selection.policy);
+    start_window_watch();
+    start_selection();
+    write_selection();
+    foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
+  endtask
+
+  // Under uniform traffic every node counts about the same load, so the thresholds are set at a
+  // third and two thirds of the counts of one interval to put nodes in every class. The next
+  // interval is the first that is classed with them.
+  task automatic split_load_classes();
+    agr_tb_load_counter load = agr_tb_net_monitor::load;
+    int counts[$];
+    int sorted[$];
+    repeat (2 << selection.log2_length) @(posedge clock_if.clk);
+    for (int unsigned n = 0; n < torus.count; n++) counts.push_back(load.last_count(n, current_cycle));
+    sorted = counts;
+    sorted.sort();
+    selection.load_medium = sorted[torus.count / 3];
+    selection.load_high = sorted[2 * torus.count / 3];
+    if (selection.load_high <= selection.load_medium) selection.load_high = selection.load_medium + 1;
+    $display("[%0d] bench: load thresholds %0d and %0d flits, counts %p", current_cycle,
+             selection.load_medium, selection.load_high, counts);
+    foreach (host[n]) begin
+      host[n].apb.write(RegLoadMedium, 32'(selection.load_medium));
+      host[n].apb.write(RegLoadHigh, 32'(selection.load_high));
+    end
+    repeat ((1 << selection.log2_length) + (1 << selection.log2_length) / 4)
+      @(posedge clock_if.clk);
+  endtask
+
+  // each live node's logged choices, window by window, and the last protocol of each node
+  function automatic void show_choices();
+    string names[4] = '{"static", "ud-sel", "throttle", "fa-sel"};
+    int unsigned chosen[4] = '{0, 0, 0, 0};
+    for (int unsigned n = 0; n < torus.count; n++) begin
+      int choices[$];
+      int ports[$];
+      string text = "";
+      if (failed[n]) continue;
+      selector_choices(n, choices, ports);
+      foreach (choices[i]) begin
+        text = {text, (ports[i] == 0 && i > 0) ? ";" : "", (ports[i] != 0) ? " then" : "",
+                $sformatf(" %s (class %0d, severity %0d)", names[choices[i][1:0]], choices[i][3:2],
+                          choices[i][5:4])};
+      end
+      if (choices.size() != 0) chosen[choices[$][1:0]]++;
+      $display("bench: node %s chose%s", torus.label(n), text);
+    end
+    $display("MEASURED select_last_protocol static=%0d udsel=%0d throttle=%0d fasel=%0d", chosen[0],
+             chosen[1], chosen[2], chosen[3]);
+  endfunction
 
   // K acts from the cycle after the write's access phase, which ends at the edge the write
   // returns on, and the next interval starts a cycle later
