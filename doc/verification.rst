@@ -461,7 +461,21 @@ Test                       Checks
                            given by ``+protocol``, exactly-once delivery, and
                            in ud-sel/fa-sel the accepted throughput of every
                            500-cycle window across the fault within 10% of
-                           the offered 0.2 flit/node/cycle
+                           the offered 0.2 flit/node/cycle. With
+                           ``+protocol=automatic`` the settings are those of
+                           ``second_fault`` but for the load thresholds,
+                           which are set at a third and two thirds of the
+                           nodes' counts of one interval, so that every
+                           class occurs under uniform traffic. Every choice
+                           is checked against the model, each node's choices
+                           are printed, and the throughput is measured
+                           without a target. ``link_fault 9
+                           +protocol=automatic`` (``make test``) checks 32
+                           windows exactly, chosen as ud-sel at 15 nodes of
+                           class 0, throttle at 15 nodes of class 1 and 2,
+                           and fa-sel at the two ends of the link. Its worst
+                           window is 63.2% of offered, because the throttle
+                           holds injection at those 15 nodes
 ``ternary_example``        channel 00-10 fails, then 10-20 while node 20 holds
                            its sink, so packets from 11 to 20 enter escape.
                            One of them must be drained at node 10, and no
@@ -481,7 +495,15 @@ Test                       Checks
                            interval's end, all in load class 1
 ``node_fault``             a node fails while one of its worms is half sent,
                            at least one ``CUT`` is logged, and only packets
-                           for, from or through the failed node may be lost
+                           for, from or through the failed node may be lost.
+                           With ``+protocol=automatic`` the settings and the
+                           checks of every choice are those of
+                           ``second_fault``, and the node fails two intervals
+                           later. ``node_fault 3 +protocol=automatic``
+                           (``make test``) fails node 101 and checks 31
+                           windows exactly, all in load class 1. Every live
+                           node ends its window in fa-sel, 26 of them after
+                           starting in throttle
 ``bit_errors``             one word in 10,000 corrupted on every link under
                            load, exactly-once delivery, zero-load latency of 5
                            cycles once the errors stop
