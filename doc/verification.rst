@@ -442,6 +442,11 @@ chooses the failed node of ``node_fault``.
    * - ``node_fault 2 +source=hardware +victim=0``
      - node 0 fails, the root moves and epoch 2 reaches 31 nodes, compute 177
        cycles
+   * - ``node_fault 4 +protocol=automatic +source=hardware +victim=0``
+       (``make regress-net``)
+     - known failure: the watchdog stops it at cycle 7,936 on a packet from 001
+       to 130 that entered node 001 within 32 cycles of the failure of node 0
+       and is not delivered 2,477 cycles after the commit
    * - ``map_window 2 +source=hardware``
      - map writes in an open window, equal signatures at every node
    * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``
@@ -931,7 +936,9 @@ range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
 and throttle protocols in the hardware table source, because ``link_fault 1``
 and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
 hardware source. It also holds ``second_fault 3 +protocol=automatic``, use
-case 3 in the automatic setting. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+case 3 in the automatic setting, and ``node_fault 4 +protocol=automatic
++source=hardware +victim=0``, use case 4 in the automatic setting with node 0
+failing in the hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
 These runs and those of the table below were made before the random test drew
