@@ -1206,6 +1206,9 @@ module agr_tb_net #(
     end
   endtask
 
+  // RECOVERY_TIMEOUT after reset
+  localparam int unsigned RecoveryTimeoutCycles = 32'h1000;
+
   // every link of one node goes down under load
   task automatic test_node_fault();
     int unsigned victim;
@@ -1213,6 +1216,11 @@ module agr_tb_net #(
     int unsigned waited = 0;
     manager_delay = 1000;
     bring_up();
+
+    // A packet whose head never left the store of a link to the failed node is looped back only at
+    // the recovery time-out, because a dead node sends no notice, so the age bound covers it.
+    if (watchdog.age_limit < RecoveryTimeoutCycles + 1000)
+      watchdog.age_limit = RecoveryTimeoutCycles + 1000;
     victim = torus.count / 2 + 1;
     void'($value$plusargs("victim=%d", victim));
     if (victim >= torus.count) $fatal(1, "no node %0d in the torus", victim);
