@@ -501,6 +501,11 @@ Test                       Checks
 ``node_fault``             a node fails while one of its worms is half sent,
                            at least one ``CUT`` is logged, and only packets
                            for, from or through the failed node may be lost.
+                           The packet age bound is at least the links'
+                           reset ``RECOVERY_TIMEOUT`` of 4,096 cycles plus
+                           1,000, because a packet whose head never left the
+                           store of a link to the failed node is looped back
+                           only at the time-out.
                            With ``+protocol=automatic`` the settings and the
                            checks of every choice are those of
                            ``second_fault``, and the node fails two intervals
