@@ -444,11 +444,10 @@ chooses the failed node of ``node_fault``.
        cycles
    * - ``node_fault 4 +protocol=automatic +source=hardware +victim=0``
        (``make regress-net``)
-     - known failure under the earlier age bound of 4,000 cycles. A packet from
-       001 to 130 entered node 001 within 32 cycles of the failure of node 0,
-       waited in the store of the link to node 000 until the recovery
-       time-out and left 001 at cycle 8,010, so the watchdog stopped the run at
-       cycle 7,936. Not run again with the bound that covers the time-out
+     - 31 windows exact, load classes 1 and 2 in 29 and 2, fa-sel at every live
+       node at the end, compute 174 cycles. Under the earlier age bound of
+       4,000 cycles it failed at cycle 7,936 on a packet held in the store of
+       a link to node 0 until the recovery time-out
    * - ``map_window 2 +source=hardware``
      - map writes in an open window, equal signatures at every node
    * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``
