@@ -442,6 +442,12 @@ chooses the failed node of ``node_fault``.
    * - ``node_fault 2 +source=hardware +victim=0``
      - node 0 fails, the root moves and epoch 2 reaches 31 nodes, compute 177
        cycles
+   * - ``node_fault 4 +protocol=automatic +source=hardware +victim=0``
+       (``make regress-net``)
+     - 31 windows exact, load classes 1 and 2 in 29 and 2, fa-sel at every live
+       node at the end, compute 174 cycles. Under the earlier age bound of
+       4,000 cycles it failed at cycle 7,936 on a packet held in the store of
+       a link to node 0 until the recovery time-out
    * - ``map_window 2 +source=hardware``
      - map writes in an open window, equal signatures at every node
    * - ``agr_tb_net_ternary ternary_example 2 +protocol=udsel +timeout=32 +source=hardware``
@@ -461,7 +467,21 @@ Test                       Checks
                            given by ``+protocol``, exactly-once delivery, and
                            in ud-sel/fa-sel the accepted throughput of every
                            500-cycle window across the fault within 10% of
-                           the offered 0.2 flit/node/cycle
+                           the offered 0.2 flit/node/cycle. With
+                           ``+protocol=automatic`` the settings are those of
+                           ``second_fault`` but for the load thresholds,
+                           which are set at a third and two thirds of the
+                           nodes' counts of one interval, so that every
+                           class occurs under uniform traffic. Every choice
+                           is checked against the model, each node's choices
+                           are printed, and the throughput is measured
+                           without a target. ``link_fault 9
+                           +protocol=automatic`` (``make test``) checks 32
+                           windows exactly, chosen as ud-sel at 15 nodes of
+                           class 0, throttle at 15 nodes of class 1 and 2,
+                           and fa-sel at the two ends of the link. Its worst
+                           window is 63.2% of offered, because the throttle
+                           holds injection at those 15 nodes
 ``ternary_example``        channel 00-10 fails, then 10-20 while node 20 holds
                            its sink, so packets from 11 to 20 enter escape.
                            One of them must be drained at node 10, and no
@@ -481,7 +501,20 @@ Test                       Checks
                            interval's end, all in load class 1
 ``node_fault``             a node fails while one of its worms is half sent,
                            at least one ``CUT`` is logged, and only packets
-                           for, from or through the failed node may be lost
+                           for, from or through the failed node may be lost.
+                           The packet age bound is at least the links'
+                           reset ``RECOVERY_TIMEOUT`` of 4,096 cycles plus
+                           1,000, because a packet whose head never left the
+                           store of a link to the failed node is looped back
+                           only at the time-out.
+                           With ``+protocol=automatic`` the settings and the
+                           checks of every choice are those of
+                           ``second_fault``, and the node fails two intervals
+                           later. ``node_fault 3 +protocol=automatic``
+                           (``make test``) fails node 101 and checks 31
+                           windows exactly, all in load class 1. Every live
+                           node ends its window in fa-sel, 26 of them after
+                           starting in throttle
 ``bit_errors``             one word in 10,000 corrupted on every link under
                            load, exactly-once delivery, zero-load latency of 5
                            cycles once the errors stop
@@ -999,7 +1032,9 @@ range. The same list holds ``link_fault 7`` and ``link_fault 8``, the static
 and throttle protocols in the hardware table source, because ``link_fault 1``
 and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
 hardware source. It also holds ``second_fault 3 +protocol=automatic``, use
-case 3 in the automatic setting. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
+case 3 in the automatic setting, and ``node_fault 4 +protocol=automatic
++source=hardware +victim=0``, use case 4 in the automatic setting with node 0
+failing in the hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
 time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
 hardware source (4 of them with a node fault) and 22 in the software source.
 These runs and those of the table below were made before the random test drew
