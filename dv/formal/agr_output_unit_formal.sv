@@ -13,12 +13,14 @@ module agr_output_unit_formal
     input logic                                send_tail_i
 );
 
-  // two reserved slots per channel and two shared ones
+  // two reserved slots per channel and four shared ones, the last two of them kept from the
+  // adaptive channels
   function automatic agr_cfg_t small_cfg();
     agr_cfg_t cfg;
     cfg = AgrDefaultCfg;
-    cfg.BufDepth = 12;
+    cfg.BufDepth = 14;
     cfg.BufReserved = 2;
+    cfg.BufEscapeShare = 2;
     return cfg;
   endfunction
 
@@ -26,6 +28,7 @@ module agr_output_unit_formal
   localparam int unsigned Depth = Cfg.BufDepth;
   localparam int unsigned Reserved = Cfg.BufReserved;
   localparam int unsigned Shared = Depth - NumVcs * Reserved;
+  localparam int unsigned AdaptiveShared = Shared - Cfg.BufEscapeShare;
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
 
   typedef logic [7:0] small_flit_t;
@@ -71,13 +74,16 @@ module agr_output_unit_formal
   // downstream buffer: flits received and not yet returned as credits, per channel
   logic [NumVcs-1:0][CreditWidth-1:0] held_q;
   logic live_q;
+  logic down_sent_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       held_q <= '0;
       live_q <= 1'b0;
+      down_sent_q <= 1'b0;
     end else begin
       live_q <= live_i;
+      down_sent_q <= send_valid_i && !live_i;
       for (int v = 0; v < NumVcs; v++) begin
         held_q[v] <= (credit_reset_i ? '0 : held_q[v] - CreditWidth'(credit_return_i[v]))
                    + CreditWidth'(send_valid_i && live_i && send_vc_i == VcWidth'(v));
@@ -97,17 +103,35 @@ module agr_output_unit_formal
     end
   end
 
-  // the downstream buffer never overflows, and the counters never wrap below zero
+  // the downstream buffer never overflows, the adaptive channels never hold more of the shared
+  // part than their own share, and the counters never wrap below zero
   logic [31:0] shared_used;
+  logic [31:0] adaptive_used;
   logic [31:0] total_held;
+  logic [NumVcs-1:0] rule_ok;
 
   always_comb begin
     shared_used = '0;
+    adaptive_used = '0;
     total_held = '0;
     for (int v = 0; v < NumVcs; v++) begin
       total_held += 32'(held_q[v]);
       if (32'(held_q[v]) > Reserved) begin
         shared_used += 32'(held_q[v]) - Reserved;
+        if (v >= int'(VcAdaptive0)) begin
+          adaptive_used += 32'(held_q[v]) - Reserved;
+        end
+      end
+    end
+  end
+
+  // the send rule, worked out from the downstream buffer
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      if (v >= int'(VcAdaptive0)) begin
+        rule_ok[v] = 32'(held_q[v]) < Reserved || shared_used < AdaptiveShared;
+      end else begin
+        rule_ok[v] = 32'(held_q[v]) < Reserved || shared_used < Shared;
       end
     end
   end
@@ -116,6 +140,11 @@ module agr_output_unit_formal
     if (rst_ni) begin
       assert (total_held <= Depth);
       assert (shared_used <= Shared);
+      assert (adaptive_used <= AdaptiveShared);
+      // a flit sent on a down link is counted against the rule for one cycle although it takes
+      // no slot
+      assert ((u_dut.g_torus.can_send_q & ~rule_ok) == '0);
+      assert (down_sent_q || u_dut.g_torus.can_send_q == rule_ok);
       assert (u_dut.g_torus.shared_pre <= CreditWidth'(Shared));
       for (int v = 0; v < NumVcs; v++) begin
         assert (u_dut.g_torus.occupancy_q[v] == held_q[v]);

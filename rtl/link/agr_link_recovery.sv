@@ -44,6 +44,7 @@ module agr_link_recovery
   localparam int unsigned OccWidth = $clog2(Cfg.BufDepth + 1);
   localparam int unsigned SharedWidth = OccWidth + 3;
   localparam int unsigned SharedSlots = Cfg.BufDepth - NumVcs * Cfg.BufReserved;
+  localparam int unsigned AdaptiveSlots = SharedSlots - Cfg.BufEscapeShare;
   localparam int unsigned QuietCycles = 3;
   // the event log serves its sources round robin, so one entry per round never finds the
   // holding register still full
@@ -113,7 +114,11 @@ module agr_link_recovery
       end
     end
     for (int vc = 0; vc < NumVcs; vc++) begin
-      send_ok[vc] = (occ_q[vc] < occ_t'(Cfg.BufReserved)) || (shared < SharedWidth'(SharedSlots));
+      if (vc >= int'(VcAdaptive0)) begin
+        send_ok[vc] = (occ_q[vc] < occ_t'(Cfg.BufReserved)) || (shared < SharedWidth'(AdaptiveSlots));
+      end else begin
+        send_ok[vc] = (occ_q[vc] < occ_t'(Cfg.BufReserved)) || (shared < SharedWidth'(SharedSlots));
+      end
     end
   end
 

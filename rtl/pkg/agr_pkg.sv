@@ -524,6 +524,7 @@ package agr_pkg;
   typedef struct packed {
     int unsigned BufDepth;
     int unsigned BufReserved;
+    int unsigned BufEscapeShare;
     int unsigned RetryDepth;
     int unsigned RetryReserved;
     int unsigned SkidDepth;
@@ -540,6 +541,7 @@ package agr_pkg;
   localparam agr_cfg_t AgrDefaultCfg = '{
       BufDepth: 48,
       BufReserved: 2,
+      BufEscapeShare: MaxPacketFlits,
       RetryDepth: 128,
       RetryReserved: 9,
       SkidDepth: 4,

@@ -47,6 +47,8 @@ module agr_output_unit
   if (!Sink) begin : g_torus
     localparam int unsigned Reserved = Cfg.BufReserved;
     localparam int unsigned Shared = Cfg.BufDepth - NumVcs * Cfg.BufReserved;
+    // the adaptive channels stop short of the last shared slots, which stay for escape and control
+    localparam int unsigned AdaptiveShared = Shared - Cfg.BufEscapeShare;
     localparam logic [NumVcs-1:0] AdaptiveMask = NumVcs'({NumVcs - int'(VcAdaptive0) {1'b1}}) << VcAdaptive0;
 
     logic [NumVcs-1:0][CreditWidth-1:0] occupancy_q, occupancy_d, occupancy_pre;
@@ -59,6 +61,7 @@ module agr_output_unit
     logic [CreditWidth-1:0] ranking_shared;
     logic [CreditWidth-1:0] ranking_reserved_free;
     logic shared_now, shared_after;
+    logic adaptive_now, adaptive_after;
 
     // occupancy after this cycle's credits, before this cycle's flit
     always_comb begin
@@ -75,8 +78,10 @@ module agr_output_unit
           shared_pre += occupancy_pre[v] - CreditWidth'(Reserved);
         end
       end
-      shared_now   = shared_pre < CreditWidth'(Shared);
-      shared_after = shared_pre + CreditWidth'(1) < CreditWidth'(Shared);
+      shared_now     = shared_pre < CreditWidth'(Shared);
+      shared_after   = shared_pre + CreditWidth'(1) < CreditWidth'(Shared);
+      adaptive_now   = shared_pre < CreditWidth'(AdaptiveShared);
+      adaptive_after = shared_pre + CreditWidth'(1) < CreditWidth'(AdaptiveShared);
     end
 
     // the port ranking reads registered occupancy, a cycle old, to keep the credit return and
@@ -102,11 +107,20 @@ module agr_output_unit
     always_comb begin
       can_send_sent = '0;
       for (int v = 0; v < NumVcs; v++) begin
-        occupancy_d[v]   = increment[v] ? occupancy_pre[v] + CreditWidth'(1) : occupancy_pre[v];
-        can_send_idle[v] = low_now[v] || shared_now;
+        occupancy_d[v] = increment[v] ? occupancy_pre[v] + CreditWidth'(1) : occupancy_pre[v];
+        if (AdaptiveMask[v]) begin
+          can_send_idle[v] = low_now[v] || adaptive_now;
+        end else begin
+          can_send_idle[v] = low_now[v] || shared_now;
+        end
         for (int sent = 0; sent < NumVcs; sent++) begin
-          can_send_each[sent][v] = (sent == v ? low_after[v] : low_now[v])
-              || (low_now[sent] ? shared_now : shared_after);
+          if (AdaptiveMask[v]) begin
+            can_send_each[sent][v] = (sent == v ? low_after[v] : low_now[v])
+                || (low_now[sent] ? adaptive_now : adaptive_after);
+          end else begin
+            can_send_each[sent][v] = (sent == v ? low_after[v] : low_now[v])
+                || (low_now[sent] ? shared_now : shared_after);
+          end
         end
       end
       for (int sent = 0; sent < NumVcs; sent++) begin
@@ -115,7 +129,12 @@ module agr_output_unit
       can_send_d = send_valid_i ? can_send_sent : can_send_idle;
     end
 
-    assign free_credits_o = CreditWidth'(Shared) - ranking_shared + ranking_reserved_free;
+    // escape and control flits can fill the shared part past the adaptive limit
+    logic [CreditWidth-1:0] ranking_adaptive_free;
+
+    assign ranking_adaptive_free = ranking_shared < CreditWidth'(AdaptiveShared) ?
+        CreditWidth'(AdaptiveShared) - ranking_shared : '0;
+    assign free_credits_o = ranking_adaptive_free + ranking_reserved_free;
 
     // channel 0 carries single-flit packets and is never held
     always_comb begin
@@ -167,6 +186,11 @@ module agr_output_unit
     assign unused_sink = sink_credit_i;
     // verilator lint_on UNUSED
 
+    initial begin
+      assert (Cfg.BufEscapeShare < Shared)
+      else $fatal(1, "agr_output_unit: the adaptive channels must keep a shared slot");
+    end
+
 `ifndef SYNTHESIS
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         send_valid_i |-> (can_send_q[send_vc_i] || down_q) && tx_ready_i);
@@ -182,10 +206,16 @@ module agr_output_unit
           occupancy_q[v] <= CreditWidth'(Cfg.BufDepth));
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_pre <= CreditWidth'(Shared));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_valid_i && !down_q && AdaptiveMask[send_vc_i] && !low_now[send_vc_i]
+        |-> adaptive_now);
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_q == (free_q & can_send_q));
 
     cover_shared_full :
     cover property (@(posedge clk_i) disable iff (!rst_ni) !shared_now);
+
+    cover_adaptive_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) !adaptive_now && shared_now);
 
     cover_credit_reset_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni) credit_reset_i && occupancy_q != '0);
