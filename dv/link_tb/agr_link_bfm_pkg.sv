@@ -239,6 +239,7 @@ package agr_link_bfm_pkg;
     int unsigned replay_limit;
     int unsigned buf_depth;
     int unsigned buf_reserved;
+    int unsigned buf_escape_share;
     int unsigned retry_depth;
     bit request_replays;
     int unsigned send_one_in;
@@ -317,6 +318,7 @@ package agr_link_bfm_pkg;
       replay_limit = 8;
       buf_depth = 48;
       buf_reserved = 2;
+      buf_escape_share = 9;
       retry_depth = 128;
       request_replays = 1;
       send_one_in = 1;
@@ -545,7 +547,7 @@ package agr_link_bfm_pkg;
       if (!check_order);
       else if (expected.size() == 0) error($sformatf("unexpected flit %s", agr_flit_text(flit)));
       else check_flit(flit, expected.pop_front(), $sformatf("seq %0d", word.ctrl.seq));
-      if (rx_buffer[vc].size() >= buf_reserved && buffer_shared() >= buf_depth - NumVcs * buf_reserved)
+      if (rx_buffer[vc].size() >= buf_reserved && buffer_shared() >= shared_limit(vc))
         error($sformatf("vc%0d flit arrived with no credit, %0d in the buffer", vc, buffered()));
       rx_buffer[vc].push_back(flit);
       history.push_back(flit);
@@ -555,6 +557,12 @@ package agr_link_bfm_pkg;
       rx_expected++;
       episode = 0;
       replay_req_pending = 0;
+    endfunction
+
+    // the shared slots that a sender on channel vc may fill
+    function int unsigned shared_limit(int unsigned vc);
+      if (vc >= VcAdaptive0) return buf_depth - NumVcs * buf_reserved - buf_escape_share;
+      return buf_depth - NumVcs * buf_reserved;
     endfunction
 
     function int unsigned buffer_shared();

@@ -141,9 +141,14 @@ module agr_link_tb;
     return total;
   endfunction
 
+  function automatic int unsigned shared_limit(int unsigned vc);
+    if (vc >= VcAdaptive0) return Cfg.BufDepth - NumVcs * Cfg.BufReserved - Cfg.BufEscapeShare;
+    return Cfg.BufDepth - NumVcs * Cfg.BufReserved;
+  endfunction
+
   function automatic bit out_may_send(int unsigned vc);
     if (out_occupancy[vc] < Cfg.BufReserved) return 1'b1;
-    return shared_in_use(out_occupancy) < Cfg.BufDepth - NumVcs * Cfg.BufReserved;
+    return shared_in_use(out_occupancy) < shared_limit(vc);
   endfunction
 
   // packets
@@ -1532,8 +1537,7 @@ module agr_link_tb;
         int unsigned occupancy[NumVcs];
         int unsigned v = loop_sequence[0];
         for (int w = 0; w < NumVcs; w++) occupancy[w] = in_buffer[w].size();
-        if (occupancy[v] < Cfg.BufReserved ||
-            shared_in_use(occupancy) < Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+        if (occupancy[v] < Cfg.BufReserved || shared_in_use(occupancy) < shared_limit(v))
           fail($sformatf("loop-back on channel %0d stopped with space in the input", v));
       end
       in_hold = 1'b0;

@@ -829,11 +829,14 @@ module agr_tb_net #(
   // the send rule on the far input buffer, by the flits sent and slots freed since the start
   function automatic bit send_room(agr_tb_watch_e slot, int unsigned vc);
     int unsigned shared = 0;
+    int unsigned limit;
     for (int v = 0; v < NumVcs; v++) begin
       int held = int'(watched_sent[slot][v]) - int'(watched_freed[slot][v]);
       if (held > int'(NetCfg.BufReserved)) shared += held - NetCfg.BufReserved;
     end
-    return shared < NetCfg.BufDepth - NumVcs * NetCfg.BufReserved ||
+    limit = NetCfg.BufDepth - NumVcs * NetCfg.BufReserved;
+    if (vc >= VcAdaptive0) limit -= NetCfg.BufEscapeShare;
+    return shared < limit ||
         int'(watched_sent[slot][vc]) - int'(watched_freed[slot][vc]) < int'(NetCfg.BufReserved);
   endfunction
 

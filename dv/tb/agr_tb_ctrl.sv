@@ -892,19 +892,41 @@ module agr_tb_ctrl;
                      reference.flood_busy()));
   endtask
 
-  // one neighbour returns no credit while a flood passes, with the shared buffer there full, so
-  // that channel 0 has its two reserved slots and no more
-  // the held neighbour stops draining its buffer and ten long packets from another port fill
-  // its shared slots, so channel 0 keeps only its two reserved credits
+  // The held neighbour stops draining its buffer. Ten long adaptive packets from another port
+  // take the adaptive part of its shared slots, and two escape packets the rest, so channel 0
+  // keeps only its two reserved credits.
   task automatic fill_held_neighbour(int unsigned held, int unsigned data_port);
     agr_tb_packet packet;
     agr_flit_t data[$];
+    agr_route_word_t word;
+    int unsigned escape_dst = here_id;
+    int unsigned decision;
+    int unsigned escape_lengths[2] = '{MaxPacketFlits, Cfg.BufReserved};
     bfm[held].hold_buffer = 1'b1;
     for (int i = 0; i < 10; i++) begin
       int unsigned vc = VcAdaptive0 + i % (NumVcs - VcAdaptive0);
       packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
                                      NodeWidth'(neighbour(held)), MaxPacketFlits);
       packet_flits(packet, vc, data);
+      bfm[data_port].push_packet(data);
+    end
+    // escape flits sent any earlier would take shared slots before the adaptive fill ends
+    cycles(300);
+
+    // a destination whose escape route leaves on the held port
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, 0, 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == held) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", held);
+    foreach (escape_lengths[i]) begin
+      packet = agr_tb_packet::create(random, NodeWidth'(neighbour(data_port)),
+                                     NodeWidth'(escape_dst), escape_lengths[i]);
+      word = packet.beats[0][RouteWordWidth-1:0];
+      word.escape = 1'b1;
+      packet.beats[0][RouteWordWidth-1:0] = word;
+      packet_flits(packet, VcEscape, data);
       bfm[data_port].push_packet(data);
     end
     cycles(300);

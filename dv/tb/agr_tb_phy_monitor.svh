@@ -67,17 +67,19 @@ class agr_tb_phy_monitor;
   endfunction
 
   // a flit may go on channel v while v holds fewer than BufReserved flits or the shared part
-  // still has room; the far end's counters reach this monitor no later than the sender
+  // still has room, which for an adaptive channel ends BufEscapeShare slots early; the far end's
+  // counters reach this monitor no later than the sender
   function void check_credit(agr_tb_flit_record_t flit);
     int unsigned shared = 0;
+    int unsigned limit = AgrDefaultCfg.BufDepth - NumVcs * AgrDefaultCfg.BufReserved;
     int unsigned own;
     foreach (credit_sent[v]) begin
       int unsigned held = occupancy(v);
       if (held > AgrDefaultCfg.BufReserved) shared += held - AgrDefaultCfg.BufReserved;
     end
+    if (flit.vc >= VcAdaptive0) limit -= AgrDefaultCfg.BufEscapeShare;
     own = occupancy(int'(flit.vc));
-    if (own >= AgrDefaultCfg.BufReserved &&
-        shared >= AgrDefaultCfg.BufDepth - NumVcs * AgrDefaultCfg.BufReserved) begin
+    if (own >= AgrDefaultCfg.BufReserved && shared >= limit) begin
       credit_violations++;
       fail_at_cycle($sformatf(
                     "%s: flit sent on channel %0d holding %0d with %0d shared in use",

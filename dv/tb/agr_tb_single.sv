@@ -1870,13 +1870,22 @@ module agr_tb_single;
   endtask
 
   // a worm holds x+ with the far buffer full when the x dimension is set to size one while the
-  // link stays up; the flits still wait for credit
+  // link stays up; the flits still wait for credit. Adaptive packets fill their part of the
+  // shared slots first and escape packets the rest.
   task automatic test_send_rule();
     localparam int unsigned Port = PortXPlus;
     agr_tb_packet packets[$];
     agr_node_t single;
     int unsigned errors_before;
+    int unsigned escape_dst = here_id;
+    int unsigned decision;
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == Port) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", Port);
     errors_before = bfm[Port].errors;
     bfm[Port].hold_buffer = 1'b1;
     packets.push_back(neighbour_packet(PortYPlus, neighbour(Port), VcAdaptive0, MaxPacketFlits,
@@ -1889,6 +1898,15 @@ module agr_tb_single;
       packets.push_back(neighbour_packet(PortZMinus, neighbour(Port), VcAdaptive0,
                                          MaxPacketFlits, misroute_limit));
     cycles(300);
+    if (bfm[Port].buffer_shared() != Cfg.BufDepth - NumVcs * Cfg.BufReserved - Cfg.BufEscapeShare)
+      fail($sformatf("adaptive packets took %0d shared slots", bfm[Port].buffer_shared()));
+    for (int i = 0; i < 2; i++)
+      packets.push_back(neighbour_packet(PortXMinus, escape_dst, VcEscape, MaxPacketFlits, 0,
+                                         1'b1));
+    cycles(300);
+    if (bfm[Port].buffer_shared() != Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+      fail($sformatf("%0d shared slots in use after the escape packets",
+                     bfm[Port].buffer_shared()));
 
     single = dim_last;
     single.x = '0;
@@ -1898,6 +1916,95 @@ module agr_tb_single;
       fail($sformatf("%0d errors at the neighbour while x had size one", bfm[Port].errors -
                      errors_before));
     host.apb.write(RegTorusSize, 32'(dim_last));
+    bfm[Port].hold_buffer = 1'b0;
+    wait_delivered();
+  endtask
+
+  // Channel 1 alone fills its reserved slots and every shared one. With the adaptive part of the
+  // shared slots in use, a head on a full adaptive channel waits while channel 1 still takes its
+  // reserved slots and the escape share. A freed shared slot then goes to channel 1 alone and a
+  // freed reserved slot to its own channel, each within one credit loop.
+  task automatic test_escape_share();
+    localparam int unsigned Port = PortXPlus;
+    localparam int unsigned CreditLoop = 2 * Latency + 9;
+    localparam int unsigned Shared = 38;
+    localparam int unsigned AdaptiveShared = 29;
+    int unsigned inputs[3] = '{PortYPlus, PortYMinus, PortZPlus};
+    int unsigned escape_dst = here_id;
+    int unsigned decision;
+    int unsigned escape_held;
+    longint unsigned freed_cycle;
+    agr_tb_packet probe;
+    if (Cfg.BufDepth - NumVcs * Cfg.BufReserved != Shared ||
+        Shared - Cfg.BufEscapeShare != AdaptiveShared)
+      $fatal(1, "buffer sizes changed");
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == Port) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", Port);
+
+    // channel 1 alone: 40 of 45 flits
+    bfm[Port].hold_buffer = 1'b1;
+    for (int i = 0; i < 5; i++)
+      void'(neighbour_packet(PortXMinus, escape_dst, VcEscape, MaxPacketFlits, 0, 1'b1));
+    cycles(200);
+    if (bfm[Port].rx_buffer[VcEscape].size() != Cfg.BufReserved + Shared)
+      fail($sformatf("channel 1 alone took %0d flits", bfm[Port].rx_buffer[VcEscape].size()));
+    bfm[Port].hold_buffer = 1'b0;
+    wait_delivered();
+    while (bfm[Port].buffered() != 0) cycles(1);
+    cycles(2 * CreditLoop);
+
+    // the adaptive part in use, then a head on every adaptive channel's last reserved slot
+    fill_port(Port, inputs);
+    probe = neighbour_packet(PortZMinus, neighbour(Port), VcAdaptive1, 1, misroute_limit);
+    cycles(100);
+    if (head_sent(probe.id)) fail("an adaptive head left with the adaptive share in use");
+
+    // channel 1 takes its reserved slots and the escape share, and no more
+    for (int i = 0; i < 2; i++)
+      void'(neighbour_packet(PortXMinus, escape_dst, VcEscape, MaxPacketFlits, 0, 1'b1));
+    cycles(200);
+    if (bfm[Port].rx_buffer[VcEscape].size() != Cfg.BufReserved + Cfg.BufEscapeShare ||
+        bfm[Port].buffer_shared() != Shared)
+      fail($sformatf("channel 1 took %0d flits beside the adaptive share, %0d shared in use",
+                     bfm[Port].rx_buffer[VcEscape].size(), bfm[Port].buffer_shared()));
+    if (head_sent(probe.id)) fail("an adaptive head left with the shared part full");
+
+    // a shared slot freed on channel 1 goes to channel 1 alone
+    @(negedge clock_if.clk);
+    void'(bfm[Port].rx_buffer[VcEscape].pop_front());
+    bfm[Port].freed[VcEscape]++;
+    escape_held = bfm[Port].rx_buffer[VcEscape].size();
+    freed_cycle = current_cycle;
+    while (bfm[Port].rx_buffer[VcEscape].size() == escape_held && current_cycle < freed_cycle + 100)
+      cycles(1);
+    if (bfm[Port].rx_buffer[VcEscape].size() != escape_held + 1)
+      fail("no escape flit took a freed shared slot");
+    else if (current_cycle > freed_cycle + CreditLoop)
+      fail($sformatf("escape flit %0d cycles after a shared slot was freed",
+                     current_cycle - freed_cycle));
+    $display("MEASURED escape_share freed shared slot to escape flit: %0d cycles",
+             current_cycle - freed_cycle);
+    cycles(50);
+    if (head_sent(probe.id)) fail("an adaptive head left for a shared slot past the share");
+
+    // a reserved slot freed on channel 3 goes to the waiting head
+    @(negedge clock_if.clk);
+    void'(bfm[Port].rx_buffer[VcAdaptive1].pop_front());
+    bfm[Port].freed[VcAdaptive1]++;
+    freed_cycle = current_cycle;
+    while (!head_sent(probe.id) && current_cycle < freed_cycle + 100) cycles(1);
+    if (!head_sent(probe.id)) fail("the adaptive head did not take a freed reserved slot");
+    else if (current_cycle > freed_cycle + CreditLoop)
+      fail($sformatf("adaptive head %0d cycles after a reserved slot was freed",
+                     current_cycle - freed_cycle));
+    if (bfm[Port].rx_buffer[VcEscape].size() != escape_held + 1)
+      fail("an escape flit took a reserved slot of channel 3");
+
     bfm[Port].hold_buffer = 1'b0;
     wait_delivered();
   endtask
@@ -2377,11 +2484,12 @@ module agr_tb_single;
     $display("drain events: %0d poison drops, %0d logged, %0d lost", Burst, logged, value[15:0]);
   endtask
 
-  // Fill one port's far buffer so that none of its adaptive channels is available: 40 flits on
-  // channel 2, which take the whole shared part, then two flits on each of channels 3 and 4. The
-  // packets are sent one at a time, so each takes the lowest-numbered available channel.
+  // Fill one port's far buffer so that none of its adaptive channels is available: 31 flits on
+  // channel 2, which take the adaptive part of the shared slots, then two flits on each of
+  // channels 3 and 4. The packets are sent one at a time, so each takes the lowest-numbered
+  // available channel. Channel 1 keeps its reserved slots and the escape share.
   task automatic fill_port(int unsigned port, int unsigned inputs[3]);
-    int unsigned lengths[7] = '{9, 9, 9, 9, 4, 2, 2};
+    int unsigned lengths[6] = '{9, 9, 9, 4, 2, 2};
     int unsigned shared;
     bfm[port].hold_buffer = 1'b1;
     foreach (lengths[i]) begin
@@ -2398,7 +2506,7 @@ module agr_tb_single;
       if (bfm[port].rx_buffer[v].size() < Cfg.BufReserved)
         $fatal(1, "port %0d channel %0d holds %0d flits after the fill", port, v,
                bfm[port].rx_buffer[v].size());
-    if (shared != Cfg.BufDepth - NumVcs * Cfg.BufReserved)
+    if (shared != Cfg.BufDepth - NumVcs * Cfg.BufReserved - Cfg.BufEscapeShare)
       $fatal(1, "port %0d has %0d shared flits in use after the fill", port, shared);
   endtask
 
@@ -2839,9 +2947,10 @@ module agr_tb_single;
 
     // the blocked port's far buffer is full on the adaptive channels and on channel 1
     fill_port(BlockedPort, '{PortXMinus, PortYPlus, PortYMinus});
+    void'(neighbour_packet(PortZMinus, escape_dst, VcEscape, MaxPacketFlits, 0, 1'b1));
     void'(neighbour_packet(PortZMinus, escape_dst, VcEscape, 2, 0, 1'b1));
     cycles(100);
-    if (bfm[BlockedPort].rx_buffer[VcEscape].size() != Cfg.BufReserved)
+    if (bfm[BlockedPort].rx_buffer[VcEscape].size() != Cfg.BufReserved + Cfg.BufEscapeShare)
       $fatal(1, "channel 1 of the blocked port holds %0d flits",
              bfm[BlockedPort].rx_buffer[VcEscape].size());
 
@@ -2979,12 +3088,12 @@ module agr_tb_single;
     $display("blocked port %0d, escape port %0d, input %0d", blocked, escape, in_port);
 
     // no adaptive credit on the blocked port, and channel 1 of the escape port full, which on
-    // the blocked port itself takes only its reserved slots
+    // the blocked port itself takes its reserved slots and the escape share
     fill_port(blocked, fill_inputs);
     bfm[escape].hold_buffer = 1'b1;
     if (escape == blocked) begin
-      fill_lengths = '{2};
-      escape_full = Cfg.BufReserved;
+      fill_lengths = '{9, 2};
+      escape_full = Cfg.BufReserved + Cfg.BufEscapeShare;
     end else begin
       fill_lengths = '{9, 9, 9, 9, 4};
       escape_full = Cfg.BufDepth - (NumVcs - 1) * Cfg.BufReserved;
@@ -3114,7 +3223,8 @@ module agr_tb_single;
       host.tables.load(epoch);
 
       // Every minimal port full, and channel 1 of the old and the new escape port full. On a
-      // minimal port the adaptive fill takes the shared slots, and channel 1 has only its own.
+      // minimal port the adaptive fill takes its part of the shared slots, and channel 1 has its
+      // own and the escape share.
       host.apb.write(RegBlockedTimeout, 32'hFFFF);
       for (int p = 0; p < NumTorusPorts; p++) if (min_ports[p]) fill_port(p, inputs);
       for (int p = 0; p < NumTorusPorts; p++) begin
@@ -3122,7 +3232,7 @@ module agr_tb_single;
         int unsigned fill_in = NumTorusPorts;
         int unsigned lengths[$];
         if (p != old_port && p != new_port) continue;
-        if (min_ports[p]) lengths = '{2};
+        if (min_ports[p]) lengths = '{9, 2};
         else lengths = '{9, 9, 9, 9, 4};
         for (int d = 0; d < 4096 && fill_dst == here_id; d++) begin
           if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
@@ -3139,7 +3249,8 @@ module agr_tb_single;
       cycles(40);
       for (int p = 0; p < NumTorusPorts; p++)
         if ((p == old_port || p == new_port) &&
-            bfm[p].rx_buffer[VcEscape].size() != (min_ports[p] ? Cfg.BufReserved :
+            bfm[p].rx_buffer[VcEscape].size() != (min_ports[p] ?
+                                                  Cfg.BufReserved + Cfg.BufEscapeShare :
                                                   Cfg.BufDepth - (NumVcs - 1) * Cfg.BufReserved))
           $fatal(1, "channel 1 of port %0d holds %0d flits after the fill", p,
                  bfm[p].rx_buffer[VcEscape].size());
@@ -3296,7 +3407,7 @@ module agr_tb_single;
     // no adaptive credit on the blocked port and none on channel 1 of the escape port
     fill_port(blocked, fill_inputs);
     bfm[escape].hold_buffer = 1'b1;
-    if (escape == blocked) fill_lengths = '{2};
+    if (escape == blocked) fill_lengths = '{9, 2};
     else fill_lengths = '{9, 9, 9, 9, 4};
     foreach (fill_lengths[i]) begin
       void'(neighbour_packet(others[0], target, VcEscape, fill_lengths[i], 0, 1'b1));
@@ -4603,6 +4714,7 @@ module agr_tb_single;
       "swap_on_timeout": test_swap_on_timeout();
       "parity": test_parity();
       "send_rule": test_send_rule();
+      "escape_share": test_escape_share();
       "window_timeout": test_window_timeout();
       "window_static": test_window_static();
       "escape_reread": test_escape_reread();
