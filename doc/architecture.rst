@@ -109,11 +109,18 @@ Input unit and credits
 Each torus input has a 48-flit buffer shared by its five channels, with 2
 flits reserved per channel and 38 shared. Both ends of a link track the
 occupancy of every channel. A flit may be sent on channel v when v holds fewer
-than 2 flits, or when fewer than 38 shared flits are in use (the sum over
-channels of occupancy above 2). The credit loop from upstream switch allocation
-to a usable returned credit is 2L + 9 cycles for a PHY latency of L cycles, so
-the 24-cycle loop that the buffer covers allows L up to 7, and one channel alone
-sustains a flit per cycle.
+than 2 flits, or when the shared flits in use (the sum over channels of
+occupancy above 2) are fewer than 38 for the control and escape channels and
+fewer than 29 for an adaptive channel. The last 9 shared slots, one whole
+packet, are thereby kept for the escape channel. Without them, adaptive flits
+that wait downstream can fill the shared part and hold every escape channel
+behind them to its 2 reserved slots, which after a wide fault leaves the pod
+draining at the escape channel's credit rate. The credit loop from upstream
+switch allocation to a usable returned credit is 2L + 9 cycles for a PHY
+latency of L cycles. An adaptive channel alone has 31 slots, which cover the
+24-cycle loop and so allow L up to 7 at a flit per cycle. An escape channel
+behind a shared part that adaptive flits have filled still has 11 slots, so it
+sends 11 flits in each credit loop rather than 2.
 
 The buffer is a linked-list queue per channel over a 1R1W RAM with one write
 and one read per cycle. The route of every head is computed as the head is

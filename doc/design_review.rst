@@ -616,5 +616,9 @@ measurements, before it was built.
        part. A later escape entry was not taken, because the heads that
        wait in a window enter escape after the commit in ud-sel whatever
        the time-out.
-     - ``agr_tb_net storm 1`` and ``storm 2 +source=hardware``, both known
-       failures on the age bound.
+     - ``agr_tb_single escape_share``, ``send_rule`` and ``buffer_full``,
+       ``agr_tb_ctrl credit_hold``, the transmit monitors' send-rule check
+       in every single-router, pair and network test, the proof
+       ``agr_output_unit_credit`` in ``make formal`` and cover point
+       ``cover_adaptive_full``. ``agr_tb_net storm 1`` and ``storm 2
+       +source=hardware`` measure the drain.

@@ -103,6 +103,10 @@ configuration ``AgrDefaultCfg``.
    * - ``BufReserved``
      - 2
      - flits reserved per channel in that buffer
+   * - ``BufEscapeShare``
+     - 9
+     - shared flits of that buffer that only channels 0 and 1 may take, one
+       whole packet
    * - ``RetryDepth``
      - 128
      - entries of the retry store of a torus port
@@ -442,12 +446,17 @@ up words return no credit, except that the credits of the last good up word
 can still be returned in the first cycle after the link leaves the up state.
 
 The sender keeps the occupancy ``occ[v]`` of every downstream channel v, the
-flits sent on v less the credits returned for v. With 48 slots downstream and 2
-reserved per channel, a flit may be sent on v only when ``occ[v]`` < 2 or when
-the shared flits in use, the sum over channels of ``max(occ[v] - 2, 0)``, are
-fewer than 38. Occupancy and the rule are evaluated on the state at the start
-of the cycle. With no credit returned, one channel alone can therefore send 40
-flits, after which every other channel can still send 2.
+flits sent on v less the credits returned for v. With 48 slots downstream, 2
+reserved per channel and 38 shared, a flit may be sent on v only when
+``occ[v]`` < 2 or when the shared flits in use, the sum over channels of
+``max(occ[v] - 2, 0)``, are fewer than a limit. The limit is 38 for the control
+channel (0) and the escape channel (1), and 29 for an adaptive channel (2 to
+4), so the last 9 shared slots, one whole packet, are kept for channels 0 and
+1. Occupancy and the rule are evaluated on the state at the start of the
+cycle. With no credit returned, an adaptive channel alone can therefore send
+31 flits and the escape channel alone 40. Once 29 shared slots are in use, an
+adaptive channel can send only into its own reserved slots, while channels 0
+and 1 can still take the last 9 shared slots between them.
 
 A returned slot is reported in the cycle after its flit leaves the input
 buffer. When two channel-0 slots fall due in one cycle, the second is reported
@@ -926,8 +935,8 @@ The output of a head is chosen from its route in this order.
    lowest-numbered available adaptive channel. An adaptive head with no
    offered port waits.
 
-The free adaptive credits of torus output p are ``(38 - shared) + sum over v in
-2..4 of max(2 - occ[v], 0)``. The ranking used in a cycle is taken on the
+The free adaptive credits of torus output p are ``max(29 - shared, 0) + sum over
+v in 2..4 of max(2 - occ[v], 0)``. The ranking used in a cycle is taken on the
 occupancy at the start of the previous cycle, so it does not yet see the flits
 sent and the credits returned in that cycle. Only the choice among offered
 ports depends on the ranking, so the send rule is exact. A minimal port whose transmitter is replaying or whose retry store refuses the

@@ -162,6 +162,17 @@ the far end of each link on its ``LINK_DOWN`` entry, as the manager must.
 ``eject_backpressure`` requires that exactly ``EjectDepth`` flits enter the
 ejection buffer while ``TREADY`` is held low.
 
+``escape_share`` holds the far end of x+ and first sends five 9-flit escape
+packets, of which exactly 40 flits must leave. With the buffer emptied, the
+adaptive fill of ``fill_port`` takes 29 shared slots, and a single-flit head
+on channel 3 must then wait while two more escape packets send exactly 11 flits
+(38 shared slots in use). A slot freed on channel 1 must go to the next escape
+flit within the 15-cycle credit loop while the head keeps waiting, and a slot
+freed on channel 3 must go to the head within the same loop, with no escape
+flit beside it. ``send_rule``, ``buffer_full`` and ``agr_tb_ctrl credit_hold``
+fill the adaptive part of a far buffer first and the rest with escape packets
+where they need the whole shared part in use.
+
 ``commit_busy_escape`` lets an adaptive head time out while channel 1 of its
 escape port has no credit, then commits the next table. The head must still be
 waiting in the swap cycle and must leave on channel 1 of the escape port that
@@ -2363,6 +2374,8 @@ cover_recover_replay          link      A recovery waiting for a replay to      
                                         finish
 cover_shared_full             xbar      An output with the shared credit pool     ``agr_tb_single send_rule``               105562
                                         used up
+cover_adaptive_full           xbar      An output whose adaptive channels have    ``agr_tb_single escape_share``            not run
+                                        used their part of the shared pool
 cover_credit_reset_held       xbar      A credit reset while flits are counted    ``agr_tb_pair reset_traffic``             7
                                         downstream
 cover_turn_entry              alloc     The escape turn of an output given to an  ``agr_tb_single escape_turn_input``       2
