@@ -685,16 +685,27 @@ module agr_tb_single;
     end
   endtask
 
-  // fill the far buffer of a port so that all three of its adaptive channels stay held; the
-  // fillers are at the misroute limit, so they cannot leave anywhere else
+  // Fill the far buffer of a port so that its adaptive channels have no credit. The fillers are
+  // at the misroute limit, so they cannot leave anywhere else. An escape packet then takes the
+  // escape share, which leaves channel 1 two slots as a full shared part does.
   task automatic block_port(input int unsigned port, input int unsigned vc,
                             input int unsigned inputs[3], output agr_tb_packet fillers[$]);
+    int unsigned escape_dst = here_id;
+    int unsigned decision;
     fillers.delete();
     bfm[port].hold_buffer = 1'b1;
     for (int i = 0; i < 9; i++)
       fillers.push_back(neighbour_packet(
                         inputs[i%3], neighbour(port), vc, MaxPacketFlits, misroute_limit));
     cycles(300);
+    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == port) escape_dst = d;
+    end
+    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", port);
+    void'(neighbour_packet(inputs[0], escape_dst, VcEscape, Cfg.BufEscapeShare, 0, 1'b1));
+    cycles(100);
   endtask
 
   function automatic bit arrived(int unsigned port, int unsigned id);
