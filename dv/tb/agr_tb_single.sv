@@ -687,9 +687,12 @@ module agr_tb_single;
 
   // Fill the far buffer of a port so that its adaptive channels have no credit. The fillers are
   // at the misroute limit, so they cannot leave anywhere else. An escape packet then takes the
-  // escape share, which leaves channel 1 two slots as a full shared part does.
+  // escape share, which leaves channel 1 two slots as a full shared part does. Control flits
+  // sent to the port later can take those two slots, so a test that sends notices there and
+  // needs channel 1 open leaves the escape share free.
   task automatic block_port(input int unsigned port, input int unsigned vc,
-                            input int unsigned inputs[3], output agr_tb_packet fillers[$]);
+                            input int unsigned inputs[3], output agr_tb_packet fillers[$],
+                            input bit fill_escape = 1'b1);
     int unsigned escape_dst = here_id;
     int unsigned decision;
     fillers.delete();
@@ -698,6 +701,7 @@ module agr_tb_single;
       fillers.push_back(neighbour_packet(
                         inputs[i%3], neighbour(port), vc, MaxPacketFlits, misroute_limit));
     cycles(300);
+    if (!fill_escape) return;
     for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
       if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
       decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
@@ -2256,7 +2260,7 @@ module agr_tb_single;
 
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
     block_port(blocked, VcAdaptive0, '{(blocked + 1) % 6, (blocked + 2) % 6, (blocked + 3) % 6},
-               fillers);
+               fillers, 1'b0);
     host.apb.write(RegBlockedTimeout, 32'd32);
     open_window(protocol);
     host.read_events(events);
