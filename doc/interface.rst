@@ -1393,7 +1393,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
      - register map version
    * - 0x0008
      - ``NODE``

@@ -4130,7 +4130,7 @@ module agr_tb_single;
     int unsigned waited;
 
     // release and reset values
-    host.apb.read_expect(RegVersion, 32'h0001_0100);
+    host.apb.read_expect(RegVersion, 32'h0001_0200);
     host.apb.read_expect(RegTableSource, 32'h0);
     host.apb.read_expect(RegComputeStatus, 32'h0);
     host.apb.read_expect(RegComputeNodes, 32'h0);

@@ -611,7 +611,7 @@ package agr_pkg;
   localparam logic [ApbAddrWidth-1:0] RegDrainStatus = 16'h0618;
 
   localparam logic [ApbDataWidth-1:0] AgrIdValue = 32'h4147_5231;
-  localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0100;
+  localparam logic [ApbDataWidth-1:0] AgrVersionValue = 32'h0001_0200;
 
   // helpers, each reads only some bits of its argument
   /* verilator lint_off UNUSEDSIGNAL */

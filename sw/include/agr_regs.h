@@ -71,7 +71,7 @@
 
 /* reset and fixed values, registers not named here reset to zero */
 #define AGR_ID_VALUE               0x41475231u
-#define AGR_VERSION_VALUE          0x00010100u
+#define AGR_VERSION_VALUE          0x00010200u
 #define AGR_PROTOCOL_RESET         0x00000001u
 #define AGR_MISROUTE_LIMIT_RESET   0x00000002u
 #define AGR_BLOCKED_TIMEOUT_RESET  0x00000020u
