@@ -729,41 +729,23 @@ network bench at a time, on a shared machine whose load average stayed between
        of starts for e and e + 1, worst ``COMPUTE_CYCLES`` 179
      - 278 s, 6.2 GB
    * - ``agr_tb_net storm 1``
-     - floods over 5,295 and 5,613 cycles after 40 links failed in two runs
-       made before escape heads had their own order at the switch outputs,
-       80 keys as expected, 681 and 348 deferrals, and maps equal to the
-       model's before and after both commits. With the bench's
-       age bound of 33,064 cycles the watchdog stops the run on an
-       undelivered packet, as it did earlier for packets 757 and 358. Run
-       with the bound lifted (``+age_limit=1000000 +cycle_limit=90000``),
-       the line passes every other check. All 16,942 packets are delivered
-       exactly once, 5,207 of them drained in the window and reinjected, and
-       the model agrees. The pod does not hang, but it empties slowly after
-       the last commit (cycle 12,194). Accepted packets not yet delivered
-       number 5,582 when traffic stops, 5,136 at cycle 20,000, 2,743 at
-       40,000 and 13 at 50,000 (see `Drain after the storm`_). Run as
-       listed with escape heads' own order, the floods end 5,534 cycles after
-       the failure with 519 deferrals at 32 nodes, epochs 1 and 2 are
-       committed at cycles 10,631 and 11,832, and the watchdog stops the run
-       at cycle 34,496 on packet 358 (033 to 112), older than its bound. The
-       line stays ``known`` because its age bound is not met
-     - 1,516 s with the bound lifted, 589 s as listed
+     - pass with the escape share of the send rule (design review case G6).
+       The floods end 5,532 cycles after 40 links failed, with 520
+       deferrals at 32 nodes, 80 keys as expected, and maps equal to the
+       model's before and after both commits (cycles 10,676 and 11,994). All
+       17,068 packets are delivered exactly once within the age bound of
+       33,064 cycles, 4,794 drain events match the model, and the model
+       agrees. Before the share, the last packets arrived about 38,000 cycles
+       after the last commit (see `Drain after the storm`_)
+     - 951 s on a loaded machine
    * - ``agr_tb_net storm 2 +source=hardware``
-     - run with the age bound lifted, before escape heads had their own
-       order, the line passes every other check. The floods end 5,171 cycles
-       after 40 links failed, with 537 deferrals at 32 nodes, the worst
-       ``COMPUTE_CYCLES`` is 174 against 1,024, 1,536 table pairs read back
-       match, and the maps equal the model's. All 14,872 packets are
-       delivered exactly once, 3,695 of them drained by the counters. The
-       last commit is at cycle 10,617, and accepted packets not yet
-       delivered number 4,054 at cycle 11,000, 3,459 at 20,000 and 174 at
-       33,000, so this pod empties about 23,000 cycles after its last commit.
-       Run as listed with escape heads' own order, the floods end 5,560
-       cycles after the failure with 610 deferrals at 32 nodes, epochs 1 and
-       2 are committed at cycles 10,032 and 10,734, and the watchdog stops
-       the run at cycle 34,624 on packet 349 (131 to 121), older than its
-       bound of 33,064 cycles. The line stays ``known``
-     - 948 s with the bound lifted, 432 s as listed
+     - pass with the escape share. The floods end 5,560 cycles after 40 links
+       failed, with 610 deferrals at 32 nodes, the worst ``COMPUTE_CYCLES``
+       is 180 against 1,024, and the maps equal the model's. All 14,763
+       packets are delivered exactly once within the age bound, with 2,706
+       drain events equal to the model's. Before the share, the pod emptied
+       about 23,000 cycles after its last commit
+     - 392 s
    * - ``agr_tb_net rejoin 1``
      - pass. Both ports of 011 towards 111 are announced with epoch 130, so
        the pod commits one epoch without 111. Every check passes and 8,011 of
@@ -934,11 +916,13 @@ up*/down* routes with 40 links down cross the few live links of the root, and
 many held escape channels send at most two flits per credit loop. It delivered
 about 1.8 flits per cycle at cycle 20,000, while the hosts had offered 6.4 flits
 per cycle (``+rate`` 200 at 32 nodes) until traffic stopped, so the packets
-accepted and drained during the window wait well past the bound. The
-escape channel's share of the input buffer and the escape entry rule are set by
-the architecture, and no change to them was made. With the blocked time-out
-raised from 64 to 512 cycles (``+timeout=512``) the line as listed still stops
-on its bound, at cycle 35,264, so a later escape entry alone does not clear it.
+accepted and drained during the window wait well past the bound. With the
+blocked time-out raised from 64 to 512 cycles (``+timeout=512``) the line as
+listed still stopped on its bound, at cycle 35,264, so a later escape entry
+alone did not clear it. The send rule now keeps the last 9 shared slots of every
+torus input from the adaptive channels (design review case G6), so an escape
+channel behind a shared part full of adaptive flits has 11 slots for its credit
+loop, and both storm lines pass within their bound.
 
 After escape heads were given their own order at the switch outputs,
 ``agr_tb_net node_fault 1``, ``link_fault 4 +protocol=fasel`` and ``uniform 1``
