@@ -2949,7 +2949,9 @@ module agr_tb_net #(
     foreach (host[n]) begin
       host[n].apb.write(RegProtocol, 32'h10);
       host[n].apb.write(RegLoadInterval, 32'(selection.log2_length));
-      load.change(n, current_cycle, selection.log2_length);
+      // a write of the K in force leaves the intervals from reset running
+      if (load.log2_length(n) != selection.log2_length)
+        load.change(n, current_cycle, selection.log2_length);
     end
   endtask
 
