@@ -9,24 +9,23 @@ reconfigures around link and node faults without stopping traffic, with the
 reconfiguration protocol (static, ud-sel, ud-sel/throttle or ud-sel/fa-sel)
 chosen at run time.
 
-This tree follows release 1.1, which added the link map and table computation
-in hardware to release 1.0. It removes the two faults that release 1.1 shipped
-with: a new notice that finds the controller's record full is now deferred
+This is release 1.2.0. It follows release 1.1, which added the link map and
+table computation in hardware to release 1.0, and removes the two faults that
+release 1.1 shipped with: a new notice that finds the controller's record full is now deferred
 through the link map and forwarded later, so two full records can no longer
 refuse each other for ever, and no epoch is active or pending after reset
 until the first table is begun and committed, so a first epoch of 129 to 255
 no longer opens a window that no commit closes. It also adds automatic
 protocol selection, in which each node chooses its own protocol for a window
-from its load and the severity of the faults it has heard of. It is not a
-release, because the items listed at the start of the known issues have not
-landed, and its `VERSION` register still reads 1.1.0 although `WINDOW`,
-`MAP_DATA`, `DEFERRED` and `PROTOCOL` changed and the selector's registers are
-new. It contains the RTL of every unit below, the C reference
+from its load and the severity of the faults it has heard of, and it keeps the
+last packet's worth of every torus input's shared slots for the escape and
+control channels, so the pod drains quickly on the escape channel after a storm
+of link faults. Its `VERSION` register reads 0x00010200. It contains the RTL of every unit below, the C reference
 model, the unit, single-router, pair, controller, network and gate-level
 benches, the proofs and model-checking models, the mutant table, the layout
 flow and the register header. Every figure below names the make target that
-measured it. The router has not been laid out whole, and the other steps that
-were not run are listed under known issues.
+measured it. The router has not been laid out whole, and the targets that
+were missed and the steps that were not run are listed under known issues.
 
 ```
             PHY X+ X- Y+ Y- Z+ Z-                            APB4   irq
@@ -67,8 +66,9 @@ were not run are listed under known issues.
   fault the retry store frees what the far end accepted and loops every other
   stored packet back whole into the port's own input, or discards the packets
   already sent when the far end's notice does not come (node fault).
-- Input unit: 48-flit buffer shared by five channels (2 reserved each),
-  linked-list queues, lookahead table read, per-head route store, wormhole
+- Input unit: 48-flit buffer shared by five channels (2 reserved each, and
+  the last 9 of the 38 shared slots open only to the escape and control
+  channels by the sender's rule), linked-list queues, lookahead table read, per-head route store, wormhole
   state, poisoned tails for worms cut by a link failure, and a blocked timer
   per adaptive channel.
 - Route compute: minimal and bounded non-minimal adaptive candidates with
@@ -183,21 +183,23 @@ set).
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
-| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` passed all 44 of its lines on the tree before the automatic draw was added to the bench: seeds 101 to 140 (18 in the hardware source), seeds 2 and 116, and the static and throttle link-fault lines of the hardware source, in 54 minutes and 198 processor minutes. The seeds of that range that now draw the automatic setting were not run with it, and neither was the use-case-3 line | `make test` (agr_tb_net random), `make regress-net` |
-| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 348 to 681 deferrals at full records and the floods end 5,188 to 5,613 cycles after the failure, but that test then exceeds its packet age bound (known issues) | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1) |
+| Accepted throughput in every 500-cycle window across a link fault, automatic setting at 0.2 flit/node/cycle | reported beside ud-sel/fa-sel | worst window 63.2%, with ud-sel at the 15 nodes of load class 0, throttle at 15 nodes of classes 1 and 2 and fa-sel at the two ends of the cut link, every choice equal to the model's (known issues) | `make test` (agr_tb_net link_fault 9 `+protocol=automatic`) |
+| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran its 45 lines on the tree before the controller's timing change and the escape share, with the automatic draw: seeds 101 to 140, seeds 2 and 116 (18 of these 42 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source and use case 3 (`second_fault 3 +protocol=automatic`). 44 passed, in 115 minutes and 285 processor minutes on a machine shared with other runs. Seed 128 failed on a fault of the bench, which restarted its load intervals when the drawn interval length equalled the one after reset while the router kept its own. With the bench corrected, seeds 128, 1 and 5 pass. The target was not run on this release | `make test` (agr_tb_net random), `make regress-net` |
+| Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 520 and 610 deferrals at full records, the floods end 5,532 and 5,560 cycles after the failure, and all 17,068 and 14,763 packets are delivered exactly once within the bench's age bound | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1, and storm 2 `+source=hardware`) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
 | Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
 | Load count of the protocol selector | equal to the count at the interfaces | equal to the bench's own count of first user-flit transmissions and accepted ejection beats in every interval read, with 103 and 105 replayed flits and the ejection held for 3,846 and 3,649 cycles, and with counts exactly on each threshold | `make test` (agr_tb_single select_load_count 1 and 2, select_threshold, select_reset_interval) |
 | Protocol switch after a severity rise | from two cycles after the rise | static in force 3 cycles after the raising notice is on the receive interface, no frame taken after it. Every rise into ud-sel/fa-sel, static and throttle acts as specified | `make test` (agr_tb_single select_rise 1 to 3) |
-| Neighbouring nodes in different protocols in one window, automatic setting | choices equal to the model's | use case 1 around a hot spot: 31 of 32 nodes checked exactly (one opened too close to an interval's end for an exact count) with 34 links between nodes in different protocols, and 32 of 32 with 33 such links in the hardware source. Every packet delivered exactly once | `make test` (agr_tb_net select_hot_spot 1 and 2) |
+| Neighbouring nodes in different protocols in one window, automatic setting | choices equal to the model's, drain counts equal to the model's | use case 1 around a hot spot: 31 of 32 nodes checked exactly (one opened too close to an interval's end for an exact count) with 34 links between nodes in different protocols, and 32 of 32 with 33 such links in the hardware source. Every packet delivered exactly once, and every node's drain entries by reason agree with the model under its own protocol in force (5 window drains at one fa-sel node in the hardware source, none elsewhere) | `make test` (agr_tb_net select_hot_spot 1 and 2) |
+| Use case 4, a node fault in the automatic setting | every invariant, choices equal to the model's | every packet that did not pass the failed node delivered exactly once and all 31 windows equal to the model's, in the software source (node 101 failing) and the hardware source (node 0 failing, the root) | `make test` (agr_tb_net node_fault 3 `+protocol=automatic`), `make regress-net` (node_fault 4 `+protocol=automatic +source=hardware +victim=0`) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -245.9 ps, total -35,065 ps, 621,091 cells, on the final tree, on the record's path from the active epoch through its 32 epoch compares into its free count. The synthesis tool's estimate of the layout meets the clock with 39 ps to spare. The best figure of this work, +65.7 ps with total 0, is from a tree before the deferral unit's last mask change, and the tree before the protocol selector gave -14.8 ps | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the protocol selector on the final tree, the link map and the controller on the tree before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +69.2 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
-| Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the protocol selector on this tree), macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways), on the netlist of the tree of the +65.7 ps synthesis. Not run on this tree | `make gatesim` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | worst slack +15.8 ps, total 0, 617,627 cells, on this release, on a path from a link transmitter's ready flag into an input unit's channel state. The synthesis tool's estimate of the layout meets the clock with 55 ps to spare. The margin is thin and moves with small changes: the same RTL with the release 1.1 value of `VERSION` gave -139.5 ps (total -30,706 ps) on a path from the active epoch into the switch allocator, and without the escape share +42.7 ps. The controller's timing change (its pending-epoch report chosen among registered epochs, and record grants from a compare of every rank with the registered free count) removed the -245.9 ps of the tree before it | `make synth` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the controller and the switch on this release, the protocol selector and the link map on trees before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +67.6 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the controller and the switch on this release), macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 89 of 94, among them both first-commit points at epoch 129 or above, every severity cause, a rise and a switch into static in mid-window and a window before the first interval. Five policy cells were not hit under Verilator, where their selection tests failed on a fault of the bench's load counter. With the counter corrected, the coverage script of `make coverage` run over the 22 selection lines alone hits all five. The whole target was not run again | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 jobs pass in 6.5 minutes on the final RTL, among them the new `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
@@ -205,41 +207,37 @@ set).
 | Mutants | every fault caught, at most two waived | 46 rows: 42 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). New on this tree: the link map's rows 48 and 53 and the protocol selector's rows 49 to 52 | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
-moves by up to 100 ps between trees that differ little. On this tree the worst
-path runs from the controller's map-side write flags into its map operation
-register, and the synthesis tool's estimate of the layout (wires, clock tree
-and port buffers) meets the clock with 73 ps to spare. A first synthesis of
-the link map tree missed by 200 ps (total -62,880 ps), on the path from the
-lookup tags through the record lookup into the pending epoch, so a looked-up
-resend is now decided one cycle after its field returns.
+moves by up to 160 ps between trees that differ little, as the change of one
+constant above shows. The synthesis tool's estimate of the layout (wires, clock
+tree and port buffers) met the clock on each of those trees, with 55 to 75 ps
+to spare.
 
 ### Layout, unit by unit
 
-The router is about 580,000 cells, so it is laid out unit by unit from one
+The router is about 618,000 cells, so it is laid out unit by unit from one
 configuration (`syn/config.mk`) and the constraints that `make synth` reads
 (`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
 and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>`. The protocol
-selector was laid out on the final tree. The link map and the controller were
-laid out on the tree before the protocol selector, the link map before the
-reset of its commit epoch register was removed and the controller before it
-gained the selector's three outputs. The controller is about 81,000 cells and
-the link map has ten 2048x39 macros for its 30-bit fields, and both were laid
-out whole. The table compute unit, the table manager and the CSR block were
-laid out on release 1.1, the table manager with a 50 ps hold margin as the
-drain unit has (`syn/config.mk`), and the other units on earlier trees. The
-table manager, the input unit, the injection unit, the switch, the link layer
-and the CSR block changed after their layouts and were not laid out again. The
-method and the port budgets are in `doc/verification.rst`.
+micrometres, and every row is measured by `make pnr UNIT=<unit>`. The
+controller (about 81,000 cells, laid out whole) and the switch were laid out
+on this release, and the protocol selector on the tree before the controller's
+timing change and the escape share, which did not touch it. The link map, with
+ten 2048x39 macros for its 30-bit fields, was laid out before the reset of its
+commit epoch register was removed. The table compute unit, the table manager
+and the CSR block were laid out on release 1.1, the table manager with a 50 ps
+hold margin as the drain unit has (`syn/config.mk`), and the other units on
+earlier trees. The table manager, the input unit, the injection unit, the link
+layer and the CSR block changed after their layouts and were not laid out
+again. The method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | agr_link | 25,325 | 35,386 | 7,786 | 2 | 485.4 | 18.2 | 1056.5 | 20.0 | 0 | 0 | pass |
 | agr_input_unit | 17,581 | 23,838 | 4,228 | 5 | 628.1 | 29.7 | 1078.1 | 20.0 | 0 | 0 | pass |
-| agr_switch | 28,346 | 49,159 | 5,313 | 0 | 69.2 | 28.3 | 721.9 | 19.6 | 0 | 0 | pass |
+| agr_switch | 29,069 | 50,238 | 5,479 | 0 | 67.6 | 28.1 | 719.5 | 19.5 | 0 | 0 | pass |
 | agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
 | agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 80,875 | 96,575 | 12,638 | 0 | 223.9 | 32.3 | 877.7 | 19.7 | 0 | 0 | pass |
+| agr_reconfig | 80,708 | 96,926 | 12,664 | 0 | 175.6 | 43.5 | 842.7 | 19.5 | 0 | 0 | pass |
 | agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
 | agr_link_map | 3,397 | 5,804 | 34,570 | 10 | 958.8 | 46.5 | 1155.0 | 8.0 | 0 | 0 | pass |
 | agr_table_mgr | 1,466 | 5,425 | 47,923 | 14 | 502.5 | 40.6 | 1107.3 | 2.7 | 0 | 0 | pass |
@@ -254,27 +252,16 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-Two network tests are marked `known`, and no proof is listed in
-`dv/formal/known.txt`. These items of the work after release 1.1 have not
-landed, so this tree is not release 1.1.1:
+No line of the regression lists is marked `known`, and no proof is listed in
+`dv/formal/known.txt`. These items of this release fall short of their target
+or were not run on it:
 
-- `agr_tb_net storm 1` (40 links failing at once, software table source) fails on its packet age bound, and is not a hang. Its floods end 5,188 to 5,613 cycles after the failure with 348 to 681 deferrals, every notice is seen with the expected key, and the maps equal the model's before and after both commits. With the age bound lifted the run delivers all 16,942 packets exactly once and passes, the last of them about 38,000 cycles after the last commit, while the bench allows 33,064 cycles from acceptance. After the storm nearly every packet runs on the escape channel, whose up*/down* routes cross the root's few live links and whose held channels are often limited to the two reserved flits of a full input buffer. The pod then delivers about 1.8 flits per cycle, so the 5,207 packets drained in the window wait long for reinjection. No wait-for cycle or lost credit was found, and no waiting head was refused in more than 46 cycles in which it was eligible (`doc/verification.rst`, Drain after the storm). Meeting the bound needs a change of the plan, a larger buffer share for the escape channel or a later escape entry, which is review case G6 in `doc/design_review.rst` and is not decided.
-- `agr_tb_net storm 2 +source=hardware` fails the same way. As listed, the watchdog stops it at cycle 34,624 on a packet older than its bound of 33,064 cycles. With the bound lifted it delivers all 14,872 packets and passes, the pod emptying about 23,000 cycles after the last commit.
-- `make synth` misses the clock on the final tree by 245.9 ps (see Measured results), on the record's path from the active epoch through 32 epoch compares into its free count, whose RTL did not change. Two attempts on the earlier tree ended at -14.8 ps, and this tree was not synthesized again after a fix.
-- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the CI item below).
-- `make gatesim` was not run on this tree.
-- The units laid out before the last changes were not laid out again (see Layout, unit by unit).
-
-The protocol selector is built, tested in one router and in the 4x4x2 network
-(use case 1 around a hot spot in both table sources), proved and laid out, and
-its mutant rows are caught. These items of automatic protocol selection have
-not landed yet:
-
-- A network test of use case 4 (a node fault) in the automatic setting, and the accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting. Use case 3 (a second fault in a window raising severity to 2) is `agr_tb_net second_fault 3 +protocol=automatic` in `make regress-net`, which passed once beside `make test` and was not run in `make regress-net`.
-- The random network test draws the automatic setting on one seed in five, with random thresholds, interval and policy, and checks every window of every live node against the model. Both of its lines in `make test` (seeds 1 and 5) draw it, so a manual random run is left to `make regress-net`, whose 40 seeds passed on the bench before this draw and were not run again with it (see Measured results).
-- The C model does not give the drain counts of a window with each node's own protocol. The network test checks instead that only nodes in static or ud-sel/fa-sel drain by the window's protocol.
-- Nine of the eleven single-router selection tests that failed under Verilator in `make coverage` failed on a fault of the bench. Its load counter summed an interval with the associative array method `next()` from a cycle that held no flit, which Verilator answers with no entry rather than the next one, so every count of the bench was zero there. The counter now steps the interval cycle by cycle. With the counter corrected, all nine pass under Verilator (`select_change_k` and `select_boundary` only with a wall-clock limit above 600 s on a loaded machine). Over the 22 selection lines alone, the coverage script of `make coverage` hits all nine policy-cell cover points, whose `known` marks are removed, and the selection lines pass in the simulator. In the two others, `select_reset_interval` and `select_commit_edge`, a bus transfer started at a clock edge met the bus interface's edge of the same time step under Verilator and drove its access phase over its setup phase. The router took no `COMMIT` from such an access, and a `SELECT_STATUS` read came one cycle early. The bus manager now waits for a later edge before the access phase. Both lines pass with that change in the simulator and in a Verilator build without coverage. The whole target was not run again.
-- `make synth` misses the clock (above), and the selector's own layout meets it.
+- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after two attempts.
+- `make regress-net` was not run on this release. It ran on the tree before the controller's timing change and the escape share, where 44 of its 45 lines passed and seed 128 failed on a bench fault that is now corrected (Measured results). On this release the escape share is run by every network line of `make test`, among them both storm lines, random seeds 1 and 5, use cases 1 and 4 in the automatic setting and the throughput lines, and the controller's change by every controller and selection test and the record proofs. `agr_tb_net node_fault 4 +protocol=automatic +source=hardware +victim=0` in `make regress-net` passed once on its own, on the tree before both changes.
+- The synthesis margin is thin. `make synth` meets the clock by 15.8 ps, and the same RTL with one constant changed missed it by 139.5 ps (Measured results).
+- The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting. The figure is from the tree before the escape share (`agr_tb_net link_fault 9 +protocol=automatic`).
+- No mutant row was drawn over the lines of the escape share or of the controller's timing change. Row 46, whose line the timing change replaced, left the table.
+- The per-node drain check of the network bench fixes one count exactly, no window drain at a node that ran only ud-sel or throttle. For static parts it requires every adaptive head seen at a torus input to be drained, except heads in the last 64 cycles of a part and escape heads, and for the other drains it checks the rule rather than a number. No run of the automatic setting chose static, so that rule has run only in manual static windows.
 
 Other weaknesses found by tests, review and the benches:
 
@@ -285,7 +272,7 @@ Other weaknesses found by tests, review and the benches:
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
-- After the `make synth`, `make pnr` and `make gatesim` runs above and the CI run, the neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Lint, elaboration, the affected tests, the two proofs that hold those modules and their mutant rows were run again and pass. The synthesis, layout and gate-level runs were not repeated. The controller's generate block for this node's neighbours later took the same function, after which lint, elaboration and the controller's `forward`, `map_notices` and `far_end` tests were run again and pass, and mutant row 25, whose line was in that block, left the table.
+- The neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic after the table compute unit was laid out, and that unit was not laid out again. Mutant row 25, whose line was in the controller's generate block for this node's neighbours, left the table when that block took the function.
 
 - A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
