@@ -685,6 +685,18 @@ module agr_tb_single;
     end
   endtask
 
+  // the lowest destination whose escape route under the active table leaves by the port
+  function automatic int unsigned escape_destination(int unsigned port);
+    int unsigned decision;
+    for (int d = 0; d < 4096; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
+      if (decision[7:6] == 0 && decision[2:0] == port) return d;
+    end
+    $fatal(1, "no escape route uses port %0d", port);
+    return here_id;
+  endfunction
+
   // Fill the far buffer of a port so that its adaptive channels have no credit. The fillers are
   // at the misroute limit, so they cannot leave anywhere else. An escape packet then takes the
   // escape share, which leaves channel 1 two slots as a full shared part does. Control flits
@@ -693,8 +705,7 @@ module agr_tb_single;
   task automatic block_port(input int unsigned port, input int unsigned vc,
                             input int unsigned inputs[3], output agr_tb_packet fillers[$],
                             input bit fill_escape = 1'b1);
-    int unsigned escape_dst = here_id;
-    int unsigned decision;
+    int unsigned escape_dst;
     fillers.delete();
     bfm[port].hold_buffer = 1'b1;
     for (int i = 0; i < 9; i++)
@@ -702,12 +713,7 @@ module agr_tb_single;
                         inputs[i%3], neighbour(port), vc, MaxPacketFlits, misroute_limit));
     cycles(300);
     if (!fill_escape) return;
-    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
-      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
-      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
-      if (decision[7:6] == 0 && decision[2:0] == port) escape_dst = d;
-    end
-    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", port);
+    escape_dst = escape_destination(port);
     void'(neighbour_packet(inputs[0], escape_dst, VcEscape, Cfg.BufEscapeShare, 0, 1'b1));
     cycles(100);
   endtask
@@ -1892,15 +1898,9 @@ module agr_tb_single;
     agr_tb_packet packets[$];
     agr_node_t single;
     int unsigned errors_before;
-    int unsigned escape_dst = here_id;
-    int unsigned decision;
+    int unsigned escape_dst;
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
-    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
-      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
-      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
-      if (decision[7:6] == 0 && decision[2:0] == Port) escape_dst = d;
-    end
-    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", Port);
+    escape_dst = escape_destination(Port);
     errors_before = bfm[Port].errors;
     bfm[Port].hold_buffer = 1'b1;
     packets.push_back(neighbour_packet(PortYPlus, neighbour(Port), VcAdaptive0, MaxPacketFlits,
@@ -1945,8 +1945,7 @@ module agr_tb_single;
     localparam int unsigned Shared = 38;
     localparam int unsigned AdaptiveShared = 29;
     int unsigned inputs[3] = '{PortYPlus, PortYMinus, PortZPlus};
-    int unsigned escape_dst = here_id;
-    int unsigned decision;
+    int unsigned escape_dst;
     int unsigned escape_held;
     longint unsigned freed_cycle;
     agr_tb_packet probe;
@@ -1954,12 +1953,7 @@ module agr_tb_single;
         Shared - Cfg.BufEscapeShare != AdaptiveShared)
       $fatal(1, "buffer sizes changed");
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
-    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
-      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
-      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
-      if (decision[7:6] == 0 && decision[2:0] == Port) escape_dst = d;
-    end
-    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", Port);
+    escape_dst = escape_destination(Port);
 
     // channel 1 alone: 40 of 45 flits
     bfm[Port].hold_buffer = 1'b1;
@@ -2940,7 +2934,6 @@ module agr_tb_single;
     localparam int unsigned BlockedPort = PortXPlus;
     localparam int unsigned Shared = 38;
     int unsigned escape_dst;
-    int unsigned decision;
     int unsigned in_use;
     int unsigned shared;
     int unsigned freed_before[NumVcs];
@@ -2952,13 +2945,7 @@ module agr_tb_single;
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
 
     // an escape destination whose table port is the blocked one
-    escape_dst = here_id;
-    for (int d = 0; d < 4096 && escape_dst == here_id; d++) begin
-      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
-      decision = agr_model_escape_route(int'(here_id), d, int'(active_epoch), 0, -1);
-      if (decision[7:6] == 0 && decision[2:0] == BlockedPort) escape_dst = d;
-    end
-    if (escape_dst == here_id) $fatal(1, "no escape route uses port %0d", BlockedPort);
+    escape_dst = escape_destination(BlockedPort);
 
     // the blocked port's far buffer is full on the adaptive channels and on channel 1
     fill_port(BlockedPort, '{PortXMinus, PortYPlus, PortYMinus});
