@@ -2784,19 +2784,14 @@ module agr_tb_net #(
     $display("bench: random run, protocol %s, time-out %0d, %0d permille, faults %s then %s, %s tables",
              automatic_setting ? "automatic" : protocol.name(), blocked_timeout, rate_permille,
              first_kind.name(), second_kind.name(), hardware_source ? "hardware" : "software");
-    if (automatic_setting) begin
-      $display("bench: intervals of 2^%0d cycles, load thresholds %0d and %0d flits, severity thresholds %0d and %0d notices, policy 0x%05h",
-               selection.log2_length, selection.load_medium, selection.load_high, selection.moderate,
-               selection.severe, selection.policy);
-      start_window_watch();
-      start_selection();
-      write_selection();
-    end
-    if (!automatic_setting) start_window_watch();
     drain_checks = 1'b1;
     replay_allowance = 64;
-    if (protocol == ProtocolThrottle || automatic_setting) begin
-      foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
+    if (automatic_setting) begin
+      start_automatic();
+    end else begin
+      start_window_watch();
+      if (protocol == ProtocolThrottle)
+        foreach (host[n]) host[n].apb.write(RegThrottle, (32'd2 << 16) | 32'd100);
     end
     foreach (host[n]) begin
       host[n].sink.ready_percent = random.range(50, 100);
