@@ -200,11 +200,11 @@ set).
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the controller and the switch on this release, the protocol selector and the link map on trees before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +67.6 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the controller and the switch on this release), macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
-| Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
-| Cover points of the test plan | every point hit | 89 of 94, among them both first-commit points at epoch 129 or above, every severity cause, a rise and a switch into static in mid-window and a window before the first interval. Five policy cells were not hit under Verilator, where their selection tests failed on a fault of the bench's load counter. With the counter corrected, the coverage script of `make coverage` run over the 22 selection lines alone hits all five. The whole target was not run again | `make coverage` |
-| Formal proofs | every proof passes | 19 of 19 jobs pass in 6.5 minutes on the final RTL, among them the new `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs with the deferral invariants. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
+| Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.5% or more | `make coverage` |
+| Cover points of the test plan | every point hit | 95 of 95, among them both first-commit points at epoch 129 or above, every policy cell, every severity cause, a rise and a switch into static in mid-window, a window before the first interval and an output whose adaptive channels have used their part of the shared slots | `make coverage` |
+| Formal proofs | every proof passes | 19 of 19 jobs pass, the longest in 139 s, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on the final models at a load average of 30 to 65: the replay model 1,775,930 states in 84 s, the flood model's scopes `one_fault` (791,971 states, 139 s), `two_nodes` (1,189,306, 151 s), `record_full_cycle` (351,257, 32 s), `lost_acknowledgment` and `start_without_window` pass, and its ten known-bad rules fail as they must. `record_full` reached the five-minute limit in that run and passed alone in 246 s at a load average near 20 (2,316,237 states) | `make model` (`dv/murphi/run_flood.sh`) |
-| Mutants | every fault caught, at most two waived | 46 rows: 42 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). New on this tree: the link map's rows 48 and 53 and the protocol selector's rows 49 to 52 | `make mutants` |
+| Mutants | every fault caught, at most two waived | 45 rows: 41 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 160 ps between trees that differ little, as the change of one
@@ -300,4 +300,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
-- CI time. `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB, and every line simulates on one thread. On the final tree before its last bench changes, `.ci/run` in a clean clone with an empty `HOME` on eight cores took 38 minutes for `make lint`, `make elab` and `make test` (314 passed, 0 failed, 2 known) and 2 minutes for `make mutants`, while a full-size synthesis, a unit layout and the network regression shared the machine. `make test` used 287 processor minutes, 224 of them in the 33 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. `make coverage` and `make formal` stopped in that run on a network line missing from the coverage skip list, and were run again on their own (Measured results). A 32-router line spends about 80 ms of processor time per network cycle whatever the thread count or start-state form, about three quarters of it and most of its memory in the router's concurrent assertions, which stay on. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. The target of about half an hour on eight cores is missed after two attempts, and the measurements are in `doc/verification.rst` (Continuous integration).
+- CI time. `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB, and every line simulates on one thread. On this release before its last three bench changes, `.ci/run` in a clean clone with an empty `HOME` on eight cores passed in 108 minutes (`make test` 320 passed, 0 failed, 0 known), while a full-size synthesis, two unit layouts, gate-level tests and other network runs shared the machine. `make test` used about 415 processor minutes on that loaded machine, 314 of them in the 36 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. A 32-router line spends about 80 ms of processor time per network cycle whatever the thread count or start-state form, about three quarters of it and most of its memory in the router's concurrent assertions, which stay on. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. The target of about half an hour on eight cores is missed after two attempts, and earlier measurements are in `doc/verification.rst` (Continuous integration).
