@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # draws one unit's share of mutants and appends them to the table
-# usage: [DRAW_ROUND=N] draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST FILES...
+# usage: [DRAW_ROUND=N] [DRAW_LINES=FIRST-LAST] draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST FILES...
+# DRAW_LINES keeps the draw to one range of lines of every file, such as a change's lines
 set -euo pipefail
 
 unit=$1
@@ -37,8 +38,10 @@ operators=(
 
 candidates() {
   for file in "$@"; do
-    awk -v file="$file" '
+    awk -v file="$file" -v lines="${DRAW_LINES:-}" '
+      BEGIN { first = 1; last = 0; if (lines != "") { split(lines, bound, "-"); first = bound[1]; last = bound[2] } }
       /^[[:space:]]*\/\/ assertions/ { stop = 1 }
+      FNR < first || (last > 0 && FNR > last) { next }
       stop { next }
       /^[[:space:]]*(\/\/|import|localparam|parameter|input|output|typedef|logic|module|endmodule|function|endfunction|`)/ { next }
       /assert|cover|\$error|\$fatal|\$display/ { next }
