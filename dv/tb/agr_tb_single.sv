@@ -396,7 +396,9 @@ module agr_tb_single;
   // Cycles from the later of the time-out and channel 1 of the escape port being available to
   // the head crossing the crossbar. The time-out falls timeout cycles after the head's first
   // allocation, two cycles after it was on the receive interface, and the channel counts as
-  // available from the start of the run of available cycles that ends at the grant.
+  // available from the start of the run of available cycles that ends at the grant, or from the
+  // crossing of an earlier head onto that channel within the run. A single-flit packet takes and
+  // frees the channel in one cycle, so the run does not show it.
   function automatic int entry_latency(int unsigned id, int unsigned timeout);
     longint unsigned arrival;
     longint unsigned timed_out;
@@ -413,6 +415,9 @@ module agr_tb_single;
     free_from = grant;
     while (free_from > probe_start && escape_avail[port][free_from-1-probe_start])
       free_from--;
+    for (int i = 0; i < crossing; i++)
+      if (probe_cross[i].port == port && probe_cross[i].cycle > free_from)
+        free_from = probe_cross[i].cycle;
     if (!escape_avail[port][grant-probe_start])
       fail($sformatf("packet %0d crossed onto port %0d with channel 1 unavailable", id, port));
     if (grant < timed_out)
@@ -2017,6 +2022,7 @@ module agr_tb_single;
     bfm[Port].hold_buffer = 1'b0;
     wait_delivered();
   endtask
+
 
   // a new notice from a distant node leaves on every other live port 5 cycles after it was
   // received, and is acknowledged on its arrival port
