@@ -2023,6 +2023,92 @@ module agr_tb_single;
     wait_delivered();
   endtask
 
+  // The head of two minimal ports takes the one with more free adaptive credits. One port holds
+  // twelve escape flits, the other eight escape flits and two on an adaptive channel, so the
+  // choice depends on counting shared slots only above each channel's reserved two.
+  task automatic test_port_ranking();
+    localparam int unsigned Shared = 38;
+    localparam int unsigned AdaptiveShared = 29;
+    int unsigned dst;
+    int unsigned mask;
+    int unsigned ports[2];
+    int unsigned escape_lengths[2][$];
+    int unsigned input_port;
+    int unsigned free_credits[2];
+    int unsigned shared;
+    int unsigned expected;
+    int chosen;
+    agr_tb_packet probe;
+    if (Cfg.BufDepth - NumVcs * Cfg.BufReserved != Shared ||
+        Shared - Cfg.BufEscapeShare != AdaptiveShared)
+      $fatal(1, "buffer sizes changed");
+    host.apb.write(RegBlockedTimeout, 32'hFFFF);
+
+    // a destination with two minimal ports, and an input that is neither
+    dst = here_id;
+    for (int d = 0; d < 4096 && dst == here_id; d++) begin
+      if (d[3:0] >= SizeX || d[7:4] >= SizeY || d[11:8] >= SizeZ || d == here_id) continue;
+      mask = agr_model_min_ports(int'(here_id), d, -1);
+      if ($countones(mask) == 2) dst = d;
+    end
+    if (dst == here_id) $fatal(1, "no destination with two minimal ports");
+    mask = agr_model_min_ports(int'(here_id), dst, -1);
+    ports[0] = $clog2(mask & -mask);
+    ports[1] = $clog2(mask & ~(mask & -mask));
+    input_port = 0;
+    while (input_port == ports[0] || input_port == ports[1]) input_port++;
+    escape_lengths[0] = '{MaxPacketFlits, 12 - MaxPacketFlits};
+    escape_lengths[1] = '{8};
+
+    // both far buffers held, then filled
+    foreach (ports[i]) begin
+      if (agr_model_min_ports(int'(here_id), int'(neighbour(ports[i])), -1) != (1 << ports[i]))
+        $fatal(1, "port %0d is not the only minimal port to its neighbour", ports[i]);
+      bfm[ports[i]].hold_buffer = 1'b1;
+      foreach (escape_lengths[i][k])
+        void'(neighbour_packet(input_port, escape_destination(ports[i]), VcEscape,
+                               escape_lengths[i][k], 0, 1'b1));
+    end
+    void'(neighbour_packet(input_port, neighbour(ports[1]), VcAdaptive0, 2, misroute_limit));
+    cycles(150);
+    if (bfm[ports[0]].rx_buffer[VcEscape].size() != 12 ||
+        bfm[ports[1]].rx_buffer[VcEscape].size() != 8 || bfm[ports[1]].buffered() != 10)
+      fail($sformatf("far buffers hold %0d and %0d escape flits, %0d in all at port %0d",
+                     bfm[ports[0]].rx_buffer[VcEscape].size(),
+                     bfm[ports[1]].rx_buffer[VcEscape].size(), bfm[ports[1]].buffered(),
+                     ports[1]));
+
+    // free adaptive credits as specified, from the far buffers
+    foreach (ports[i]) begin
+      shared = 0;
+      free_credits[i] = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (bfm[ports[i]].rx_buffer[v].size() > Cfg.BufReserved)
+          shared += bfm[ports[i]].rx_buffer[v].size() - Cfg.BufReserved;
+        else if (v >= VcAdaptive0)
+          free_credits[i] += Cfg.BufReserved - bfm[ports[i]].rx_buffer[v].size();
+      end
+      if (shared < AdaptiveShared) free_credits[i] += AdaptiveShared - shared;
+    end
+    expected = free_credits[1] > free_credits[0] ? ports[1] : ports[0];
+    if (expected != ports[1]) $fatal(1, "the fill does not favour port %0d", ports[1]);
+
+    probe = neighbour_packet(input_port, dst, VcAdaptive0, 1, misroute_limit);
+    cycles(50);
+    chosen = -1;
+    foreach (ports[i])
+      foreach (monitor[ports[i]].tx_heads[k])
+        if (agr_tb_packet::id_of(monitor[ports[i]].tx_heads[k].data) == probe.id)
+          chosen = int'(ports[i]);
+    if (chosen != int'(expected))
+      fail($sformatf("head took port %0d with %0d and %0d free credits at ports %0d and %0d",
+                     chosen, free_credits[0], free_credits[1], ports[0], ports[1]));
+    $display("MEASURED port_ranking free credits %0d at port %0d and %0d at port %0d, took %0d",
+             free_credits[0], ports[0], free_credits[1], ports[1], chosen);
+
+    foreach (ports[i]) bfm[ports[i]].hold_buffer = 1'b0;
+    wait_delivered();
+  endtask
 
   // a new notice from a distant node leaves on every other live port 5 cycles after it was
   // received, and is acknowledged on its arrival port
@@ -4723,6 +4809,7 @@ module agr_tb_single;
       "parity": test_parity();
       "send_rule": test_send_rule();
       "escape_share": test_escape_share();
+      "port_ranking": test_port_ranking();
       "window_timeout": test_window_timeout();
       "window_static": test_window_static();
       "escape_reread": test_escape_reread();
