@@ -40,7 +40,7 @@ regress-net: model-test
 	{ grep -v -E '^\s*(#|$$)' dv/tests/cases/regress_net.list; \
 	  for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
 	    echo "agr_tb_net random $$seed"; \
-	  done; } > $(BUILD)/regress-net/random.list
+	  done; } | awk '!seen[$$0]++' > $(BUILD)/regress-net/random.list
 	TEST_DIR=$(BUILD)/regress-net NET_JOBS=$${NET_JOBS:-2} dv/run_tests.sh $(BUILD)/regress-net/random.list
 
 model-test:
