@@ -617,6 +617,7 @@ measurements, before it was built.
        wait in a window enter escape after the commit in ud-sel whatever
        the time-out.
      - ``agr_tb_single escape_share``, ``send_rule`` and ``buffer_full``,
+       ``port_ranking`` (the ranking's free adaptive credits),
        ``agr_tb_ctrl credit_hold``, the transmit monitors' send-rule check
        in every single-router, pair and network test, the proof
        ``agr_output_unit_credit`` in ``make formal`` and cover point

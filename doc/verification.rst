@@ -173,6 +173,22 @@ flit beside it. ``send_rule``, ``buffer_full`` and ``agr_tb_ctrl credit_hold``
 fill the adaptive part of a far buffer first and the rest with escape packets
 where they need the whole shared part in use.
 
+``escape_entry`` counts each entry from the later of the head's time-out and
+the start of the run of cycles in which channel 1 of its escape port is
+available, or from the crossing of an earlier head onto that channel within
+the run. A single-flit packet takes and frees the channel within one cycle, so
+the run does not show it. Before this rule a head that waited behind such a
+packet was counted from the run's start, which gave 3 cycles in the simulator
+and 5 in the Verilator build of seed 1.
+
+``port_ranking`` holds the far ends of the two minimal ports of a destination
+two hops away (z+ and z- on the 4x4x4 torus) and fills them with 12 escape
+flits on one and 8 escape flits and a 2-flit adaptive packet on the other. It
+computes each port's free adaptive credits from the far buffers by the
+specification's formula (25 and 27) and requires a single-flit adaptive head
+to that destination to leave on the port with more. A count of shared slots
+that also took in each channel's reserved two would favour the other port.
+
 ``commit_busy_escape`` lets an adaptive head time out while channel 1 of its
 escape port has no credit, then commits the next table. The head must still be
 waiting in the swap cycle and must leave on channel 1 of the escape port that
@@ -1029,12 +1045,13 @@ and ``3`` keep those protocols in CI and ``link_fault 5`` and ``6`` the
 hardware source. It also holds ``second_fault 3 +protocol=automatic``, use
 case 3 in the automatic setting, and ``node_fault 4 +protocol=automatic
 +source=hardware +victim=0``, use case 4 in the automatic setting with node 0
-failing in the hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two at a
-time) passed 40 of 40 on this release in about 34 minutes, 18 seeds in the
-hardware source (4 of them with a node fault) and 22 in the software source.
-These runs and those of the table below were made before the random test drew
-the automatic setting, so a seed among them that now draws it runs differently
-and has not been run again.
+failing in the hardware source. ``make regress-net`` with its defaults (seeds 101 to 140, two network lines
+at a time) passed all 45 of its distinct lines on the RTL and network bench of
+release 1.2.0 (commit 29c31d2), in 20.5 minutes of wall time and 120
+processor minutes on eight cores. Of the 41 random seeds, 18 drew the hardware
+source and 3 the automatic setting. Seed 116 is both in the list and in the
+range, and that run took it twice. The target now runs each line once. The
+table below was made before the random test drew the automatic setting.
 The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=N FIRST_SEED=S`` writes a list of the
 listed seeds and N seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two
 benches at a time (``NET_JOBS``).
@@ -1796,6 +1813,24 @@ first four intervals of 1,024 cycles. The first
 interval's count is therefore always zero, and its end is seen through the
 load class, which is 2 under zero thresholds once the interval is measured.
 
+Rows 54 to 59 were drawn over the lines of two changes of release 1.2.0 with
+the draw script's line range (``DRAW_LINES``): ``DRAW_ROUND=3 draw.sh xbar 1
+1`` over the output unit's send rule and port ranking (lines 80 to 137), and
+over the controller's timing change ``DRAW_ROUND=3 draw.sh reconfig 0 1``
+(record grants, lines 173 to 205), ``DRAW_ROUND=4 draw.sh reconfig 1 0``
+(free count, lines 380 to 392) and ``DRAW_ROUND=5 draw.sh reconfig 1 1``
+(pending-epoch report, lines 56 to 92). All six were committed before their
+run. Rows 57 to 59 are caught by ``agr_tb_ctrl record_free`` and
+``begin_raise``. Three survived the tests they were drawn with. Row 54 lets a
+channel that has just sent into its last reserved slot send again, which
+``escape_share`` never asks for, and ``agr_tb_single backpressure`` catches
+it through the output unit's assertion on the adaptive share. Row 56 grants
+one record entry more than are free, which ``record_free`` never reaches at a
+full record, and ``agr_tb_ctrl record_full`` catches it through the record
+checker. Row 55 counts each channel's reserved slots as shared in the port
+ranking, which changes only the choice between offered ports. No test checked
+that choice, and the new ``agr_tb_single port_ranking`` catches it.
+
 ==========================  =====  ===========================================
 Unit                        Share  State
 ==========================  =====  ===========================================
@@ -1804,16 +1839,18 @@ Input unit                  3      drawn, all caught
 Route compute               2      drawn, all caught
 Table manager               2      drawn, all caught
 Allocators                  3      drawn, all caught
-Crossbar and output units   2      drawn, all caught (one row replaced after
-                                   its line was rewritten)
+Crossbar and output units   4      drawn, all caught (one row replaced after
+                                   its line was rewritten, two rows over the
+                                   escape share)
 CSR block                   2      drawn, all caught
 Injection                   2      drawn, all caught
 Ejection and drain          3      drawn, all caught
 Deadlock detector           2      drawn, one caught, one waived (row
                                    replaced after its line was rewritten)
-Reconfiguration controller  5      drawn, three caught, one waived (row
-                                   replaced after its line was rewritten),
-                                   one left after its line was removed
+Reconfiguration controller  9      drawn, seven caught (four over the timing
+                                   change), one waived (row replaced after its
+                                   line was rewritten), one left after its
+                                   line was removed
 Link map                    4      drawn, all caught (two rows replaced after
                                    their lines were removed)
 Table compute unit          6      drawn, five caught, one proved equal
@@ -2875,16 +2912,34 @@ wall-clock limit and counted as a time-out, and the run now stops at the
 twentieth error. The two proof rows start first, because they are the
 longest.
 
-On the final tree before its last bench changes, ``.ci/run`` in a clean
-clone with an empty ``HOME`` took 38 minutes for ``make lint``, ``make elab``
-and ``make test`` and 2 minutes for ``make mutants`` on eight cores, while a
-full-size synthesis, a unit layout and the network regression shared the
-machine. ``make test`` used 287 processor minutes, 224 of them in the 32-router
-network bench, and ``make mutants`` 8. ``make coverage`` then stopped on a
-network line that was missing from its skip list. Run again on its own, it
-took 47 minutes of wall time and 136 of processor time beside the network
-regression, so the whole run comes to about 100 minutes on eight cores and far
-more than two hours on two.
+On release 1.2.0 (commit 8eaaab6), ``.ci/run`` in a clean clone with an empty
+``HOME`` on eight cores, with nothing else running, passed in 47 minutes:
+``make lint`` and ``make elab`` 21 s, ``make test`` 23 minutes, ``make
+mutants`` 76 s, ``make coverage`` 19 minutes and ``make formal`` 2.5 minutes.
+The machine spent about 305 processor minutes on the run. ``make test`` used
+180 of them, 146 in the 36 lines of the 32-router network bench, 15 in
+``agr_tb_single`` and 7 each in ``agr_tb_ctrl`` and ``agr_tb_pair``. The tree
+before this release's last bench changes (commit 29c31d2) passed in 42.5
+minutes in the same way, with ``make test`` at 20 minutes and 154 processor
+minutes. The earlier figures of this section were taken at load averages of
+15 to 65 and are two to three times as long.
+
+A 32-router line spends most of its processor time in the router's
+assertions. ``agr_tb_net link_fault 2`` took 30 s of wall time and 121 s of
+processor time, and 6 s and 23 s in a run told to drop every assertion, made
+only to find their cost. Its compile and start take 7.6 s of processor time
+with the assertions and 2 s without, so the cost is in the run. Pinned to one
+core, the same line took 103 s of wall time and 103 s of processor time, so
+the simulator's second thread saves wall time at about 1.5 times the
+processor time. In ``agr_tb_net uniform 1`` (112 s with every assertion and
+18 s with none) scratch copies whose ``SYNTHESIS``-guarded checks were
+removed from one group of units took 84 s (controller), 106 to 138 s (link
+layer, input unit, link map and table units, drain with injection and CSR,
+and the small units) and 109 s (every unit but the controller), and copies
+that kept only the route compute unit's or only the deadlock detector's
+checks took 79 s and 85 s. No small set of assertions holds the cost, so no
+assertion was rewritten. Four-state simulation of the network bench fails the
+arbiters' assertions at time zero, before the reset.
 
 Not yet run
 -----------

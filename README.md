@@ -179,12 +179,12 @@ set).
 | Zero-load latency, receive to next transmit interface | 5 cycles, 3 in the router | 5 cycles | `make test` (agr_tb_single zero_load, agr_tb_net uniform on 4x4x2 and 3x3x1) |
 | Body flits behind the head | one per cycle | one per cycle | `make test` (agr_tb_single zero_load) |
 | Zero-load latency after bit errors at 1 flit in 10,000 stop | 5 cycles | 5 cycles | `make test` (agr_tb_single bit_errors, agr_tb_net bit_errors) |
-| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 3 (time-out 32) and 2 (time-out 64) over 72 packets each. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input. After a commit while the head waits for a full escape channel, 1 at both inputs | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout, escape_wait_commit) |
+| Escape entry after the later of time-out and a free escape channel with credit | 4 cycles at time-outs 32 and 64 | worst 1 at both time-outs over 72 packets each, a head that waited behind another on the same channel counted from that head's crossing. With the commit on or one cycle before the expiry cycle, 3 at the injection input and 4 at a torus input. After a commit while the head waits for a full escape channel, 1 at both inputs | `make test` (agr_tb_single escape_entry, swap_on_timeout, inject_swap_on_timeout, escape_wait_commit) |
 | Flood time on the 4x4x2 torus at 0.25 flit/node/cycle, 10 faults | 40 cycles | worst 32 cycles in both table sources | `make test` (agr_tb_net flood 1, and flood 2 `+source=hardware`) |
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Accepted throughput in every 500-cycle window across a link fault, automatic setting at 0.2 flit/node/cycle | reported beside ud-sel/fa-sel | worst window 63.2%, with ud-sel at the 15 nodes of load class 0, throttle at 15 nodes of classes 1 and 2 and fa-sel at the two ends of the cut link, every choice equal to the model's (known issues) | `make test` (agr_tb_net link_fault 9 `+protocol=automatic`) |
-| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran its 45 lines on the tree before the controller's timing change and the escape share, with the automatic draw: seeds 101 to 140, seeds 2 and 116 (18 of these 42 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source and use case 3 (`second_fault 3 +protocol=automatic`). 44 passed, in 115 minutes and 285 processor minutes on a machine shared with other runs. Seed 128 failed on a fault of the bench, which restarted its load intervals when the drawn interval length equalled the one after reset while the router kept its own. With the bench corrected, seeds 128, 1 and 5 pass. The target was not run on this release | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran on the RTL and network bench of this release: all 45 distinct lines passed, seeds 101 to 140 and seed 2 (18 of these 41 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source, use case 3 (`second_fault 3 +protocol=automatic`) and use case 4 with the root failing (`node_fault 4 +protocol=automatic +source=hardware +victim=0`), in 20.5 minutes of wall time and 120 processor minutes on eight cores | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 520 and 610 deferrals at full records, the floods end 5,532 and 5,560 cycles after the failure, and all 17,068 and 14,763 packets are delivered exactly once within the bench's age bound | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1, and storm 2 `+source=hardware`) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -200,11 +200,11 @@ set).
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the controller and the switch on this release, the protocol selector and the link map on trees before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +67.6 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the controller and the switch on this release), macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
-| Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.5% or more | `make coverage` |
+| Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 95 of 95, among them both first-commit points at epoch 129 or above, every policy cell, every severity cause, a rise and a switch into static in mid-window, a window before the first interval and an output whose adaptive channels have used their part of the shared slots | `make coverage` |
-| Formal proofs | every proof passes | 19 of 19 jobs pass, the longest in 139 s, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
+| Formal proofs | every proof passes | 19 of 19 jobs pass, the longest in 86 s, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on the final models at a load average of 30 to 65: the replay model 1,775,930 states in 84 s, the flood model's scopes `one_fault` (791,971 states, 139 s), `two_nodes` (1,189,306, 151 s), `record_full_cycle` (351,257, 32 s), `lost_acknowledgment` and `start_without_window` pass, and its ten known-bad rules fail as they must. `record_full` reached the five-minute limit in that run and passed alone in 246 s at a load average near 20 (2,316,237 states) | `make model` (`dv/murphi/run_flood.sh`) |
-| Mutants | every fault caught, at most two waived | 45 rows: 41 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
+| Mutants | every fault caught, at most two waived | 51 rows: 47 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Rows 54 to 59 were drawn over the lines of the escape share and of the controller's timing change, and row 55 (the port ranking) needed the new test `agr_tb_single port_ranking`. Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 160 ps between trees that differ little, as the change of one
@@ -256,11 +256,9 @@ No line of the regression lists is marked `known`, and no proof is listed in
 `dv/formal/known.txt`. These items of this release fall short of their target
 or were not run on it:
 
-- CI does not take the half hour it is meant to take on eight cores, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after two attempts.
-- `make regress-net` was not run on this release. It ran on the tree before the controller's timing change and the escape share, where 44 of its 45 lines passed and seed 128 failed on a bench fault that is now corrected (Measured results). On this release the escape share is run by every network line of `make test`, among them both storm lines, random seeds 1 and 5, use cases 1 and 4 in the automatic setting and the throughput lines, and the controller's change by every controller and selection test and the record proofs. `agr_tb_net node_fault 4 +protocol=automatic +source=hardware +victim=0` in `make regress-net` passed once on its own, on the tree before both changes.
+- CI takes 47 minutes on eight cores against the half hour it is meant to take, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
 - The synthesis margin is thin. `make synth` meets the clock by 15.8 ps, and the same RTL with one constant changed missed it by 139.5 ps (Measured results).
-- The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting. The figure is from the tree before the escape share (`agr_tb_net link_fault 9 +protocol=automatic`).
-- No mutant row was drawn over the lines of the escape share or of the controller's timing change. Row 46, whose line the timing change replaced, left the table.
+- The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting (`agr_tb_net link_fault 9 +protocol=automatic`).
 - The per-node drain check of the network bench fixes one count exactly, no window drain at a node that ran only ud-sel or throttle. For static parts it requires every adaptive head seen at a torus input to be drained, except heads in the last 64 cycles of a part and escape heads, and for the other drains it checks the rule rather than a number. No run of the automatic setting chose static, so that rule has run only in manual static windows.
 
 Other weaknesses found by tests, review and the benches:
@@ -300,4 +298,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
-- CI time. `make test` runs two network benches at a time beside the other lines and three once those are done, because one needs 4 to 8 GB, and every line simulates on one thread. On this release before its last three bench changes, `.ci/run` in a clean clone with an empty `HOME` on eight cores passed in 108 minutes (`make test` 320 passed, 0 failed, 0 known), while a full-size synthesis, two unit layouts, gate-level tests and other network runs shared the machine. `make test` used about 415 processor minutes on that loaded machine, 314 of them in the 36 lines of the 32-router network bench, so two cores cannot run it within CI's two hours. A 32-router line spends about 80 ms of processor time per network cycle whatever the thread count or start-state form, about three quarters of it and most of its memory in the router's concurrent assertions, which stay on. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. The target of about half an hour on eight cores is missed after two attempts, and earlier measurements are in `doc/verification.rst` (Continuous integration).
+- CI time. `.ci/run` on this release (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
