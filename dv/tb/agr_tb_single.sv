@@ -1008,11 +1008,15 @@ module agr_tb_single;
            ));
   endtask
 
-  function automatic bit head_sent(int unsigned id);
+  function automatic int sent_port(int unsigned id);
     for (int p = 0; p < NumTorusPorts; p++)
     foreach (monitor[p].tx_heads[i])
-    if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == id) return 1'b1;
-    return 1'b0;
+    if (agr_tb_packet::id_of(monitor[p].tx_heads[i].data) == id) return p;
+    return -1;
+  endfunction
+
+  function automatic bit head_sent(int unsigned id);
+    return sent_port(id) >= 0;
   endfunction
 
   // escape heads wait for a full escape channel on y- while the next table is committed, and are
@@ -2095,11 +2099,7 @@ module agr_tb_single;
 
     probe = neighbour_packet(input_port, dst, VcAdaptive0, 1, misroute_limit);
     cycles(50);
-    chosen = -1;
-    foreach (ports[i])
-      foreach (monitor[ports[i]].tx_heads[k])
-        if (agr_tb_packet::id_of(monitor[ports[i]].tx_heads[k].data) == probe.id)
-          chosen = int'(ports[i]);
+    chosen = sent_port(probe.id);
     if (chosen != int'(expected))
       fail($sformatf("head took port %0d with %0d and %0d free credits at ports %0d and %0d",
                      chosen, free_credits[0], free_credits[1], ports[0], ports[1]));
