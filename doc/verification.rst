@@ -1303,7 +1303,10 @@ twice more, at load averages near 35 and 45, and passed in 223 s at a load
 average near 35. Cut down to one link fault (``LATER_LINK`` 0), it passes with
 1,319,642 states in 207 s at a load average near 35. Both scopes are therefore
 under five minutes only on a machine that is not loaded much beyond its eight
-threads.
+threads. On release 1.2.0 one whole ``make model`` passed on six cores in 20
+minutes, beside a CI run on the other two, with ``one_fault`` in 118 s,
+``two_nodes`` in 120 s and ``record_full`` in 143 s, and the ten known-bad
+scopes failed as they must.
 
 In every known-bad scope but the first five the record holds one entry, as in
 ``record_full_cycle``. Their counterexamples are these:
