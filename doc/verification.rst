@@ -2358,7 +2358,11 @@ which fails when the whole or a unit misses the line or branch target, when a
 cover point is not hit over the tests that ``make coverage`` runs, when the
 merged data or the test plan cannot be read, when a row of the plan lacks its
 name, unit, event or test, and when the data holds no cover property at all. A
-test that fails under Verilator is reported and its data is kept. The C++ of
+test that fails under Verilator is reported, its data is kept, and it fails
+the target unless its line of the regression list is marked ``known``. Until
+release 1.2.0 such a failure was only reported, and ``agr_tb_single
+escape_entry 1`` failed in Verilator on a measurement fault of the bench
+(described with the test) while CI passed. The C++ of
 the benches is compiled without optimization (``COVERAGE_OPT`` sets another
 level), which takes less than half the processor time of ``-O1``.
 

@@ -152,6 +152,7 @@ def main():
     parser.add_argument("--cover-points")
     parser.add_argument("--skipped")
     parser.add_argument("--results")
+    parser.add_argument("--known-tests")
     parser.add_argument("--missed", help="write every point not hit to this file")
     parser.add_argument("--enforce", action="store_true",
                         help="fail when the whole or a unit is below the line or branch target")
@@ -284,12 +285,27 @@ def main():
         if skipped:
             print(f"regression lines left out of the coverage run: {len(skipped)}")
 
-    if args.results and os.path.exists(args.results):
+    # a failing line counts against the target unless the regression list marks it known
+    failed = []
+    if args.results:
+        if not os.path.exists(args.results):
+            sys.exit(f"coverage: no test results in {args.results}")
+        known_tests = set()
+        if args.known_tests and os.path.exists(args.known_tests):
+            with open(args.known_tests) as handle:
+                known_tests = {" ".join(line.split()[:3]) for line in handle if line.strip()}
         with open(args.results) as handle:
-            failed = [line.strip() for line in handle if line.startswith("FAIL")]
+            for line in handle:
+                if not line.startswith("FAIL"):
+                    continue
+                test = " ".join(line.split()[1:4])
+                print(f"failing under verilator: {line.strip()}"
+                      + (", known" if test in known_tests else ""))
+                if test not in known_tests:
+                    failed.append(test)
         print(f"tests failing under verilator: {len(failed)}")
 
-    if args.enforce and (below or line_percent < TARGET or branch_percent < TARGET):
+    if args.enforce and (below or line_percent < TARGET or branch_percent < TARGET or failed):
         return 1
     if args.enforce_points and missed:
         return 1

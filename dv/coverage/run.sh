@@ -16,6 +16,7 @@ fi
 
 # regression lines, less those the subset file leaves out
 grep -v -E '^\s*(#|$)' "$list" | sed -E 's/[[:space:]]+known[[:space:]]*$//' > "$out/tests.txt"
+grep -E '[[:space:]]known[[:space:]]*$' "$list" > "$out/known_tests.txt" || true
 : > "$out/skipped.txt"
 if [ -f "$subset" ]; then
   awk '$1 == "skip" { print $2 " " $3 }' "$subset" > "$out/skipped.txt"
@@ -106,6 +107,7 @@ fi
 verilator_coverage --write "$out/merged.dat" "${dats[@]}" || exit 1
 python3 dv/coverage/report.py --data "$out/merged.dat" --files rtl/agr_router.f \
   --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
-  --skipped "$out/skipped.txt" --results "$out/results.txt" --missed "$out/missed.txt" \
+  --skipped "$out/skipped.txt" --results "$out/results.txt" --known-tests "$out/known_tests.txt" \
+  --missed "$out/missed.txt" \
   ${COVERAGE_ENFORCE:-} || status=1
 exit $status
