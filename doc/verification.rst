@@ -2931,6 +2931,17 @@ minutes in the same way, with ``make test`` at 20 minutes and 154 processor
 minutes. The earlier figures of this section were taken at load averages of
 15 to 65 and are two to three times as long.
 
+The same run on two cores of that machine (``taskset -c 0,1``, where ``nproc``
+gives 2) was stopped after 46 minutes in ``make test``, with 286 of its 321
+lines done in 79 processor minutes: 29 of the 36 lines of the 32-router bench
+in 3,038 s, none of the 9-router lines, 79 of the 102 single-router lines,
+and every line of the other benches. A 32-router line took about 105 s of
+processor time there against about 245 s on eight cores, where each line's
+second simulator thread competes with the lines beside it. The estimate for
+the whole run on two cores is somewhat over two hours, with ``make test``
+at a little over an hour and ``make coverage``, whose Verilator builds take
+most of its time, next.
+
 A 32-router line spends most of its processor time in the router's
 assertions. ``agr_tb_net link_fault 2`` took 30 s of wall time and 121 s of
 processor time, and 6 s and 23 s in a run told to drop every assertion, made

@@ -298,4 +298,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
-- CI time. `.ci/run` on this release (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
+- CI time. `.ci/run` on this release (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours at that rate. A run restricted to two cores of the same machine was stopped after 46 minutes in `make test`, with 286 of its 321 lines done (29 of the 36 lines of the 32-router bench) in 79 processor minutes. A 32-router line took about 105 s of processor time there against about 245 s on eight cores, where each line's second simulator thread competes with the other lines, so `make test` would take a little over an hour on two cores, and the whole run, by that estimate, somewhat over two hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
