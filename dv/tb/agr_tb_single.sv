@@ -2084,15 +2084,11 @@ module agr_tb_single;
 
     // free adaptive credits as specified, from the far buffers
     foreach (ports[i]) begin
-      shared = 0;
-      free_credits[i] = 0;
-      for (int v = 0; v < NumVcs; v++) begin
-        if (bfm[ports[i]].rx_buffer[v].size() > Cfg.BufReserved)
-          shared += bfm[ports[i]].rx_buffer[v].size() - Cfg.BufReserved;
-        else if (v >= VcAdaptive0)
+      shared = bfm[ports[i]].buffer_shared();
+      free_credits[i] = shared < AdaptiveShared ? AdaptiveShared - shared : 0;
+      for (int v = VcAdaptive0; v < NumVcs; v++)
+        if (bfm[ports[i]].rx_buffer[v].size() < Cfg.BufReserved)
           free_credits[i] += Cfg.BufReserved - bfm[ports[i]].rx_buffer[v].size();
-      end
-      if (shared < AdaptiveShared) free_credits[i] += AdaptiveShared - shared;
     end
     expected = free_credits[1] > free_credits[0] ? ports[1] : ports[0];
     if (expected != ports[1]) $fatal(1, "the fill does not favour port %0d", ports[1]);
