@@ -2056,7 +2056,6 @@ module agr_tb_single;
       if ($countones(mask) == 2) dst = d;
     end
     if (dst == here_id) $fatal(1, "no destination with two minimal ports");
-    mask = agr_model_min_ports(int'(here_id), dst, -1);
     ports[0] = $clog2(mask & -mask);
     ports[1] = $clog2(mask & ~(mask & -mask));
     input_port = 0;
