@@ -407,9 +407,11 @@ sent, and resent flits are not charged to credits again.
 
 A replay skips what acknowledgments received during it cover. When a good word
 that acknowledges sequence number s is on ``phy_rx_i`` in cycle C, s is not
-resent on ``phy_tx_o`` in cycle C + 3 or later, and the cycle its resend would
-have used carries no data word. A resend of s can still appear in cycles C + 1
-and C + 2, and the receiver drops it as a duplicate.
+resent on ``phy_tx_o`` in cycle C + 3 or later. The replay goes on with the
+first unacknowledged flit in the cycle its resend would have used or in cycle
+C + 5, whichever is earlier, and the cycles from C + 3 up to it carry no data
+word. A resend of s can still appear in cycles C + 1 and C + 2, and the
+receiver drops it as a duplicate.
 
 .. list-table:: Replay timing
    :header-rows: 1
@@ -822,7 +824,8 @@ output 6 or 7 and control flits are never rewritten.
    * - ``escape``
      - set when the output channel is channel 1, never cleared
    * - ``phase_down``
-     - set when the hop takes a down channel of the table used, never cleared
+     - set when the hop is on channel 1 and takes a down channel of the table
+       used, never cleared
    * - ``epoch``
      - the epoch of the table used at this node (the active epoch for an
        adaptive packet, the packet's own or the restamped epoch for an escape
@@ -2644,8 +2647,9 @@ no port accepts or offers a transfer.
      - First cycle after reset
    * - ``phy_tx_o``
      - all zeros
-     - an idle word with ``train`` = 1 when the port's ``LINK_ENABLE`` bit is
-       set, then one every cycle until training completes
+     - all zeros, then from the second cycle after reset an idle word with
+       ``train`` = 1 every cycle when the port's ``LINK_ENABLE`` bit is set,
+       until training completes
    * - ``phy_rx_i``
      - ignored
      - decoded as in `Training`_, and no data flit is accepted before the link
