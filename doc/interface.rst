@@ -3978,7 +3978,7 @@ path clears the ``OWED`` bits of epochs that are no longer ahead of the active
 epoch without forwarding them (see `Deferral and the owed path`_), and keeps
 those of later epochs. The commit sweep takes two cycles per row, and ``SWEEP``
 is already 1 for a register access that follows the ``COMMIT`` transfer and
-stays 1 for at most 2N + 3 cycles for N rows (66 cycles for the 4x4x2 torus).
+stays 1 for at most 2N + 3 cycles for N rows (67 cycles for the 4x4x2 torus).
 ``SWEEP`` is 1 while either sweep runs or waits to start. During a sweep the
 map takes no controller operation and no row read of the table compute unit.
 Controller operations wait in the controller, whose record entries and

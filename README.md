@@ -189,7 +189,7 @@ set).
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
 | Accepted throughput across a link fault in the hardware table source, 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (fa-sel) and 96.0% (ud-sel) | `make test` (agr_tb_net link_fault 5 and 6 `+source=hardware`) |
-| Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 131 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
+| Link map sweep | not set | reset sweep 4,096 cycles at full size, commit sweep of the 4x4x2 torus within 2N + 3 = 67 cycles | `make test` (agr_tb_single map_reset, agr_tb_ctrl map_notices) |
 | Load count of the protocol selector | equal to the count at the interfaces | equal to the bench's own count of first user-flit transmissions and accepted ejection beats in every interval read, with 103 and 105 replayed flits and the ejection held for 3,846 and 3,649 cycles, and with counts exactly on each threshold | `make test` (agr_tb_single select_load_count 1 and 2, select_threshold, select_reset_interval) |
 | Protocol switch after a severity rise | from two cycles after the rise | static in force 3 cycles after the raising notice is on the receive interface, no frame taken after it. Every rise into ud-sel/fa-sel, static and throttle acts as specified | `make test` (agr_tb_single select_rise 1 to 3) |
 | Neighbouring nodes in different protocols in one window, automatic setting | choices equal to the model's, drain counts equal to the model's | use case 1 around a hot spot: 31 of 32 nodes checked exactly (one opened too close to an interval's end for an exact count) with 34 links between nodes in different protocols, and 32 of 32 with 33 such links in the hardware source. Every packet delivered exactly once, and every node's drain entries by reason agree with the model under its own protocol in force (5 window drains at one fa-sel node in the hardware source, none elsewhere) | `make test` (agr_tb_net select_hot_spot 1 and 2) |
