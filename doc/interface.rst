@@ -118,7 +118,9 @@ configuration ``AgrDefaultCfg``.
      - flits of the transmit skid of a torus port
    * - ``TableDepth``
      - 4096
-     - entries per routing-table bank
+     - entries per routing-table bank. A smaller power of two keeps every
+       register field, and pairs and destinations then address a bank modulo
+       its size.
    * - ``InjectDepth``
      - 32
      - flits of the injection buffer
@@ -1065,8 +1067,8 @@ own copy of the routing table. A routed packet keeps its epoch and route until
 it leaves, across a commit, unless it enters escape (see `Escape entry at the
 injection input`_). Packets leave in the order in which they were routed, one
 flit per cycle, and are never interleaved. New packets are routed in the order
-of their frames. At zero load the head flit is on ``phy_tx_o`` 6 cycles after
-the rising edge that took the last beat.
+of their frames. At zero load the head flit is on ``phy_tx_o`` in the sixth
+cycle after the cycle in which the last beat is transferred.
 
 ``TREADY`` depends only on registered state. It is low while the buffer holds
 32 flits, counting the beats already taken of the frame in progress, except
@@ -1280,10 +1282,10 @@ event with ``INFO`` = 1.
 Write bursts go to consecutive slots, and their responses are taken in order.
 Write and read bursts can be outstanding at the same time, and write data may
 be offered before its address is taken. ``BREADY`` is high while a write is
-outstanding and ``RREADY`` while a read is outstanding. No spill starts in a
-cycle in which ``BVALID`` is high. Every request channel holds ``VALID`` and
-its payload until ``READY``. Together the outstanding writes and the packets
-in the ring never exceed ``RING_SIZE``.
+outstanding and ``RREADY`` while a read is outstanding. ``AWVALID`` of a spill
+rises only in a cycle after one in which ``BVALID`` was low. Every request
+channel holds ``VALID`` and its payload until ``READY``. Together the
+outstanding writes and the packets in the ring never exceed ``RING_SIZE``.
 
 A packet's buffer space is freed only when its write response is OKAY.
 ``RING_WRITE_PTR`` then advances by one slot, wrapping at ``RING_SIZE``, and
@@ -2035,9 +2037,17 @@ the protocol in force in its last cycle until the next window opens.
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits wide, read only, and wraps. A read returns
-every pulse that arrived at least two cycles before its access phase, and
-later pulses show in later reads.
+Every counter is 32 bits wide, read only, and wraps. A read includes every
+event that happened at the ports at least three cycles before its access phase,
+and later events show in later reads. The event is the word on ``phy_rx_i`` for
+ports 0 to 5, the last beat of the frame for ``INJECTED``, ``RANGE_DROP`` and
+``EJECTED``, and the last beat of the read-back for ``RING_LOST``. ``FLIT_OUT``
+of ports 0 to 5 includes a word on ``phy_tx_o`` already in a read two cycles
+after it. ``LINK_DOWN`` takes four cycles from a good word with ``train`` = 1
+or 3, a replay request past ``REPLAY_LIMIT`` or the access phase of a
+``LINK_ENABLE`` or ``LINK_RETRAIN`` write, and five from that of a
+``FAULT_DECLARE`` write. An event inside the router, a time-out included, is in
+every read three or more cycles after it.
 Every counter reads zero after reset until a unit reports an event that it
 counts. Leaving reset is not counted.
 
@@ -2280,8 +2290,9 @@ level in the breadth-first tree from the root, or with the same level and the
 higher node identifier. ``UP_PORT`` of a destination d is the lowest port on a
 shortest legal up*/down* path from this node to d, ``DOWN_PORT`` the lowest
 port on a shortest path that takes only down channels, and ``DOWN_VALID`` is
-set when such a path exists. ``REACHABLE`` is set only when d is in the tree
-of the root and a legal path from this node reaches it. The up directions of
+set when such a path exists and both are 0 otherwise. ``REACHABLE`` is set
+only when d is in the tree of the root and a legal path from this node reaches
+it. The up directions of
 the writing bank are this node's up channels. Only nodes inside the
 programmed torus are visited and written. Entries outside it are written as
 zero where they share a pair with a torus node, and the other pairs are left
@@ -2517,7 +2528,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - ejection, drain unit
      - 6 for ejection, 7 for the drain unit
      - header epoch
-     - flits received of the packet
+     - flits received of the packet, a poisoned tail added by an input
+       included
      - routing word of the head flit
    * - 12
      - ``RANGE_DROP``
@@ -2574,7 +2586,7 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
        is full, or new notice refused because the record and the deferral
        queue are full, 4 notice refused because its port's lookup slot is
        occupied, 6 new notice deferred because the record is full
-     - bits 63:0 of the notice, zero for a resend
+     - bits 63:0 of the notice with ``resend`` read as 0, zero for a resend
    * - 3
      - ``WINDOW_OPEN``
      - controller
@@ -2678,8 +2690,10 @@ injects nothing and routes no user flit from its torus inputs, as given in
 once its link is up.
 A reset in mid-traffic loses every flit inside the router. A frame partly taken
 on the injection stream is lost, and the source must send it again from its
-first beat. A frame partly shown on the ejection stream ends without
-``TLAST``, and the node must discard the beats it has taken of it.
+first beat. While ``rst_ni`` is low the source may withdraw a beat it offered,
+and from the first cycle after reset the AXI4-Stream rules apply again. A
+frame partly shown on the ejection stream ends without ``TLAST``, and the node
+must discard the beats it has taken of it.
 
 A reset in mid-computation ends the computation and clears
 ``COMPUTE_STATUS``, ``COMPUTE_NODES``, ``COMPUTE_CYCLES`` and
@@ -3368,12 +3382,11 @@ Every adaptive channel (2 to 4) of a torus input has a blocked timer. It
 counts the cycles in which the head at the front of the channel is routed to
 torus ports as an adaptive packet and is not granted, and it clears when the
 head is granted. Heads routed to eject, drain or discard never time out, and
-escape packets have no timer. A head times out in the cycle in which its count
-reaches ``BLOCKED_TIMEOUT`` (a value of 0 acts as 1). A head that is first
-offered to allocation in cycle c and never granted bids as an escape entry from
-cycle c + ``BLOCKED_TIMEOUT``. A head that arrives at an empty channel is first
-offered two cycles after it was on ``phy_rx_i``. The injection input keeps a
-timer of its own by the same rules.
+escape packets have no timer. A head first offered to allocation in cycle c
+and never granted times out in cycle c + ``BLOCKED_TIMEOUT`` (c + 1 for 0),
+and bids as an escape entry from that cycle. A head that arrives at an empty
+channel is first offered two cycles after it was on ``phy_rx_i``. The
+injection input keeps a timer of its own by the same rules.
 
 When a head times out outside a window and a table is active, the packet
 enters escape. Its request changes to channel 1 of the escape port, which is
