@@ -708,6 +708,9 @@ module agr_tb_pair;
     apb.read_expect(RegRing + 16'h4, 32'h0);
     apb.read_expect(RegRing + 16'h8, 32'h0);
     apb.read_expect(RegDrainHighWater, 32'h800);
+    apb.read_expect(RegRing + 16'hC, 32'h0);
+    apb.read_expect(RegRing + 16'h10, 32'h0);
+    apb.read_expect(RegDrainStatus, 32'h0);
   endtask
 
   task automatic test_reset_traffic();
