@@ -125,6 +125,41 @@ while it waits behind a no-credit event, and then 70 poison drops arrive back
 to back at a log that fills. Every event must be either logged or counted in
 ``EVENT_LOST``.
 
+``agr_tb_single drain_write_rate`` sends 40 escape packets of 9 flits back to
+back into each of inputs 0 to 3, with a header epoch two ahead of the active
+one, so every packet is drained on arrival and output 7 is the bottleneck.
+``FLIT_OUT`` of port 7 is read 150 and 600 cycles after the packets are given
+to the neighbours, and the count between the two access phases must equal the
+cycles between them (one flit per cycle, printed as ``MEASURED
+drain_write_rate``). The drain buffer writes them beside the reads of a spill
+to a 64-slot ring (``+beside=spill``, a window opened by ``FAULT_DECLARE`` of
+port 5 and the high-water mark at 0), beside reinjection
+(``+beside=reinject``, no window and the mark at 2,048), or with no read at
+all (``+beside=none``). The node memory takes every beat at once and answers
+two cycles after the last one. With ``+gaps`` the read stream is broken up by
+a memory that raises each ready and ``RVALID`` in 40% of cycles (spill) or by
+neighbour buffers held for 10 to 40 cycles at a time (reinjection). After the
+commit that closes the window, every packet must leave the router once as a
+reinjected packet, from the buffer or read back from the ring, with
+``DRAINED`` at 160, ``RING_LOST`` at 0, the ring pointers equal, as many ring
+reads as writes, and ``DRAIN_STATUS`` empty.
+
+``agr_tb_single cut_log`` gives the neighbour on port ``+port`` three packets
+of 9 flits on channels 2, 3 and 4, one for this node and two for neighbours
+with a single minimal port, at about one flit in four cycles. Only the first 2
+to 7 flits of each are sent, and the link is then cut in both directions with
+loss of signal. The log must hold exactly three ``CUT`` entries of source 6 +
+p, one per channel, with the header epoch and the routing word as received,
+and besides them one ``LINK_DOWN`` with cause loss of signal, one
+``POISON_DROP`` of the ejected packet, the port's declaration ``NOTICE`` and
+``WINDOW_OPEN``. ``EVENT_LOST`` must not change, ``POISON_DROP`` must count
+one packet, and both other packets must reach their neighbours as poisoned
+fragments.
+
+``agr_tb_pair tables`` and ``reset_traffic`` read the configuration and drain
+ring registers against their reset values after reset. ``RING_WRITE_PTR``,
+``RING_READ_PTR`` and ``DRAIN_STATUS`` must read zero with ``RING_SIZE`` at 0.
+
 ``agr_tb_single drain_full_inject`` fills the drain buffer (3,072 flits) with
 a two-slot ring full behind it, then puts an unreachable packet and a packet
 that times out with its only port full at the injection input. The unreachable

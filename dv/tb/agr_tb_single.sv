@@ -117,6 +117,15 @@ module agr_tb_single;
   int unsigned arrivals[NumTorusPorts][NumVcs];
   int unsigned arrived_ids[NumTorusPorts][$];
   int unsigned expected_drains;
+  int unsigned poisoned_ids[$];
+
+  // access phase of the last register read, in the cycle numbering of the counters
+  longint unsigned read_access_cycle;
+
+  always @(posedge clock_if.clk)
+    if (node.apb_if.req.psel === 1'b1 && node.apb_if.req.penable === 1'b1 &&
+        node.apb_if.rsp.pready === 1'b1 && node.apb_if.req.pwrite === 1'b0)
+      read_access_cycle = current_cycle - 1;
 
   function automatic void fail(string text);
     agr_tb_pkg::fail($sformatf("[%0d] %s", current_cycle, text));
@@ -133,7 +142,8 @@ module agr_tb_single;
   // packets into the router from neighbour in_port
   function automatic agr_tb_packet neighbour_packet(
       int unsigned in_port, int unsigned dst, int unsigned vc, int unsigned length = 0,
-      int unsigned misroute = 0, bit escape = 1'b0, bit phase_down = 1'b0, bit count = 1'b1);
+      int unsigned misroute = 0, bit escape = 1'b0, bit phase_down = 1'b0, bit count = 1'b1,
+      int epoch = -1);
     agr_tb_packet packet;
     agr_route_word_t word;
     agr_flit_t flits[$];
@@ -145,7 +155,7 @@ module agr_tb_single;
     word.misroute = MisrouteWidth'(misroute);
     word.escape = escape;
     word.phase_down = phase_down;
-    word.epoch = EpochWidth'(active_epoch);
+    word.epoch = EpochWidth'(epoch >= 0 ? epoch : active_epoch);
     packet.beats[0][RouteWordWidth-1:0] = word;
     // a control flit of kind zero is taken and ignored by the controller
     if (vc == VcControl) packet.beats[0][1:0] = ControlNone;
@@ -313,6 +323,8 @@ module agr_tb_single;
       // control flits of the router's own controller carry no packet of the scoreboard
       if (vc >= NumVcs || vc == VcControl) continue;
       if (flit.poison) begin
+        if (open_frame[port][vc] != null)
+          poisoned_ids.push_back(agr_tb_packet::id_of(open_frame[port][vc].beats[0]));
         open_frame[port][vc] = null;
         continue;
       end
@@ -4777,6 +4789,254 @@ module agr_tb_single;
     test_all_ports();
   endtask
 
+  task automatic read_port_counter(input int unsigned port, input int unsigned index,
+                                   output logic [31:0] value, output longint unsigned access);
+    host.apb.read(RegPortCounters + 16'(32 * port + 4 * index), value);
+    @(negedge clock_if.clk);
+    access = read_access_cycle;
+  endtask
+
+  task automatic wait_window_register(bit open, int unsigned limit = 200);
+    logic [31:0] window;
+    longint unsigned start = current_cycle;
+    do begin
+      host.apb.read(RegWindow, window);
+      if (current_cycle - start > limit) $fatal(1, "WINDOW.OPEN not %0d after %0d cycles", open, limit);
+    end while (window[0] != open);
+  endtask
+
+  // Inputs 0 to 3 send full-rate streams of escape packets whose epoch no bank holds, so every
+  // one is drained and output 7 is the bottleneck. The drain buffer writes them beside the
+  // spill's reads (+beside=spill, inside a window), beside reinjection (+beside=reinject), or
+  // with no read at all (+beside=none, inside a window with the spill off). +gaps breaks the
+  // read stream up through W backpressure or held neighbour buffers.
+  task automatic test_drain_write_rate();
+    localparam logic [AxiAddrWidth-1:0] RingBase = 48'h0000_4000_0000;
+    localparam int unsigned RingSlots = 64;
+    localparam int unsigned PacketsPerInput = 40;
+    localparam int unsigned Inputs = 4;
+    localparam int unsigned FirstRead = 150;
+    localparam int unsigned SecondRead = 600;
+    string beside;
+    bit gaps;
+    bit spill;
+    bit window;
+    bit measuring;
+    int unsigned dst;
+    int unsigned waited;
+    int unsigned flits;
+    int unsigned span;
+    agr_tb_packet packet;
+    sent_record_t record;
+    logic [31:0] first_count;
+    logic [31:0] second_count;
+    logic [31:0] drained_before;
+    logic [31:0] drained_after;
+    logic [31:0] value;
+    longint unsigned start;
+    longint unsigned first_access;
+    longint unsigned second_access;
+
+    if (!$value$plusargs("beside=%s", beside)) beside = "spill";
+    if (!(beside inside {"spill", "reinject", "none"})) $fatal(1, "unknown +beside=%s", beside);
+    spill = beside == "spill";
+    window = beside != "reinject";
+    gaps = $test$plusargs("gaps");
+
+    // ring and memory
+    host.apb.write(RegResendTimeout, 32'd0);
+    host.apb.write(RegRing, RingBase[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    host.apb.write(RegDrainHighWater, spill ? 32'd0 : 32'd2048);
+    host.memory.ready_percent = (gaps && spill) ? 40 : 100;
+    host.memory.min_response_delay = 1;
+    host.memory.max_response_delay = 1;
+    wait_map_sweep(waited, 10000);
+
+    // a declared port 5 holds drained packets until the commit
+    if (window) begin
+      void'(agr_model_link_set(int'(here_id), PortZMinus, 0));
+      host.apb.write(RegFaultDeclare, 32'(1 << PortZMinus));
+      wait_window_register(1'b1);
+    end
+
+    // Each packet is expected once, as the reinjected packet it becomes. A held neighbour
+    // buffer stops reinjected packets at input 6, which stalls the drain buffer's reads.
+    read_node_counter(NodeCountDrained, drained_before);
+    start = current_cycle;
+    for (int i = 0; i < PacketsPerInput; i++)
+      for (int port = 0; port < Inputs; port++) begin
+        do dst = random_torus_node(); while (dst == here_id);
+        packet = neighbour_packet(port, dst, VcEscape, MaxPacketFlits, 0, 1'b1, 1'b0, 1'b1,
+                                  active_epoch + 2);
+        record = records[packet.id];
+        record.in_port = PortNode;
+        record.word.escape = 1'b0;
+        record.word.misroute = '0;
+        record.word.phase_down = 1'b0;
+        record.word.reinjected = 1'b1;
+        record.word.epoch = EpochWidth'(active_epoch);
+        records[packet.id] = record;
+      end
+    measuring = 1'b1;
+    if (gaps && !spill)
+      fork
+        while (measuring) begin
+          hold_all(1'b1);
+          cycles(random.range(10, 40));
+          hold_all(1'b0);
+          cycles(random.range(10, 40));
+        end
+      join_none
+
+    // output 7 over the measured span
+    while (current_cycle < start + FirstRead) cycles(1);
+    read_port_counter(PortService, PortCountFlitOut, first_count, first_access);
+    while (current_cycle < start + SecondRead) cycles(1);
+    read_port_counter(PortService, PortCountFlitOut, second_count, second_access);
+    measuring = 1'b0;
+    hold_all(1'b0);
+    flits = second_count - first_count;
+    span = int'(second_access - first_access);
+    $display("MEASURED drain_write_rate beside=%s%s: %0d flits in %0d cycles, %0.3f flit/cycle",
+             beside, gaps ? " gaps" : "", flits, span, real'(flits) / real'(span));
+    if (flits < span)
+      fail($sformatf("output 7 took %0d flits in %0d cycles, read beside: %s", flits, span, beside));
+    if (spill && host.memory.write_bursts == 0) fail("no spill during the measurement");
+
+    // every packet comes back once, from the buffer or the ring
+    if (window) begin
+      host.memory.ready_percent = 100;
+      wait_window_register(1'b1);
+      commit_next_table(active_epoch + 1);
+      commit_cycle = current_cycle;
+      wait_window_register(1'b0);
+    end
+    wait_delivered(40000);
+    cycles(100);
+    read_node_counter(NodeCountDrained, drained_after);
+    if (drained_after - drained_before != PacketsPerInput * Inputs)
+      fail($sformatf("%0d packets drained, expected %0d", drained_after - drained_before,
+                     PacketsPerInput * Inputs));
+    host.apb.read_expect(RegDrainStatus, 32'h0, 32'hC03F_FFFF);
+    host.apb.read_expect(RegNodeCounters + 16'(4 * NodeCountRingLost), 32'h0);
+    host.apb.read(RegRing + 16'hC, value);
+    host.apb.read_expect(RegRing + 16'h10, value);
+    if (host.memory.read_bursts != host.memory.write_bursts)
+      fail($sformatf("%0d ring writes and %0d reads", host.memory.write_bursts,
+                     host.memory.read_bursts));
+    if (!spill && host.memory.write_bursts != 0)
+      fail($sformatf("%0d spills above the high-water mark", host.memory.write_bursts));
+    $display("drain_write_rate: %0d packets drained, %0d spilled and read back",
+             drained_after - drained_before, host.memory.write_bursts);
+  endtask
+
+  // Three worms on channels 2 to 4 of one input, one ejected here and two for neighbours, are
+  // cut by loss of signal while each has 2 to 7 flits in. Each must be logged once as CUT.
+  task automatic test_cut_log();
+    int unsigned port;
+    int unsigned eject_vc;
+    int unsigned sent[NumVcs];
+    int unsigned ports[$];
+    agr_tb_packet packets[NumVcs];
+    agr_tb_event_t events[$];
+    agr_tb_event_t cuts[$];
+    agr_tb_event_t others[$];
+    bit seen[NumVcs];
+    int unsigned downs;
+    int unsigned drops;
+    int unsigned notices;
+    int unsigned opens;
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    logic [31:0] poison_before;
+    logic [31:0] poison_after;
+
+    if (!$value$plusargs("port=%d", port)) port = random.range(0, NumTorusPorts - 1);
+    host.apb.write(RegResendTimeout, 32'd0);
+    host.read_events(events);
+    events.delete();
+    host.apb.read(RegEventLost, lost_before);
+    read_node_counter(NodeCountPoisonDrop, poison_before);
+
+    // the head and 2 to 7 flits of each worm, about one flit in four cycles
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (q != port && agr_model_min_ports(int'(here_id), int'(neighbour(q)), -1) == (1 << q))
+        ports.push_back(q);
+    ports.shuffle();
+    if (ports.size() < 2) $fatal(1, "fewer than two neighbours with one minimal port");
+    eject_vc = random.range(VcAdaptive0, NumVcs - 1);
+    bfm[port].send_one_in = 4;
+    for (int v = VcAdaptive0; v < NumVcs; v++) begin
+      packets[v] = neighbour_packet(port, v == eject_vc ? here_id : neighbour(ports.pop_front()),
+                                    v, MaxPacketFlits);
+      sent[v] = random.range(2, 7);
+      while (bfm[port].tx_queue[v].size() > sent[v]) void'(bfm[port].tx_queue[v].pop_back());
+    end
+    while (bfm[port].queued() != 0) cycles(1);
+    cycles(Latency + 2);
+
+    // loss of signal, and the far end leaves the up state
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    to_neighbour[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    cycles(200);
+    bfm[port].send_one_in = 1;
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+
+    // the log
+    host.read_events(events);
+    host.apb.read(RegEventLost, lost_after);
+    read_node_counter(NodeCountPoisonDrop, poison_after);
+    foreach (events[i]) begin
+      $display("cut_log: kind %0d source %0d port %0d epoch %0d info 0x%02h header %016h",
+               events[i].kind, events[i].source, events[i].port, events[i].epoch, events[i].info,
+               events[i].header);
+      if (events[i].kind == EventCut && events[i].source == EventSrcInput + port) cuts.push_back(events[i]);
+      else if (events[i].kind == EventLinkDown && events[i].source == EventSrcLink + port &&
+               events[i].port == port && events[i].info[1:0] == FaultLossOfSignal)
+        downs++;
+      else if (events[i].kind == EventPoisonDrop && events[i].source == EventSrcEject &&
+               events[i].port == PortNode &&
+               events[i].header == records[packets[eject_vc].id].word)
+        drops++;
+      else if (events[i].kind == EventNotice && events[i].source == EventSrcControl &&
+               events[i].port == port && events[i].info == 0)
+        notices++;
+      else if (events[i].kind == EventWindowOpen && events[i].source == EventSrcControl)
+        opens++;
+      else others.push_back(events[i]);
+    end
+    foreach (cuts[i]) begin
+      int unsigned v = cuts[i].info[2:0];
+      if (cuts[i].port != port || v < VcAdaptive0 || v >= NumVcs || seen[v] ||
+          cuts[i].epoch != EpochWidth'(active_epoch) ||
+          cuts[i].header != records[packets[v].id].word)
+        fail($sformatf("CUT entry port %0d epoch %0d info 0x%02h header %016h", cuts[i].port,
+                       cuts[i].epoch, cuts[i].info, cuts[i].header));
+      else seen[v] = 1'b1;
+    end
+    $display("MEASURED cut_log port %0d: %0d CUT entries of 3, %0d lost", port, cuts.size(),
+             lost_after[15:0] - lost_before[15:0]);
+    if (cuts.size() != 3)
+      fail($sformatf("%0d CUT entries of source %0d for three worms cut with %0d, %0d and %0d flits in",
+                     cuts.size(), EventSrcInput + port, sent[2], sent[3], sent[4]));
+    if (lost_after[15:0] != lost_before[15:0])
+      fail($sformatf("EVENT_LOST went from %0d to %0d", lost_before[15:0], lost_after[15:0]));
+    if (downs != 1 || drops != 1 || notices != 1 || opens != 1 || others.size() != 0)
+      fail($sformatf("%0d link-down, %0d poison-drop, %0d declaration and %0d window entries, %0d others",
+                     downs, drops, notices, opens, others.size()));
+    if (poison_after - poison_before != 1)
+      fail($sformatf("POISON_DROP counted %0d packets", poison_after - poison_before));
+    for (int v = VcAdaptive0; v < NumVcs; v++) scoreboard.excuse(packets[v], here_id);
+
+    // the worms for the neighbours leave with poisoned tails
+    for (int v = VcAdaptive0; v < NumVcs; v++)
+      if (v != eject_vc && !listed(poisoned_ids, packets[v].id))
+        fail($sformatf("%s left without a poisoned tail", packets[v].describe()));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -4849,6 +5109,8 @@ module agr_tb_single;
       "select_two_rises": test_select_two_rises();
       "select_write_edge": test_select_write_edge();
       "select_commit_edge": test_select_commit_edge();
+      "drain_write_rate": test_drain_write_rate();
+      "cut_log": test_cut_log();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
