@@ -102,6 +102,12 @@ spill_backpressure    spill while ``AWREADY`` and ``WREADY`` are held low for 50
 rates                 drain writes at one flit per cycle beside a spill, then
                       beside reinjection, each stream measured over 2,000 cycles
                       and required to reach 0.95 flit per cycle
+read_gaps             drain writes at one flit per cycle beside a spill whose
+                      ``WREADY`` is high 70% of the time, then beside reinjection
+                      whose ready is high 60% of the time, so the read stream
+                      stops and starts. The write rate over 2,500 cycles must
+                      reach 0.995 flit per cycle, and all 760 packets must come
+                      back once
 short_packets         612 single-flit packets, which fill the 512-entry descriptor
                       queue far below the mark and must spill
 write_error           a write error, the packet and any burst in flight kept and

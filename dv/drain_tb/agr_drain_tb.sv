@@ -637,6 +637,68 @@ module agr_drain_tb;
     check_logs();
   endtask
 
+  // The buffer's read stream stops and starts, first as a spill held up by WREADY and then as
+  // reinjection held up by its ready, while the drain channel writes at one flit per cycle.
+  task automatic test_read_gaps();
+    longint unsigned window = 2500;
+    longint unsigned sent_before;
+    longint unsigned stalls_before;
+    longint unsigned spilled_before;
+    longint unsigned reinjected_before;
+    real drain_rate;
+    real read_rate;
+    set_ring(1024);
+    response_delay = 2;
+    send_gap_percent = 0;
+
+    // spill with write data backpressure
+    ready_percent = 100;
+    demand_percent = 0;
+    cfg.drain_high_water = 16'd0;
+    for (int unsigned i = 0; i < 350; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    wait_cycles(200);
+    ready_percent = 70;
+    sent_before = flits_sent;
+    stalls_before = credit_stall_cycles;
+    spilled_before = w_beat_count;
+    wait_cycles(window);
+    drain_rate = real'(flits_sent - sent_before) / real'(window);
+    read_rate = real'(w_beat_count - spilled_before) / real'(window);
+    $display("MEASURED drain_write_rate_with_gapped_spill=%0.3f spill_rate=%0.3f flits/cycle, %0d credit stalls",
+             drain_rate, read_rate, credit_stall_cycles - stalls_before);
+    if (read_rate > 0.9) fail("spill read stream without gaps");
+    if (drain_rate < 0.995) fail("drain write below one flit per cycle beside a spill with gaps");
+    ready_percent = 100;
+    wait_sent(20_000);
+    wait_quiet(100_000);
+
+    // reinjection with backpressure, from a buffer holding packets already
+    cfg.drain_high_water = 16'hFFFF;
+    demand_percent = 0;
+    for (int unsigned i = 0; i < 60; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    wait_sent(20_000);
+    wait_cycles(50);
+    for (int unsigned i = 0; i < 350; i++) send_queue.push_back(make_packet(KindDrained, MaxPacketFlits));
+    demand_percent = 60;
+    wait_cycles(200);
+    sent_before = flits_sent;
+    stalls_before = credit_stall_cycles;
+    reinjected_before = scoreboard.flits_reinjected;
+    wait_cycles(window);
+    drain_rate = real'(flits_sent - sent_before) / real'(window);
+    read_rate = real'(scoreboard.flits_reinjected - reinjected_before) / real'(window);
+    $display("MEASURED drain_write_rate_with_gapped_reinjection=%0.3f reinjection_rate=%0.3f flits/cycle, %0d credit stalls",
+             drain_rate, read_rate, credit_stall_cycles - stalls_before);
+    if (read_rate > 0.9) fail("reinjection read stream without gaps");
+    if (drain_rate < 0.995) fail("drain write below one flit per cycle beside reinjection with gaps");
+    wait_sent(20_000);
+    wait_quiet(100_000);
+    if (scoreboard.reinjected != 760) begin
+      fail($sformatf("%0d packets reinjected, 760 drained", scoreboard.reinjected));
+    end
+    check_logs();
+  endtask
+
   // single-flit packets fill the descriptor queue far below the mark, which spills
   task automatic test_short_packets();
     set_ring(128);
@@ -728,6 +790,7 @@ module agr_drain_tb;
           "write_error": test_write_error();
           "short_packets": test_short_packets();
           "rates": test_rates();
+          "read_gaps": test_read_gaps();
           "read_error": test_read_error();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
