@@ -82,7 +82,9 @@ returned a read error. Discarded and poisoned packets are never reinjected.
 Ring writes must go to consecutive slots, advancing only on OKAY, and reads
 must follow the writes slot by slot and never touch a slot before its good
 write. Poison drops, write errors and read errors must be logged with the
-right header and info and counted. Its tests are listed below.
+right header and info and counted. Every test starts with no ring slots and
+requires the unit's ``DRAIN_STATUS`` value to be 0 after reset. Its tests are
+listed below.
 
 ====================  ===========================================================
 Test                  Contents

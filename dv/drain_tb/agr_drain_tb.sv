@@ -764,7 +764,7 @@ module agr_drain_tb;
     rst_n = 1'b0;
     releasing = 1'b0;
     cfg = '0;
-    ring_slots = 16;
+    ring_slots = 16'd0;
     send_gap_percent = 30;
     demand_percent = 50;
     ready_percent = 70;
@@ -778,6 +778,11 @@ module agr_drain_tb;
     wait_cycles(4);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // reset value of the drain status with the spill disabled
+    wait_cycles(2);
+    if (status != '0) fail($sformatf("drain status %h after reset with no ring slots", status));
+    ring_slots = 16'd16;
 
     fork
       begin

@@ -89,7 +89,8 @@ module agr_drain_ring
 
   assign write_ptr_o = write_ptr_q;
   assign read_ptr_o = read_ptr_q;
-  assign full_o = count_q >= CountWidth'(ring_slots_i);
+  // a ring of no slots holds nothing, so it is never full
+  assign full_o = ring_slots_i != '0 && count_q >= CountWidth'(ring_slots_i);
 
   // write address and response, in order on one id
   logic [RingPtrWidth-1:0] alloc_ptr_q;
@@ -284,6 +285,9 @@ module agr_drain_ring
 
   assert property (rsp_i.r_valid && fetch_busy_q |-> !ar_valid_q)
   else $error("agr_drain_ring: read data before the read address was taken");
+
+  assert property (full_o |-> count_q != '0)
+  else $error("agr_drain_ring: ring reported full with no packet in it");
 
   // cover points
   cover_spill_aw_stall :
