@@ -432,9 +432,18 @@ dropped as they arrive. Drained flits pass a 32-flit staging queue, whose free
 slots are the drain channel's credit, into a 96 KB buffer of twelve 256x256
 one-port macros in two banks interleaved by flit. A descriptor queue keeps the
 length of every whole packet in arrival order. A read and a write that meet on
-one bank are resolved by a one-flit skid register on the write side, after
-which the two streams alternate banks. Spill and reinjection share the read
-port round robin, flit by flit. Above the high-water mark the oldest packets
+one bank are resolved on the write side by a skid of two flits. The read is
+performed and the write waits in the skid, after which the two streams
+alternate banks. In a cycle without a read the oldest waiting write and the
+next one are written together, one to each bank, so the skid empties at every
+gap in the read stream and the write stream loses no cycle when the reads
+resume. The buffer takes a write whenever the skid has a free entry, which
+keeps the read arbitration out of the staging queue's timing path. The second
+entry is needed only when a write waits more than one cycle, as when two reads
+in a row take its bank.
+Up to two tails can be written in one cycle, and a packet becomes ready for
+spill or reinjection when its tail is written. Spill and reinjection share the
+read port round robin, flit by flit. Above the high-water mark the oldest packets
 are written to 512-byte slots of a ring in node memory through the 256-bit
 AXI4 manager (``agr_drain_ring``), up to four bursts at a time. Buffer space is freed
 in start order, and a spilled packet's space only at an OKAY write response,

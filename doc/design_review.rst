@@ -114,7 +114,8 @@ First review
      - On a conflict the read wins and the write waits one cycle in a skid,
        after which the two streams alternate banks.
      - ``agr_drain_tb spill_backpressure`` (drain channel at one flit per cycle
-       during the spill, with the write channels stalled) and ``random``. Cover points ``cover_bank_conflict``, ``cover_spill_aw_stall`` and ``cover_spill_w_stall``.
+       during the spill, with the write channels stalled), ``read_gaps`` (a spill
+       and a reinjection whose reads stop and start) and ``random``. Cover points ``cover_bank_conflict``, ``cover_spill_aw_stall`` and ``cover_spill_w_stall``.
 
 Second review
 -------------

@@ -167,7 +167,7 @@ module agr_drain
   logic [DescCountWidth-1:0] desc_count_q;
   logic buffer_ready;
   logic buffer_room;
-  logic written_tail;
+  logic [1:0] written_tails;
   logic buffer_write;
 
   assign head = stage_out_q[0];
@@ -215,17 +215,17 @@ module agr_drain
   agr_drain_buffer #(
       .Cfg(Cfg)
   ) u_buffer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_valid_i (buffer_write),
-      .write_ready_o (buffer_ready),
-      .write_addr_i  (write_ptr_q),
-      .write_data_i  (head.data),
-      .write_tail_i  (head_is_tail),
-      .written_tail_o(written_tail),
-      .read_i        (read),
-      .read_addr_i   (read_addr),
-      .read_data_o   (read_data)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_valid_i  (buffer_write),
+      .write_ready_o  (buffer_ready),
+      .write_addr_i   (write_ptr_q),
+      .write_data_i   (head.data),
+      .write_tail_i   (head_is_tail),
+      .written_tails_o(written_tails),
+      .read_i         (read),
+      .read_addr_i    (read_addr),
+      .read_data_o    (read_data)
   );
 
   // descriptor queue of whole packets not yet started
@@ -258,7 +258,7 @@ module agr_drain
       end
       desc_count_q  <= desc_count_q + DescCountWidth'(desc_push) - DescCountWidth'(desc_pop);
       // a packet is ready once its tail is in a bank, not while it waits in the skid
-      ready_count_q <= ready_count_q + DescCountWidth'(written_tail) - DescCountWidth'(desc_pop);
+      ready_count_q <= ready_count_q + DescCountWidth'(written_tails) - DescCountWidth'(desc_pop);
     end
   end
 

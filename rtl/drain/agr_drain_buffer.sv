@@ -14,7 +14,8 @@ module agr_drain_buffer
     input  logic [AddrWidth-1:0] write_addr_i,
     input  logic [FlitWidth-1:0] write_data_i,
     input  logic                 write_tail_i,
-    output logic                 written_tail_o,
+    // tails written in this cycle, up to two
+    output logic [          1:0] written_tails_o,
     input  logic                 read_i,
     input  logic [AddrWidth-1:0] read_addr_i,
     output logic [FlitWidth-1:0] read_data_o
@@ -23,6 +24,7 @@ module agr_drain_buffer
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankDepth = Cfg.DrainFlits / NumBanks;
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned SkidDepth = 2;
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
@@ -30,38 +32,49 @@ module agr_drain_buffer
     logic [FlitWidth-1:0] data;
   } write_t;
 
-  // skid register, filled when a read takes the bank of the write
-  write_t skid_q;
-  logic   skid_valid_q;
-  write_t candidate;
-  logic   candidate_valid;
-  logic   conflict;
-  logic   write_go;
+  // skid of waiting writes, oldest in entry 0
+  write_t [SkidDepth-1:0] skid_q;
+  logic   [          1:0] skid_count_q;
+  write_t                 incoming;
+  logic                   write_take;
+  write_t                 first;
+  write_t                 second;
+  logic                   first_valid;
+  logic                   second_valid;
+  logic                   first_go;
+  logic                   second_go;
 
-  assign candidate = skid_valid_q ? skid_q : '{
-          addr: write_addr_i,
-          tail: write_tail_i,
-          data: write_data_i
-      };
-  assign candidate_valid = skid_valid_q || write_valid_i;
-  assign conflict = read_i && (read_addr_i[0] == candidate.addr[0]);
-  assign write_go = candidate_valid && !conflict;
-  assign write_ready_o = !skid_valid_q;
-  assign written_tail_o = write_go && candidate.tail;
+  // Ready comes from the skid count alone, so the staging pop never waits on the read
+  // arbitration. The second entry takes the write that arrives while the first still waits.
+  assign write_ready_o = skid_count_q != 2'(SkidDepth);
+  assign write_take = write_valid_i && write_ready_o;
+  assign incoming = '{addr: write_addr_i, tail: write_tail_i, data: write_data_i};
+
+  // the two oldest writes, at most two exist because a full skid takes nothing
+  assign first = skid_count_q != '0 ? skid_q[0] : incoming;
+  assign first_valid = skid_count_q != '0 || write_take;
+  assign second = skid_count_q == 2'd2 ? skid_q[1] : incoming;
+  assign second_valid = skid_count_q == 2'd2 || (skid_count_q == 2'd1 && write_take);
+
+  // written in order, two only in a cycle without a read
+  assign first_go = first_valid && !(read_i && read_addr_i[0] == first.addr[0]);
+  assign second_go = first_go && second_valid && !read_i && second.addr[0] != first.addr[0];
+  assign written_tails_o = 2'(first_go && first.tail) + 2'(second_go && second.tail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-    end else if (skid_valid_q) begin
-      skid_valid_q <= conflict;
+      skid_count_q <= '0;
     end else begin
-      skid_valid_q <= write_valid_i && conflict;
+      skid_count_q <= 2'(first_valid) + 2'(second_valid) - 2'(first_go) - 2'(second_go);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!skid_valid_q && write_valid_i && conflict) begin
-      skid_q <= candidate;
+    if (first_go ? second_valid && !second_go : skid_count_q == '0 && first_valid) begin
+      skid_q[0] <= skid_count_q == 2'd2 ? skid_q[1] : incoming;
+    end
+    if (!first_go && skid_count_q == 2'd1 && write_take) begin
+      skid_q[1] <= incoming;
     end
   end
 
@@ -70,11 +83,18 @@ module agr_drain_buffer
   logic read_bank_q;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic bank_read;
-    logic bank_write;
+    logic                 bank_read;
+    logic                 bank_write;
+    logic                 take_first;
+    logic [AddrWidth-1:0] bank_addr;
+    logic [FlitWidth-1:0] bank_data;
 
-    assign bank_read  = read_i && read_addr_i[0] == 1'(bank);
-    assign bank_write = write_go && candidate.addr[0] == 1'(bank);
+    assign bank_read = read_i && read_addr_i[0] == 1'(bank);
+    assign take_first = first.addr[0] == 1'(bank);
+    assign bank_addr = take_first ? first.addr : second.addr;
+    assign bank_data = take_first ? first.data : second.data;
+    assign bank_write = (first_go && first.addr[0] == 1'(bank)) ||
+        (second_go && second.addr[0] == 1'(bank));
 
     agr_ram_1p #(
         .Depth(BankDepth),
@@ -83,8 +103,8 @@ module agr_drain_buffer
         .clk_i(clk_i),
         .req_i(bank_read || bank_write),
         .we_i(bank_write),
-        .addr_i(bank_read ? BankAddrWidth'(read_addr_i >> 1) : BankAddrWidth'(candidate.addr >> 1)),
-        .wdata_i(candidate.data),
+        .addr_i(bank_read ? BankAddrWidth'(read_addr_i >> 1) : BankAddrWidth'(bank_addr >> 1)),
+        .wdata_i(bank_data),
         .rdata_o(bank_rdata[bank])
     );
   end
@@ -115,14 +135,31 @@ module agr_drain_buffer
   assert property (write_valid_i && write_ready_o |-> write_addr_i < AddrWidth'(Cfg.DrainFlits))
   else $error("agr_drain_buffer: write outside the buffer");
 
-  assert property (skid_valid_q && conflict |=> skid_valid_q && $stable(skid_q))
-  else $error("agr_drain_buffer: skid entry changed while it waited");
+  assert property (skid_count_q <= 2'(SkidDepth))
+  else $error("agr_drain_buffer: skid holds more writes than it has entries");
 
-  assert property (!(write_go && read_i && candidate.addr[0] == read_addr_i[0]))
-  else $error("agr_drain_buffer: read and write on one bank");
+  assert property (skid_count_q != '0 && !first_go |=> $stable(skid_q[0]))
+  else $error("agr_drain_buffer: oldest waiting write changed before it was written");
+
+  assert property (skid_count_q != '0 && !read_i |-> first_go)
+  else $error("agr_drain_buffer: waiting write held in a cycle without a read");
+
+  assert property (second_go |-> first_go && first.addr[0] != second.addr[0])
+  else $error("agr_drain_buffer: two writes out of order or on one bank");
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_check
+    assert property (!(g_bank[bank].bank_read && g_bank[bank].bank_write))
+    else $error("agr_drain_buffer: read and write on one bank");
+  end
 
   cover_bank_conflict :
-  cover property (candidate_valid && conflict);
+  cover property (first_valid && read_i && read_addr_i[0] == first.addr[0]);
+  cover_two_writes :
+  cover property (second_go);
+  cover_two_tails :
+  cover property (written_tails_o == 2'd2);
+  cover_skid_full :
+  cover property (skid_count_q == 2'(SkidDepth));
 `endif
 
 endmodule
