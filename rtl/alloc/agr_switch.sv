@@ -63,6 +63,8 @@ module agr_switch
       .req_t     (req_t),
       .NumClasses(NumClasses)
   ) u_vc_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .alloc_req_i (alloc_req_i),
       .live_ports_i(live_ports_i),
       .avail_i     (avail),

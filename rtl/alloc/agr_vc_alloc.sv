@@ -4,6 +4,9 @@ module agr_vc_alloc
     parameter type req_t = agr_alloc_req_t,
     parameter int unsigned NumClasses = 5
 ) (
+    input  logic                                                        clk_i,
+    // used by the assertions alone
+    input  logic                                                        rst_ni,
     input  req_t [     NumPorts-1:0][       NumVcs-1:0]                 alloc_req_i,
     input  logic [NumTorusPorts-1:0]                                    live_ports_i,
     // registered output state, cycle 2
@@ -168,13 +171,14 @@ module agr_vc_alloc
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_checks
     for (genvar v = 0; v < NumVcs; v++) begin : g_channel
-      always_comb begin
-        assert final (!eligible_o[i][v] || $onehot(class_o[i][v]));
-        assert final (!eligible_o[i][v] || class_o[i][v][ClassControl]
-            || class_o[i][v][ClassService] || $onehot(
-            target_o[i][v]
-        ));
-      end
+      assert property (@(posedge clk_i) disable iff (!rst_ni) eligible_o[i][v] |-> $onehot(
+          class_o[i][v]
+      ));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          eligible_o[i][v] |-> class_o[i][v][ClassControl] || class_o[i][v][ClassService]
+          || $onehot(
+          target_o[i][v]
+      ));
     end
   end
 

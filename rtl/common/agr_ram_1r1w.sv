@@ -4,6 +4,8 @@ module agr_ram_1r1w #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
+    // used by the assertion alone
+    input  logic                 rst_ni,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [Width-1:0]     wdata_i,
@@ -80,7 +82,7 @@ module agr_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // a read of the entry being written in the same cycle is undefined
-  assert property (@(posedge clk_i) !(we_i && re_i && waddr_i == raddr_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(we_i && re_i && waddr_i == raddr_i))
   else $error("agr_ram_1r1w: read and write of one entry in one cycle");
 `endif
 

@@ -143,6 +143,7 @@ module agr_event_log
       .Width(LogWidth)
   ) u_log (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (log_push),
       .waddr_i(log_write_ptr_q),
       .wdata_i(log_in),

@@ -107,6 +107,7 @@ module agr_drain
       .Width($bits(stage_entry_t))
   ) u_stage (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (stage_push),
       .waddr_i(stage_write_q),
       .wdata_i({flit_i.poison, flit_i.ftype, flit_i.data}),

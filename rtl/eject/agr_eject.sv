@@ -104,6 +104,7 @@ module agr_eject
       .Width($bits(entry_t))
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write),
       .waddr_i(write_addr_q),
       .wdata_i({tail_flit, flit_i.data}),

@@ -101,6 +101,7 @@ module agr_inject_reinject
       .Width(FlitWidth)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write),
       .waddr_i(write_addr_q),
       .wdata_i(flit_i.data),

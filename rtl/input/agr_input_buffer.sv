@@ -144,6 +144,7 @@ module agr_input_buffer
       .Width($bits(slot_t))
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_valid_i),
       .waddr_i(write_addr),
       .wdata_i(write_slot_i),
