@@ -1,11 +1,9 @@
 # commands of the team's synthesis, simulation and equivalence tools
 
 SIM := poppy sim
-# Every test starts the design from a random two-state value in each register. The value is
-# drawn from S of random:S, the same for every seed, because values drawn from other seeds trip
-# assertions before the reset takes effect (agr_vc_alloc at time 0 and agr_ram_1r1w at the first
-# edge in agr_tb_net link_fault 2).
-SIM_FLAGS := --two-state=random:1 --two-state-module agr_router --two-state-module agr_link \
+# every test starts the design from a random two-state value in each register, drawn from the
+# line's own --seed (random:S would draw it from S whatever the seed)
+SIM_FLAGS := --two-state=random --two-state-module agr_router --two-state-module agr_link \
 	--two-state-module agr_drain --two-state-module agr_link_map --two-state-module agr_table_compute \
 	--two-state-module agr_table_traverse --two-state-module agr_table_queue
 # A failing run ends at its twentieth error, because some mutants repeat one assertion failure
