@@ -63,13 +63,17 @@ module agr_tb_node #(
   int unsigned node_id;
 `ifndef AGR_GATE_LEVEL
   // a netlist keeps no names of the outputs behind the crossbar
+  // Outputs are read only out of reset. When the synchronizer starts at 0 the router's reset has
+  // no falling edge, so its registers keep their random start values until the first clock edge.
   always @(posedge clk) begin
-    if (cut_tracker != null && dut.eject_valid)
-      cut_tracker.output_flit(node_id, PortNode, 0, dut.eject_flit.ftype, dut.eject_flit.poison,
-                              dut.eject_flit.data);
-    if (cut_tracker != null && dut.drain_valid)
-      cut_tracker.output_flit(node_id, PortService, dut.drain_flit.vc, dut.drain_flit.ftype,
-                              dut.drain_flit.poison, dut.drain_flit.data);
+    if (cut_tracker != null && reset_if.rst_n === 1'b1) begin
+      if (dut.eject_valid)
+        cut_tracker.output_flit(node_id, PortNode, 0, dut.eject_flit.ftype, dut.eject_flit.poison,
+                                dut.eject_flit.data);
+      if (dut.drain_valid)
+        cut_tracker.output_flit(node_id, PortService, dut.drain_flit.vc, dut.drain_flit.ftype,
+                                dut.drain_flit.poison, dut.drain_flit.data);
+    end
   end
 `endif
 
