@@ -27,8 +27,9 @@ class agr_tb_reset;
     realtime offset;
     if (cycles == 0) cycles = random.range(min_cycles, max_cycles);
     if (cycles < 2) cycles = 2;
-    // the first assertion comes at once, a falling edge before the first rising clock edge, so
-    // that registers of a random initial state are reset too
+    // The first assertion comes at once, before the first rising clock edge, so that registers of
+    // a random initial state are reset too. A router whose synchronized reset starts low sees no
+    // falling edge and resets its registers at that first rising edge instead.
     offset  = applied ? period * real'(random.range(5, 95)) / 100.0 : 0.001;
     applied = 1'b1;
     #(offset);
