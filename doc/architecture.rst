@@ -442,7 +442,8 @@ so a write error leaves the packet in the buffer for reinjection. Reinjection
 serves kept packets first, then the buffer, then the ring. A read-back lands in
 the reinjection queue (``agr_drain_reinject``) and is shown only once every
 beat arrived without error. The unit's events pass through ``agr_drain_log``,
-which holds one waiting event of each kind.
+which holds one waiting event of each kind and offers the highest-ranked one
+to the event log until the log takes it.
 
 Registers
 ---------
@@ -463,6 +464,33 @@ commit. The protocol selector's registers (``agr_csr_select``) hold its
 settings, store the interval exponent within 8 to 16 and give the selector's
 status word. The counters (``agr_counters``) and the event log
 (``agr_event_log``) are the other two.
+
+The event log has one holding register per source and moves one of them into
+a 64-entry RAM each cycle, round robin, while the RAM has room. Each holding
+register gives its source a free flag.
+
+The controller and the protocol selector read the flag in the cycle they offer
+an entry and hand the oldest entry of their queues over only when it is set.
+The inputs, the ejection unit and the drain unit are placed apart from the
+register block and register their entries, so they use the flag as the ready
+of a valid and ready pair instead. Their entry stays on the port until the
+holding register takes it. For these sources the holding register has a second
+slot, and the flag is set while at most one slot is used. The flag then comes
+straight from a register and still lets one entry per cycle through while the
+log serves that source every cycle.
+
+An input keeps its departure entries (``DRAIN``, ``UNREACHABLE``) in a queue of
+four and its cut worms as one flag per channel, with the routing word of each
+channel's last head. A departure goes to the port in the cycle after the head
+leaves if nothing waits, and the cuts follow once the queue is empty, lowest
+channel first. The ejection unit queues its poison drops in the same way. An
+entry that finds its queue full is counted as lost, which needs a log that
+stays full or a long burst from one unit while many others report.
+
+The links space the cut entries of their recovery by one round of the log (20
+cycles), so their single holding register never overflows while the log has
+room. The injection unit, the table manager and the table compute unit offer
+their entries without reading the flag.
 
 Reset and clocking
 ------------------

@@ -2604,14 +2604,21 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
 
 A drained or unreachable packet is logged and counted when its head
 leaves towards output 7. When a departure event and cut events of one input
-fall due together, the departure is logged first and the cuts follow one per
-cycle. The injection unit hands the log at most one entry per cycle, a
+fall due together, the departure is logged first and the cuts follow at most
+one per cycle, lowest channel first. The injection unit hands the log at most one entry per cycle, a
 departure entry first, and loses none.
 
-An event is lost when it arrives while its source's holding register is still
+An event of a link, the injection unit, the table manager or the table compute
+unit is lost when it arrives while its source's holding register is still
 occupied. This happens when one source reports faster than the log drains, or
 when the log is full, because a holding register is not emptied until software
-pops an entry. The reconfiguration controller can raise several events in one
+pops an entry. The inputs, the ejection unit and the drain unit wait instead
+until their holding register can take the event, so while the log has room
+they lose none and each can log one entry per cycle. An input keeps up to four
+departure events in a queue and one pending cut per channel. The ejection unit
+keeps up to four poison drops in a queue. A departure or poison drop that finds
+its queue full is lost, and so is a cut of a channel whose previous cut is not
+yet logged. The reconfiguration controller can raise several events in one
 cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
 by port, the looked-up resend, declaration, merge, window open, window close,
 and hands the oldest to
@@ -2840,7 +2847,13 @@ next chapter.
      - Outcome
    * - events of several sources in one cycle
      - all kept, order between sources free
-   * - event while its source's holding register is occupied
+   * - link, injection, table manager or compute event while its source's
+       holding register is occupied
+     - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
+   * - input, ejection or drain-unit event while its source's holding
+       register is occupied
+     - waits in its unit, none lost while the log has room
+   * - departure or poison drop while its unit's queue of four is full
      - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
    * - drain-unit event while one of its kind waits in the drain unit
      - the waiting one is replaced, counted in ``EVENT_LOST`` and

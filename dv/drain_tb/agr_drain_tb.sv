@@ -54,6 +54,7 @@ module agr_drain_tb;
       .req_o           (ring_if.req),
       .rsp_i           (ring_if.rsp),
       .event_o         (drain_event),
+      .event_ready_i   (1'b1),
       .event_lost_o    (drain_event_lost),
       .count_o         (count)
   );

@@ -102,6 +102,7 @@ module agr_drain_formal
       .req_o            (req),
       .rsp_i            (rsp_i),
       .event_o          (drain_event),
+      .event_ready_i    (1'b1),
       .event_lost_o     (event_lost),
       .count_o          (counts)
   );

@@ -139,6 +139,8 @@ module agr_table_swap_formal
       .control_keep_i (control_keep_i),
       .control_ports_i(control_ports_i),
       .event_o        (input_event),
+      .event_ready_i  (1'b1),
+      .event_lost_o   (),
       .count_o        (counts)
   );
 

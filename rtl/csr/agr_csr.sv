@@ -49,6 +49,8 @@ module agr_csr
     input  logic                [                 4:0]                      event_dropped_i,
     input  logic                [                 2:0]                      drain_event_lost_i,
     input  logic                                                            select_event_lost_i,
+    // entries the inputs and the ejection unit could not queue
+    input  logic                [   2*NumTorusPorts:0]                      queue_event_lost_i,
     input  agr_select_status_t                                              select_status_i,
     output logic                [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                     window_i,
@@ -486,10 +488,21 @@ module agr_csr
 
   // event log
   logic [5:0] dropped;
+  logic [5:0] queue_dropped;
+  logic [NumEventSrcs-1:0] event_arrival;
 
   assign log_pop = write_done && decode_q.sel == SelEventPop;
   assign lost_clear = write_done && decode_q.sel == SelEventLost;
-  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i) + 6'(select_event_lost_i);
+
+  always_comb begin
+    queue_dropped = '0;
+    for (int k = 0; k <= 2 * NumTorusPorts; k++) begin
+      queue_dropped = queue_dropped + 6'(queue_event_lost_i[k]);
+    end
+  end
+
+  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i) + 6'(select_event_lost_i) +
+      queue_dropped;
 
   agr_event_log #(
       .Cfg(Cfg)
@@ -499,6 +512,7 @@ module agr_csr
       .event_i     (event_i),
       .dropped_i   (dropped),
       .free_o      (event_free_o),
+      .arrival_o   (event_arrival),
       .read_i      (apb_req_i.psel),
       .pop_i       (log_pop),
       .lost_clear_i(lost_clear),
@@ -514,7 +528,7 @@ module agr_csr
     irq_set[0] = lost;
     for (int source = 0; source < NumEventSrcs; source++) begin
       for (int kind = 1; kind < NumIrqs; kind++) begin
-        if (event_i[source].valid && event_i[source].kind == agr_event_kind_e'(kind)) begin
+        if (event_arrival[source] && event_i[source].kind == agr_event_kind_e'(kind)) begin
           irq_set[kind] = 1'b1;
         end
       end

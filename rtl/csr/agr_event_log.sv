@@ -13,6 +13,8 @@ module agr_event_log
     input  logic       [              5:0]                   dropped_i,
     // holding registers that can take an event now
     output logic       [ NumEventSrcs-1:0]                   free_o,
+    // events that reach a holding register in this cycle, logged or lost
+    output logic       [ NumEventSrcs-1:0]                   arrival_o,
     input  logic                                             read_i,
     input  logic                                             pop_i,
     input  logic                                             lost_clear_i,
@@ -48,7 +50,13 @@ module agr_event_log
 
   localparam int unsigned LogWidth = $bits(log_entry_t);
 
-  logic [NumEventSrcs-1:0] hold_valid_q;
+  // sources that hold an entry until its holding register is free
+  localparam logic [NumEventSrcs-1:0] HeldSources =
+      (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
+      (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
+
+  logic [NumEventSrcs-1:0] hold_valid;
+  logic [NumEventSrcs-1:0] free;
   hold_entry_t [NumEventSrcs-1:0] hold_q;
   logic [NumEventSrcs-1:0] arrival;
   logic [NumEventSrcs-1:0] lost;
@@ -70,7 +78,7 @@ module agr_event_log
   logic [LostWidth:0] lost_next;
   logic [TimeWidth-1:0] time_q;
 
-  // event holding registers
+  // time stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_q <= '0;
@@ -79,23 +87,11 @@ module agr_event_log
     end
   end
 
+  // holding registers
   for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold
-    assign arrival[source] = event_i[source].valid;
-    assign lost[source] = arrival[source] && hold_valid_q[source] && !grant[source];
+    hold_entry_t arrival_entry;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_valid_q[source] <= 1'b0;
-      end else if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
-        hold_valid_q[source] <= 1'b1;
-      end else if (grant[source]) begin
-        hold_valid_q[source] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (arrival[source] && (!hold_valid_q[source] || grant[source])) begin
-        hold_q[source] <= '{
+    assign arrival_entry = '{
             time_stamp: time_q,
             header: event_i[source].header,
             info: event_i[source].info,
@@ -103,12 +99,64 @@ module agr_event_log
             port: event_i[source].port,
             kind: event_i[source].kind
         };
+
+    if (HeldSources[source]) begin : g_handshake
+      // A source with registered outputs keeps its entry until it is taken, and the flag it
+      // sees comes from a register, so a second slot keeps one entry per cycle moving.
+      logic [1:0] count_q;
+      hold_entry_t skid_q;
+
+      assign arrival[source] = event_i[source].valid && !count_q[1];
+      assign lost[source] = 1'b0;
+      assign hold_valid[source] = count_q != '0;
+      assign free[source] = !count_q[1];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else begin
+          count_q <= count_q + 2'(arrival[source]) - 2'(grant[source]);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (grant[source] && count_q[1]) begin
+          hold_q[source] <= skid_q;
+        end else if (arrival[source] && (count_q == '0 || grant[source])) begin
+          hold_q[source] <= arrival_entry;
+        end
+        if (arrival[source]) begin
+          skid_q <= arrival_entry;
+        end
+      end
+    end else begin : g_single
+      logic valid_q;
+
+      assign arrival[source] = event_i[source].valid;
+      assign lost[source] = arrival[source] && valid_q && !grant[source];
+      assign hold_valid[source] = valid_q;
+      assign free[source] = !valid_q || grant[source];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= 1'b0;
+        end else if (arrival[source] && (!valid_q || grant[source])) begin
+          valid_q <= 1'b1;
+        end else if (grant[source]) begin
+          valid_q <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (arrival[source] && (!valid_q || grant[source])) begin
+          hold_q[source] <= arrival_entry;
+        end
       end
     end
   end
 
   // one entry into the log per cycle, round robin over the sources
-  assign log_request = (log_count_q < log_count_t'(LogDepth)) ? hold_valid_q : '0;
+  assign log_request = (log_count_q < log_count_t'(LogDepth)) ? hold_valid : '0;
   assign masked_request = log_request & rr_mask_q;
   assign grant = (|masked_request) ? masked_request & (~masked_request + NumEventSrcs'(1)) :
       log_request & (~log_request + NumEventSrcs'(1));
@@ -218,7 +266,8 @@ module agr_event_log
     entry_o[3] = log_out.event_data.time_stamp;
   end
 
-  assign free_o = ~hold_valid_q | grant;
+  assign free_o = free;
+  assign arrival_o = arrival;
   assign count_o = log_count_q;
   assign lost_count_o = lost_count_q;
   assign lost_o = |lost_q || dropped_q != '0;
@@ -244,6 +293,22 @@ module agr_event_log
 
   a_log_bounds :
   assert property (!log_overrun);
+
+  for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold_check
+    if (HeldSources[source]) begin : g_handshake
+      a_slots :
+      assert property (g_hold[source].g_handshake.count_q != 2'd3);
+
+      a_held_entry_kept :
+      assert property (hold_valid[source] && !grant[source] |=> $stable(hold_q[source]));
+    end else begin : g_single
+      a_held_entry_kept :
+      assert property (hold_valid[source] && !grant[source] |=> $stable(hold_q[source]));
+    end
+  end
+
+  cover_skid_used :
+  cover property (g_hold[EventSrcInput].g_handshake.count_q == 2'd2);
 
   cover_event_lost :
   cover property (lost_sum != '0 || dropped_q != '0);

@@ -29,6 +29,7 @@ module agr_drain
     output axi_req_t                           req_o,
     input  axi_rsp_t                           rsp_i,
     output agr_event_t                         event_o,
+    input  logic                               event_ready_i,
     // events replaced while waiting for the log
     output logic         [                2:0] event_lost_o,
     output logic         [NumNodeCounters-1:0] count_o
@@ -625,6 +626,7 @@ module agr_drain
       .poison_header_i  (header_now),
       .poison_flits_i   (LengthWidth'(packet_flits_q + 1'b1)),
       .event_o          (event_o),
+      .event_ready_i    (event_ready_i),
       .lost_o           (event_lost_o)
   );
 

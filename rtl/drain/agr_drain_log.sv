@@ -21,6 +21,8 @@ module agr_drain_log
     input  agr_route_word_t                   poison_header_i,
     input  logic            [LengthWidth-1:0] poison_flits_i,
     output agr_event_t                        event_o,
+    // the log's holding register of this unit is free
+    input  logic                              event_ready_i,
     output logic            [  LostWidth-1:0] lost_o
 );
 
@@ -42,12 +44,17 @@ module agr_drain_log
   logic emit_write;
   logic emit_read;
   logic emit_poison;
+  logic event_send;
 
-  assign emit_full   = full_pending_q;
-  assign emit_spill  = spill_pending_q && !emit_full;
-  assign emit_write  = write_pending_q && !emit_full && !emit_spill;
-  assign emit_read   = read_pending_q && !emit_full && !emit_spill && !emit_write;
-  assign emit_poison = poison_pending_q && !emit_full && !emit_spill && !emit_write && !emit_read;
+  // the event offered to the log stays until the log takes it
+  assign event_send  = !event_o.valid || event_ready_i;
+
+  assign emit_full   = full_pending_q && event_send;
+  assign emit_spill  = spill_pending_q && event_send && !emit_full;
+  assign emit_write  = write_pending_q && event_send && !emit_full && !emit_spill;
+  assign emit_read   = read_pending_q && event_send && !emit_full && !emit_spill && !emit_write;
+  assign emit_poison = poison_pending_q && event_send && !emit_full && !emit_spill &&
+      !emit_write && !emit_read;
 
   // An event that arrives while one of its kind still waits takes its place, so the waiting
   // one is never logged and is counted as lost instead.
@@ -120,7 +127,9 @@ module agr_drain_log
         };
       end
 
-      event_o <= '0;
+      if (event_send) begin
+        event_o <= '0;
+      end
       if (emit_full) begin
         event_o <= '{
             valid: 1'b1,
@@ -163,10 +172,13 @@ module agr_drain_log
                    poison_flits_i <= LengthWidth'(MaxPacketFlits))
   else $error("agr_drain_log: poison drop of an impossible length");
 
-  assert property (event_o.valid |-> $past(
+  assert property (event_o.valid && $past(event_send) |-> $past(
       full_pending_q || spill_pending_q || write_pending_q || read_pending_q || poison_pending_q
   ))
   else $error("agr_drain_log: event reported that was not waiting");
+
+  assert property (event_o.valid && !event_ready_i |=> $stable(event_o))
+  else $error("agr_drain_log: event changed before the log took it");
 
   cover_drain_event_replaced :
   cover property (replaced != '0);

@@ -28,6 +28,9 @@ module agr_input_depart
     output agr_xbar_in_t                          xbar_o,
     output logic            [         NumVcs-1:0] rx_freed_o,
     output agr_event_t                            event_o,
+    // the log's holding register of this input is free
+    input  logic                                  event_ready_i,
+    output logic            [                1:0] event_lost_o,
     output logic            [NumNodeCounters-1:0] count_o
 );
 
@@ -161,7 +164,55 @@ module agr_input_depart
 
   assign rx_freed_o = freed_q;
 
-  // cut worms wait for the log
+  // log entries
+  localparam int unsigned EventDepth = 4;
+  localparam int unsigned EventPtrWidth = $clog2(EventDepth);
+  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
+
+  logic departure_event;
+  agr_event_t departure_entry;
+  agr_event_t [EventDepth-1:0] event_queue_q;
+  logic [EventPtrWidth-1:0] event_head_q;
+  logic [EventCountWidth-1:0] event_count_q;
+  logic event_take;
+  logic queue_push;
+  logic queue_pop;
+  logic bypass;
+  logic [NumVcs-1:0] cut_again;
+
+  assign departure_event = departure_q.valid && (departure_q.drained || departure_q.discarded);
+
+  always_comb begin
+    departure_entry = '0;
+    departure_entry.valid = 1'b1;
+    departure_entry.kind = departure_q.discarded ? EventUnreachable : EventDrain;
+    departure_entry.port = PortWidth'(Port);
+    departure_entry.epoch = agr_epoch_t'(departure_word.epoch);
+    departure_entry.info = departure_q.discarded ? {4'b0000, departure_q.vc} :
+        {2'b00, departure_q.window_drain, departure_q.stale, departure_q.vc};
+    departure_entry.header = departure_word;
+  end
+
+  // the entry offered to the log stays until the log takes it
+  assign event_take = !event_o.valid || event_ready_i;
+  assign queue_pop = event_take && event_count_q != '0;
+  assign bypass = event_take && event_count_q == '0 && departure_event;
+  assign queue_push = departure_event && !bypass &&
+      (event_count_q != EventCountWidth'(EventDepth) || queue_pop);
+
+  // cut worms, after every waiting departure
+  always_comb begin
+    cut_log = '0;
+    if (event_take && event_count_q == '0 && !departure_event) begin
+      for (int v = NumVcs - 1; v >= 0; v--) begin
+        if (cut_q[v]) begin
+          cut_log = NumVcs'(1) << v;
+        end
+      end
+    end
+  end
+
+  assign cut_again = cut_start_i & cut_q & ~cut_log;
   assign cut_d = (cut_q & ~cut_log) | cut_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,47 +227,54 @@ module agr_input_depart
     end
   end
 
-  // event log and counters, departures first
-  always_comb begin
-    cut_log = '0;
-    if (!(departure_q.valid && (departure_q.drained || departure_q.discarded))) begin
-      for (int v = NumVcs - 1; v >= 0; v--) begin
-        if (cut_q[v]) begin
-          cut_log = NumVcs'(1) << v;
-        end
-      end
+  // departure queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_head_q <= '0;
+      event_count_q <= '0;
+    end else begin
+      event_head_q <= event_head_q + EventPtrWidth'(queue_pop);
+      event_count_q <= event_count_q + EventCountWidth'(queue_push) -
+          EventCountWidth'(queue_pop);
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      event_queue_q[event_head_q+EventPtrWidth'(event_count_q)] <= departure_entry;
+    end
+  end
+
+  // event log and counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_o <= '0;
+      event_lost_o <= '0;
       count_o <= '0;
     end else begin
-      event_o <= '0;
-      count_o <= '0;
-      if (departure_q.valid && (departure_q.drained || departure_q.discarded)) begin
-        event_o.valid <= 1'b1;
-        event_o.kind <= departure_q.discarded ? EventUnreachable : EventDrain;
-        event_o.port <= PortWidth'(Port);
-        event_o.epoch <= agr_epoch_t'(departure_word.epoch);
-        event_o.info <= departure_q.discarded ? {4'b0000, departure_q.vc} :
-            {2'b00, departure_q.window_drain, departure_q.stale, departure_q.vc};
-        event_o.header <= departure_word;
-        count_o[NodeCountUnreachable] <= departure_q.discarded;
-        count_o[NodeCountDrained] <= departure_q.drained;
-      end else begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (cut_log[v]) begin
-            event_o.valid  <= 1'b1;
-            event_o.kind   <= EventCut;
-            event_o.port   <= PortWidth'(Port);
-            event_o.epoch  <= agr_epoch_t'(header_q[v].epoch);
-            event_o.info   <= 7'(v);
-            event_o.header <= header_q[v];
+      if (event_take) begin
+        event_o <= '0;
+        if (queue_pop) begin
+          event_o <= event_queue_q[event_head_q];
+        end else if (bypass) begin
+          event_o <= departure_entry;
+        end else begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (cut_log[v]) begin
+              event_o.valid  <= 1'b1;
+              event_o.kind   <= EventCut;
+              event_o.port   <= PortWidth'(Port);
+              event_o.epoch  <= agr_epoch_t'(header_q[v].epoch);
+              event_o.info   <= 7'(v);
+              event_o.header <= header_q[v];
+            end
           end
         end
       end
+      event_lost_o <= {|cut_again, departure_event && !bypass && !queue_push};
+      count_o <= '0;
+      count_o[NodeCountUnreachable] <= departure_event && departure_q.discarded;
+      count_o[NodeCountDrained] <= departure_event && departure_q.drained;
     end
   end
 
@@ -238,6 +296,18 @@ module agr_input_depart
 
   assert property (!(departure_q.drained && departure_q.discarded))
   else $error("agr_input_depart: packet both drained and discarded");
+
+  assert property (event_o.valid && !event_ready_i |=> $stable(event_o))
+  else $error("agr_input_depart: entry changed before the log took it");
+
+  assert property (event_count_q <= EventCountWidth'(EventDepth))
+  else $error("agr_input_depart: departure queue over capacity");
+
+  assert property (|cut_log |-> event_count_q == '0 && !departure_event)
+  else $error("agr_input_depart: cut logged ahead of a departure");
+
+  cover_departure_queue_full :
+  cover property (event_count_q == EventCountWidth'(EventDepth));
 `endif
 
 endmodule

@@ -27,6 +27,8 @@ module agr_input_unit
     input  logic                                   control_keep_i,
     input  logic             [  NumTorusPorts-1:0] control_ports_i,
     output agr_event_t                             event_o,
+    input  logic                                   event_ready_i,
+    output logic             [                1:0] event_lost_o,
     output logic             [NumNodeCounters-1:0] count_o
 );
 
@@ -620,6 +622,8 @@ module agr_input_unit
       .xbar_o        (xbar_o),
       .rx_freed_o    (rx_freed_o),
       .event_o       (event_o),
+      .event_ready_i (event_ready_i),
+      .event_lost_o  (event_lost_o),
       .count_o       (count_o)
   );
 

@@ -153,6 +153,9 @@ module agr_router
 
   // events and counters
   agr_event_t [NumEventSrcs-1:0] events;
+  logic [NumEventSrcs-1:0] event_free;
+  logic [NumTorusPorts-1:0][1:0] input_events_lost;
+  logic eject_event_lost;
   logic [NumPorts-1:0][NumPortCounters-1:0] port_count;
   logic [NumPortCounters-1:0] node_port_count;
   logic [NumPortCounters-1:0] service_port_count;
@@ -236,6 +239,8 @@ module agr_router
         .control_keep_i (1'b0),
         .control_ports_i('0),
         .event_o        (events[EventSrcInput+p]),
+        .event_ready_i  (event_free[EventSrcInput+p]),
+        .event_lost_o   (input_events_lost[p]),
         .count_o        (node_count[p])
     );
   end
@@ -274,15 +279,17 @@ module agr_router
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_eject (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .valid_i (eject_valid),
-      .flit_i  (eject_flit),
-      .credit_o(eject_credit),
-      .req_o   (eject_req_o),
-      .rsp_i   (eject_rsp_i),
-      .event_o (events[EventSrcEject]),
-      .count_o (node_count[NodeCountSrcEject])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .valid_i      (eject_valid),
+      .flit_i       (eject_flit),
+      .credit_o     (eject_credit),
+      .req_o        (eject_req_o),
+      .rsp_i        (eject_rsp_i),
+      .event_o      (events[EventSrcEject]),
+      .event_ready_i(event_free[EventSrcEject]),
+      .event_lost_o (eject_event_lost),
+      .count_o      (node_count[NodeCountSrcEject])
   );
 
   assign alloc_req[PortNode][0] = inject_alloc_req;
@@ -290,7 +297,6 @@ module agr_router
 
   // service port, the reconfiguration controller on input 7
   logic [4:0] control_events_dropped;
-  logic [NumEventSrcs-1:0] event_free;
 
   agr_reconfig #(
       .Cfg(Cfg)
@@ -388,6 +394,7 @@ module agr_router
       .req_o           (ring_req_o),
       .rsp_i           (ring_rsp_i),
       .event_o         (events[EventSrcDrain]),
+      .event_ready_i   (event_free[EventSrcDrain]),
       .event_lost_o    (drain_events_lost),
       .count_o         (node_count[NodeCountSrcDrain])
   );
@@ -583,6 +590,7 @@ module agr_router
       .event_dropped_i       (control_events_dropped),
       .drain_event_lost_i    (drain_events_lost),
       .select_event_lost_i   (select_event_lost),
+      .queue_event_lost_i    ({eject_event_lost, input_events_lost}),
       .select_status_i       (select_status),
       .event_free_o          (event_free),
       .window_i              (window),
@@ -616,6 +624,19 @@ module agr_router
 
   assert property (eject_valid |-> !$isunknown(eject_flit.ftype))
   else $error("agr_router: ejected flit of unknown type");
+
+  // the controller and the selector offer an entry only when its holding register can take
+  // it, and the other sources of the inputs, ejection and drain units keep it until then
+  for (genvar source = 0; source < NumEventSrcs; source++) begin : g_event_check
+    if (source == EventSrcControl || source == EventSrcSelect) begin : g_ready_first
+      assert property (events[source].valid |-> event_free[source])
+      else $error("agr_router: event of source %0d offered to a full holding register", source);
+    end else if ((source >= EventSrcInput && source < EventSrcInject) ||
+                 source == EventSrcEject || source == EventSrcDrain) begin : g_held
+      assert property (events[source].valid && !event_free[source] |=> $stable(events[source]))
+      else $error("agr_router: event of source %0d changed before the log took it", source);
+    end
+  end
 `endif
 
 endmodule
