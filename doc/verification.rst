@@ -34,9 +34,11 @@ agr_tb_ctrl     One router with six emulated neighbours that speak the link prot
 ==============  ===================================================================
 
 Every test is selected by ``+test=NAME``, starts every register of the design
-from a random two-state value, runs with assertions on, and ends with a cycle
-watchdog. ``dv/tests/cases/regression.list`` lists every test
-with its seed. A test that fails against the design stays in the list marked
+from a random two-state value drawn from the seed of its line, runs with
+assertions on, and ends with a cycle watchdog. Every assertion that holds
+only in a reachable state is disabled while the synchronized reset is
+asserted, because the state before the first reset is arbitrary.
+``dv/tests/cases/regression.list`` lists every test with its seed. A test that fails against the design stays in the list marked
 ``known``, and the README gives the reason.
 
 ``make test`` runs ``JOBS`` lines at a time (every core unless set). The
@@ -2920,8 +2922,8 @@ compiles each row again when the design holds C code, and four lines of
 ``agr_tb_single`` took 60 s of processor time in one batch against 52 s as
 separate runs.
 
-The random start state stays the two-state form with one value seed for every
-test (``tools/tools.mk``). Starting the registers from random values of the
+The random start state is the two-state form, drawn from the seed of each
+line (``tools/tools.mk``). Starting the registers from random values of the
 sequential tables instead fails the arbiters' assertions at time zero, before
 the reset, and took more processor time. The faster two-state forms saved no
 more than the spread between repeated runs, so they were not taken, and
