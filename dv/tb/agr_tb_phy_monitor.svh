@@ -186,7 +186,11 @@ class agr_tb_phy_monitor;
     if (record_heads && is_head(word.ctrl.ftype)) rx_heads.push_back(record(word));
   endfunction
 
+  // The first rising edge is not sampled. A router whose synchronized reset starts low from a
+  // random start state sees no falling edge of it, so its registers take their reset values only
+  // at that edge.
   task run();
+    @(posedge vif.clk);
     forever begin
       @(posedge vif.clk);
       sample_tx(vif.tx.word);
