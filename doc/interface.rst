@@ -2620,8 +2620,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
 A drained or unreachable packet is logged and counted when its head
 leaves towards output 7. When a departure event and cut events of one input
 fall due together, the departure is logged first and the cuts follow at most
-one per cycle, lowest channel first. The injection unit hands the log at most one entry per cycle, a
-departure entry first, and loses none.
+one per cycle, lowest channel first. The injection unit hands the log at most
+one entry per cycle, a departure entry first, and loses none.
 
 An event of a link, the injection unit, the table manager or the table compute
 unit is lost when it arrives while its source's holding register is still

@@ -38,8 +38,9 @@ from a random two-state value drawn from the seed of its line, runs with
 assertions on, and ends with a cycle watchdog. Every assertion that holds
 only in a reachable state is disabled while the synchronized reset is
 asserted, because the state before the first reset is arbitrary.
-``dv/tests/cases/regression.list`` lists every test with its seed. A test that fails against the design stays in the list marked
-``known``, and the README gives the reason.
+``dv/tests/cases/regression.list`` lists every test with its seed. A test that
+fails against the design stays in the list marked ``known``, and the README
+gives the reason.
 
 ``make test`` runs ``JOBS`` lines at a time (every core unless set). The
 network lines are the longest and start first, the 32-router lines ahead of

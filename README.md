@@ -195,7 +195,7 @@ set).
 | Neighbouring nodes in different protocols in one window, automatic setting | choices equal to the model's, drain counts equal to the model's | use case 1 around a hot spot: 31 of 32 nodes checked exactly (one opened too close to an interval's end for an exact count) with 34 links between nodes in different protocols, and 32 of 32 with 33 such links in the hardware source. Every packet delivered exactly once, and every node's drain entries by reason agree with the model under its own protocol in force (5 window drains at one fa-sel node in the hardware source, none elsewhere) | `make test` (agr_tb_net select_hot_spot 1 and 2) |
 | Use case 4, a node fault in the automatic setting | every invariant, choices equal to the model's | every packet that did not pass the failed node delivered exactly once and all 31 windows equal to the model's, in the software source (node 101 failing) and the hardware source (node 0 failing, the root) | `make test` (agr_tb_net node_fault 3 `+protocol=automatic`), `make regress-net` (node_fault 4 `+protocol=automatic +source=hardware +victim=0`) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
-| Drain write rate beside a spill, and beside reinjection | one flit per cycle | 0.997 and 1.000 | `make test` (agr_drain_tb rates) |
+| Drain write rate beside a spill, and beside reinjection | one flit per cycle | 1.000 and 1.000 on output 7 of the router over 450 cycles, also with gaps in the read stream (memory ready and `RVALID` in 40% of cycles, or reinjection held by the neighbours' buffers), and with no read. In the unit bench 1.000 in each case, with the spill's `WREADY` high 70% of the time and reinjection's ready 60% | `make test` (agr_tb_single drain_write_rate 1 to 5, agr_drain_tb rates, read_gaps) |
 | Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | worst slack +15.8 ps, total 0, 617,627 cells, on this release, on a path from a link transmitter's ready flag into an input unit's channel state. The synthesis tool's estimate of the layout meets the clock with 55 ps to spare. The margin is thin and moves with small changes: the same RTL with the release 1.1 value of `VERSION` gave -139.5 ps (total -30,706 ps) on a path from the active epoch into the switch allocator, and without the escape share +42.7 ps. The controller's timing change (its pending-epoch report chosen among registered epochs, and record grants from a compare of every rank with the registered free count) removed the -245.9 ps of the tree before it | `make synth` |
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the controller and the switch on this release, the protocol selector and the link map on trees before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +67.6 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the controller and the switch on this release), macros compared at their pins | `make pnr` |
