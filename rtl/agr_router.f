@@ -2,6 +2,7 @@ pkg/agr_pkg.sv
 common/agr_ram_1p.sv
 common/agr_ram_1r1w.sv
 common/agr_reset_sync.sv
+common/agr_event_queue.sv
 alloc/agr_rr_arbiter.sv
 alloc/agr_prio_arbiter.sv
 link/agr_crc32.sv

@@ -56,6 +56,7 @@ module agr_drain_tb;
       .event_o         (drain_event),
       .event_ready_i   (1'b1),
       .event_lost_o    (drain_event_lost),
+      .event_due_o     (),
       .count_o         (count)
   );
 

@@ -104,6 +104,7 @@ module agr_drain_formal
       .event_o          (drain_event),
       .event_ready_i    (1'b1),
       .event_lost_o     (event_lost),
+      .event_due_o      (),
       .count_o          (counts)
   );
 

@@ -141,6 +141,7 @@ module agr_table_swap_formal
       .event_o        (input_event),
       .event_ready_i  (1'b1),
       .event_lost_o   (),
+      .event_due_o    (),
       .count_o        (counts)
   );
 

@@ -49,8 +49,11 @@ module agr_csr
     input  logic                [                 4:0]                      event_dropped_i,
     input  logic                [                 2:0]                      drain_event_lost_i,
     input  logic                                                            select_event_lost_i,
-    // entries the inputs and the ejection unit could not queue
-    input  logic                [   2*NumTorusPorts:0]                      queue_event_lost_i,
+    // entries the inputs and the ejection unit could not queue, and the kinds that fell due there
+    // and in the drain unit
+    input  logic                [   NumTorusPorts-1:0][                2:0] input_event_lost_i,
+    input  logic                                                            eject_event_lost_i,
+    input  logic                [   NumEventKinds-1:0]                      event_due_i,
     input  agr_select_status_t                                              select_status_i,
     output logic                [    NumEventSrcs-1:0]                      event_free_o,
     input  agr_window_t                                                     window_i,
@@ -70,7 +73,7 @@ module agr_csr
   localparam int unsigned CounterWidth = Cfg.CounterWidth;
   localparam int unsigned LogCountWidth = $clog2(Cfg.EventDepth) + 1;
   localparam int unsigned LostWidth = 16;
-  localparam int unsigned NumIrqs = 16;
+  localparam int unsigned NumIrqs = NumEventKinds;
   localparam int unsigned RingBaseLow = 9;
 
   typedef logic [DataWidth-1:0] data_t;
@@ -487,22 +490,25 @@ module agr_csr
   );
 
   // event log
-  logic [5:0] dropped;
-  logic [5:0] queue_dropped;
-  logic [NumEventSrcs-1:0] event_arrival;
+  localparam logic [NumEventSrcs-1:0] HeldSources =
+      (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
+      (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
+
+  logic [6:0] dropped;
+  logic [6:0] input_dropped;
 
   assign log_pop = write_done && decode_q.sel == SelEventPop;
   assign lost_clear = write_done && decode_q.sel == SelEventLost;
 
   always_comb begin
-    queue_dropped = '0;
-    for (int k = 0; k <= 2 * NumTorusPorts; k++) begin
-      queue_dropped = queue_dropped + 6'(queue_event_lost_i[k]);
+    input_dropped = '0;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      input_dropped = input_dropped + 7'(input_event_lost_i[p]);
     end
   end
 
-  assign dropped = 6'(event_dropped_i) + 6'(drain_event_lost_i) + 6'(select_event_lost_i) +
-      queue_dropped;
+  assign dropped = 7'(event_dropped_i) + 7'(drain_event_lost_i) + 7'(select_event_lost_i) +
+      7'(eject_event_lost_i) + input_dropped;
 
   agr_event_log #(
       .Cfg(Cfg)
@@ -512,7 +518,6 @@ module agr_csr
       .event_i     (event_i),
       .dropped_i   (dropped),
       .free_o      (event_free_o),
-      .arrival_o   (event_arrival),
       .read_i      (apb_req_i.psel),
       .pop_i       (log_pop),
       .lost_clear_i(lost_clear),
@@ -522,13 +527,15 @@ module agr_csr
       .lost_o      (lost)
   );
 
-  // interrupts
+  // Interrupts. The inputs, the ejection unit and the drain unit report the kinds of their
+  // events in the cycle they fall due, because an entry can wait there for the log.
   always_comb begin
-    irq_set = '0;
+    irq_set = event_due_i;
     irq_set[0] = lost;
     for (int source = 0; source < NumEventSrcs; source++) begin
       for (int kind = 1; kind < NumIrqs; kind++) begin
-        if (event_arrival[source] && event_i[source].kind == agr_event_kind_e'(kind)) begin
+        if (!HeldSources[source] && event_i[source].valid &&
+            event_i[source].kind == agr_event_kind_e'(kind)) begin
           irq_set[kind] = 1'b1;
         end
       end

@@ -4,17 +4,16 @@ module agr_event_log
     parameter agr_cfg_t Cfg = AgrDefaultCfg,
     localparam int unsigned LogCountWidth = $clog2(Cfg.EventDepth) + 1,
     localparam int unsigned LostWidth = 16,
-    localparam int unsigned NumEntryWords = 4
+    localparam int unsigned NumEntryWords = 4,
+    localparam int unsigned DroppedWidth = 7
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  agr_event_t [ NumEventSrcs-1:0]                   event_i,
     // events a source dropped before they reached the log
-    input  logic       [              5:0]                   dropped_i,
+    input  logic       [  DroppedWidth-1:0]                  dropped_i,
     // holding registers that can take an event now
     output logic       [ NumEventSrcs-1:0]                   free_o,
-    // events that reach a holding register in this cycle, logged or lost
-    output logic       [ NumEventSrcs-1:0]                   arrival_o,
     input  logic                                             read_i,
     input  logic                                             pop_i,
     input  logic                                             lost_clear_i,
@@ -50,10 +49,13 @@ module agr_event_log
 
   localparam int unsigned LogWidth = $bits(log_entry_t);
 
-  // sources that hold an entry until its holding register is free
+  // sources that hold an entry until its holding register is free, and those that read the
+  // flag before they offer one
   localparam logic [NumEventSrcs-1:0] HeldSources =
       (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
       (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
+  localparam logic [NumEventSrcs-1:0] ReadyFirstSources =
+      (NumEventSrcs)'(1) << EventSrcControl | (NumEventSrcs)'(1) << EventSrcSelect;
 
   logic [NumEventSrcs-1:0] hold_valid;
   logic [NumEventSrcs-1:0] free;
@@ -100,14 +102,19 @@ module agr_event_log
             kind: event_i[source].kind
         };
 
-    if (HeldSources[source]) begin : g_handshake
-      // A source with registered outputs keeps its entry until it is taken, and the flag it
-      // sees comes from a register, so a second slot keeps one entry per cycle moving.
+    if (!ReadyFirstSources[source]) begin : g_double
+      // Two slots. A held source sees a flag straight from a register and still moves one entry
+      // per cycle, and a source that never waits loses an entry only when both are in use.
       logic [1:0] count_q;
       hold_entry_t skid_q;
 
-      assign arrival[source] = event_i[source].valid && !count_q[1];
-      assign lost[source] = 1'b0;
+      if (HeldSources[source]) begin : g_held
+        assign arrival[source] = event_i[source].valid && !count_q[1];
+        assign lost[source] = 1'b0;
+      end else begin : g_unheld
+        assign arrival[source] = event_i[source].valid && (!count_q[1] || grant[source]);
+        assign lost[source] = event_i[source].valid && !arrival[source];
+      end
       assign hold_valid[source] = count_q != '0;
       assign free[source] = !count_q[1];
 
@@ -221,7 +228,7 @@ module agr_event_log
   end
 
   // lost events, registered to keep the arbiter out of the count
-  logic [5:0] dropped_q;
+  logic [DroppedWidth-1:0] dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +275,6 @@ module agr_event_log
   end
 
   assign free_o = free;
-  assign arrival_o = arrival;
   assign count_o = log_count_q;
   assign lost_count_o = lost_count_q;
   assign lost_o = |lost_q || dropped_q != '0;
@@ -296,9 +302,9 @@ module agr_event_log
   assert property (!log_overrun);
 
   for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold_check
-    if (HeldSources[source]) begin : g_handshake
+    if (!ReadyFirstSources[source]) begin : g_double
       a_slots :
-      assert property (g_hold[source].g_handshake.count_q != 2'd3);
+      assert property (g_hold[source].g_double.count_q != 2'd3);
 
       a_held_entry_kept :
       assert property (hold_valid[source] && !grant[source] |=> $stable(hold_q[source]));
@@ -308,8 +314,8 @@ module agr_event_log
     end
   end
 
-  cover_skid_used :
-  cover property (g_hold[EventSrcInput].g_handshake.count_q == 2'd2);
+  cover_second_slot_used :
+  cover property (g_hold[EventSrcInput].g_double.count_q == 2'd2);
 
   cover_event_lost :
   cover property (lost_sum != '0 || dropped_q != '0);

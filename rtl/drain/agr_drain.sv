@@ -32,6 +32,7 @@ module agr_drain
     input  logic                               event_ready_i,
     // events replaced while waiting for the log
     output logic         [                2:0] event_lost_o,
+    output logic         [  NumEventKinds-1:0] event_due_o,
     output logic         [NumNodeCounters-1:0] count_o
 );
 
@@ -628,7 +629,8 @@ module agr_drain
       .poison_flits_i   (LengthWidth'(packet_flits_q + 1'b1)),
       .event_o          (event_o),
       .event_ready_i    (event_ready_i),
-      .lost_o           (event_lost_o)
+      .lost_o           (event_lost_o),
+      .due_o            (event_due_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -23,14 +23,15 @@ module agr_drain_log
     output agr_event_t                        event_o,
     // the log's holding register of this unit is free
     input  logic                              event_ready_i,
-    output logic            [  LostWidth-1:0] lost_o
+    output logic            [  LostWidth-1:0] lost_o,
+    output logic            [NumEventKinds-1:0] due_o
 );
 
   localparam int unsigned NumKinds = 5;
   localparam logic [6:0] InfoSpill = 7'd1;
   localparam logic [6:0] InfoNoCredit = 7'd2;
 
-  // one waiting event per kind, rare kinds ahead of poison drops
+  // one waiting event per kind, offered in turn
   logic full_pending_q;
   logic spill_pending_q;
   logic write_pending_q;
@@ -39,6 +40,10 @@ module agr_drain_log
   agr_event_t write_event_q;
   agr_event_t read_event_q;
   agr_event_t poison_event_q;
+  logic [NumKinds-1:0] pending;
+  logic [NumKinds-1:0] masked;
+  logic [NumKinds-1:0] pick;
+  logic [NumKinds-1:0] turn_mask_q;
   logic emit_full;
   logic emit_spill;
   logic emit_write;
@@ -47,14 +52,15 @@ module agr_drain_log
   logic event_send;
 
   // the event offered to the log stays until the log takes it
-  assign event_send  = !event_o.valid || event_ready_i;
+  assign event_send = !event_o.valid || event_ready_i;
 
-  assign emit_full   = full_pending_q && event_send;
-  assign emit_spill  = spill_pending_q && event_send && !emit_full;
-  assign emit_write  = write_pending_q && event_send && !emit_full && !emit_spill;
-  assign emit_read   = read_pending_q && event_send && !emit_full && !emit_spill && !emit_write;
-  assign emit_poison = poison_pending_q && event_send && !emit_full && !emit_spill &&
-      !emit_write && !emit_read;
+  assign pending = {
+    poison_pending_q, read_pending_q, write_pending_q, spill_pending_q, full_pending_q
+  };
+  assign masked = pending & turn_mask_q;
+  assign pick = !event_send ? '0 : (|masked) ? masked & (~masked + NumKinds'(1)) :
+      pending & (~pending + NumKinds'(1));
+  assign {emit_poison, emit_read, emit_write, emit_spill, emit_full} = pick;
 
   // An event that arrives while one of its kind still waits takes its place, so the waiting
   // one is never logged and is counted as lost instead.
@@ -88,8 +94,18 @@ module agr_drain_log
       poison_event_q <= '0;
       event_o <= '0;
       lost_o <= '0;
+      due_o <= '0;
+      turn_mask_q <= '1;
     end else begin
       lost_o <= replaced_count;
+      due_o <= '0;
+      due_o[EventDrain] <= full_i || spill_i;
+      due_o[EventAxiError] <= write_error_i || read_error_i;
+      due_o[EventPoisonDrop] <= poison_i;
+      // the kinds after the one offered come first next time
+      if (pick != '0) begin
+        turn_mask_q <= ~((pick << 1) - NumKinds'(1));
+      end
       full_pending_q <= (full_pending_q && !emit_full) || full_i;
       spill_pending_q <= (spill_pending_q && !emit_spill) || spill_i;
       write_pending_q <= (write_pending_q && !emit_write) || write_error_i;

@@ -22,6 +22,7 @@ module agr_eject
     // the log's holding register of this unit is free
     input  logic                             event_ready_i,
     output logic                             event_lost_o,
+    output logic       [  NumEventKinds-1:0] event_due_o,
     output logic       [NumNodeCounters-1:0] count_o
 );
 
@@ -212,18 +213,12 @@ module agr_eject
   end
 
   // poison drops wait for the log
-  localparam int unsigned EventDepth = 4;
-  localparam int unsigned EventPtrWidth = $clog2(EventDepth);
-  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
-
   agr_event_t drop_entry;
-  agr_event_t [EventDepth-1:0] event_queue_q;
-  logic [EventPtrWidth-1:0] event_head_q;
-  logic [EventCountWidth-1:0] event_count_q;
-  logic event_take;
-  logic queue_push;
-  logic queue_pop;
-  logic bypass;
+  logic drop_lost;
+  // nothing ranks below a poison drop
+  // verilator lint_off UNUSEDSIGNAL
+  logic fill_take;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     drop_entry = '0;
@@ -235,45 +230,31 @@ module agr_eject
     drop_entry.header = header_now;
   end
 
-  // the entry offered to the log stays until the log takes it
-  assign event_take = !event_o.valid || event_ready_i;
-  assign queue_pop = event_take && event_count_q != '0;
-  assign bypass = event_take && event_count_q == '0 && drop_packet;
-  assign queue_push = drop_packet && !bypass &&
-      (event_count_q != EventCountWidth'(EventDepth) || queue_pop);
+  agr_event_queue #(
+      .Depth(4)
+  ) u_events (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (drop_packet),
+      .entry_i      (drop_entry),
+      .fill_valid_i (1'b0),
+      .fill_entry_i ('0),
+      .fill_take_o  (fill_take),
+      .event_o      (event_o),
+      .event_ready_i(event_ready_i),
+      .lost_o       (drop_lost)
+  );
 
+  // lost entries, kinds that fell due and counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_head_q <= '0;
-      event_count_q <= '0;
-    end else begin
-      event_head_q <= event_head_q + EventPtrWidth'(queue_pop);
-      event_count_q <= event_count_q + EventCountWidth'(queue_push) -
-          EventCountWidth'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      event_queue_q[event_head_q+EventPtrWidth'(event_count_q)] <= drop_entry;
-    end
-  end
-
-  // log and counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
       event_lost_o <= 1'b0;
+      event_due_o <= '0;
       count_o <= '0;
     end else begin
-      if (queue_pop) begin
-        event_o <= event_queue_q[event_head_q];
-      end else if (bypass) begin
-        event_o <= drop_entry;
-      end else if (event_take) begin
-        event_o <= '0;
-      end
-      event_lost_o <= drop_packet && !bypass && !queue_push;
+      event_lost_o <= drop_lost;
+      event_due_o <= '0;
+      event_due_o[EventPoisonDrop] <= drop_packet;
       count_o <= '0;
       count_o[NodeCountEjected] <= pop && req_o.tlast;
       count_o[NodeCountPoisonDrop] <= drop_packet;
@@ -308,15 +289,6 @@ module agr_eject
 
   assert property (req_o.tvalid && !rsp_i.tready |=> req_o.tvalid && $stable(req_o))
   else $error("agr_eject: beat changed before it was taken");
-
-  assert property (event_o.valid && !event_ready_i |=> $stable(event_o))
-  else $error("agr_eject: entry changed before the log took it");
-
-  assert property (event_count_q <= EventCountWidth'(EventDepth))
-  else $error("agr_eject: poison-drop queue over capacity");
-
-  cover_drop_queue_full :
-  cover property (event_count_q == EventCountWidth'(EventDepth));
 `endif
 
 endmodule

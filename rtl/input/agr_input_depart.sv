@@ -30,7 +30,8 @@ module agr_input_depart
     output agr_event_t                            event_o,
     // the log's holding register of this input is free
     input  logic                                  event_ready_i,
-    output logic            [                1:0] event_lost_o,
+    output logic            [                2:0] event_lost_o,
+    output logic            [  NumEventKinds-1:0] event_due_o,
     output logic            [NumNodeCounters-1:0] count_o
 );
 
@@ -62,6 +63,7 @@ module agr_input_depart
   logic            [    NumVcs-1:0] cut_d;
   logic            [    NumVcs-1:0] cut_log;
   agr_route_word_t [    NumVcs-1:0] header_q;
+  agr_route_word_t [    NumVcs-1:0] cut_header_q;
 
   logic            [CountWidth-1:0] control_free_q;
   logic            [CountWidth-1:0] control_free_d;
@@ -164,21 +166,15 @@ module agr_input_depart
 
   assign rx_freed_o = freed_q;
 
-  // log entries
-  localparam int unsigned EventDepth = 4;
-  localparam int unsigned EventPtrWidth = $clog2(EventDepth);
-  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
-
+  // log entries, departures in a queue and cut worms after every waiting departure
   logic departure_event;
   agr_event_t departure_entry;
-  agr_event_t [EventDepth-1:0] event_queue_q;
-  logic [EventPtrWidth-1:0] event_head_q;
-  logic [EventCountWidth-1:0] event_count_q;
-  logic event_take;
-  logic queue_push;
-  logic queue_pop;
-  logic bypass;
+  agr_event_t cut_entry;
+  logic cut_take;
+  logic departure_lost;
   logic [NumVcs-1:0] cut_again;
+  logic [NumVcs-1:0] cut_capture;
+  logic [2:0] cut_lost;
 
   assign departure_event = departure_q.valid && (departure_q.drained || departure_q.discarded);
 
@@ -193,85 +189,80 @@ module agr_input_depart
     departure_entry.header = departure_word;
   end
 
-  // the entry offered to the log stays until the log takes it
-  assign event_take = !event_o.valid || event_ready_i;
-  assign queue_pop = event_take && event_count_q != '0;
-  assign bypass = event_take && event_count_q == '0 && departure_event;
-  assign queue_push = departure_event && !bypass &&
-      (event_count_q != EventCountWidth'(EventDepth) || queue_pop);
-
-  // cut worms, after every waiting departure
+  // lowest pending channel
   always_comb begin
-    cut_log = '0;
-    if (event_take && event_count_q == '0 && !departure_event) begin
-      for (int v = NumVcs - 1; v >= 0; v--) begin
-        if (cut_q[v]) begin
-          cut_log = NumVcs'(1) << v;
-        end
+    cut_entry = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (cut_q[v]) begin
+        cut_entry.valid  = 1'b1;
+        cut_entry.kind   = EventCut;
+        cut_entry.port   = PortWidth'(Port);
+        cut_entry.epoch  = agr_epoch_t'(cut_header_q[v].epoch);
+        cut_entry.info   = 7'(v);
+        cut_entry.header = cut_header_q[v];
       end
     end
   end
 
+  agr_event_queue #(
+      .Depth(4)
+  ) u_events (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (departure_event),
+      .entry_i      (departure_entry),
+      .fill_valid_i (cut_entry.valid),
+      .fill_entry_i (cut_entry),
+      .fill_take_o  (cut_take),
+      .event_o      (event_o),
+      .event_ready_i(event_ready_i),
+      .lost_o       (departure_lost)
+  );
+
+  // Each cut keeps the routing word of its worm, because a looped-back head can reach the
+  // channel before the cut is logged.
+  assign cut_log = cut_take ? NumVcs'(1) << cut_entry.info[VcWidth-1:0] : '0;
   assign cut_again = cut_start_i & cut_q & ~cut_log;
+  assign cut_capture = cut_start_i & ~cut_again;
   assign cut_d = (cut_q & ~cut_log) | cut_start_i;
+
+  always_comb begin
+    cut_lost = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      cut_lost = cut_lost + 3'(cut_again[v]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_q <= '0;
       header_q <= '0;
+      cut_header_q <= '0;
     end else begin
       cut_q <= cut_d;
       if (head_write_i) begin
         header_q[write_vc_i] <= arrival_word_i;
       end
-    end
-  end
-
-  // departure queue
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_head_q <= '0;
-      event_count_q <= '0;
-    end else begin
-      event_head_q <= event_head_q + EventPtrWidth'(queue_pop);
-      event_count_q <= event_count_q + EventCountWidth'(queue_push) -
-          EventCountWidth'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      event_queue_q[event_head_q+EventPtrWidth'(event_count_q)] <= departure_entry;
-    end
-  end
-
-  // event log and counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
-      event_lost_o <= '0;
-      count_o <= '0;
-    end else begin
-      if (event_take) begin
-        event_o <= '0;
-        if (queue_pop) begin
-          event_o <= event_queue_q[event_head_q];
-        end else if (bypass) begin
-          event_o <= departure_entry;
-        end else begin
-          for (int v = 0; v < NumVcs; v++) begin
-            if (cut_log[v]) begin
-              event_o.valid  <= 1'b1;
-              event_o.kind   <= EventCut;
-              event_o.port   <= PortWidth'(Port);
-              event_o.epoch  <= agr_epoch_t'(header_q[v].epoch);
-              event_o.info   <= 7'(v);
-              event_o.header <= header_q[v];
-            end
-          end
+      for (int v = 0; v < NumVcs; v++) begin
+        if (cut_capture[v]) begin
+          cut_header_q[v] <= header_q[v];
         end
       end
-      event_lost_o <= {|cut_again, departure_event && !bypass && !queue_push};
+    end
+  end
+
+  // lost entries, kinds that fell due and counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_lost_o <= '0;
+      event_due_o <= '0;
+      count_o <= '0;
+    end else begin
+      event_lost_o <= cut_lost + 3'(departure_lost);
+      event_due_o <= '0;
+      event_due_o[EventCut] <= |cut_start_i;
+      event_due_o[EventUnreachable] <= departure_event && departure_q.discarded;
+      event_due_o[EventDrain] <= departure_event && departure_q.drained;
       count_o <= '0;
       count_o[NodeCountUnreachable] <= departure_event && departure_q.discarded;
       count_o[NodeCountDrained] <= departure_event && departure_q.drained;
@@ -297,17 +288,11 @@ module agr_input_depart
   assert property (!(departure_q.drained && departure_q.discarded))
   else $error("agr_input_depart: packet both drained and discarded");
 
-  assert property (event_o.valid && !event_ready_i |=> $stable(event_o))
-  else $error("agr_input_depart: entry changed before the log took it");
+  assert property (|cut_log |-> $onehot(cut_log) && (cut_log & cut_q) == cut_log)
+  else $error("agr_input_depart: cut logged for a channel without a pending cut");
 
-  assert property (event_count_q <= EventCountWidth'(EventDepth))
-  else $error("agr_input_depart: departure queue over capacity");
-
-  assert property (|cut_log |-> event_count_q == '0 && !departure_event)
-  else $error("agr_input_depart: cut logged ahead of a departure");
-
-  cover_departure_queue_full :
-  cover property (event_count_q == EventCountWidth'(EventDepth));
+  cover_cut_waits :
+  cover property (cut_q != '0 && !cut_take);
 `endif
 
 endmodule

@@ -28,7 +28,8 @@ module agr_input_unit
     input  logic             [  NumTorusPorts-1:0] control_ports_i,
     output agr_event_t                             event_o,
     input  logic                                   event_ready_i,
-    output logic             [                1:0] event_lost_o,
+    output logic             [                2:0] event_lost_o,
+    output logic             [  NumEventKinds-1:0] event_due_o,
     output logic             [NumNodeCounters-1:0] count_o
 );
 
@@ -624,6 +625,7 @@ module agr_input_unit
       .event_o       (event_o),
       .event_ready_i (event_ready_i),
       .event_lost_o  (event_lost_o),
+      .event_due_o   (event_due_o),
       .count_o       (count_o)
   );
 

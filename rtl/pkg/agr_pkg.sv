@@ -399,6 +399,8 @@ package agr_pkg;
     EventBeginRefused  = 4'd15
   } agr_event_kind_e;
 
+  localparam int unsigned NumEventKinds = 2 ** $bits(agr_event_kind_e);
+
   typedef struct packed {
     logic                 valid;
     agr_event_kind_e      kind;

@@ -328,7 +328,8 @@ module agr_proto_select
     end
   end
 
-  assign event_o = queue_count_q != '0 ? queue_q[queue_head_q] : '0;
+  // offered only when the log's holding register can take it, or it would be counted lost there
+  assign event_o = queue_pop ? queue_q[queue_head_q] : '0;
 
   // assertions
 `ifndef SYNTHESIS

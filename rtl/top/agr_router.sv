@@ -154,8 +154,12 @@ module agr_router
   // events and counters
   agr_event_t [NumEventSrcs-1:0] events;
   logic [NumEventSrcs-1:0] event_free;
-  logic [NumTorusPorts-1:0][1:0] input_events_lost;
+  logic [NumTorusPorts-1:0][2:0] input_events_lost;
   logic eject_event_lost;
+  logic [NumTorusPorts-1:0][NumEventKinds-1:0] input_events_due;
+  logic [NumEventKinds-1:0] eject_events_due;
+  logic [NumEventKinds-1:0] drain_events_due;
+  logic [NumEventKinds-1:0] events_due;
   logic [NumPorts-1:0][NumPortCounters-1:0] port_count;
   logic [NumPortCounters-1:0] node_port_count;
   logic [NumPortCounters-1:0] service_port_count;
@@ -241,6 +245,7 @@ module agr_router
         .event_o        (events[EventSrcInput+p]),
         .event_ready_i  (event_free[EventSrcInput+p]),
         .event_lost_o   (input_events_lost[p]),
+        .event_due_o    (input_events_due[p]),
         .count_o        (node_count[p])
     );
   end
@@ -289,6 +294,7 @@ module agr_router
       .event_o      (events[EventSrcEject]),
       .event_ready_i(event_free[EventSrcEject]),
       .event_lost_o (eject_event_lost),
+      .event_due_o  (eject_events_due),
       .count_o      (node_count[NodeCountSrcEject])
   );
 
@@ -396,6 +402,7 @@ module agr_router
       .event_o         (events[EventSrcDrain]),
       .event_ready_i   (event_free[EventSrcDrain]),
       .event_lost_o    (drain_events_lost),
+      .event_due_o     (drain_events_due),
       .count_o         (node_count[NodeCountSrcDrain])
   );
 
@@ -546,6 +553,13 @@ module agr_router
   );
 
   // registers
+  always_comb begin
+    events_due = eject_events_due | drain_events_due;
+    for (int p = 0; p < NumTorusPorts; p++) begin
+      events_due = events_due | input_events_due[p];
+    end
+  end
+
   agr_csr #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
@@ -590,7 +604,9 @@ module agr_router
       .event_dropped_i       (control_events_dropped),
       .drain_event_lost_i    (drain_events_lost),
       .select_event_lost_i   (select_event_lost),
-      .queue_event_lost_i    ({eject_event_lost, input_events_lost}),
+      .input_event_lost_i    (input_events_lost),
+      .eject_event_lost_i    (eject_event_lost),
+      .event_due_i           (events_due),
       .select_status_i       (select_status),
       .event_free_o          (event_free),
       .window_i              (window),
