@@ -451,8 +451,8 @@ so a write error leaves the packet in the buffer for reinjection. Reinjection
 serves kept packets first, then the buffer, then the ring. A read-back lands in
 the reinjection queue (``agr_drain_reinject``) and is shown only once every
 beat arrived without error. The unit's events pass through ``agr_drain_log``,
-which holds one waiting event of each kind and offers the highest-ranked one
-to the event log until the log takes it.
+which holds one waiting event of each kind and offers them in turn, each until
+the event log takes it.
 
 Registers
 ---------
@@ -474,32 +474,33 @@ settings, store the interval exponent within 8 to 16 and give the selector's
 status word. The counters (``agr_counters``) and the event log
 (``agr_event_log``) are the other two.
 
-The event log has one holding register per source and moves one of them into
-a 64-entry RAM each cycle, round robin, while the RAM has room. Each holding
+The event log has a holding register per source and moves one of them into a
+64-entry RAM each cycle, round robin, while the RAM has room. Each holding
 register gives its source a free flag.
 
 The controller and the protocol selector read the flag in the cycle they offer
-an entry and hand the oldest entry of their queues over only when it is set.
-The inputs, the ejection unit and the drain unit are placed apart from the
+an entry, and hand the oldest entry of their queues over only when it is set,
+so their holding registers have one slot. Every other source has two. The
+inputs, the ejection unit and the drain unit are placed apart from the
 register block and register their entries, so they use the flag as the ready
-of a valid and ready pair instead. Their entry stays on the port until the
-holding register takes it. For these sources the holding register has a second
-slot, and the flag is set while at most one slot is used. The flag then comes
-straight from a register and still lets one entry per cycle through while the
-log serves that source every cycle.
+of a valid and ready pair. The flag is set while at most one slot is used, so
+it comes straight from a register and still lets one entry per cycle through
+while the log serves that source every cycle. The links, the injection unit,
+the table manager and the compute unit never wait, and lose an entry only when
+both slots are in use. A link spaces the cut entries of its recovery by one
+round of the log (20 cycles), so the two slots take its ``LINK_DOWN`` or
+``LINK_UP`` beside a cut.
 
 An input keeps its departure entries (``DRAIN``, ``UNREACHABLE``) in a queue of
-four and its cut worms as one flag per channel, with the routing word of each
-channel's last head. A departure goes to the port in the cycle after the head
-leaves if nothing waits, and the cuts follow once the queue is empty, lowest
-channel first. The ejection unit queues its poison drops in the same way. An
-entry that finds its queue full is counted as lost, which needs a log that
-stays full or a long burst from one unit while many others report.
-
-The links space the cut entries of their recovery by one round of the log (20
-cycles), so their single holding register never overflows while the log has
-room. The injection unit, the table manager and the table compute unit offer
-their entries without reading the flag.
+four (``agr_event_queue``) and its cut worms as one flag per channel, with the
+routing word of the cut worm's head copied when the cut falls due, because a
+looped-back head can reach the channel before the cut is logged. A departure
+goes to the port in the cycle after the head leaves if nothing waits, and the
+cuts follow once the queue is empty, lowest channel first. The ejection unit
+queues its poison drops in the same module. The drain unit offers its five
+waiting kinds in turn. These three units also report the kinds of their
+events in the cycle they fall due, and the interrupt status is set from those
+reports, so an entry that waits in its unit does not delay its interrupt.
 
 Reset and clocking
 ------------------

@@ -624,3 +624,185 @@ measurements, before it was built.
        ``agr_output_unit_credit`` in ``make formal`` and cover point
        ``cover_adaptive_full``. ``agr_tb_net storm 1`` and ``storm 2
        +source=hardware`` measure the drain.
+
+Findings after release 1.2
+--------------------------
+
+Release 1.2.0 was read again against its specification, its README and the
+requirements' sign-off rules. The cases below were found in the design and
+the flow and fixed. H2 changes how the inputs, the ejection unit and the
+drain unit hand their entries to the event log. That change was written and
+then reviewed by one reader with only the requirements, the plan and the
+specification before it landed, and the reader's cases follow as H8 on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Four inputs drain full-rate streams into output 7 while the buffer is
+       read for a spill or for reinjection. A read stream has gaps, and after
+       each gap the next read meets the next write in one bank. The write
+       waits in the skid register, the buffer takes no new write while the
+       skid is full, and the skid empties only into the bank the read leaves
+       free, so the drain channel ran at 0.937 flit per cycle beside a spill
+       and 0.920 beside reinjection.
+     - medium
+     - The skid holds two writes, and the buffer's ready comes from its count
+       alone. In a cycle without a read the oldest waiting write and the next
+       one are written together, one to each bank, so the skid empties at
+       every gap. Up to two tails can then be written in one cycle, which
+       the ready-packet count adds.
+     - ``agr_drain_tb read_gaps`` 1 and 2 (WREADY and reinjection
+       backpressure, which failed at 0.84 and 0.98 before the fix), and
+       ``agr_tb_single drain_write_rate`` 1 to 5 at the router (one flit per
+       cycle on output 7 beside a spill, beside reinjection and with no read,
+       with and without gaps).
+   * - H2
+     - Three worms of one input are cut by loss of signal. In the cycles
+       after the failure the link, the controller and the ejection unit log
+       as well, so the round-robin log leaves the input's holding register
+       occupied for more than a cycle. The input handed one cut to the log
+       in every cycle without a departure whatever its holding register held,
+       so two ``CUT`` entries were logged and one counted in ``EVENT_LOST``
+       with the log nearly empty. The ejection unit's poison drops and the
+       drain unit's events overran their holding registers in the same way.
+     - medium
+     - The holding registers of the inputs, the ejection unit and the drain
+       unit have two slots, and their free flag is the ready of a valid and
+       ready pair. An input keeps four departure entries in a queue and one
+       pending cut per channel, the ejection unit four poison drops. An
+       entry is lost only when its unit's queue is full, which needs a full
+       log or a run of entries from one unit faster than one per round of
+       the log.
+     - ``agr_tb_single cut_log`` on ports 0, 3 and 5 (three ``CUT`` entries,
+       none lost, which found two before the fix), ``drain_event_lost`` and
+       every link-fault and node-fault test of ``make test``.
+   * - H3
+     - After reset, with ``RING_SIZE`` still 0, ``DRAIN_STATUS`` read
+       0x40000000. ``RING_FULL`` held because a count of 0 is not below 0
+       slots.
+     - low
+     - The ring is full only when it has slots. Nothing but the status bit
+       uses the flag.
+     - Every ``agr_drain_tb`` test reads the status after reset with no ring
+       slots, and ``agr_tb_pair tables`` and ``reset_traffic`` read
+       ``DRAIN_STATUS`` and the ring pointers among the reset values.
+   * - H5
+     - ``make pnr`` laid out 12 units and not the protocol selector, which is
+       instantiated at the top level and so lies in no other unit, and the
+       synthesis report printed no endpoints of the link map, the table
+       compute unit or the selector.
+     - low
+     - The selector is in the unit list, and the report prints the worst
+       endpoints of every unit and fails when a unit has no cells.
+     - ``make pnr`` and ``make synth``.
+   * - H6
+     - Every line of ``make test`` started from one and the same register
+       image, because a start state drawn per seed had tripped two checks
+       that were not disabled in reset: the allocator's channel checks
+       (immediate assertions at time zero) and the 1R1W wrapper's same-entry
+       check at the first edge.
+     - medium
+     - Both checks are clocked and disabled during reset, and every line
+       draws its start state from its own seed. Two bench monitors read the
+       router only after the first rising edge, because a router whose
+       synchronized reset starts low from a random state takes its reset
+       values at that edge.
+     - Every line of ``make test``.
+   * - H7
+     - Five lint waivers of the top level (``map_op_ready``, ``map_op_done``,
+       ``map_op_field``, ``raise_valid``, ``raise_epoch``) gave a reason that
+       was no longer true, and would have hidden a later disconnection.
+     - low
+     - The waivers are deleted. All five signals are connected.
+     - ``make lint``.
+   * - H8
+     - A link fails with worms open on channels 1 and 4 of its input, and
+       the cut of channel 4 waits behind a departure while the log is busy.
+       Recovery loops a stored packet back on channel 4 before that cut is
+       logged. The cut took the routing word of the channel's last head, so
+       its ``CUT`` entry named the looped-back packet.
+     - high
+     - Each pending cut keeps a copy of its own worm's routing word, taken
+       when the cut falls due.
+     - ``agr_tb_single cut_word``.
+   * - H9
+     - With H2, ``IRQ_STATUS`` was set when an entry reached its holding
+       register. Software that enables only ``UNREACHABLE`` and pops on an
+       interrupt lets the log fill with other kinds, and an input's
+       ``UNREACHABLE`` then waits in its queue with no interrupt, or is lost
+       with only ``LOST`` set, against the specification's three cycles.
+     - medium
+     - The inputs, the ejection unit and the drain unit report the kinds of
+       their events in the cycle they fall due, and the interrupt status is
+       set from those reports.
+     - ``agr_tb_single irq_waiting``.
+   * - H10
+     - The specification still gave every source one holding register,
+       promised that the inputs, the ejection unit and the drain unit lose
+       nothing while the log has room, and that the injection unit loses
+       none. An input that discards a two-flit packet every second cycle
+       while two other sources report fills its queue in about 40 cycles
+       with the log half empty.
+     - medium
+     - The specification gives the slots, the queues, the seven entries one
+       input can hold and the rule that a loss needs a full log or a run
+       faster than one entry per round of the log.
+     - Specification only.
+   * - H11
+     - The specification required every source's entries in arrival order,
+       but an input logs its cuts only after its waiting departures, later
+       ones included, and the drain unit ranked its kinds.
+     - medium
+     - The specification states the input's rule (departures in order, cuts
+       after every waiting departure, lowest channel first) and the drain
+       unit's turn order. Arrival order holds for the other sources.
+     - ``agr_tb_single cut_log`` (departure entries before the cuts).
+   * - H12
+     - A link goes down and its far notice arrives at once. ``LINK_DOWN`` is
+       offered one cycle later and recovery's first ``CUT`` one cycle after
+       that. The link's single holding register still held ``LINK_DOWN``
+       unless the log served the link in that cycle, so the cut was lost
+       with the log nearly empty. A last ``CUT`` followed within a round by
+       ``LINK_UP`` was lost in the same way.
+     - medium
+     - Every source that does not read the free flag has two slots, so a
+       link loses an entry only when the log was full since its entry before
+       the previous one.
+     - ``agr_tb_single link_event_pair``.
+   * - H13
+     - The injection unit's ``UNREACHABLE`` and ``RANGE_DROP`` of one cycle,
+       and the compute unit's two restarts of one notice, reached a single
+       slot one cycle apart and could be lost with the log almost empty.
+     - low
+     - Both sources have two slots like the links, and the specification
+       gives their loss rule.
+     - No test of its own. The injection and compute tests of ``make test``
+       check that no entry is lost in their cases.
+   * - H14
+     - The drain unit offered its waiting events by rank. With a full buffer
+       that raises ``DRAIN`` each time its queue becomes full, faster than
+       the log serves the unit, ``AXI_ERROR`` and ``POISON_DROP`` were never
+       offered and each new one replaced the last.
+     - medium
+     - The drain unit offers its five kinds in turn, starting after the
+       kind it offered last.
+     - ``agr_tb_single drain_event_lost`` and the ``agr_drain_tb`` error
+       tests.
+   * - H15
+     - The protocol selector offered the oldest entry of its queue in every
+       cycle, and the log counted it as lost in every cycle in which its
+       holding register was occupied, although the selector kept it and
+       logged it later. Found by the top level's new check that the
+       controller and the selector offer an entry only to a free holding
+       register, in ``agr_tb_net random 5``.
+     - medium
+     - The selector offers an entry only in a cycle in which it hands it
+       over, as the controller does.
+     - The top level's assertion in every test, ``agr_tb_net random 5``.

@@ -606,9 +606,12 @@ that must wait holds back the flits behind it.
 
 Every looped-back or discarded packet is logged once as ``CUT`` by the link
 (see `Event log and interrupts`_) when its head leaves the store. The link
-holds back the next packet so that its entries are at least 18 cycles apart,
-and an entry is therefore lost only when the log is full. Control packets are
-not logged, because the controller resends them.
+holds back the next packet so that its entries are at least 18 cycles apart.
+The first ``CUT`` can follow ``LINK_DOWN`` in the next cycle, because the
+link's holding register has two slots, and an entry of the link is therefore
+lost only when the log was full at some time since the link's entry before
+the previous one. Control packets are not logged, because the controller
+resends them.
 
 The recovery time-out counts from the first cycle after the link left the up
 state. A notice that arrives in the cycle in which the count reaches
@@ -1330,11 +1333,14 @@ Events of the drain unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The drain unit reports to the log as source 14 with ``PORT`` = 7, at most one
-event per cycle. When several fall due together, a ``DRAIN`` event goes first,
-then a write error, a read error and a poison drop. While an event of one kind
-waits, a second of the same kind replaces it. The replaced event is lost and
-counted in ``EVENT_LOST`` like an event that finds the holding register
-occupied, and the node counters count both.
+event per cycle. It keeps one waiting event of each of five kinds, in this
+order: ``DRAIN`` for a staging queue full without credit, ``DRAIN`` for a
+spill, a write error, a read error and a poison drop. It offers them in turn,
+starting with the first waiting kind after the kind it offered last (after
+reset, with the first kind), and an offered event stays on its port until the
+log takes it. While an event of one kind waits, a second of the same kind
+replaces it. The replaced event is lost and counted in ``EVENT_LOST``, and the
+node counters count both. Its interrupt bit is set in either case.
 
 Registers
 ---------
@@ -2371,14 +2377,17 @@ Event log and interrupts
 ------------------------
 
 Units report events to the register block, which keeps them in a log of 64
-entries. Each of 19 sources has one holding register. An event is taken into
-its source's holding register in the cycle it arrives, and the holding
-registers move into the log one entry per cycle, in round-robin order over the
-sources. Entries of one source are logged in the order they arrived. The log
-is empty after reset, and a source logs only the events listed below for it.
-Link-down and link-up events carry epoch 0, because the link layer holds no
-table state. The ejection unit logs exactly one poison-drop event per poisoned
-packet it discards and nothing else.
+entries. Each of the 19 sources has a holding register, of one slot for the
+controller and the protocol selector and of two slots for every other source.
+The holding registers move into the log one entry per cycle, in round-robin
+order over the sources that hold an entry, while the log has room, so a
+source with an entry is served at least once in every 19 cycles until the log
+is full. Each holding register gives its source a free flag. The log and
+every holding register are empty after reset, and every free flag is set. A
+source logs only the events listed below for it. Link-down and link-up events
+carry epoch 0, because the link layer holds no table state. The ejection unit
+reports exactly one poison-drop event per poisoned packet it discards and
+nothing else, and each is logged or counted as lost.
 
 ``EVENT_COUNT`` (bits 6:0) gives the entries in the log, 0 to 64.
 ``EVENT_DATA0`` to ``EVENT_DATA3`` show the oldest entry and read as zero
@@ -2424,7 +2433,8 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
    * - ``EVENT_DATA3``
      - 31:0
      - ``TIME``
-     - core cycles since reset when the event arrived, wrapping
+     - core cycles since reset when the entry reached its holding register,
+       wrapping
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -2617,37 +2627,56 @@ write of any value to ``EVENT_POP`` removes the oldest entry.
      - 0
      - bits 63:0 of the notice
 
-A drained or unreachable packet is logged and counted when its head
-leaves towards output 7. When a departure event and cut events of one input
-fall due together, the departure is logged first and the cuts follow at most
-one per cycle, lowest channel first. The injection unit hands the log at most
-one entry per cycle, a departure entry first, and loses none.
+A drained or unreachable packet is counted, and its entry falls due, when its
+head leaves towards output 7. An input logs its departure entries in the order
+they fell due. A cut is logged only in a cycle in which no departure entry of
+the input waits or falls due, so cuts follow every departure that fell due
+before them and can follow later ones too. Cuts of several channels follow at
+most one per cycle, lowest channel first, and each ``CUT`` carries the routing
+word of its own worm's head. The drain unit orders its entries as in `Events
+of the drain unit`_, and every other source logs its entries in the order they
+arrived. The injection unit hands the log at most one entry per cycle, a
+departure entry before a drop that falls due in the same cycle.
 
-An event of a link, the injection unit, the table manager or the table compute
-unit is lost when it arrives while its source's holding register is still
-occupied. This happens when one source reports faster than the log drains, or
-when the log is full, because a holding register is not emptied until software
-pops an entry. The inputs, the ejection unit and the drain unit wait instead
-until their holding register can take the event, so while the log has room
-they lose none and each can log one entry per cycle. An input keeps up to four
-departure events in a queue and one pending cut per channel. The ejection unit
-keeps up to four poison drops in a queue. A departure or poison drop that finds
-its queue full is lost, and so is a cut of a channel whose previous cut is not
-yet logged. The reconfiguration controller can raise several events in one
+An entry of a link, the injection unit, the table manager or the table compute
+unit is taken into its holding register in the cycle it arrives, and is lost
+when both slots are occupied and neither is emptied in that cycle. This
+happens when the source reports more than two entries within one round of the
+log, or when the log is full, because a holding register is not emptied until
+software pops an entry.
+
+The inputs, the ejection unit and the drain unit wait instead until their
+holding register can take the entry, which it can while at most one of its
+slots is in use, and they keep waiting entries in the unit. An input keeps up
+to four departure entries in a queue besides the one offered on its port, and
+one pending cut per channel. The ejection unit keeps up to four poison drops
+in the same way. A departure or poison drop that finds its queue full is lost,
+and so is a cut of a channel whose previous cut is not yet logged. Up to seven
+entries of one input can thus wait, so a loss needs a full log or a run of
+entries from one unit faster than one per round of the log. For example, an
+input that discards a two-flit packet every second cycle while two other
+sources report fills its queue in about 40 cycles.
+
+The reconfiguration controller can raise several events in one
 cycle. It keeps them in a queue of 8, in the order arrivals by port, resends
 by port, the looked-up resend, declaration, merge, window open, window close,
 and hands the oldest to
 the log in every cycle in which its holding register can take it. An event that finds that queue
 full is lost as well. The protocol selector keeps its choices in a queue of 4
-in the same way, and logs them only in the automatic setting. Every lost event increments ``EVENT_LOST``
-(bits 15:0), which saturates at 0xFFFF.
+in the same way, and logs them only in the automatic setting. Every lost event
+increments ``EVENT_LOST`` (bits 15:0), which saturates at 0xFFFF, and several
+events lost in one cycle are all counted.
 
 Interrupts
 ~~~~~~~~~~
 
-``IRQ_STATUS`` bit k, for k from 1 to 15, is set when an event of kind k
-arrives at the register block, whether it is logged or lost. Bit 0 (``LOST``)
-is set when an event is lost. Writing a one to a bit clears it, and writing
+``IRQ_STATUS`` bit k, for k from 1 to 15, is set when an event of kind k falls
+due in an input, the ejection unit or the drain unit, whether it is logged
+later or lost, and when an event of kind k of any other source reaches the
+register block, whether it is taken into its holding register or lost. An
+event that waits in the queue of the controller or the protocol selector
+reaches the register block when it is handed to the log. Bit 0 (``LOST``) is
+set when an event is lost. Writing a one to a bit clears it, and writing
 zero leaves it. ``IRQ_ENABLE`` has the same layout. ``irq_o`` is high while
 any bit is set in both registers. It follows an event by at most three cycles,
 and a clear or enable write by at most two cycles after the access phase.
@@ -2865,13 +2894,15 @@ next chapter.
      - Outcome
    * - events of several sources in one cycle
      - all kept, order between sources free
-   * - link, injection, table manager or compute event while its source's
-       holding register is occupied
+   * - link, injection, table manager or compute event while both slots of
+       its source's holding register are occupied and neither is emptied
      - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
-   * - input, ejection or drain-unit event while its source's holding
-       register is occupied
-     - waits in its unit, none lost while the log has room
+   * - input, ejection or drain-unit event while two slots of its source's
+       holding register are occupied
+     - waits in its unit
    * - departure or poison drop while its unit's queue of four is full
+     - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
+   * - cut of a channel whose previous cut is not yet logged
      - lost, counted in ``EVENT_LOST`` and ``IRQ_STATUS.LOST``
    * - drain-unit event while one of its kind waits in the drain unit
      - the waiting one is replaced, counted in ``EVENT_LOST`` and
