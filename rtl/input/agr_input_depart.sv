@@ -243,9 +243,11 @@ module agr_input_depart
       if (head_write_i) begin
         header_q[write_vc_i] <= arrival_word_i;
       end
+      // a head written in the cycle of its cut is the worm's own
       for (int v = 0; v < NumVcs; v++) begin
         if (cut_capture[v]) begin
-          cut_header_q[v] <= header_q[v];
+          cut_header_q[v] <= head_write_i && write_vc_i == VcWidth'(v) ? arrival_word_i :
+              header_q[v];
         end
       end
     end
