@@ -167,6 +167,39 @@ and besides them one ``LINK_DOWN`` with cause loss of signal, one
 one packet, and both other packets must reach their neighbours as poisoned
 fragments.
 
+``agr_tb_single cut_word`` fills the log to 64 entries with refused commits
+and sends two single-flit packets for a node outside the torus into input
+``+port``, whose ``UNREACHABLE`` entries then occupy both slots of the input's
+holding register. A packet for the neighbour on that port crosses the router
+from another input at one flit in twelve cycles, and while it is open on the
+port the neighbour starts two worms of 9 flits on the packet's channel and one
+other adaptive channel, of which it sends 2 to 4 flits. The link is cut in
+both directions with loss of signal and ``RECOVERY_TIMEOUT`` at 0, and the far
+end's notice then arrives through another port, so the stored packet is
+looped back into the input on a cut channel while both cuts still wait there.
+``FLIT_IN`` of the port must grow by the packet's length. The log is then
+read, and it must hold the 64 refusals, both discards ahead of the input's two
+``CUT`` entries, one ``CUT`` per channel with the routing word and epoch of its
+own worm's head, one ``LINK_DOWN`` and one ``CUT`` of the link for the
+looped-back packet (``INFO`` bit 3 set, the word as sent). The input's entry
+for the loop-back channel must be stamped later than the link's, which shows
+that the looped-back head left the store before that cut was logged.
+``EVENT_LOST`` must not change, and the looped-back packet must leave the
+router once.
+
+``agr_tb_single irq_waiting`` enables only the ``UNREACHABLE`` interrupt,
+fills the log to 64 entries with refused commits and does not pop. Two drained
+packets into input ``+port`` fill its holding register, and ``irq_o`` must
+stay low. A packet for a node outside the torus is then discarded, and its
+entry waits in the input. ``irq_o`` must rise within three cycles of the head
+leaving towards output 7 (a probe on the drain channel), with
+``IRQ_STATUS`` bit 8 set and ``EVENT_COUNT`` still 64. Five more discards
+follow, four of which fill the input's queue, so the last must be counted in
+``EVENT_LOST`` and set ``IRQ_STATUS.LOST``. Once the log is read, the input
+must have logged the two drains and the first five discards in the order they
+fell due, each with its port, channel, epoch and routing word, and the waiting
+discard must be stamped no earlier than the first read.
+
 ``agr_tb_pair tables`` and ``reset_traffic`` read the configuration and drain
 ring registers against their reset values after reset. ``RING_WRITE_PTR``,
 ``RING_READ_PTR`` and ``DRAIN_STATUS`` must read zero with ``RING_SIZE`` at 0.

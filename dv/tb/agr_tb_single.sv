@@ -387,6 +387,28 @@ module agr_tb_single;
     if (node.dut.drain_valid && node.dut.drain_flit.vc == VcControl && is_head(node.dut.drain_flit.ftype))
       drained_ids.push_back(agr_tb_packet::id_of(node.dut.drain_flit.data));
 
+  // rising edges of irq_o, and heads discarded on channel 1 of output 7
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned id;
+  } timed_id_t;
+  longint unsigned irq_rises[$];
+  timed_id_t discarded_heads[$];
+  logic irq_last;
+
+  always @(posedge clock_if.clk) begin
+    if (node.irq === 1'b1 && irq_last !== 1'b1) irq_rises.push_back(current_cycle);
+    irq_last = node.irq;
+    if (node.dut.drain_valid && node.dut.drain_flit.vc == VcEscape &&
+        is_head(node.dut.drain_flit.ftype))
+      discarded_heads.push_back('{current_cycle, agr_tb_packet::id_of(node.dut.drain_flit.data)});
+  end
+
+  function automatic longint discard_cycle(int unsigned id);
+    foreach (discarded_heads[i]) if (discarded_heads[i].id == id) return longint'(discarded_heads[i].cycle);
+    return -1;
+  endfunction
+
   task automatic start_probes();
     for (int p = 0; p < NumTorusPorts; p++) escape_avail[p].delete();
     probe_rx.delete();
@@ -5037,6 +5059,385 @@ module agr_tb_single;
         fail($sformatf("%s left without a poisoned tail", packets[v].describe()));
   endtask
 
+  // a node outside the programmed torus, whose table entry is unreachable
+  function automatic int unsigned outside_node();
+    agr_node_t node_id = here;
+    node_id.x = CoordWidth'(SizeX + 1);
+    return int'(node_id);
+  endfunction
+
+  // refused commits, one at a time, until the log holds 64 entries
+  task automatic fill_log();
+    logic [31:0] count;
+    host.apb.read(RegEventCount, count);
+    while (count[6:0] < 7'd64) begin
+      host.apb.write(RegCommit, 32'(active_epoch + 2));
+      cycles(4);
+      host.apb.read(RegEventCount, count);
+    end
+    cycles(20);
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+  endtask
+
+  // pops until the log stays empty
+  task automatic drain_log(ref agr_tb_event_t events[$]);
+    logic [31:0] count;
+    do begin
+      host.read_events(events);
+      cycles(40);
+      host.apb.read(RegEventCount, count);
+    end while (count[6:0] != 0);
+  endtask
+
+  // a notice of the far end of port, as that node would flood it
+  function automatic void push_far_notice(int unsigned via, int unsigned port,
+                                          logic [SeqWidth-1:0] last_seq);
+    agr_control_flit_t notice = '0;
+    agr_flit_t flit;
+    agr_flit_t flits[$];
+    notice.kind = ControlNotice;
+    notice.epoch = agr_epoch_t'(active_epoch + 1);
+    notice.origin = NodeWidth'(neighbour(port));
+    notice.origin_port = PortWidth'(port ^ 1);
+    notice.fault = FaultLossOfSignal;
+    notice.last_seq = last_seq;
+    flit.poison = 1'b0;
+    flit.ftype = FlitHeadTail;
+    flit.vc = VcControl;
+    flit.data = notice;
+    flits.push_back(flit);
+    bfm[via].push_packet(flits);
+  endfunction
+
+  function automatic bit same_entry(agr_tb_event_t entry, agr_event_kind_e kind, int unsigned source,
+                                    int unsigned port, int unsigned vc, agr_route_word_t word);
+    return entry.kind == kind && entry.source == 5'(source) && entry.port == PortWidth'(port) &&
+           entry.info[2:0] == 3'(vc) && entry.epoch == word.epoch && entry.header == word;
+  endfunction
+
+  // With the log full and only UNREACHABLE enabled, a discard that waits in its input still
+  // raises irq_o within three cycles of leaving towards output 7. Two drains hold the input's
+  // holding register, so the discard is the one offered, four more fill the queue and the next
+  // one is lost.
+  task automatic test_irq_waiting();
+    localparam int unsigned Queued = 4;
+    int unsigned port;
+    int unsigned dst;
+    agr_tb_packet packet;
+    agr_tb_packet discards[$];
+    sent_record_t record;
+    agr_tb_event_t events[$];
+    agr_tb_event_t from_input[$];
+    int unsigned refusals;
+    int unsigned others;
+    longint due;
+    longint unsigned pop_access;
+    logic [31:0] value;
+    logic [31:0] discarded_before;
+    logic [31:0] discarded_after;
+
+    if (!$value$plusargs("port=%d", port)) port = random.range(0, NumTorusPorts - 1);
+    host.read_events(events);
+    events.delete();
+    host.apb.write(RegEventLost, 32'h0);
+    host.apb.write(RegIrqEnable, 32'(1 << EventUnreachable));
+    host.apb.write(RegIrqStatus, 32'hFFFF);
+    read_node_counter(NodeCountUnreachable, discarded_before);
+    cycles(5);
+    if (node.irq !== 1'b0) fail("irq_o high with no enabled cause");
+    fill_log();
+
+    // two drains fill the input's holding register
+    for (int i = 0; i < 2; i++) begin
+      do dst = random_torus_node(); while (dst == here_id || dst == neighbour(port));
+      packet = neighbour_packet(port, dst, VcEscape, 1, 0, 1'b1, 1'b0, 1'b1, active_epoch + 2);
+      record = records[packet.id];
+      record.in_port = PortNode;
+      record.word.escape = 1'b0;
+      record.word.reinjected = 1'b1;
+      records[packet.id] = record;
+    end
+    cycles(60);
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+    host.apb.read(RegIrqStatus, value);
+    if (!value[EventDrain]) fail($sformatf("IRQ_STATUS 0x%04h after two drains", value[15:0]));
+    if (node.irq !== 1'b0) fail("irq_o high after drains with only UNREACHABLE enabled");
+
+    // the discard waits in the input, and its interrupt does not
+    irq_rises.delete();
+    discards.push_back(neighbour_packet(port, outside_node(), VcAdaptive0, 2, 0, 1'b0, 1'b0, 1'b0));
+    for (int waited = 0; waited < 200 && discard_cycle(discards[0].id) < 0; waited++) cycles(1);
+    cycles(10);
+    due = discard_cycle(discards[0].id);
+    if (due < 0) fail("the unreachable packet never left towards output 7");
+    else if (irq_rises.size() == 0) fail("irq_o stayed low after the unreachable packet fell due");
+    else begin
+      $display("MEASURED irq_waiting port %0d: irq_o %0d cycles after the discard fell due", port,
+               longint'(irq_rises[0]) - due);
+      if (longint'(irq_rises[0]) < due || longint'(irq_rises[0]) > due + 3)
+        fail($sformatf("irq_o rose in cycle %0d, the discard fell due in cycle %0d", irq_rises[0],
+                       due));
+    end
+    host.apb.read(RegIrqStatus, value);
+    if (!value[EventUnreachable] || value[0])
+      fail($sformatf("IRQ_STATUS 0x%04h with the discard waiting", value[15:0]));
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+    host.apb.read_expect(RegEventLost, 32'd0, 32'hFFFF);
+
+    // four more fill the queue, and the fifth beyond the offered one is lost
+    for (int i = 0; i <= Queued; i++)
+      discards.push_back(neighbour_packet(port, outside_node(), VcAdaptive0, 2, 0, 1'b0, 1'b0,
+                                          1'b0));
+    for (int waited = 0; waited < 400 && discard_cycle(discards[$].id) < 0; waited++) cycles(1);
+    cycles(20);
+    read_node_counter(NodeCountUnreachable, discarded_after);
+    if (discarded_after - discarded_before != discards.size())
+      fail($sformatf("UNREACHABLE counted %0d of %0d discards", discarded_after - discarded_before,
+                     discards.size()));
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+    host.apb.read(RegEventLost, value);
+    if (value[15:0] != 16'd1) fail($sformatf("EVENT_LOST %0d after eight departures into a full log",
+                                             value[15:0]));
+    host.apb.read(RegIrqStatus, value);
+    if (!value[0]) fail($sformatf("IRQ_STATUS 0x%04h without LOST", value[15:0]));
+
+    // the refusals, then the input's seven kept entries in the order they fell due
+    host.apb.read(RegEventCount, value);
+    @(negedge clock_if.clk);
+    pop_access = read_access_cycle;
+    drain_log(events);
+    foreach (events[i]) begin
+      if (events[i].source == 5'(EventSrcInput + port)) from_input.push_back(events[i]);
+      else if (events[i].source == 5'(EventSrcTable) && events[i].kind == EventCommitRefused)
+        refusals++;
+      else begin
+        others++;
+        $display("irq_waiting: entry of kind %0d from source %0d", events[i].kind, events[i].source);
+      end
+    end
+    if (refusals != 64 || others != 0)
+      fail($sformatf("%0d refusals and %0d other entries besides the input's", refusals, others));
+    if (from_input.size() != 2 + Queued + 1)
+      fail($sformatf("%0d entries of input %0d, expected %0d", from_input.size(), port, 3 + Queued));
+    foreach (from_input[i]) begin
+      if (i < 2) begin
+        if (from_input[i].kind != EventDrain || from_input[i].info[2:0] != VcEscape)
+          fail($sformatf("entry %0d of the input: kind %0d info 0x%02h", i, from_input[i].kind,
+                         from_input[i].info));
+      end else if (i - 2 < discards.size() &&
+                   !same_entry(from_input[i], EventUnreachable, EventSrcInput + port, port,
+                               VcAdaptive0, records[discards[i-2].id].word))
+        fail($sformatf("entry %0d of the input: kind %0d port %0d epoch %0d info 0x%02h header %016h, expected the discard of %016h",
+                       i, from_input[i].kind, from_input[i].port, from_input[i].epoch,
+                       from_input[i].info, from_input[i].header, records[discards[i-2].id].word));
+    end
+
+    // the waiting discard is stamped when it reached the holding register, after the first pop
+    if (from_input.size() > 2 &&
+        reset.release_cycle + longint'(from_input[2].time_stamp) + 8 < pop_access)
+      fail($sformatf("the waiting discard is stamped %0d, the log was first popped in cycle %0d",
+                     from_input[2].time_stamp, pop_access - reset.release_cycle));
+    host.apb.read_expect(RegEventLost, 32'd1, 32'hFFFF);
+    host.apb.write(RegIrqStatus, 32'hFFFF);
+    cycles(4);
+    if (node.irq !== 1'b0) fail("irq_o high after IRQ_STATUS was cleared");
+    wait_delivered();
+  endtask
+
+  // Two worms of one input are cut while the log is full and the input's holding register holds
+  // two discards, so both cuts wait in the input. The far end's notice then loops a stored packet
+  // back into the input on one of the cut channels. Every CUT must keep its own head's routing
+  // word, and nothing is lost.
+  task automatic test_cut_word();
+    int unsigned port;
+    int unsigned from;
+    int unsigned via;
+    int unsigned vc;
+    int unsigned other;
+    int unsigned ports[$];
+    int unsigned refusals;
+    int unsigned downs;
+    int unsigned others;
+    int unsigned cut_index[NumVcs];
+    agr_tb_packet transit;
+    agr_tb_packet worms[2];
+    agr_tb_packet discards[$];
+    agr_route_word_t stored_word;
+    sent_record_t record;
+    agr_tb_event_t events[$];
+    agr_tb_event_t input_entries[$];
+    agr_tb_event_t link_cuts[$];
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    logic [31:0] flit_in_before;
+    logic [31:0] flit_in;
+    longint unsigned access;
+    logic [SeqWidth-1:0] accepted;
+    bit found;
+
+    if (!$value$plusargs("port=%d", port)) port = random.range(0, NumTorusPorts - 1);
+    host.apb.write(RegResendTimeout, 32'd0);
+    host.apb.write(RegRecoveryTimeout, 32'd0);
+    host.read_events(events);
+    events.delete();
+    host.apb.read(RegEventLost, lost_before);
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (q != port && agr_model_min_ports(int'(here_id), int'(neighbour(q)), -1) == (1 << q))
+        ports.push_back(q);
+    ports.shuffle();
+    if (ports.size() < 3) $fatal(1, "fewer than three neighbours with one minimal port");
+    from = ports[0];
+    via = ports[1];
+    fill_log();
+
+    // two discards hold the input's holding register
+    for (int i = 0; i < 2; i++)
+      discards.push_back(neighbour_packet(port, outside_node(), VcAdaptive0, 1, 0, 1'b0, 1'b0,
+                                          1'b0));
+    cycles(40);
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+
+    // a slow packet for the neighbour on port, through input from
+    bfm[from].send_one_in = 12;
+    transit = neighbour_packet(from, neighbour(port), VcAdaptive0, MaxPacketFlits);
+    found = 1'b0;
+    for (int waited = 0; waited < 300 && !found; waited++) begin
+      cycles(1);
+      foreach (monitor[port].tx_heads[i])
+        if (agr_tb_packet::id_of(monitor[port].tx_heads[i].data) == transit.id) begin
+          found = 1'b1;
+          vc = monitor[port].tx_heads[i].vc;
+          stored_word = monitor[port].tx_heads[i].data[RouteWordWidth-1:0];
+        end
+    end
+    if (!found) $fatal(1, "the packet for neighbour %0d never left on port %0d", neighbour(port), port);
+    do other = random.range(VcAdaptive0, NumVcs - 1); while (other == vc);
+
+    // worms on the transit's channel and one other, head and 2 to 4 flits each
+    bfm[port].send_one_in = 3;
+    worms[0] = neighbour_packet(port, neighbour(ports[1]), vc, MaxPacketFlits);
+    worms[1] = neighbour_packet(port, neighbour(ports[2]), other, MaxPacketFlits);
+    foreach (worms[i]) begin
+      int unsigned keep = random.range(2, 4);
+      int unsigned v = i == 0 ? vc : other;
+      while (bfm[port].tx_queue[v].size() > keep) void'(bfm[port].tx_queue[v].pop_back());
+    end
+    while (bfm[port].queued() != 0) cycles(1);
+    cycles(Latency + 2);
+    if (bfm[from].tx_queue[VcAdaptive0].size() == 0)
+      $fatal(1, "the transit packet was whole before the cut");
+    read_port_counter(port, PortCountFlitIn, flit_in_before, access);
+
+    // loss of signal both ways, then the far end's notice with the last number it accepted
+    accepted = bfm[port].rx_expected - 1'b1;
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
+    to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    to_neighbour[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    record = records[transit.id];
+    record.in_port = port;
+    records[transit.id] = record;
+    cycles(20);
+    push_far_notice(via, port, accepted);
+
+    // the transit comes back into the input, counted as arriving flits
+    flit_in = flit_in_before;
+    for (int waited = 0; waited < 2000 && flit_in - flit_in_before < transit.length; waited += 10) begin
+      cycles(10);
+      read_port_counter(port, PortCountFlitIn, flit_in, access);
+    end
+    bfm[from].send_one_in = 1;
+    bfm[port].send_one_in = 1;
+    if (flit_in - flit_in_before != transit.length)
+      fail($sformatf("%0d flits looped back into input %0d, the stored packet has %0d",
+                     flit_in - flit_in_before, port, transit.length));
+    cycles(100);
+    for (int v = 0; v < NumVcs; v++) open_frame[port][v] = null;
+    host.apb.read_expect(RegEventCount, 32'd64, 32'h7F);
+
+    // the log
+    drain_log(events);
+    host.apb.read(RegEventLost, lost_after);
+    foreach (cut_index[v]) cut_index[v] = 0;
+    foreach (events[i]) begin
+      if (events[i].source == 5'(EventSrcInput + port)) begin
+        input_entries.push_back(events[i]);
+        $display("cut_word: input entry kind %0d info 0x%02h header %016h time %0d",
+                 events[i].kind, events[i].info, events[i].header, events[i].time_stamp);
+      end else if (events[i].source == 5'(EventSrcLink + port)) begin
+        $display("cut_word: link entry kind %0d info 0x%02h header %016h time %0d",
+                 events[i].kind, events[i].info, events[i].header, events[i].time_stamp);
+        if (events[i].kind == EventLinkDown && events[i].info[1:0] == FaultLossOfSignal) downs++;
+        else if (events[i].kind == EventCut) link_cuts.push_back(events[i]);
+        else others++;
+      end else if (events[i].source == 5'(EventSrcTable) && events[i].kind == EventCommitRefused)
+        refusals++;
+      else if (events[i].source != 5'(EventSrcControl)) begin
+        others++;
+        $display("cut_word: entry kind %0d source %0d", events[i].kind, events[i].source);
+      end
+    end
+    $display("MEASURED cut_word port %0d channels %0d and %0d: %0d entries, %0d lost", port, vc,
+             other, events.size(), lost_after[15:0] - lost_before[15:0]);
+    if (refusals != 64 || downs != 1 || others != 0)
+      fail($sformatf("%0d refusals, %0d link-down entries, %0d others", refusals, downs, others));
+    if (lost_after[15:0] != lost_before[15:0])
+      fail($sformatf("EVENT_LOST went from %0d to %0d", lost_before[15:0], lost_after[15:0]));
+
+    // the input: both discards, then one cut per worm with its own head's word
+    foreach (discards[i])
+      if (i >= input_entries.size() ||
+          !same_entry(input_entries[i], EventUnreachable, EventSrcInput + port, port, VcAdaptive0,
+                      records[discards[i].id].word))
+        fail($sformatf("input entry %0d is not the discard of %016h", i,
+                       records[discards[i].id].word));
+    for (int i = 0; i < input_entries.size(); i++) begin
+      agr_tb_event_t entry = input_entries[i];
+      int unsigned v = entry.info[2:0];
+      if (entry.kind != EventCut) continue;
+      if (v != vc && v != other) begin
+        fail($sformatf("CUT of channel %0d, no worm was cut there", v));
+        continue;
+      end
+      if (cut_index[v] != 0) fail($sformatf("second CUT of channel %0d", v));
+      cut_index[v] = i;
+      if (!same_entry(entry, EventCut, EventSrcInput + port, port, v,
+                      records[worms[v == vc ? 0 : 1].id].word))
+        fail($sformatf("CUT of channel %0d: port %0d epoch %0d header %016h, its worm's head %016h%s",
+                       v, entry.port, entry.epoch, entry.header,
+                       records[worms[v == vc ? 0 : 1].id].word,
+                       entry.header == stored_word ? " (the looped-back head)" : ""));
+    end
+    if (cut_index[vc] == 0 || cut_index[other] == 0)
+      fail($sformatf("CUT entries of channels %0d and %0d at positions %0d and %0d", vc, other,
+                     cut_index[vc], cut_index[other]));
+
+    // the link: one CUT of the looped-back packet, and its head left the store before the
+    // input's cut of that channel reached its holding register
+    if (link_cuts.size() != 1)
+      fail($sformatf("%0d CUT entries of link %0d, one packet was stored", link_cuts.size(), port));
+    else begin
+      if (link_cuts[0].info[2:0] != 3'(vc) || !link_cuts[0].info[3] || link_cuts[0].port != port ||
+          link_cuts[0].header != stored_word || link_cuts[0].epoch != stored_word.epoch)
+        fail($sformatf("link CUT info 0x%02h port %0d header %016h, stored %016h on channel %0d",
+                       link_cuts[0].info, link_cuts[0].port, link_cuts[0].header, stored_word, vc));
+      if (cut_index[vc] != 0 && input_entries[cut_index[vc]].time_stamp <= link_cuts[0].time_stamp)
+        fail($sformatf("input CUT stamped %0d, before the loop-back's CUT at %0d: the case was not reached",
+                       input_entries[cut_index[vc]].time_stamp, link_cuts[0].time_stamp));
+    end
+
+    // the worms leave as poisoned fragments, and the transit is delivered once
+    foreach (worms[i]) scoreboard.excuse(worms[i], here_id);
+    foreach (worms[i])
+      if (!listed(poisoned_ids, worms[i].id))
+        fail($sformatf("%s left without a poisoned tail", worms[i].describe()));
+    for (int waited = 0; waited < 2000 && !scoreboard.is_finished(transit.id); waited++) cycles(1);
+    if (!scoreboard.is_finished(transit.id)) begin
+      commit_next_table(active_epoch + 1);
+      wait_delivered();
+    end
+  endtask
+
+
   task automatic run_test();
     case (test_name)
       "all_ports": test_all_ports();
@@ -5111,6 +5512,8 @@ module agr_tb_single;
       "select_commit_edge": test_select_commit_edge();
       "drain_write_rate": test_drain_write_rate();
       "cut_log": test_cut_log();
+      "irq_waiting": test_irq_waiting();
+      "cut_word": test_cut_word();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
