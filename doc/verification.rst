@@ -200,6 +200,23 @@ must have logged the two drains and the first five discards in the order they
 fell due, each with its port, channel, epoch and routing word, and the waiting
 discard must be stamped no earlier than the first read.
 
+``agr_tb_single link_event_pair`` cuts every link but the one of port
+``+spare`` with loss of signal in one cycle. Beforehand, every other
+neighbour sends one worm of 9 flits on each adaptive channel to the neighbour
+opposite, at about one flit in three cycles, the host sends a packet to every
+neighbour on a cut port, and the far end's notice of one cut link is sent
+through the spare ``+lead`` cycles before the cut (0 by default).
+``RECOVERY_TIMEOUT`` is ``+timeout`` (1 by default). With ``+whole`` only the
+host's packets are sent. The log is read throughout, so it always has room.
+Every cut link must log one ``LINK_DOWN`` and a ``CUT`` of every packet left
+open on its transmitter, a discard for a link without the notice, with its
+``CUT`` entries at least 18 cycles apart. Every worm whose tail was still at
+its neighbour must be logged once as ``CUT`` by its input. ``EVENT_LOST`` must
+stay 0, and at least one link must log its first ``CUT`` in the cycle after
+its ``LINK_DOWN``. Worms whose output link was cut too end in that link's
+retry store, so the cut tracker accepts a discard by the link in place of a
+poisoned fragment.
+
 ``agr_tb_pair tables`` and ``reset_traffic`` read the configuration and drain
 ring registers against their reset values after reset. ``RING_WRITE_PTR``,
 ``RING_READ_PTR`` and ``DRAIN_STATUS`` must read zero with ``RING_SIZE`` at 0.

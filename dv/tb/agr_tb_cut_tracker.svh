@@ -10,6 +10,7 @@ class agr_tb_cut_tracker extends agr_tb_flit_listener;
   // by node and packet
   local int unsigned fragments[longint];
   local int unsigned cut_ids[longint];
+  local int unsigned discarded_ids[longint];
 
   function new(string name);
     this.name = name;
@@ -92,17 +93,19 @@ class agr_tb_cut_tracker extends agr_tb_flit_listener;
       cut_ids[packet_key(node, id)]++;
     end else begin
       discarded_cuts++;
+      discarded_ids[packet_key(node, id)]++;
     end
     if (agr_model_sb_cut_packet(id, int'(node), int'(entry.port)) != 0)
       fail_at_cycle($sformatf("%s: cut of packet %0d refused by the model", name, id));
   endfunction
 
-  // every worm an input closed leaves its router as exactly one poisoned fragment
+  // Every worm an input closed leaves its router as exactly one poisoned fragment. A worm whose
+  // output link was down too ends in that link's retry store, and is discarded there instead.
   function int final_check();
     int errors = 0;
     bit fragment_seen;
     foreach (cut_ids[packet]) begin
-      fragment_seen = fragments.exists(packet);
+      fragment_seen = fragments.exists(packet) || discarded_ids.exists(packet);
 `ifdef AGR_GATE_LEVEL
       // a netlist hides outputs 6 and 7, so a fragment that leaves there is not counted
       fragment_seen = 1'b1;

@@ -5437,6 +5437,203 @@ module agr_tb_single;
     end
   endtask
 
+  // The packet open on each channel of port at the end of the test whose tail never left, with
+  // the routing word its head was sent with. Nothing is sent on a link after it went down.
+  function automatic void open_on_port(int unsigned port, ref agr_route_word_t words[NumVcs],
+                                       ref bit open[NumVcs]);
+    foreach (open[v]) open[v] = 1'b0;
+    foreach (monitor[port].tx_flits[i]) begin
+      agr_tb_flit_record_t flit = monitor[port].tx_flits[i];
+      if (flit.vc >= NumVcs || flit.vc == VcControl) continue;
+      if (is_head(flit.ftype)) begin
+        open[flit.vc] = 1'b1;
+        words[flit.vc] = flit.data[RouteWordWidth-1:0];
+      end
+      if (is_tail(flit.ftype)) open[flit.vc] = 1'b0;
+    end
+  endfunction
+
+  function automatic bit head_received(int unsigned port, int unsigned id);
+    foreach (monitor[port].rx_heads[i])
+      if (agr_tb_packet::id_of(monitor[port].rx_heads[i].data) == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every link but the spare's loses signal in one cycle under traffic through the router, and
+  // the far end's notice of one of them arrives through the spare at the same time. With a small
+  // recovery time-out, each link's first CUT follows its LINK_DOWN at once while the inputs and
+  // the controller report too. The log is read throughout, so it always has room.
+  task automatic test_link_event_pair();
+    localparam int unsigned PacketsPerPort = 3;
+    localparam int unsigned MinCutSpacing = 18;
+    int unsigned spare;
+    int unsigned port;
+    int unsigned timeout;
+    int unsigned lead;
+    int unsigned pairs;
+    int unsigned excused;
+    logic [NumTorusPorts-1:0] cut_ports;
+    agr_tb_packet by_channel[NumTorusPorts][NumVcs][$];
+    int unsigned open_input[NumTorusPorts][NumVcs];
+    agr_route_word_t open_words[NumVcs];
+    bit open[NumVcs];
+    agr_tb_event_t events[$];
+    agr_tb_event_t link_entries[NumTorusPorts][$];
+    agr_tb_event_t input_cuts[NumTorusPorts][$];
+    logic [SeqWidth-1:0] accepted;
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    longint unsigned cut_cycle;
+    bit whole;
+
+    if (!$value$plusargs("spare=%d", spare)) spare = random.range(0, NumTorusPorts - 1);
+    do port = random.range(0, NumTorusPorts - 1); while (port == spare);
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 1;
+    if (!$value$plusargs("lead=%d", lead)) lead = 0;
+    cut_ports = ~(NumTorusPorts'(1) << spare);
+    host.apb.write(RegResendTimeout, 32'd0);
+    host.apb.write(RegRecoveryTimeout, 32'(timeout));
+    host.read_events(events);
+    events.delete();
+    host.apb.read(RegEventLost, lost_before);
+    for (int q = 0; q < NumTorusPorts; q++) monitor[q].record_flits = 1'b1;
+
+    // worms across the router to the opposite neighbour, about one flit in three cycles, and
+    // packets of the host for every cut neighbour
+    whole = $test$plusargs("whole");
+    for (int q = 0; q < NumTorusPorts; q++) begin
+      if (q == spare) continue;
+      bfm[q].send_one_in = 3;
+      for (int k = 0; k < PacketsPerPort && !whole; k++) begin
+        int unsigned v = VcAdaptive0 + k % (NumVcs - VcAdaptive0);
+        by_channel[q][v].push_back(neighbour_packet(q, neighbour(q ^ 1), v, MaxPacketFlits));
+      end
+      void'(host_packet(neighbour(q), MaxPacketFlits));
+    end
+    if (whole) cycles(random.range(45, 50));
+    else cycles(random.range(30, 60));
+
+    // the notice leaves the spare's neighbour lead cycles before the cuts
+    accepted = bfm[port].rx_expected - 1'b1;
+    push_far_notice(spare, port, accepted);
+    cycles(lead);
+    foreach (open_input[q, v]) begin
+      int unsigned heads_left = 0;
+      open_input[q][v] = 0;
+      if (!cut_ports[q] || bfm[q].tx_queue[v].size() == 0 || is_head(bfm[q].tx_queue[v][0].ftype))
+        continue;
+      foreach (bfm[q].tx_queue[v][i]) if (is_head(bfm[q].tx_queue[v][i].ftype)) heads_left++;
+      open_input[q][v] = by_channel[q][v].size() - heads_left;
+    end
+    for (int q = 0; q < NumTorusPorts; q++) begin
+      if (!cut_ports[q]) continue;
+      to_router[q].cut(agr_tb_phy_channel::CutLossOfSignal);
+      to_neighbour[q].cut(agr_tb_phy_channel::CutLossOfSignal);
+    end
+    cut_cycle = current_cycle;
+
+    // the model learns of the faults once the router has stopped sending on the links
+    cycles(2 * Latency + 4);
+    for (int q = 0; q < NumTorusPorts; q++)
+      if (cut_ports[q]) void'(agr_model_link_set(int'(here_id), q, 0));
+
+    // the log, read as the fault plays out
+    while (current_cycle < cut_cycle + 1000) begin
+      host.read_events(events);
+      cycles(2);
+    end
+    drain_log(events);
+    host.apb.read(RegEventLost, lost_after);
+    for (int q = 0; q < NumTorusPorts; q++) begin
+      bfm[q].send_one_in = 1;
+      for (int v = 0; v < NumVcs; v++) open_frame[q][v] = null;
+    end
+    foreach (events[i]) begin
+      if (events[i].source < EventSrcInput) link_entries[events[i].source].push_back(events[i]);
+      else if (events[i].source < EventSrcInput + NumTorusPorts && events[i].kind == EventCut)
+        input_cuts[events[i].source - EventSrcInput].push_back(events[i]);
+    end
+    if (lost_after[15:0] != lost_before[15:0])
+      fail($sformatf("EVENT_LOST went from %0d to %0d with the log read throughout",
+                     lost_before[15:0], lost_after[15:0]));
+
+    // each cut link: one LINK_DOWN, then a CUT for every packet left open on its transmitter
+    for (int q = 0; q < NumTorusPorts; q++) begin
+      int unsigned downs = 0;
+      int unsigned cuts = 0;
+      longint down_time = -1;
+      longint last_cut = -1;
+      bit matched[NumVcs];
+      foreach (link_entries[q][i]) begin
+        agr_tb_event_t entry = link_entries[q][i];
+        $display("link_event_pair: link %0d kind %0d info 0x%02h header %016h time %0d", q,
+                 entry.kind, entry.info, entry.header, entry.time_stamp);
+        if (entry.kind == EventLinkDown) begin
+          downs++;
+          down_time = longint'(entry.time_stamp);
+          if (q != port && entry.info[1:0] != FaultLossOfSignal)
+            fail($sformatf("LINK_DOWN of port %0d with cause %0d", q, entry.info[1:0]));
+        end else if (entry.kind == EventCut) begin
+          if (cuts == 0 && down_time >= 0) begin
+            $display("MEASURED link_event_pair port %0d: first CUT %0d cycles after LINK_DOWN", q,
+                     longint'(entry.time_stamp) - down_time);
+            if (longint'(entry.time_stamp) - down_time <= 1) pairs++;
+          end
+          if (last_cut >= 0 && longint'(entry.time_stamp) - last_cut < MinCutSpacing)
+            fail($sformatf("CUT entries of link %0d %0d cycles apart", q,
+                           longint'(entry.time_stamp) - last_cut));
+          last_cut = longint'(entry.time_stamp);
+          cuts++;
+        end else fail($sformatf("entry of kind %0d from link %0d", entry.kind, q));
+      end
+      if (downs != (cut_ports[q] ? 1 : 0))
+        fail($sformatf("%0d LINK_DOWN entries of port %0d", downs, q));
+      if (!cut_ports[q]) continue;
+      open_on_port(q, open_words, open);
+      foreach (matched[v]) matched[v] = 1'b0;
+      foreach (link_entries[q][i]) begin
+        agr_tb_event_t entry = link_entries[q][i];
+        int unsigned v = entry.info[2:0];
+        if (entry.kind != EventCut || v >= NumVcs || !open[v] || entry.header != open_words[v])
+          continue;
+        if (matched[v]) fail($sformatf("two CUT entries of link %0d for %016h", q, entry.header));
+        matched[v] = 1'b1;
+        if (q != port && entry.info[3])
+          fail($sformatf("link %0d looped back %016h, whose head was sent, at the time-out", q,
+                         entry.header));
+      end
+      for (int v = 0; v < NumVcs; v++)
+        if (open[v] && !matched[v])
+          fail($sformatf("no CUT of link %0d for %016h on channel %0d, open when the link went down",
+                         q, open_words[v], v));
+    end
+    if (pairs == 0) fail("no link logged its first CUT in the cycle after its LINK_DOWN");
+
+    // each cut input: one CUT for every worm whose tail was still at the neighbour
+    for (int q = 0; q < NumTorusPorts; q++)
+      for (int v = VcAdaptive0; v < NumVcs; v++) begin
+        agr_tb_packet worm;
+        int unsigned found = 0;
+        if (open_input[q][v] == 0) continue;
+        worm = by_channel[q][v][open_input[q][v] - 1];
+        scoreboard.excuse(worm, here_id);
+        if (!head_received(q, worm.id)) continue;
+        foreach (input_cuts[q][i])
+          if (same_entry(input_cuts[q][i], EventCut, EventSrcInput + q, q, v, records[worm.id].word))
+            found++;
+        if (found != 1)
+          fail($sformatf("%0d CUT entries of input %0d for %s, cut on channel %0d", found, q,
+                         worm.describe(), v));
+      end
+    $display("MEASURED link_event_pair: %0d entries, %0d links with CUT right after LINK_DOWN, %0d lost",
+             events.size(), pairs, lost_after[15:0] - lost_before[15:0]);
+
+    // packets the fault stranded in the window or discarded from the stores
+    cycles(2000);
+    excused = scoreboard.outstanding();
+    scoreboard.excuse_outstanding(here_id);
+    $display("link_event_pair: %0d packets excused after the fault", excused);
+  endtask
 
   task automatic run_test();
     case (test_name)
@@ -5514,6 +5711,7 @@ module agr_tb_single;
       "cut_log": test_cut_log();
       "irq_waiting": test_irq_waiting();
       "cut_word": test_cut_word();
+      "link_event_pair": test_link_event_pair();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
