@@ -5329,14 +5329,17 @@ module agr_tb_single;
     read_port_counter(port, PortCountFlitIn, flit_in_before, access);
 
     // loss of signal both ways, then the far end's notice with the last number it accepted
+    // The model learns of the fault once the router has stopped sending on the link, because
+    // a flit of the transit can still leave in the cycles before the loss of signal arrives.
     accepted = bfm[port].rx_expected - 1'b1;
-    void'(agr_model_link_set(int'(here_id), int'(port), 0));
     to_router[port].cut(agr_tb_phy_channel::CutLossOfSignal);
     to_neighbour[port].cut(agr_tb_phy_channel::CutLossOfSignal);
+    cycles(2 * Latency + 4);
+    void'(agr_model_link_set(int'(here_id), int'(port), 0));
     record = records[transit.id];
     record.in_port = port;
     records[transit.id] = record;
-    cycles(20);
+    cycles(10);
     push_far_notice(via, port, accepted);
 
     // the transit comes back into the input, counted as arriving flits
