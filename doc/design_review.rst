@@ -765,17 +765,23 @@ specification before it landed, and the reader's cases follow as H8 on.
        unit's turn order. Arrival order holds for the other sources.
      - ``agr_tb_single cut_log`` (departure entries before the cuts).
    * - H12
-     - A link goes down and its far notice arrives at once. ``LINK_DOWN`` is
-       offered one cycle later and recovery's first ``CUT`` one cycle after
-       that. The link's single holding register still held ``LINK_DOWN``
-       unless the log served the link in that cycle, so the cut was lost
-       with the log nearly empty. A last ``CUT`` followed within a round by
-       ``LINK_UP`` was lost in the same way.
+     - A link goes down and its far notice arrives at once. The reader
+       worked ``LINK_DOWN`` and recovery's first ``CUT`` into consecutive
+       cycles, where the link's single holding register would lose the cut
+       with the log nearly empty. The design already holds back recovery's
+       first packet until 18 cycles after recovery starts, which the
+       specification did not say, so that case does not arise. A last
+       ``CUT`` followed within a round of the log by ``LINK_UP`` after a
+       retrain could still be lost in the same way.
      - medium
-     - Every source that does not read the free flag has two slots, so a
-       link loses an entry only when the log was full since its entry before
-       the previous one.
-     - ``agr_tb_single link_event_pair``.
+     - Every source that does not read the free flag has two slots, and the
+       specification gives the link's spacing from its ``LINK_DOWN``. A link
+       loses an entry only when the log was full since its entry before the
+       previous one.
+     - ``agr_tb_single link_event_pair`` (five links cut under traffic, every
+       ``LINK_DOWN`` and ``CUT`` logged, the first ``CUT`` of each link 23
+       cycles after its ``LINK_DOWN``, none lost). No test retrains a link
+       right after its last ``CUT``.
    * - H13
      - The injection unit's ``UNREACHABLE`` and ``RANGE_DROP`` of one cycle,
        and the compute unit's two restarts of one notice, reached a single

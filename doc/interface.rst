@@ -606,12 +606,13 @@ that must wait holds back the flits behind it.
 
 Every looped-back or discarded packet is logged once as ``CUT`` by the link
 (see `Event log and interrupts`_) when its head leaves the store. The link
-holds back the next packet so that its entries are at least 18 cycles apart.
-The first ``CUT`` can follow ``LINK_DOWN`` in the next cycle, because the
-link's holding register has two slots, and an entry of the link is therefore
-lost only when the log was full at some time since the link's entry before
-the previous one. Control packets are not logged, because the controller
-resends them.
+holds back its first packet until 18 cycles after recovery starts and every
+later one until 18 cycles after the one before, so its ``CUT`` entries are at
+least 18 cycles apart and follow its ``LINK_DOWN`` by at least 18 cycles. With
+the two slots of its holding register, an entry of the link is therefore lost
+only when the log was full at some time since the link's entry before the
+previous one. Control packets are not logged, because the controller resends
+them.
 
 The recovery time-out counts from the first cycle after the link left the up
 state. A notice that arrives in the cycle in which the count reaches

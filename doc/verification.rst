@@ -212,8 +212,8 @@ Every cut link must log one ``LINK_DOWN`` and a ``CUT`` of every packet left
 open on its transmitter, a discard for a link without the notice, with its
 ``CUT`` entries at least 18 cycles apart. Every worm whose tail was still at
 its neighbour must be logged once as ``CUT`` by its input. ``EVENT_LOST`` must
-stay 0, and at least one link must log its first ``CUT`` in the cycle after
-its ``LINK_DOWN``. Worms whose output link was cut too end in that link's
+stay 0, and every link's first ``CUT`` must follow its ``LINK_DOWN`` by at
+least 18 cycles. Worms whose output link was cut too end in that link's
 retry store, so the cut tracker accepts a discard by the link in place of a
 poisoned fragment.
 

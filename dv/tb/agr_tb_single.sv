@@ -5473,7 +5473,6 @@ module agr_tb_single;
     int unsigned port;
     int unsigned timeout;
     int unsigned lead;
-    int unsigned pairs;
     int unsigned excused;
     logic [NumTorusPorts-1:0] cut_ports;
     agr_tb_packet by_channel[NumTorusPorts][NumVcs][$];
@@ -5580,7 +5579,9 @@ module agr_tb_single;
           if (cuts == 0 && down_time >= 0) begin
             $display("MEASURED link_event_pair port %0d: first CUT %0d cycles after LINK_DOWN", q,
                      longint'(entry.time_stamp) - down_time);
-            if (longint'(entry.time_stamp) - down_time <= 1) pairs++;
+            if (longint'(entry.time_stamp) - down_time < MinCutSpacing)
+              fail($sformatf("first CUT of link %0d %0d cycles after its LINK_DOWN", q,
+                             longint'(entry.time_stamp) - down_time));
           end
           if (last_cut >= 0 && longint'(entry.time_stamp) - last_cut < MinCutSpacing)
             fail($sformatf("CUT entries of link %0d %0d cycles apart", q,
@@ -5610,7 +5611,6 @@ module agr_tb_single;
           fail($sformatf("no CUT of link %0d for %016h on channel %0d, open when the link went down",
                          q, open_words[v], v));
     end
-    if (pairs == 0) fail("no link logged its first CUT in the cycle after its LINK_DOWN");
 
     // each cut input: one CUT for every worm whose tail was still at the neighbour
     for (int q = 0; q < NumTorusPorts; q++)
@@ -5628,8 +5628,8 @@ module agr_tb_single;
           fail($sformatf("%0d CUT entries of input %0d for %s, cut on channel %0d", found, q,
                          worm.describe(), v));
       end
-    $display("MEASURED link_event_pair: %0d entries, %0d links with CUT right after LINK_DOWN, %0d lost",
-             events.size(), pairs, lost_after[15:0] - lost_before[15:0]);
+    $display("MEASURED link_event_pair: %0d entries, %0d lost", events.size(),
+             lost_after[15:0] - lost_before[15:0]);
 
     // packets the fault stranded in the window or discarded from the stores
     cycles(2000);

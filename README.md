@@ -252,11 +252,9 @@ Tests that fail against this release stay in the regression list marked
 `known`, and do not fail `make test`. Proofs that fail on a known fault of the
 design are listed in `dv/formal/known.txt`, and do not fail `make formal`.
 
-The lines of `agr_tb_single link_event_pair` are marked `known`, and no proof
-is listed in `dv/formal/known.txt`. These items of this release fall short of
-their target or were not run on it:
-
-- A link logs its first recovery `CUT` 23 cycles after its `LINK_DOWN` with `RECOVERY_TIMEOUT` from 1 to 10 and also when the far end's notice arrives with the loss of signal, and 45 cycles after it with a time-out of 40. The specification lets the first `CUT` follow `LINK_DOWN` in the next cycle and holds back only the later packets by 18 cycles, so the link appears to hold back its first packet from `LINK_DOWN` as well. No entry is lost, but the case of a `CUT` right behind `LINK_DOWN` in the link's holding register is never reached (`agr_tb_single link_event_pair`).
+No line of the regression lists is marked `known`, and no proof is listed in
+`dv/formal/known.txt`. These items of this release fall short of their target
+or were not run on it:
 
 - CI takes 47 minutes on eight cores against the half hour it is meant to take, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
 - The synthesis margin is thin. `make synth` meets the clock by 15.8 ps, and the same RTL with one constant changed missed it by 139.5 ps (Measured results).
