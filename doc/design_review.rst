@@ -799,8 +799,9 @@ specification before it landed, and the reader's cases follow as H8 on.
      - medium
      - The drain unit offers its five kinds in turn, starting after the
        kind it offered last.
-     - ``agr_tb_single drain_event_lost`` and the ``agr_drain_tb`` error
-       tests.
+     - No test reaches the starvation case. ``agr_tb_single
+       drain_event_lost`` and the ``agr_drain_tb`` error tests check that
+       every drain-unit event is logged or counted as lost in the new order.
    * - H15
      - The protocol selector offered the oldest entry of its queue in every
        cycle, and the log counted it as lost in every cycle in which its

@@ -184,7 +184,7 @@ set).
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Accepted throughput in every 500-cycle window across a link fault, automatic setting at 0.2 flit/node/cycle | reported beside ud-sel/fa-sel | worst window 63.2%, with ud-sel at the 15 nodes of load class 0, throttle at 15 nodes of classes 1 and 2 and fa-sel at the two ends of the cut link, every choice equal to the model's (known issues) | `make test` (agr_tb_net link_fault 9 `+protocol=automatic`) |
-| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran on the RTL and network bench of this release: all 45 distinct lines passed, seeds 101 to 140 and seed 2 (18 of these 41 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source, use case 3 (`second_fault 3 +protocol=automatic`) and use case 4 with the root failing (`node_fault 4 +protocol=automatic +source=hardware +victim=0`), in 20.5 minutes of wall time and 120 processor minutes on eight cores | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran on the RTL and network bench of release 1.2.0, before the drain buffer and event log changes of this tree, and was not run again: all 45 distinct lines passed, seeds 101 to 140 and seed 2 (18 of these 41 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source, use case 3 (`second_fault 3 +protocol=automatic`) and use case 4 with the root failing (`node_fault 4 +protocol=automatic +source=hardware +victim=0`), in 20.5 minutes of wall time and 120 processor minutes on eight cores | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 520 and 610 deferrals at full records, the floods end 5,532 and 5,560 cycles after the failure, and all 17,068 and 14,763 packets are delivered exactly once within the bench's age bound | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1, and storm 2 `+source=hardware`) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
@@ -203,7 +203,7 @@ set).
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 95 of 95, among them both first-commit points at epoch 129 or above, every policy cell, every severity cause, a rise and a switch into static in mid-window, a window before the first interval and an output whose adaptive channels have used their part of the shared slots | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 jobs pass, the longest in 86 s, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
-| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on this release on six cores, 20 minutes in all: the replay model 1,775,930 states in 42 s, and the flood model's scopes `one_fault` (791,971 states, 118 s), `two_nodes` (1,189,306, 120 s), `record_full` (2,316,237, 143 s), `record_full_cycle` (351,257, 21 s), `lost_acknowledgment` (50,308, 4 s) and `start_without_window` (17,049, 1 s) pass, and its ten known-bad rules fail as they must | `make model` (`dv/murphi/run_flood.sh`) |
+| Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on release 1.2.0 on six cores (the models did not change since), 20 minutes in all: the replay model 1,775,930 states in 42 s, and the flood model's scopes `one_fault` (791,971 states, 118 s), `two_nodes` (1,189,306, 120 s), `record_full` (2,316,237, 143 s), `record_full_cycle` (351,257, 21 s), `lost_acknowledgment` (50,308, 4 s) and `start_without_window` (17,049, 1 s) pass, and its ten known-bad rules fail as they must | `make model` (`dv/murphi/run_flood.sh`) |
 | Mutants | every fault caught, at most two waived | 51 rows: 47 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Rows 54 to 59 were drawn over the lines of the escape share and of the controller's timing change, and row 55 (the port ranking) needed the new test `agr_tb_single port_ranking`. Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
@@ -285,6 +285,8 @@ Other weaknesses found by tests, review and the benches:
 - A new record entry is written one cycle after its grant. A notice that arrives in the cycle after entries of a full record are freed is deferred. In the cycle of a far-end declaration a control flit can still be granted towards that port, and it is not sent because the link is already down.
 - The manager must commit an epoch only after a round of `WINDOW` reads finds the flood-busy bit clear at every node. The router accepts a commit while it is set.
 - After a ring write error the kept packet holds back the buffer space of younger packets until it has been reinjected. A read-back always fetches nine beats.
+- An input can hold seven log entries (four queued departures, one on its port and two in its holding register) and the ejection unit as many poison drops, so a unit that reports faster than one entry per round of the log (19 cycles) loses entries although the log is not full, for example an input that discards a two-flit packet every second cycle while two other sources report. No test reaches such a loss with the log not full. The drain unit keeps one waiting event per kind, and a second of a kind replaces the first and is counted as lost.
+- An input logs its cuts only when none of its departure entries waits, so a run of departures delays them, and `TIME` is the cycle an entry reached its holding register, not the cycle it fell due. An event that waits in the controller's or the protocol selector's queue behind a full log sets its interrupt bit only when it is handed over.
 - The event log takes one entry per cycle round robin over its sources, so entries of different sources are not in arrival order. The time stamp in `EVENT_DATA3` orders them.
 - The `agr_tb_net escape_commit` age bound is the sink hold plus 5 cycles per flit sent to the held sink, because the specification bounds no network rate under a held sink.
 - The age bounds of `agr_tb_net flood` and `commit_sweep` grow by the time from the first fault of a chain to the last, because drained packets wait for the chain's last commit. `commit_sweep` failed its fixed bound once the bench's seed changed, and passes with the grown one.
@@ -298,4 +300,4 @@ Other weaknesses found by tests, review and the benches:
 - The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
-- CI time. `.ci/run` on this release (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours at that rate. A run restricted to two cores of the same machine was stopped after 46 minutes in `make test`, with 286 of its 321 lines done (29 of the 36 lines of the 32-router bench) in 79 processor minutes. A 32-router line took about 105 s of processor time there against about 245 s on eight cores, where each line's second simulator thread competes with the other lines, so `make test` would take a little over an hour on two cores, and the whole run, by that estimate, somewhat over two hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
+- CI time. `.ci/run` on release 1.2.0 (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours at that rate. A run restricted to two cores of the same machine was stopped after 46 minutes in `make test`, with 286 of its 321 lines done (29 of the 36 lines of the 32-router bench) in 79 processor minutes. A 32-router line took about 105 s of processor time there against about 245 s on eight cores, where each line's second simulator thread competes with the other lines, so `make test` would take a little over an hour on two cores, and the whole run, by that estimate, somewhat over two hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
