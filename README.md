@@ -202,9 +202,9 @@ set).
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 95 of 95, among them both first-commit points at epoch 129 or above, every policy cell, every severity cause, a rise and a switch into static in mid-window, a window before the first interval and an output whose adaptive channels have used their part of the shared slots | `make coverage` |
-| Formal proofs | every proof passes | 19 of 19 jobs pass, the longest in 86 s, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
+| Formal proofs | every proof passes | 19 of 19 jobs pass on this tree, the longest in 348 s on a machine shared with other runs, among them `agr_output_unit_credit` with the escape share, `agr_proto_select` (within a window severity never falls, the protocol changes only on a rise and the load class is held, by induction with intervals of at most 16 cycles), `agr_defer` and the record jobs after the controller's timing change. The drain jobs are bounded at 16 and 20 cycles, the link map job at 12 and the traversal engine and its queue at 20 and 14, every other job is unbounded | `make formal` |
 | Model checking of the link replay and of the flood and acknowledgment protocol | no error, each model under five minutes | one `make model` on release 1.2.0 on six cores (the models did not change since), 20 minutes in all: the replay model 1,775,930 states in 42 s, and the flood model's scopes `one_fault` (791,971 states, 118 s), `two_nodes` (1,189,306, 120 s), `record_full` (2,316,237, 143 s), `record_full_cycle` (351,257, 21 s), `lost_acknowledgment` (50,308, 4 s) and `start_without_window` (17,049, 1 s) pass, and its ten known-bad rules fail as they must | `make model` (`dv/murphi/run_flood.sh`) |
-| Mutants | every fault caught, at most two waived | 51 rows: 47 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Rows 54 to 59 were drawn over the lines of the escape share and of the controller's timing change, and row 55 (the port ranking) needed the new test `agr_tb_single port_ranking`. Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
+| Mutants | every fault caught, at most two waived | 49 rows: 45 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Rows 22 and 29 left the table because their lines are gone, the ejection unit's per-cycle clear of its log entry (the entry now comes from the shared event queue) and the drain buffer's single written-tail flag (the skid now writes up to two tails) | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
 moves by up to 160 ps between trees that differ little, as the change of one
