@@ -275,7 +275,7 @@ Other weaknesses found by tests, review and the benches:
 - A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
 - The map takes no operation during a sweep, so no record entry is freed and `FLOOD_BUSY` stays set through a commit sweep, which takes 8,192 cycles at full size. The deferral queue drains only by map writes, so more than 36 new notices in that time (32 record entries and 4 deferral places) are refused and resent.
-- The event log loses entries in a notice storm (13 in `agr_tb_net many_notices` seed 1, 76 on seed 2). On seed 2 one `DRAIN` entry was lost, so the test's check that the drain counts equal the model's falls back to counters no lower than the log, and only seed 1 is in `make test`.
+- The event log loses entries in a notice storm (9 in `agr_tb_net many_notices` seed 1 on this tree, 13 before the two-slot holding registers, and 76 on seed 2 on release 1.2.0, which was not run again). On seed 2 one `DRAIN` entry was lost on release 1.2.0, so the test's check that the drain counts equal the model's falls back to counters no lower than the log, and only seed 1 is in `make test`.
 - A table begin raises the pending epoch two cycles after its access phase and the controller registers it, so a fault declared within four cycles of a `BEGIN` still takes the epoch before the raise.
 - The link map's proof is bounded at 12 cycles with 2 rows. A reset in the middle of a commit sweep, a commit during a commit sweep, and a register write meeting a notice write to the same field in the same cycle are not tested.
 
