@@ -11,6 +11,12 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 }
 set_thread_count $thread_count
 
+# The units that are laid out alone keep their ports as written in the whole router, each built
+# where it stands with the times of the whole, so that the port budgets can be read at their pins.
+if {[info exists ::env(SYNTH_KEEP)]} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
+
 # an equivalence check compares stored values, so no register may hold its complement
 set stage_args {}
 if {[info exists ::env(SYNTH_STAGES)]} {
@@ -32,18 +38,26 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 read_rtl -top $top {*}$sources
-read_sdc $::env(SYNTH_SDC)
+# a unit's port budgets come from the build folder
+set sdc_args {}
+if {[info exists ::env(PORT_BUDGETS)]} {
+  set sdc_args [list -read_dir [file dirname $::env(PORT_BUDGETS)]]
+}
+read_sdc {*}$sdc_args $::env(SYNTH_SDC)
 synthesize {*}$stage_args
 
 report_results
 report_checks -path_count 20 -format end
 report_checks -path_count 3
 
-# worst endpoint of every unit, so that the worst unit does not hide the others
-foreach unit {u_reconfig u_table_mgr u_switch u_inject u_drain u_eject u_csr
-              g_port.*u_link g_port.*u_input} {
-  set cells [get_cells -quiet -hierarchical -regexp "^${unit}\\..*"]
-  if {[llength $cells] > 0} {
+# worst endpoint of every unit of the whole router, so that the worst unit does not hide the
+# others
+if {[info exists ::env(SYNTH_UNIT_CELLS)]} {
+  foreach unit $::env(SYNTH_UNIT_CELLS) {
+    set cells [get_cells -quiet -hierarchical -regexp "^${unit}\[./\].*"]
+    if {[llength $cells] == 0} {
+      error "no cells of unit $unit"
+    }
     puts "unit $unit"
     report_checks -path_count 3 -format end -to $cells
   }

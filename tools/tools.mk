@@ -30,13 +30,28 @@ define elab_recipe
 	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -F rtl/agr_router.f
 endef
 
-# full-size synthesis at the slow corner
+# full-size synthesis at the slow corner, with the worst endpoints of each unit instance
+SYNTH_UNIT_CELLS := u_reconfig u_table_mgr u_switch u_inject u_drain u_eject u_csr u_link_map \
+	u_table_compute u_proto_select g_port.*u_link g_port.*u_input
 define synth_recipe
 	mkdir -p $(SYNTH_DIR)
-	SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_SDC=syn/agr_router.sdc \
+	SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_SDC=syn/agr_router.sdc SYNTH_KEEP="$(PNR_UNITS)" \
+	SYNTH_UNIT_CELLS="$(SYNTH_UNIT_CELLS)" \
 	SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_LIST=rtl/agr_router.f \
 	$(SYNTH) tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	grep -A12 -i "worst" $(SYNTH_DIR)/synth.log | head -40
+endef
+
+# port budgets of every unit from flat timing of the synthesized router, which the layout tool
+# does in under a minute
+define budgets_recipe
+	rm -rf $(BUDGET_DIR)
+	mkdir -p $(BUDGET_DIR)
+	BUDGET_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" BUDGET_NETLIST=$(SYNTH_DIR)/$(TOP).v \
+	BUDGET_TOP=$(TOP) BUDGET_SDC=syn/agr_router.sdc BUDGET_OUT=$(BUDGET_DIR) BUDGET_UNITS="$(PNR_UNITS)" \
+	$(LAYPNR) -exit syn/port_budgets.tcl > $(BUDGET_DIR)/run.log 2>&1 || { tail -20 $(BUDGET_DIR)/run.log; exit 1; }
+	grep "^unit pins budgeted" $(BUDGET_DIR)/run.log
+	mv $(BUDGET_DIR)/run.log $(BUDGET_DIR)/budgets.log
 endef
 
 TEAM_TOOLS := poppy gatesyn
@@ -70,7 +85,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 PNR_LIB_LIST := $(subst $(space),$(comma)$(space),$(strip $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)))
-pnr_flow = $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) \
+pnr_flow = PORT_BUDGETS=$(CURDIR)/$(BUDGET_DIR)/$(1).tcl $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) \
 	WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1)/flow OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
 	NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/synth/$(1).v
 pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
@@ -78,11 +93,13 @@ pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 define pnr_recipe
 	rm -rf $(PNR_DIR)/$(1)
 	mkdir -p $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq/in
-	SYNTH_TOP=$(1) SYNTH_OUT=$(PNR_DIR)/$(1)/synth SYNTH_SDC=syn/agr_router.sdc \
+	SYNTH_TOP=$(1) SYNTH_OUT=$(PNR_DIR)/$(1)/synth SYNTH_SDC=syn/agr_router.sdc PORT_BUDGETS=$(CURDIR)/$(BUDGET_DIR)/$(1).tcl \
 	SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_LIST=$(RTL_LIST) \
 	SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=$(PNR_DIR)/$(1)/eq/in/stages \
 	$(SYNTH) tools/synth.tcl > $(PNR_DIR)/$(1)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(1)/synth/synth.log; exit 1; }
+	# gatesyn only warns of a constraint that fails (SDC-002), so a budget it could not read stops here
+	! grep 'SDC-002' $(PNR_DIR)/$(1)/synth/synth.log
 	$(call pnr_flow,$(1)) synth > $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
 	$(call pnr_flow,$(1)) -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
 	  finish >> $(PNR_DIR)/$(1)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/flow.log; exit 1; }
