@@ -5,8 +5,9 @@ GATE_DIR := $(BUILD)/gate
 RAM_MACROS := fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
 FLOW_HOME ?= /opt/orfs/flow
 PNR_DIR := $(BUILD)/pnr
+BUDGET_DIR := $(BUILD)/budgets
 PNR_UNITS := agr_link agr_input_unit agr_switch agr_inject agr_eject agr_reconfig agr_drain \
-	agr_table_mgr agr_csr agr_reset_sync agr_link_map agr_table_compute
+	agr_table_mgr agr_csr agr_reset_sync agr_link_map agr_table_compute agr_proto_select
 UNIT ?= $(PNR_UNITS)
 
 include tools/tools.mk
@@ -16,7 +17,7 @@ MODEL_DIR := dv/model
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra -Werror
 export SIM SIM_FLAGS SIM_THREADS SIM_ELAB
 
-.PHONY: all lint test elab model synth gatesim pnr model-test mutants coverage formal tools-check clean \
+.PHONY: all lint test elab model synth budgets gatesim pnr model-test mutants coverage formal tools-check clean \
 	regress-net
 
 all: lint test elab
@@ -98,14 +99,24 @@ model:
 
 synth:
 	$(synth_recipe)
+	$(MAKE) --no-print-directory budgets
+
+$(SYNTH_DIR)/$(TOP).v:
+	$(synth_recipe)
+
+# port budgets of every unit, read by the constraints of each unit layout
+budgets: $(BUDGET_DIR)/budgets.log
+
+$(BUDGET_DIR)/budgets.log: $(SYNTH_DIR)/$(TOP).v syn/port_budgets.tcl syn/agr_router.sdc
+	$(budgets_recipe)
 
 # gate-level tests of the netlist of make synth, outside ci
 gatesim:
 	$(gatesim_recipe)
 
-# layout of each unit of UNIT from syn/config.mk and syn/agr_router.sdc, outside ci, then the
-# table of the layout reports, which is written even when a unit fails
-pnr:
+# layout of each unit of UNIT from syn/config.mk, syn/agr_router.sdc and the port budgets,
+# outside ci, then the table of the layout reports, which is written even when a unit fails
+pnr: budgets
 	mkdir -p $(PNR_DIR)
 	status=0; \
 	$(MAKE) -k $(addprefix pnr-,$(UNIT)) || status=1; \
@@ -113,7 +124,7 @@ pnr:
 	cat $(PNR_DIR)/table.txt; \
 	exit $$status
 
-pnr-%:
+pnr-%: $(BUDGET_DIR)/budgets.log
 	$(call pnr_recipe,$*)
 
 # the equivalence check of a unit already laid out
