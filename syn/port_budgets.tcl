@@ -192,11 +192,13 @@ if {[llength $shared] > 0} {
 
 # The pins of one net share one grant, the time by which the driver must have the value valid
 # and from which the loads count, so that the two sides of a crossing path sum to the period
-# less the setup uncertainty. The grant splits the slack of the worst path through the net in
-# proportion to the time before and after it. A net that a router input drives takes its
-# arrival, and one that reaches a router output its required time, so that the router's own
-# port budget stays whole. A unit of several instances takes the earliest grant of each output
-# and the latest of each input.
+# less the setup uncertainty. The grant lies halfway between the arrival and the required time,
+# which gives each side half the slack of the worst path through the net, a short side as much
+# as a long one, because the port logic and the spread of a unit's clock tree cost a unit
+# layout the same time on either. A net that a router input drives takes its arrival, and one
+# that reaches a router output its required time, so that the router's own port budget stays
+# whole. A unit of several instances takes the earliest grant of each output and the latest of
+# each input.
 set budgeted 0
 set negative 0
 foreach source [array names crossing_pins] {
@@ -206,7 +208,7 @@ foreach source [array names crossing_pins] {
   } elseif {$to_port} {
     set grant $required
   } else {
-    set grant [expr {$arrival * $period / ($period - $required + $arrival)}]
+    set grant [expr {($arrival + $required) / 2.0}]
   }
   if {$grant < 0 || $grant > $period} {
     error "grant of $grant ps after $source is outside the period"
