@@ -76,7 +76,6 @@ endef
 
 # layout of one unit: synthesis, then the open flow on laypnr, then eqcheck of the routed netlist.
 # the flow runs its stages in order, whatever -j and -k make pnr got.
-# the port clock of the constraints follows the unit's clock tree (align_virtual_clocks -follow)
 LAYPNR := laypnr
 EQCHECK := eqcheck
 PNR_CORES ?= 4
@@ -87,7 +86,7 @@ space := $(empty) $(empty)
 PNR_LIB_LIST := $(subst $(space),$(comma)$(space),$(strip $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)))
 pnr_flow = PORT_BUDGETS=$(CURDIR)/$(BUDGET_DIR)/$(1).tcl $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) \
 	WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1)/flow OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
-	NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/synth/$(1).v
+	NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/synth/$(1).v
 pnr_results = $(CURDIR)/$(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 
 define pnr_recipe
