@@ -6,9 +6,15 @@ set hold_uncertainty 20
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
 # The port delays are taken from the registers of the neighbouring units, which sit on the same
-# clock tree. They are given against a virtual clock that layout aligns with this unit's own
-# tree, so that the insertion delay of the tree does not count against hold at the inputs.
+# clock tree. Synthesis and the budgets give them against a virtual clock. In layout they count
+# from the clock at one register of the unit itself, so that each corner times the ports with
+# its own tree. A virtual clock has one latency for all corners and spans both trees, which at
+# the fast corner left the ports of the larger units over 100 ps short of hold.
 create_clock -name port_clock -period $clock_period
+set port_clock [list -clock port_clock]
+if {[info exists ::env(PORT_REFERENCE_REGISTER)]} {
+  set port_clock [list -clock core_clock -reference_pin [lindex [all_registers -clock_pins] 0]]
+}
 
 # jitter and skew before the clock tree exists. Hold takes less, because launch and capture
 # share one edge and the propagated clocks carry the skew after clock tree synthesis.
@@ -23,10 +29,10 @@ set io_max [expr {0.2 * $clock_period}]
 set io_min 20
 
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $io_max -clock port_clock $inputs
-set_input_delay -min $io_min -clock port_clock $inputs
-set_output_delay -max $io_max -clock port_clock [all_outputs]
-set_output_delay -min $io_min -clock port_clock [all_outputs]
+set_input_delay -max $io_max {*}$port_clock $inputs
+set_input_delay -min $io_min {*}$port_clock $inputs
+set_output_delay -max $io_max {*}$port_clock [all_outputs]
+set_output_delay -min $io_min {*}$port_clock [all_outputs]
 
 # every port is driven by a buffer and loads one, with about 20 um of wire
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
@@ -44,13 +50,13 @@ if {[info exists ::env(PORT_BUDGETS)]} {
     if {[llength [get_ports -quiet $port]] == 0} {
       error "budget of $port, which is no port"
     }
-    set_input_delay -max $time -clock port_clock [get_ports $port]
+    set_input_delay -max $time {*}$port_clock [get_ports $port]
   }
   dict for {port time} $port_required {
     if {[llength [get_ports -quiet $port]] == 0} {
       error "budget of $port, which is no port"
     }
-    set_output_delay -max [expr {$clock_period - $setup_uncertainty - $time}] -clock port_clock \
+    set_output_delay -max [expr {$clock_period - $setup_uncertainty - $time}] {*}$port_clock \
       [get_ports $port]
   }
 }

@@ -18,10 +18,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# the port delays count from the clock at one of the unit's registers (agr_router.sdc)
+export PORT_REFERENCE_REGISTER = 1
+
 # hold is repaired on estimated wires, and the margin covers what the extraction of the routed
-# wires adds or takes away. The port clock has one latency for both corners. The drain unit
-# missed hold at its inputs by 6 ps under 20 ps, and the table manager by 1.6 ps once it gained
-# the compute unit's writer port, so both take 50. The ejection unit has some 630 port bits on
+# wires adds or takes away. The drain unit missed hold at its inputs by 6 ps under 20 ps, and
+# the table manager by 1.6 ps once it gained the compute unit's writer port, so both take 50. The ejection unit has some 630 port bits on
 # 3,200 cells, and any margin there runs the repair into its buffer limit.
 ifneq ($(filter agr_drain agr_table_mgr,$(UNIT)),)
 export HOLD_SLACK_MARGIN = 50
