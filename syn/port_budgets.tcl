@@ -190,41 +190,80 @@ if {[llength $shared] > 0} {
   error "[llength $shared] unit pins are on nets of several drivers"
 }
 
-# The pins of one net share one grant, the time by which the driver must have the value valid
-# and from which the loads count, so that the two sides of a crossing path sum to the period
-# less the setup uncertainty. The grant lies halfway between the arrival and the required time,
-# which gives each side half the slack of the worst path through the net, a short side as much
-# as a long one, because the port logic and the spread of a unit's clock tree cost a unit
-# layout the same time on either. A net that a router input drives takes its arrival, and one
-# that reaches a router output its required time, so that the router's own port budget stays
-# whole. A unit of several instances takes the earliest grant of each output and the latest of
-# each input.
+# The copies of a unit are laid out once, so every net at one unit port, in any copy, belongs
+# to one group, and so does every net that shares a unit port with a net of the group.
+proc group_of {source} {
+  global parent
+  while {$parent($source) ne $source} {
+    set parent($source) $parent($parent($source))
+    set source $parent($source)
+  }
+  return $source
+}
+foreach source [array names crossing_pins] {
+  set parent($source) $source
+}
+foreach source [array names crossing_pins] {
+  foreach {module port direction} $crossing_pins($source) {
+    set key [list $module $port]
+    if {[info exists net_at($key)]} {
+      set parent([group_of $source]) [group_of $net_at($key)]
+    } else {
+      set net_at($key) $source
+    }
+  }
+}
+foreach source [array names crossing_pins] {
+  set group [group_of $source]
+  lassign $crossing($source) arrival required from_port to_port
+  if {![info exists group_arrival($group)]} {
+    set group_arrival($group) $arrival
+    set group_required($group) $required
+    set group_from_port($group) 0
+    set group_to_port($group) 0
+  }
+  set group_arrival($group) [expr {max($group_arrival($group), $arrival)}]
+  set group_required($group) [expr {min($group_required($group), $required)}]
+  set group_from_port($group) [expr {$group_from_port($group) || $from_port}]
+  set group_to_port($group) [expr {$group_to_port($group) || $to_port}]
+}
+
+# The pins of one group share one grant, the time by which the drivers must have their values
+# valid and from which the loads count, so that the two sides of every crossing path sum to the
+# period less the setup uncertainty. The grant lies halfway between the latest arrival and the
+# earliest required time of the group, which gives each side half the slack of the worst path,
+# a short side as much as a long one, because the port logic and the spread of a unit's clock
+# tree cost a unit layout the same time on either. A group that a router input drives takes its
+# arrival, and one that reaches a router output its required time, so that the router's own
+# port budgets stay whole.
 set budgeted 0
 set negative 0
-foreach source [array names crossing_pins] {
-  lassign $crossing($source) arrival required from_port to_port
-  if {$from_port} {
-    set grant $arrival
-  } elseif {$to_port} {
-    set grant $required
+foreach group [array names group_arrival] {
+  set arrival $group_arrival($group)
+  set required $group_required($group)
+  if {$group_from_port($group)} {
+    set grant($group) $arrival
+  } elseif {$group_to_port($group)} {
+    set grant($group) $required
   } else {
-    set grant [expr {($arrival + $required) / 2.0}]
+    set grant($group) [expr {($arrival + $required) / 2.0}]
   }
-  if {$grant < 0 || $grant > $period} {
-    error "grant of $grant ps after $source is outside the period"
+  if {$grant($group) < 0 || $grant($group) > $period} {
+    error "grant of $grant($group) ps after $group is outside the period"
   }
   if {$required < $arrival} {
-    puts [format "negative slack after %s: arrival %.1f required %.1f" $source $arrival $required]
+    puts [format "negative slack in the group of %s: arrival %.1f required %.1f" $group \
+      $arrival $required]
     incr negative
   }
+}
+foreach source [array names crossing_pins] {
   foreach {module port direction} $crossing_pins($source) {
     set key [list $module $port]
     if {$direction eq "input"} {
-      if {![info exists input_grant($key)] || $grant > $input_grant($key)} {
-        set input_grant($key) $grant
-      }
-    } elseif {![info exists output_grant($key)] || $grant < $output_grant($key)} {
-      set output_grant($key) $grant
+      set input_grant($key) $grant([group_of $source])
+    } else {
+      set output_grant($key) $grant([group_of $source])
     }
     incr budgeted
   }
@@ -242,4 +281,4 @@ foreach unit $units {
   }
   close $handle
 }
-puts "unit pins budgeted $budgeted, open or constant $open, crossing nets with negative slack $negative"
+puts "unit pins budgeted $budgeted in [array size group_arrival] groups, open or constant $open, groups with negative slack $negative"
