@@ -108,6 +108,8 @@ $(SYNTH_DIR)/$(TOP).v:
 budgets: $(BUDGET_DIR)/budgets.log
 
 $(BUDGET_DIR)/budgets.log: $(SYNTH_DIR)/$(TOP).v syn/port_budgets.tcl syn/agr_router.sdc
+	@stale=$$(find rtl syn/agr_router.sdc -type f -newer $(SYNTH_DIR)/$(TOP).v | head -1); \
+	  [ -z "$$stale" ] || { echo "$(SYNTH_DIR)/$(TOP).v is older than $$stale, run make synth again" >&2; exit 1; }
 	$(budgets_recipe)
 
 # gate-level tests of the netlist of make synth, outside ci
