@@ -2708,8 +2708,8 @@ Gate-level simulation
 
 ``make gatesim`` runs the lines of ``dv/gate/gate.list`` against the netlist
 that ``make synth`` writes (``build/synth/agr_router.v``). It is the full-size
-router at its default parameters, flattened into 408,877 standard cells,
-81,063 of them registers, and 84 RAM macros. ``agr_tb_pair`` builds its
+router at its default parameters in 659,854 standard cells, 110,189 of them
+registers, and 104 RAM macros, with every laid-out unit kept as a module. ``agr_tb_pair`` builds its
 routers at the default parameters, so its tests run on that netlist
 unchanged. The target runs outside CI, one simulation at a time, after
 ``make synth``.
@@ -2840,13 +2840,13 @@ each line's time includes a compile of a few seconds.
 =============================  =============  ========
 Line                           Cycles/router  Time (s)
 =============================  =============  ========
-``reset_known 1``              419            7
-``lengths 1``                  650            24
-``latency 1``                  4,987          20
-``random 1``                   5,474          84
-``reset_traffic 1``            8,404          173
-``drain_reinject 1``           6,077          86
-``compute_traffic 1``          6,692          70
+``reset_known 1``              419            2
+``lengths 1``                  4,985          12
+``latency 1``                  9,342          14
+``random 1``                   9,809          24
+``reset_traffic 1``            13,506         24
+``drain_reinject 1``           10,472         15
+``compute_traffic 1``          6,692          12
 =============================  =============  ========
 
 On the netlist the zero-load latency was 5 cycles with body flits at one per
@@ -2862,82 +2862,89 @@ Layout
 ------
 
 ``make pnr`` lays the router out unit by unit, because the whole design has
-about 410,000 cells, ten times the size that one layout run is meant to take.
-Each unit is an instance of ``rtl/top/agr_router.sv`` and is synthesized
-alone, then placed and routed by the stock OpenROAD-flow-scripts on ASAP7 from
-the one configuration ``syn/config.mk`` and the one constraint file
-``syn/agr_router.sdc`` that ``make synth`` also reads. ``UNIT`` names the
-units of a run (``make pnr UNIT=agr_link``), and all ten are laid out without
-it. The RAM macros are placed from the platform's views with a 2 um halo, the
-design is optimized at the slow corner (WC) and signed off at WC and at the
-fast corner (BC). The routed netlist of every unit is then proved equal to the
-unit's RTL, with the macros compared at their pins, and ``syn/pnr_report.py``
-builds the table below from the flow's reports. A unit passes when every net
-is routed, the router reports no DRC violation, setup and hold slack are not
-negative at either corner, and the equivalence check passes. The check lets
-the netlist take any value where the RTL gives an unknown one: a read past the
-end of an array that is not a power of two deep (the 48-entry lists of the
-input buffer), and the read data of a RAM in a cycle without a read (in the
-injection, ejection and drain units). Everything else is compared exactly.
+about 660,000 cells, far more than one layout run is meant to take. The units
+are the thirteen modules of ``PNR_UNITS`` in the ``Makefile``, each an instance
+of ``rtl/top/agr_router.sv``. Each is synthesized alone, then placed and routed
+by the stock OpenROAD-flow-scripts on ASAP7 from the one configuration
+``syn/config.mk`` and the one constraint file ``syn/agr_router.sdc`` that
+``make synth`` also reads. ``UNIT`` names the units of a run (``make pnr
+UNIT=agr_link``), and every unit is laid out without it. The RAM macros are
+placed from the platform's views with a 2 um halo, the design is optimized at
+the slow corner (WC) and signed off at WC and at the fast corner (BC). The
+routed netlist of every unit is then proved equal to the unit's RTL, with the
+macros compared at their pins, and ``syn/pnr_report.py`` builds the table of
+the layout reports. A unit passes when every net is routed, the router reports
+no DRC violation, setup and hold slack are not negative at either corner, and
+the equivalence check passes. The check lets the netlist take any value where
+the RTL gives an unknown one: a read past the end of an array that is not a
+power of two deep (the 48-entry lists of the input buffer), and the read data
+of a RAM in a cycle without a read (in the injection, ejection and drain
+units). Everything else is compared exactly. The table of results, with the
+tree that each unit was laid out on, is in the README (Layout, unit by unit).
 
-Every port has a maximum delay of one fifth of the 2.5 ns period and a
-minimum of 20 ps, against a virtual clock that the layout keeps aligned with
-the unit's clock tree, because every port of a unit faces a register of a
-neighbouring unit on the same tree. The reset is timed from clock tree
-synthesis on, once the placement has buffered it. Hold is repaired with a
-20 ps margin over the estimated wires (50 ps in the drain unit and the table
-manager, none in the ejection unit, whose repair would otherwise run out of
-buffers). The table
-gives the synthesized cell count, then the cells, area (cells and macros, in
-square micrometres) and slacks (in picoseconds) of the routed layout, which
+Every unit is laid out at full size, the link layer and the input unit for
+port 0, because the other five copies differ only in the port number. Every
+module of ``rtl/`` that holds logic lies in at least one unit. The RAM
+wrappers lie in each unit that has a RAM, the route compute module in both the
+input unit and the injection unit, and the event queue in the input unit and
+the ejection unit. The link layer holds the CRC, transmit, receive, recovery
+and retry store modules, the input unit the buffer, departure, route, route
+compute and deadlock detector modules, the switch both allocators, their
+arbiters, the crossbar and the output units, the injection unit its
+packetizer, throttle and reinjection modules, the drain unit its buffer, ring,
+reinjection and log modules, the controller its record and send modules, the
+CSR block the table access, counter and event log modules, and the table
+compute unit its traversal engine and queue. The top level itself adds only
+wiring and is not laid out, so the wires between units, the floorplan of the
+whole router and its clock tree have not been built.
+
+Port budgets
+~~~~~~~~~~~~
+
+The router's own ports have a maximum delay of one fifth of the 2.5 ns period
+and a minimum of 20 ps. Every input of a layout is driven by a ``BUFx2`` cell
+and every output loads 4 fF, about one buffer and 20 um of wire. The ports
+between units keep the 20 ps minimum, and take their maximum delays from the
+synthesized router. Every port of a unit faces a register of a neighbouring
+unit on the same clock tree, so in layout the port delays count from the
+clock at one register of the unit itself, and each corner times them with its
+own tree. Synthesis and the budget step, which have no tree, give them against
+a virtual clock.
+
+``make synth`` keeps the ports of every unit as written and writes the
+budgets with ``make budgets``, which times that netlist flat by its cells and
+pin loads, without wires. A net that crosses a unit border is charged 50 ps of
+wire delay per border, for the port buffer, the driving cell or load and the
+wire to the edge of the unit's die, so that a path that enters and leaves a
+unit is granted that time at both ends. Each net between units is timed at its
+driver and at the loads on the far side. The copies of a unit (the six link
+layers and input units) are laid out once, so the nets that meet at one unit
+port in any copy form one group, together with every net that shares a unit
+port with a net of the group. Each group is granted the time halfway between
+its latest arrival and its earliest required time. The driving unit must have
+the output valid at the grant (output delay: period less setup uncertainty
+less grant) and the reading unit counts from it (input delay: the grant), so
+the two delays of each crossing sum to 2,450 ps, and a path that enters and
+leaves a unit keeps at least its own delay and both allowances. A group that a
+router input drives is granted its arrival and one that reaches a router
+output its required time, so the router's own port budgets stay whole. The
+clock, the reset (whose net has no buffer tree before layout), constants and
+pins that nothing on the far side reads keep the router's budgets.
+
+A check that cannot run stops the flow: the budget step stops on a unit
+without an instance, a module that is no unit and a net with two drivers, the
+constraints stop on a budget for a port that the unit does not have, and a
+unit's synthesis stops when it could not read a constraint. The budgets
+depend on the synthesized router of the same tree, so ``make pnr`` synthesizes
+the router first when its netlist is missing, and the budget step stops when
+the netlist is older than a file of ``rtl/`` or the constraints.
+
+The reset is timed from clock tree synthesis on, once the placement has
+buffered it. Hold is repaired with a 20 ps margin over the estimated wires
+(50 ps in the drain unit and the table manager, none in the ejection unit,
+whose repair would otherwise run out of buffers). The slacks of the table
 include the buffers that the layout adds at the ports, in the clock tree and
-for hold. The table compute unit, the link map, the table manager and the CSR
-block were laid out with ``make pnr UNIT=...`` on the RTL of this release. The
-table manager missed hold at BC by 1.6 ps with a 20 ps margin, and a second
-run with 50 ps met it (+2.7 ps), which the table gives. The CSR block, which
-missed hold at BC by 9.8 ps on the link map tree, meets it on this release
-(+18.0 ps) with the usual margin. The controller was laid out on the link map
-tree. The link layer and the input
-unit were laid out the same way, and the switch, injection, ejection, drain
-and reset synchronizer in one ``make -j2 pnr`` run, on earlier
-trees whose RTL of those units differs from this release only in white space
-and in a package function that they do not use, so they were not laid out
-again.
-
-=================  =========  =======  ======  ======  ========  =======  ========  =======  ===  ========  ===========  ===================================
-Unit               Synthesis  Cells    Area    Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Make target
-=================  =========  =======  ======  ======  ========  =======  ========  =======  ===  ========  ===========  ===================================
-agr_link           25,325     35,386   7,786   2       485.4     18.2     1056.5    20.0     0    0         pass         ``make pnr UNIT=agr_link``
-agr_input_unit     17,581     23,838   4,228   5       628.1     29.7     1078.1    20.0     0    0         pass         ``make pnr UNIT=agr_input_unit``
-agr_switch         28,346     49,159   5,313   0       69.2      28.3     721.9     19.6     0    0         pass         ``make pnr UNIT=agr_switch``
-agr_inject         22,227     30,572   4,955   4       643.9     30.8     1001.6    19.6     0    0         pass         ``make pnr UNIT=agr_inject``
-agr_eject          3,177      6,739    2,021   5       1203.1    31.9     1507.0    10.6     0    0         pass         ``make pnr UNIT=agr_eject``
-agr_reconfig       53,585     63,861   7,972   0       326.9     30.5     903.2     19.6     0    0         pass         ``make pnr UNIT=agr_reconfig``
-agr_drain          44,292     79,934   44,229  17      254.8     33.9     814.6     18.9     0    0         pass         ``make pnr UNIT=agr_drain``
-agr_link_map       1,580      2,459    13,862  4       942.6     37.5     1164.5    19.9     0    0         pass         ``make pnr UNIT=agr_link_map``
-agr_table_mgr      1,466      5,425    47,923  14      502.5     40.6     1107.3    2.7      0    0         pass         ``make pnr UNIT=agr_table_mgr``
-agr_csr            16,009     26,444   3,975   2       615.8     44.0     1010.3    18.0     0    0         pass         ``make pnr UNIT=agr_csr``
-agr_reset_sync     5          11       1       0       1812.2    74.1     1891.7    23.5     0    0         pass         ``make pnr UNIT=agr_reset_sync``
-agr_table_compute  150,410    169,456  53,799  10      188.5     60.2     773.5     20.1     0    0         pass         ``make pnr UNIT=agr_table_compute``
-=================  =========  =======  ======  ======  ========  =======  ========  =======  ===  ========  ===========  ===================================
-
-Every module of ``rtl/`` that holds logic is laid out inside at least one
-unit. The RAM wrappers lie in each unit that has a RAM, and the route compute
-module lies in both the input unit and the injection unit. The link layer
-holds the CRC, transmit, receive, recovery and retry store modules, the input
-unit the buffer, departure, route, route compute and deadlock detector
-modules, the switch both allocators, their arbiters, the crossbar and the
-output units, the injection unit its packetizer, throttle and reinjection
-modules, the drain unit its buffer, ring, reinjection and log modules, the
-controller its record and send modules, the CSR block the table access,
-counter and event log modules, and the table compute unit its traversal
-engine and queue. The link layer and the input unit are laid out
-for port 0, and the other five copies differ only in the port number. Every unit is laid out at
-full size. The drain unit and the controller are a little over 40,000 cells
-and the table compute unit about 150,000, which the flow took in minutes,
-and a reduced size would leave out part of the logic that ships. The top level itself adds only wiring and is not laid
-out, so the wires between units, the floorplan of the whole router and its
-clock tree have not been built.
+for hold.
 
 Continuous integration
 ----------------------

@@ -156,7 +156,7 @@ make mutants      # one-line faults of dv/mutants/mutants.tsv, each on a copy of
 make coverage     # line and branch coverage in Verilator, with the cover points
 make formal       # SymbiYosys proofs of dv/formal
 make model        # rumur models of the link replay and the flood (outside CI)
-make synth        # full-size synthesis at the ASAP7 slow corner (outside CI)
+make synth        # full-size synthesis at the ASAP7 slow corner, then the unit port budgets (outside CI)
 make gatesim      # tests of the netlist of make synth from unknown register values (outside CI)
 make pnr          # layout and equivalence check of every unit (outside CI), UNIT=... for one
 make regress-net  # random network test on SEEDS seeds from FIRST_SEED and the lines of
@@ -196,9 +196,9 @@ set).
 | Use case 4, a node fault in the automatic setting | every invariant, choices equal to the model's | every packet that did not pass the failed node delivered exactly once and all 31 windows equal to the model's, in the software source (node 101 failing) and the hardware source (node 0 failing, the root) | `make test` (agr_tb_net node_fault 3 `+protocol=automatic`), `make regress-net` (node_fault 4 `+protocol=automatic +source=hardware +victim=0`) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 1.000 and 1.000 on output 7 of the router over 450 cycles, also with gaps in the read stream (memory ready and `RVALID` in 40% of cycles, or reinjection held by the neighbours' buffers), and with no read. In the unit bench 1.000 in each case, with the spill's `WREADY` high 70% of the time and reinjection's ready 60% | `make test` (agr_tb_single drain_write_rate 1 to 5, agr_drain_tb rates, read_gaps) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | worst slack +15.8 ps, total 0, 617,627 cells, on this release, on a path from a link transmitter's ready flag into an input unit's channel state. The synthesis tool's estimate of the layout meets the clock with 55 ps to spare. The margin is thin and moves with small changes: the same RTL with the release 1.1 value of `VERSION` gave -139.5 ps (total -30,706 ps) on a path from the active epoch into the switch allocator, and without the escape share +42.7 ps. The controller's timing change (its pending-epoch report chosen among registered epochs, and record grants from a compare of every rank with the registered free count) removed the -245.9 ps of the tree before it | `make synth` |
-| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | the controller and the switch on this release, the protocol selector and the link map on trees before it, and the other units on earlier trees, at full size: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +67.6 ps (WC, switch), worst hold +2.7 ps (BC, table manager). Units changed since their layouts are listed under Layout, unit by unit | `make pnr` |
-| Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal when laid out (the controller and the switch on this release), macros compared at their pins | `make pnr` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -32.5 ps, total -125.6 ps over 12 endpoints, 659,854 cells, on this release, with every laid-out unit kept whole and its ports as written (the port budgets are read at its pins). The worst paths run from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and one lies inside the controller (its pending epoch into its send ports, -24.4 ps). The slack is by ideal clocks and fan-out wires before repair, and the synthesis tool's estimate of the layout, with wires, clock tree and port buffers, meets the clock with 69 ps to spare (known issues) | `make synth` |
+| Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units on this release, at full size and on the port budgets of its `make synth`: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +17.9 ps (WC, input unit), worst hold +9.9 ps (WC, table compute unit) | `make pnr` |
+| Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal on this release, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
 | Line and branch coverage, every unit | 90% | 99.3% of lines and 98.0% of branches, every unit at 95.2% or more | `make coverage` |
 | Cover points of the test plan | every point hit | 95 of 95, among them both first-commit points at epoch 129 or above, every policy cell, every severity cause, a rise and a switch into static in mid-window, a window before the first interval and an output whose adaptive channels have used their part of the shared slots | `make coverage` |
@@ -207,44 +207,41 @@ set).
 | Mutants | every fault caught, at most two waived | 51 rows: 47 caught, 2 proved equal to the design (row 42 by an equivalence check of the queue, row 44 by a miter of the deferral unit), 2 waived as before (rows 32 and 33). Rows 54 to 59 were drawn over the lines of the escape share and of the controller's timing change, and row 55 (the port ranking) needed the new test `agr_tb_single port_ranking`. Row 46 left the table when the controller's timing change replaced its line | `make mutants` |
 
 The synthesis slack is by ideal clocks and fan-out wires before repair, and it
-moves by up to 160 ps between trees that differ little, as the change of one
-constant above shows. The synthesis tool's estimate of the layout (wires, clock
-tree and port buffers) met the clock on each of those trees, with 55 to 75 ps
-to spare.
+moved by up to 160 ps between earlier trees that differed little, one of them
+in a single constant. The synthesis tool's estimate of the layout (wires, clock
+tree and port buffers) met the clock on each of those trees and on this
+release, with 55 to 75 ps to spare.
 
 ### Layout, unit by unit
 
-The router is about 618,000 cells, so it is laid out unit by unit from one
-configuration (`syn/config.mk`) and the constraints that `make synth` reads
-(`syn/agr_router.sdc`). Every unit is laid out at full size, the link layer
-and the input unit for port 0. Slacks are in picoseconds and area in square
-micrometres, and every row is measured by `make pnr UNIT=<unit>`. The
-controller (about 81,000 cells, laid out whole) and the switch were laid out
-on this release, and the protocol selector on the tree before the controller's
-timing change and the escape share, which did not touch it. The link map, with
-ten 2048x39 macros for its 30-bit fields, was laid out before the reset of its
-commit epoch register was removed. The table compute unit, the table manager
-and the CSR block were laid out on release 1.1, the table manager with a 50 ps
-hold margin as the drain unit has (`syn/config.mk`), and the other units on
-earlier trees. The table manager, the input unit, the injection unit, the link
-layer and the CSR block changed after their layouts and were not laid out
-again. The method and the port budgets are in `doc/verification.rst`.
+The router is about 660,000 cells, so it is laid out unit by unit from one
+configuration (`syn/config.mk`), the constraints that `make synth` reads
+(`syn/agr_router.sdc`) and the port budgets that `make synth` then takes from
+the synthesized router, which give each side of a path between units its
+share of the period. Every unit is laid out at full size, the link layer and
+the input unit for port 0. Slacks are in picoseconds and area in square
+micrometres. Every row was measured by `make pnr UNIT=<unit>` on the RTL of
+this release, two layouts at a time. The drain unit, the ejection unit, the
+link map, the protocol selector and the reset synchronizer were laid out with
+a first form of the budget step whose budget files for these five units are
+identical to those of the final one, and the other eight with the final one.
+The method and the port budgets are in `doc/verification.rst`.
 
 | Unit | Synthesis cells | Layout cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| agr_link | 25,325 | 35,386 | 7,786 | 2 | 485.4 | 18.2 | 1056.5 | 20.0 | 0 | 0 | pass |
-| agr_input_unit | 17,581 | 23,838 | 4,228 | 5 | 628.1 | 29.7 | 1078.1 | 20.0 | 0 | 0 | pass |
-| agr_switch | 29,069 | 50,238 | 5,479 | 0 | 67.6 | 28.1 | 719.5 | 19.5 | 0 | 0 | pass |
-| agr_inject | 22,227 | 30,572 | 4,955 | 4 | 643.9 | 30.8 | 1001.6 | 19.6 | 0 | 0 | pass |
-| agr_eject | 3,177 | 6,739 | 2,021 | 5 | 1203.1 | 31.9 | 1507.0 | 10.6 | 0 | 0 | pass |
-| agr_reconfig | 80,708 | 96,926 | 12,664 | 0 | 175.6 | 43.5 | 842.7 | 19.5 | 0 | 0 | pass |
-| agr_drain | 44,292 | 79,934 | 44,229 | 17 | 254.8 | 33.9 | 814.6 | 18.9 | 0 | 0 | pass |
-| agr_link_map | 3,397 | 5,804 | 34,570 | 10 | 958.8 | 46.5 | 1155.0 | 8.0 | 0 | 0 | pass |
-| agr_table_mgr | 1,466 | 5,425 | 47,923 | 14 | 502.5 | 40.6 | 1107.3 | 2.7 | 0 | 0 | pass |
-| agr_csr | 16,009 | 26,444 | 3,975 | 2 | 615.8 | 44.0 | 1010.3 | 18.0 | 0 | 0 | pass |
-| agr_reset_sync | 5 | 11 | 1 | 0 | 1812.2 | 74.1 | 1891.7 | 23.5 | 0 | 0 | pass |
-| agr_table_compute | 150,410 | 169,456 | 53,799 | 10 | 188.5 | 60.2 | 773.5 | 20.1 | 0 | 0 | pass |
-| agr_proto_select | 1,049 | 1,472 | 188 | 0 | 933.9 | 33.2 | 1226.7 | 20.6 | 0 | 0 | pass |
+| agr_link | 25,802 | 30,014 | 7,319 | 2 | 152.8 | 43.6 | 238.3 | 17.5 | 0 | 0 | pass |
+| agr_input_unit | 20,009 | 23,425 | 4,374 | 5 | 17.9 | 50.7 | 74.8 | 16.2 | 0 | 0 | pass |
+| agr_switch | 28,506 | 36,426 | 4,359 | 0 | 57.1 | 37.0 | 389.7 | 19.6 | 0 | 0 | pass |
+| agr_inject | 22,278 | 25,950 | 4,587 | 4 | 45.2 | 41.0 | 100.4 | 17.7 | 0 | 0 | pass |
+| agr_eject | 4,312 | 5,716 | 2,010 | 5 | 824.0 | 49.4 | 925.2 | 18.2 | 0 | 0 | pass |
+| agr_reconfig | 81,716 | 94,369 | 12,484 | 0 | 50.0 | 41.7 | 191.3 | 19.6 | 0 | 0 | pass |
+| agr_drain | 46,028 | 77,798 | 44,072 | 17 | 106.0 | 84.8 | 270.9 | 43.8 | 0 | 0 | pass |
+| agr_link_map | 3,431 | 4,987 | 34,502 | 10 | 246.8 | 37.9 | 306.7 | 17.7 | 0 | 0 | pass |
+| agr_table_mgr | 1,476 | 3,673 | 47,778 | 14 | 53.0 | 66.4 | 180.7 | 41.2 | 0 | 0 | pass |
+| agr_csr | 23,092 | 31,509 | 4,947 | 2 | 148.8 | 52.7 | 241.3 | 18.9 | 0 | 0 | pass |
+| agr_reset_sync | 5 | 11 | 1 | 0 | 1807.7 | 74.3 | 1885.8 | 23.7 | 0 | 0 | pass |
+| agr_table_compute | 153,751 | 169,106 | 53,810 | 10 | 104.0 | 9.9 | 337.2 | 11.4 | 0 | 0 | pass |
+| agr_proto_select | 1,035 | 1,325 | 177 | 0 | 33.7 | 26.7 | 87.0 | 19.4 | 0 | 0 | pass |
 
 ## Known issues
 
@@ -257,7 +254,7 @@ No line of the regression lists is marked `known`, and no proof is listed in
 or were not run on it:
 
 - CI takes 47 minutes on eight cores against the half hour it is meant to take, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
-- The synthesis margin is thin. `make synth` meets the clock by 15.8 ps, and the same RTL with one constant changed missed it by 139.5 ps (Measured results).
+- `make synth` misses 400 MHz by 32.5 ps (total -125.6 ps) by ideal clocks and fan-out wires, on paths from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and on one path inside the controller. The synthesis tool's estimate of the layout meets the clock with 69 ps. The port budgets split these paths between the units, and every unit layout meets its budgets (Layout, unit by unit).
 - The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting (`agr_tb_net link_fault 9 +protocol=automatic`).
 - The per-node drain check of the network bench fixes one count exactly, no window drain at a node that ran only ud-sel or throttle. For static parts it requires every adaptive head seen at a torus input to be drained, except heads in the last 64 cycles of a part and escape heads, and for the other drains it checks the rule rather than a number. No run of the automatic setting chose static, so that rule has run only in manual static windows.
 
@@ -270,7 +267,7 @@ Other weaknesses found by tests, review and the benches:
 - A `TABLE_DATA` read of a ready bank waits for a cycle in which one of the seven table copies has no route read, which heavy traffic can delay without a bound.
 - The traversal engine's proofs are bounded: 20 cycles on a 3x2x1 torus, which covers the first pass and the start of the second, and 14 cycles for its queue. Unbounded proofs of the queue did not finish in 15 minutes.
 - A node that has not yet committed its first table holds the user flits that its neighbours send it in its input buffers, unrouted, so their channels towards it stall until its commit, and a link of it whose input holds such flits cannot finish training before then. A declaration it makes in that time waits for the far end's notice or the commit, so a node cut off from every neighbour announces nothing until it commits.
-- The neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic after the table compute unit was laid out, and that unit was not laid out again. Mutant row 25, whose line was in the controller's generate block for this node's neighbours, left the table when that block took the function.
+- The neighbour across a torus port, written as a function in both the controller's map side and the traversal engine, became one package function with the same logic. Mutant row 25, whose line was in the controller's generate block for this node's neighbours, left the table when that block took the function.
 
 - A new notice that finds the record full is deferred through the link map and forwarded later by the owed path, so two full records no longer refuse each other for ever. While a node defers, every first copy that misses its record is looked up in the map, which adds the lookup's 6 cycles to that hop and can refuse copies for a busy lookup slot. When two notices of one origin port with different epochs are both deferred before the owed path reads the row, only the later one is forwarded from that node.
 - Each torus port has one lookup slot, so when a resend time-out queues many notices again on one port, one is looked up and the others are refused until the next time-out. In `agr_tb_net many_notices` (36 notices of one epoch after a block failure) the flood ended about 3,600 cycles after the failure, with 876 resends refused for a busy slot and 114 for a full record. No target bounds this time.
@@ -297,7 +294,7 @@ Other weaknesses found by tests, review and the benches:
 - The static-window check of `agr_tb_net_ternary protocol_window` assumes that a granted head is on the transmit interface 3 cycles later, which a replay on that link would delay. That test runs without bit errors.
 - Benches that draw their own seed from `$urandom` run a different scenario for one seed in the simulator and in Verilator. The two also order the processes of one clock edge differently, which moves some steps of a bench by a cycle or two. This hid two timing faults of the single-router bench from the simulator, PHY monitors resynchronized before a router reset instead of after it and a link status read before the neighbour's ready word had reached the router.
 - The drain proofs are bounded at 16 and 20 cycles, and the flood model's two 4-node scopes with two faults run without commits to stay under five minutes. Mutant rows 32 and 33 are equivalent to the design and waived, and an equivalence proof of them with eqy did not finish.
-- The unit layouts time their ports against one port-clock latency for both corners, so hold at the ports is pessimistic, and the drain and ejection units use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
+- A unit layout times its ports from the clock at one of its own registers, as if every neighbouring register had that latency, so skew between the trees of two units is covered only by the clock uncertainty (50 ps for setup, 20 ps for hold). The port budgets come from the synthesized router timed without wires, with 50 ps for each unit border, and a unit of several instances takes the worst of them. The drain unit, the table manager and the ejection unit use their own hold margins (`syn/config.mk`). The router has not been laid out whole, so the wires between units and the whole clock tree are untimed, and no DRC or LVS deck beyond the router's own check exists for the platform.
 - The equivalence check lets a netlist take any value where the RTL gives an unknown one (a read past the end of the 48-entry input buffer lists, RAM read data in a cycle without a read), and compares registers loosely rather than one to one.
 - The network benches build their routers with a 512-entry table (`TableDepth`) to keep run time down. The full-size build is linted, tested in the other benches and synthesized. They are left out of `make coverage`, which they would make far longer, and they do not build in Verilator. Verilator now converts their bench code, but the C++ of the 9-router build (`agr_tb_net_ternary`, 3.4 GB to convert) does not compile: an output argument bound to an element of a dynamic array (`commit_in_order`) and an associative array counted inside a forked process (`check_maps`) come out as writes to read-only locations, and the other files were not compiled after those errors. The 32-router conversion was stopped twice by the machine running out of memory, at 5.8 GB and 6.8 GB beside other work.
 - CI time. `.ci/run` on release 1.2.0 (commit 8eaaab6) in a clean clone with an empty `HOME` on eight cores, with nothing else running, passed in 47 minutes: `make test` 23 minutes (321 passed, 0 failed, 0 known), `make mutants` 1, `make coverage` 19 and `make formal` 2.5. The machine spent about 305 processor minutes on it, 180 of them in `make test` and 146 of those in the 36 lines of the 32-router network bench, so two cores would need about two and a half hours at that rate. A run restricted to two cores of the same machine was stopped after 46 minutes in `make test`, with 286 of its 321 lines done (29 of the 36 lines of the 32-router bench) in 79 processor minutes. A 32-router line took about 105 s of processor time there against about 245 s on eight cores, where each line's second simulator thread competes with the other lines, so `make test` would take a little over an hour on two cores, and the whole run, by that estimate, somewhat over two hours. Most of a 32-router line's time is the router's assertions, and the tests run with assertions on. `agr_tb_net link_fault 2` took 121 s of processor time with them and 23 s in a run told to drop them, made only to find their cost. In `agr_tb_net uniform 1` (112 s, 18 s without any assertion) scratch copies that kept the assertions of only one unit, or dropped those of one group of units, took 79 to 138 s, so no small set of assertions holds the cost. Building each bench once for all its lines is not possible, because the simulator keeps no build of a design that has DPI-C code or a two-state part, and every bench has both. Network lines run two at a time beside the other lines and three once those are done, because one needs 4 to 7 GB. Earlier measurements are in `doc/verification.rst` (Continuous integration).
