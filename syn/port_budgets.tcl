@@ -131,6 +131,13 @@ foreach {cell module} $instances {
   }
 }
 
+if {[llength $shared] > 0} {
+  foreach pin [lrange $shared 0 19] {
+    puts "unit pin of several drivers $pin"
+  }
+  error "[llength $shared] unit pins are on nets of several drivers"
+}
+
 # A unit laid out alone spends time at each of its ports on a port buffer, the driving cell or
 # load of the constraints and the wire to the edge, which the synthesized router does not have.
 # Each unit border that a net crosses gets that allowance as wire delay, so that a path through
@@ -181,13 +188,6 @@ foreach source [array names crossing_driver] {
     continue
   }
   set crossing($source) [list $arrival $required [get_property $driver is_port] $to_port]
-}
-
-if {[llength $shared] > 0} {
-  foreach pin [lrange $shared 0 19] {
-    puts "unit pin of several drivers $pin"
-  }
-  error "[llength $shared] unit pins are on nets of several drivers"
 }
 
 # The copies of a unit are laid out once, so every net at one unit port, in any copy, belongs
