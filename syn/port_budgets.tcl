@@ -9,9 +9,9 @@ set period [get_property [get_clocks core_clock] period]
 set units $::env(BUDGET_UNITS)
 set out_dir $::env(BUDGET_OUT)
 
-# The netlist has no wires yet, so these times are those of the cells and their pin loads alone.
-# latest arrival and earliest required time at a leaf pin or port over both edges, empty where
-# the pin has none
+# Latest arrival and earliest required time at a leaf pin or port over both edges, empty where
+# the pin has none. The netlist has no wires yet, so these are the times of its cells and their
+# pin loads alone.
 proc pin_arrival {pin} {
   set arrival ""
   foreach edge {rise fall} {
