@@ -266,6 +266,20 @@ foreach source [array names crossing_pins] {
       set output_grant($key) $grant([group_of $source])
     }
     incr budgeted
+    set unit_budgeted($module) 1
+  }
+}
+
+# a unit with ports beside its clock and reset that gets no budget at all was not timed
+foreach {cell module} $instances {
+  if {[info exists unit_budgeted($module)]} {
+    continue
+  }
+  foreach pin [get_pins -of_objects $cell] {
+    set port [lindex [split [get_full_name $pin] /] end]
+    if {$port ni {clk_i rst_ni rst_no}} {
+      error "no port of unit $module was timed"
+    }
   }
 }
 
