@@ -2932,7 +2932,8 @@ clock, the reset (whose net has no buffer tree before layout), constants and
 pins that nothing on the far side reads keep the router's budgets.
 
 A check that cannot run stops the flow: the budget step stops on a unit
-without an instance, a module that is no unit and a net with two drivers, the
+without an instance, a module that is no unit, a net with two drivers and a
+unit none of whose ports beside the clock and reset could be timed, the
 constraints stop on a budget for a port that the unit does not have, and a
 unit's synthesis stops when it could not read a constraint. The budgets
 depend on the synthesized router of the same tree, so ``make pnr`` synthesizes
