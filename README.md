@@ -196,7 +196,7 @@ set).
 | Use case 4, a node fault in the automatic setting | every invariant, choices equal to the model's | every packet that did not pass the failed node delivered exactly once and all 31 windows equal to the model's, in the software source (node 101 failing) and the hardware source (node 0 failing, the root) | `make test` (agr_tb_net node_fault 3 `+protocol=automatic`), `make regress-net` (node_fault 4 `+protocol=automatic +source=hardware +victim=0`) |
 | Drain buffer held without a spill | 96 KB | 98,304 B | `make test` (agr_drain_tb capacity) |
 | Drain write rate beside a spill, and beside reinjection | one flit per cycle | 1.000 and 1.000 on output 7 of the router over 450 cycles, also with gaps in the read stream (memory ready and `RVALID` in 40% of cycles, or reinjection held by the neighbours' buffers), and with no read. In the unit bench 1.000 in each case, with the spill's `WREADY` high 70% of the time and reinjection's ready 60% | `make test` (agr_tb_single drain_write_rate 1 to 5, agr_drain_tb rates, read_gaps) |
-| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -32.5 ps, total -125.6 ps over 12 endpoints, 659,854 cells, on this release, with every laid-out unit kept whole and its ports as written (the port budgets are read at its pins). The worst paths run from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and one lies inside the controller (its pending epoch into its send ports, -24.4 ps). The slack is by ideal clocks and fan-out wires before repair, and the synthesis tool's estimate of the layout, with wires, clock tree and port buffers, meets the clock with 69 ps to spare (known issues) | `make synth` |
+| Clock at the ASAP7 slow corner, full size | 400 MHz, no negative slack | missed: worst slack -32.5 ps, total -125.6 ps over 12 endpoints, 659,854 cells, on this release, with every laid-out unit kept whole and its ports as written (the port budgets are read at its pins). The worst paths run from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and one lies inside the controller (its pending epoch into its send ports, -24.4 ps). The slack is by ideal clocks and fan-out wires before repair, and the synthesis tool's estimate of the layout, with wires, clock tree and port buffers, meets the clock with 69 ps to spare (known issues). The same RTL synthesized flat, by `make synth` at commit e88e1b5 before the units were kept whole, meets the clock with +44.4 ps, total 0, 638,119 cells | `make synth` |
 | Layout of every unit at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units on this release, at full size and on the port budgets of its `make synth`: every net routed, no DRC violation, and setup and hold met at both corners, worst setup +17.9 ps (WC, input unit), worst hold +9.9 ps (WC, table compute unit) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | 13 of 13 units proved equal on this release, macros compared at their pins | `make pnr` |
 | Full-size netlist from unknown register values | one top-level test passes, every control output known after reset | 7 of 7 pass on the netlist of this release (reset check, agr_tb_pair lengths, latency, random, reset_traffic, drain_reinject, and compute_traffic, which builds and commits the tables in the hardware source at both routers and carries traffic both ways) | `make gatesim` |
@@ -254,7 +254,7 @@ No line of the regression lists is marked `known`, and no proof is listed in
 or were not run on it:
 
 - CI takes 47 minutes on eight cores against the half hour it is meant to take, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
-- `make synth` misses 400 MHz by 32.5 ps (total -125.6 ps) by ideal clocks and fan-out wires, on paths from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and on one path inside the controller. The synthesis tool's estimate of the layout meets the clock with 69 ps. The port budgets split these paths between the units, and every unit layout meets its budgets (Layout, unit by unit).
+- `make synth` misses 400 MHz by 32.5 ps (total -125.6 ps) by ideal clocks and fan-out wires, on paths from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and on one path inside the controller. The synthesis tool's estimate of the layout meets the clock with 69 ps, and the same RTL synthesized flat meets it with 44.4 ps (Measured results). The port budgets split these paths between the units, and every unit layout meets its budgets (Layout, unit by unit). No RTL change was tried on these paths, which lie in the switch allocator and the controller and did not change in this tree.
 - The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting (`agr_tb_net link_fault 9 +protocol=automatic`).
 - The per-node drain check of the network bench fixes one count exactly, no window drain at a node that ran only ud-sel or throttle. For static parts it requires every adaptive head seen at a torus input to be drained, except heads in the last 64 cycles of a part and escape heads, and for the other drains it checks the rule rather than a number. No run of the automatic setting chose static, so that rule has run only in manual static windows.
 
