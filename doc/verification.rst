@@ -2261,31 +2261,32 @@ had not finished after 15 minutes.
 Results
 ~~~~~~~
 
-Every job passed. The times below are wall times from the run of
-``make formal`` (four jobs at a time) inside ``.ci/run`` in a clean clone of
-the link map tree, on eight cores, and for the two jobs of the table compute
-unit from a run of ``make formal`` on this release.
+Every job passed. The times below are wall times from one run of ``make
+formal`` (four jobs at a time) on this tree, on eight cores shared with a
+regression run and unit layouts at a load average of 20 to 30.
 
 =========================  ===========  ========
 Job                        Result       Time (s)
 =========================  ===========  ========
-agr_arbiter                PASS         16
-agr_drain_order            PASS         57
-agr_drain_spill            PASS         11
-agr_input_buffer_order     PASS         95
-agr_input_buffer_owner     PASS         21
-agr_link_map               PASS         28
-agr_output_unit_credit     PASS         2
-agr_record                 PASS         104
-agr_record_busy            PASS         79
-agr_record_map             PASS         81
-agr_record_pending         PASS         54
-agr_retry_store            PASS         33
-agr_switch                 PASS         129
-agr_table_swap             PASS         8
-agr_table_swap_grant       PASS         11
-agr_table_queue            PASS         44
-agr_table_traverse         PASS         44
+agr_arbiter                PASS         25
+agr_defer                  PASS         16
+agr_drain_order            PASS         136
+agr_drain_spill            PASS         19
+agr_input_buffer_order     PASS         170
+agr_input_buffer_owner     PASS         47
+agr_link_map               PASS         348
+agr_output_unit_credit     PASS         3
+agr_proto_select           PASS         2
+agr_record                 PASS         235
+agr_record_busy            PASS         228
+agr_record_map             PASS         308
+agr_record_pending         PASS         178
+agr_retry_store            PASS         81
+agr_switch                 PASS         175
+agr_table_queue            PASS         115
+agr_table_swap             PASS         20
+agr_table_swap_grant       PASS         25
+agr_table_traverse         PASS         101
 =========================  ===========  ========
 
 Each job ends at 1,200 s, which counts as a failure. The limit was 600 s
