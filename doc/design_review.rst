@@ -693,6 +693,27 @@ specification before it landed, and the reader's cases follow as H8 on.
      - Every ``agr_drain_tb`` test reads the status after reset with no ring
        slots, and ``agr_tb_pair tables`` and ``reset_traffic`` read
        ``DRAIN_STATUS`` and the ring pointers among the reset values.
+   * - H4
+     - The unit layouts gave every port a maximum delay of one fifth of the
+       period and no driving cell or load, so a layout could not fail on a
+       path between units. The path from a link transmitter's ready flag
+       through the switch allocator into an input unit's channel state took
+       about 2,430 ps of logic in three units, whose layouts each reported
+       between 67 and 628 ps of slack.
+     - medium
+     - ``make synth`` keeps every laid-out unit whole, and the budget step
+       times the synthesized router at the unit pins and gives each net
+       between units the time halfway between its arrival and its required
+       time, so the two sides of a crossing sum to the period less the setup
+       uncertainty. Every port has a buffer as its driving cell, a 4 fF load
+       and a 20 ps minimum delay, and a layout times its ports from the clock
+       at one of its own registers. With these budgets the protocol
+       selector, the switch and the input unit first missed setup or hold,
+       and the halfway split and the grouping of the input unit's six copies
+       mended them without an RTL change.
+     - ``make pnr`` (13 of 13 units meet both corners) and ``make synth``,
+       which misses the clock by 32.5 ps with the units kept whole (README,
+       known issues).
    * - H5
      - ``make pnr`` laid out 12 units and not the protocol selector, which is
        instantiated at the top level and so lies in no other unit, and the
