@@ -2467,31 +2467,30 @@ Cover properties are counted in Verilator only. The simulator of ``make test``
 reports nothing when a cover property is hit and writes no coverage data, so
 the network benches, which run only there, add no hits to the count.
 
-``make coverage`` of this release, over the regression lines of eight
-benches (the network lines left out), passed inside ``.ci/run`` in a clean
-clone, with every one of the 71 cover points hit. One test failed under
-Verilator, ``agr_tb_single compute_reset 3``, which is marked ``known``. The
+``make coverage`` of this tree, over the regression lines of eight benches
+(the network lines left out), passed inside ``.ci/run`` in a clean clone, with
+every one of the 95 cover points hit and no test failing under Verilator. The
 figures per unit were:
 
 ========  ===============  ======  ===============  ========
 Unit      Lines            Line %  Branches         Branch %
 ========  ===============  ======  ===============  ========
-alloc     242 of 243       99.6    42 of 44         95.5
-common    21 of 21         100.0   10 of 10         100.0
-csr       471 of 482       97.7    101 of 102       99.0
+alloc     246 of 247       99.6    46 of 48         95.8
+common    40 of 40         100.0   16 of 16         100.0
+csr       539 of 549       98.2    111 of 112       99.1
 deadlock  25 of 25         100.0   8 of 8           100.0
-drain     440 of 440       100.0   162 of 162       100.0
-eject     86 of 86         100.0   28 of 28         100.0
+drain     451 of 451       100.0   182 of 182       100.0
+eject     90 of 90         100.0   26 of 26         100.0
 inject    267 of 280       95.4    120 of 126       95.2
-input     445 of 445       100.0   125 of 126       99.2
-link      669 of 670       99.9    193 of 200       96.5
-map       182 of 182       100.0   59 of 60         98.3
-reconfig  869 of 874       99.4    202 of 208       97.1
+input     456 of 456       100.0   124 of 126       98.4
+link      674 of 675       99.9    195 of 202       96.5
+map       182 of 182       100.0   57 of 58         98.3
+reconfig  1,221 of 1,228   99.4    308 of 316       97.5
 route     71 of 74         95.9    21 of 22         95.5
-table     652 of 652       100.0   216 of 218       99.1
-top       6 of 6           100.0   0 of 0           n/a
-xbar      127 of 127       100.0   48 of 48         100.0
-All       4573 of 4607     99.3    1335 of 1362     98.0
+table     616 of 616       100.0   206 of 208       99.0
+top       10 of 10         100.0   0 of 0           n/a
+xbar      138 of 138       100.0   54 of 54         100.0
+All       5,026 of 5,061   99.3    1,474 of 1,504   98.0
 ========  ===============  ======  ===============  ========
 
 The package has no coverage points. ``make coverage`` writes every point not

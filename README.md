@@ -253,7 +253,7 @@ No line of the regression lists is marked `known`, and no proof is listed in
 `dv/formal/known.txt`. These items of this release fall short of their target
 or were not run on it:
 
-- CI takes 47 minutes on eight cores against the half hour it is meant to take, and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
+- CI takes 47 minutes on eight cores against the half hour it is meant to take (46.7 minutes and 270 processor minutes for `.ci/run` of this tree in a clean clone with an empty `HOME`, with other runs on the machine for its first half), and would not pass on two cores within CI's two hours (see the CI item below). This target is missed after more than two attempts.
 - `make synth` misses 400 MHz by 32.5 ps (total -125.6 ps) by ideal clocks and fan-out wires, on paths from a link transmitter's ready flag through the switch allocator into the controller's record and an input unit's channel state, and on one path inside the controller. The synthesis tool's estimate of the layout meets the clock with 69 ps, and the same RTL synthesized flat meets it with 44.4 ps (Measured results). The port budgets split these paths between the units, and every unit layout meets its budgets (Layout, unit by unit). No RTL change was tried on these paths, which lie in the switch allocator and the controller and did not change in this tree.
 - The accepted throughput across a link fault at 0.2 flit/node/cycle in the automatic setting is well below that of the manual ud-sel and fa-sel windows (worst 500-cycle window 63.2% of offered, against 97.5% for fa-sel), because the reset policy chooses throttle at the nodes of load classes 1 and 2, whose token bucket then holds back injection. No target is set for the automatic setting (`agr_tb_net link_fault 9 +protocol=automatic`).
 - The per-node drain check of the network bench fixes one count exactly, no window drain at a node that ran only ud-sel or throttle. For static parts it requires every adaptive head seen at a torus input to be drained, except heads in the last 64 cycles of a part and escape heads, and for the other drains it checks the rule rather than a number. No run of the automatic setting chose static, so that rule has run only in manual static windows.
