@@ -854,9 +854,7 @@ module agr_tb_single;
     // reinjection is held off for the whole test, so the drained packets stay in the buffer
     // and the ring where the registers can see them
     force node.dut.reinject_ready = 1'b0;
-    host.apb.write(RegRing, RingBase[31:0]);
-    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
-    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    write_ring(RingBase, RingSlots);
     host.apb.read(RegRing, value);
     if (value != RingBase[31:0]) fail($sformatf("RING_BASE_LO reads %h", value));
     host.apb.read(RegRing + 16'h8, value);
@@ -2685,9 +2683,7 @@ module agr_tb_single;
     misroute_limit = 0;
     host.apb.write(RegMisrouteLimit, 32'd0);
     host.apb.write(RegBlockedTimeout, 32'hFFFF);
-    host.apb.write(RegRing, RingBase[31:0]);
-    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
-    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    write_ring(RingBase, RingSlots);
 
     // epoch 1 loses a node two hops away in x and y, which makes it unreachable, and epoch 2,
     // the table of the window, is the same and written ahead
@@ -4818,6 +4814,13 @@ module agr_tb_single;
     access = read_access_cycle;
   endtask
 
+  // ring base and size
+  task automatic write_ring(logic [AxiAddrWidth-1:0] base, int unsigned slots);
+    host.apb.write(RegRing, base[31:0]);
+    host.apb.write(RegRing + 16'h4, 32'(base[AxiAddrWidth-1:32]));
+    host.apb.write(RegRing + 16'h8, 32'(slots));
+  endtask
+
   task automatic wait_window_register(bit open, int unsigned limit = 200);
     logic [31:0] window;
     longint unsigned start = current_cycle;
@@ -4867,9 +4870,7 @@ module agr_tb_single;
 
     // ring and memory
     host.apb.write(RegResendTimeout, 32'd0);
-    host.apb.write(RegRing, RingBase[31:0]);
-    host.apb.write(RegRing + 16'h4, 32'(RingBase[AxiAddrWidth-1:32]));
-    host.apb.write(RegRing + 16'h8, 32'(RingSlots));
+    write_ring(RingBase, RingSlots);
     host.apb.write(RegDrainHighWater, spill ? 32'd0 : 32'd2048);
     host.memory.ready_percent = (gaps && spill) ? 40 : 100;
     host.memory.min_response_delay = 1;
