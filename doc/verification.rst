@@ -1152,7 +1152,10 @@ The table below gives the earlier runs of release 1.0. ``make regress-net SEEDS=
 listed seeds and N seeds from S (default 40 from 101) into ``build/regress-net`` and runs it two
 benches at a time (``NET_JOBS``).
 
-The table lists the runs of the random test on this release. They ran on
+On this tree ``make regress-net NET_JOBS=3`` ran its 45 distinct lines (seeds
+101 to 140, seed 2 and the four listed lines) and all passed in 15.6 minutes.
+
+The table lists the runs of the random test on release 1.0. They ran on
 its RTL before the controller's event queue and the register block's table
 access path became modules of their own. The synthesized controller is the
 same netlist with the moved names prefixed. A reading of the old and new

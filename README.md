@@ -184,7 +184,7 @@ set).
 | Notice forward, receive to transmit interface | 5 cycles | 5 cycles on every port, also beside a port without credit. 6 for a notice whose port lost its last credit after the choice, and for those behind it | `make test` (agr_tb_single notice_forward, agr_tb_ctrl forward, credit_hold) |
 | Accepted throughput in every 500-cycle window across a link fault, ud-sel/fa-sel at 0.2 flit/node/cycle | within 10% of offered | worst window 97.5% (ud-sel 97.1%) | `make test` (agr_tb_net link_fault 4 and 2) |
 | Accepted throughput in every 500-cycle window across a link fault, automatic setting at 0.2 flit/node/cycle | reported beside ud-sel/fa-sel | worst window 63.2%, with ud-sel at the 15 nodes of load class 0, throttle at 15 nodes of classes 1 and 2 and fa-sel at the two ends of the cut link, every choice equal to the model's (known issues) | `make test` (agr_tb_net link_fault 9 `+protocol=automatic`) |
-| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran on the RTL and network bench of release 1.2.0, before the drain buffer and event log changes of this tree, and was not run again: all 45 distinct lines passed, seeds 101 to 140 and seed 2 (18 of these 41 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source, use case 3 (`second_fault 3 +protocol=automatic`) and use case 4 with the root failing (`node_fault 4 +protocol=automatic +source=hardware +victim=0`), in 20.5 minutes of wall time and 120 processor minutes on eight cores | `make test` (agr_tb_net random), `make regress-net` |
+| Random network runs on the 4x4x2 torus (faults, protocol or the automatic setting, time-out, load, backpressure, bit errors and the table source drawn per seed) | every seed passes, at least 40 seeds | seeds 1 and 5 pass in `make test`, both drawing the automatic setting. `make regress-net` ran on this tree: all 45 distinct lines passed, seeds 101 to 140 and seed 2 (18 of these 41 in the hardware source and 3 in the automatic setting), the static and throttle link-fault lines of the hardware source, use case 3 (`second_fault 3 +protocol=automatic`) and use case 4 with the root failing (`node_fault 4 +protocol=automatic +source=hardware +victim=0`), in 15.6 minutes of wall time and 104 processor minutes on eight cores, three lines at a time | `make test` (agr_tb_net random), `make regress-net` |
 | Distinct notices of one epoch flooded to every node, committed and delivered exactly once | no limit | 36 notices of one epoch (38 ahead of the active epoch) after a block failure on the 4x4x2 torus, and 40 at one router. With 40 links failing at once, 80 notices of two epochs flood the 4x4x2 torus with 520 and 610 deferrals at full records, the floods end 5,532 and 5,560 cycles after the failure, and all 17,068 and 14,763 packets are delivered exactly once within the bench's age bound | `make test` (agr_tb_net many_notices, agr_tb_ctrl record_free, agr_tb_net storm 1, and storm 2 `+source=hardware`) |
 | Table computation in hardware, bank ready after the later of start and sweep end | 16 N + 512 cycles (1,024 at 4x4x2, 66,048 at 16x16x16) | 161 cycles at 4x4x2 in the unit bench and 174 to 177 in the network (worst of each test's commits), at most 282 at 4x4x4 (one router), 14,866 at 16x16x16 without faults and 14,986 with 200 faults and node 0 failed | `make test` (agr_tb_compute cycles, full_size, agr_tb_single compute_tables, agr_tb_net link_fault 5) |
 | Tables computed in hardware equal to the model's | bit for bit, every entry, direction, signature and node count | equal in every test: tori from 1x1x1 to 16x16x16 with sizes 1 and 2, link and node faults, node 0 failed or isolated, partitions, pending fields, restarts, and every node of the 4x4x2 and 3x3x1 networks | `make test` (agr_tb_traverse, agr_tb_compute, agr_tb_single compute_tables, agr_tb_net with `+source=hardware`) |
