@@ -490,10 +490,6 @@ module agr_csr
   );
 
   // event log
-  localparam logic [NumEventSrcs-1:0] HeldSources =
-      (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
-      (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
-
   logic [6:0] dropped;
   logic [6:0] input_dropped;
 
@@ -534,7 +530,7 @@ module agr_csr
     irq_set[0] = lost;
     for (int source = 0; source < NumEventSrcs; source++) begin
       for (int kind = 1; kind < NumIrqs; kind++) begin
-        if (!HeldSources[source] && event_i[source].valid &&
+        if (!EventHeldSources[source] && event_i[source].valid &&
             event_i[source].kind == agr_event_kind_e'(kind)) begin
           irq_set[kind] = 1'b1;
         end

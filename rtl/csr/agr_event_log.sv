@@ -49,14 +49,6 @@ module agr_event_log
 
   localparam int unsigned LogWidth = $bits(log_entry_t);
 
-  // sources that hold an entry until its holding register is free, and those that read the
-  // flag before they offer one
-  localparam logic [NumEventSrcs-1:0] HeldSources =
-      (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
-      (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
-  localparam logic [NumEventSrcs-1:0] ReadyFirstSources =
-      (NumEventSrcs)'(1) << EventSrcControl | (NumEventSrcs)'(1) << EventSrcSelect;
-
   logic [NumEventSrcs-1:0] hold_valid;
   logic [NumEventSrcs-1:0] free;
   hold_entry_t [NumEventSrcs-1:0] hold_q;
@@ -102,13 +94,13 @@ module agr_event_log
             kind: event_i[source].kind
         };
 
-    if (!ReadyFirstSources[source]) begin : g_double
+    if (!EventReadyFirstSources[source]) begin : g_double
       // Two slots. A held source sees a flag straight from a register and still moves one entry
       // per cycle, and a source that never waits loses an entry only when both are in use.
       logic [1:0] count_q;
       hold_entry_t skid_q;
 
-      if (HeldSources[source]) begin : g_held
+      if (EventHeldSources[source]) begin : g_held
         assign arrival[source] = event_i[source].valid && !count_q[1];
         assign lost[source] = 1'b0;
       end else begin : g_unheld
@@ -302,7 +294,7 @@ module agr_event_log
   assert property (!log_overrun);
 
   for (genvar source = 0; source < NumEventSrcs; source++) begin : g_hold_check
-    if (!ReadyFirstSources[source]) begin : g_double
+    if (!EventReadyFirstSources[source]) begin : g_double
       a_slots :
       assert property (g_hold[source].g_double.count_q != 2'd3);
 

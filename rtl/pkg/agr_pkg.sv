@@ -422,6 +422,14 @@ package agr_pkg;
   localparam int unsigned EventSrcSelect = EventSrcInject + 6;
   localparam int unsigned NumEventSrcs = EventSrcInject + 7;
 
+  // sources that keep an entry until the log's holding register takes it, and sources that
+  // offer one only when the holding register is free
+  localparam logic [NumEventSrcs-1:0] EventHeldSources =
+      (((NumEventSrcs)'(1) << NumTorusPorts) - 1'b1) << EventSrcInput |
+      (NumEventSrcs)'(1) << EventSrcEject | (NumEventSrcs)'(1) << EventSrcDrain;
+  localparam logic [NumEventSrcs-1:0] EventReadyFirstSources =
+      (NumEventSrcs)'(1) << EventSrcControl | (NumEventSrcs)'(1) << EventSrcSelect;
+
   // counter pulses into the register block
   localparam int unsigned PortCountFlitIn = 0;
   localparam int unsigned PortCountFlitOut = 1;

@@ -644,11 +644,10 @@ module agr_router
   // the controller and the selector offer an entry only when its holding register can take
   // it, and the other sources of the inputs, ejection and drain units keep it until then
   for (genvar source = 0; source < NumEventSrcs; source++) begin : g_event_check
-    if (source == EventSrcControl || source == EventSrcSelect) begin : g_ready_first
+    if (EventReadyFirstSources[source]) begin : g_ready_first
       assert property (events[source].valid |-> event_free[source])
       else $error("agr_router: event of source %0d offered to a full holding register", source);
-    end else if ((source >= EventSrcInput && source < EventSrcInject) ||
-                 source == EventSrcEject || source == EventSrcDrain) begin : g_held
+    end else if (EventHeldSources[source]) begin : g_held
       assert property (events[source].valid && !event_free[source] |=> $stable(events[source]))
       else $error("agr_router: event of source %0d changed before the log took it", source);
     end
